@@ -1,0 +1,27 @@
+// Reset synchronizer: asynchronous assert, synchronous release
+
+`include "mln_assert.svh"
+
+module mln_reset_sync #(
+    parameter int unsigned Stages = 2
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [Stages-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[Stages-1];
+
+  `MLN_ASSERT(release_in_order, rst_no |-> &sync_q, clk_i, rst_ni)
+
+endmodule
