@@ -591,7 +591,7 @@ package mln_pkg;
 
   typedef struct packed {
     logic       valid;
-    logic       interrupt;
+    logic       is_interrupt;
     logic [4:0] cause;
     xlen_t      tval;
     pc_t        epc;
@@ -838,7 +838,7 @@ package mln_pkg;
     mem_size_e   mem_size;
     xlen_t       mem_wdata;
     logic        trap;
-    logic        interrupt;
+    logic        is_interrupt;
     logic [4:0]  cause;
     xlen_t       tval;
   } trace_retire_t;
