@@ -1,0 +1,228 @@
+// Privilege and trap unit
+
+`include "mln_assert.svh"
+
+// The CSRs live in five blocks (status and trap registers, interrupts,
+// control, counters, PMP), each of which decodes its own addresses and
+// returns a hit and an old value. Here we merge the read values, apply the
+// generic checks (unknown CSR, privilege in address bits [9:8], write to a
+// read-only CSR) and the block-specific ones, and let a write land at the
+// clock edge only when it is legal and no trap is taken in the same cycle.
+module mln_priv #(
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  mln_pkg::xlen_t                 hart_id_i,
+    input  logic                           irq_mtimer_i,
+    input  logic                           irq_msoft_i,
+    input  logic                           irq_mext_i,
+    input  logic                           irq_sext_i,
+    output mln_pkg::csr_ctx_t              csr_ctx_o,
+    input  mln_pkg::csr_req_t              csr_req_i,
+    output mln_pkg::xlen_t                 csr_rdata_o,
+    output logic                           csr_illegal_o,
+    output logic                           csr_tlb_flush_o,
+    input  mln_pkg::trap_req_t             trap_req_i,
+    output mln_pkg::pc_t                   trap_pc_o,
+    input  logic                           mret_i,
+    input  logic                           sret_i,
+    output mln_pkg::pc_t                   xret_pc_o,
+    output logic                           irq_pending_o,
+    output logic                     [4:0] irq_cause_o,
+    output logic                           wfi_wake_o,
+    input  logic                     [1:0] retire_count_i,
+    input  mln_pkg::hpm_increments_t       hpm_i,
+    input  logic                     [1:0] bus_error_i
+);
+
+  import mln_pkg::*;
+  import mln_priv_pkg::*;
+
+  // Block results
+  logic status_hit;
+  logic irq_hit;
+  logic control_hit;
+  logic counter_hit;
+  logic pmp_hit;
+  xlen_t status_rdata;
+  xlen_t irq_rdata;
+  xlen_t control_rdata;
+  xlen_t counter_rdata;
+  xlen_t pmp_rdata;
+  logic tvm_trap;
+  logic counter_blocked;
+  logic satp_change;
+  logic pmp_change;
+
+  // Shared state
+  priv_e priv;
+  priv_e data_priv;
+  logic global_mie;
+  logic global_sie;
+  logic sum;
+  logic mxr;
+  logic tvm;
+  logic tw;
+  logic tsr;
+  irq_vector_t mideleg;
+  satp_t satp;
+  spec_policy_e policy;
+  counter_vector_t mcounteren;
+  counter_vector_t scounteren;
+  pmp_state_t pmp;
+
+  // Access checks
+  logic csr_unknown;
+  logic csr_privilege_low;
+  logic csr_read_only;
+  logic csr_illegal;
+  logic csr_write;
+
+  assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit);
+  assign csr_privilege_low = csr_req_i.addr[CsrPrivField+:2] > priv;
+  assign csr_read_only = csr_req_i.write &&
+      (csr_req_i.addr[CsrAccessField+:2] == CsrAccessReadOnly);
+  assign csr_illegal = csr_unknown || csr_privilege_low || csr_read_only || tvm_trap ||
+      counter_blocked;
+  assign csr_write = csr_req_i.valid && csr_req_i.write && !csr_illegal && !trap_req_i.valid;
+
+  assign csr_illegal_o = csr_req_i.valid && csr_illegal;
+  assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata;
+  assign csr_tlb_flush_o = csr_write && (satp_change || pmp_change);
+
+  // No CSR here has a read side effect, so the read flag is not needed
+  logic unused_csr_read;
+  assign unused_csr_read = csr_req_i.read;
+
+  // Blocks
+  mln_priv_status u_status (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .csr_addr_i  (csr_req_i.addr),
+      .csr_op_i    (csr_req_i.op),
+      .csr_wdata_i (csr_req_i.wdata),
+      .csr_write_i (csr_write),
+      .csr_hit_o   (status_hit),
+      .csr_rdata_o (status_rdata),
+      .trap_req_i  (trap_req_i),
+      .trap_pc_o   (trap_pc_o),
+      .mret_i      (mret_i),
+      .sret_i      (sret_i),
+      .xret_pc_o   (xret_pc_o),
+      .mideleg_i   (mideleg),
+      .priv_o      (priv),
+      .data_priv_o (data_priv),
+      .global_mie_o(global_mie),
+      .global_sie_o(global_sie),
+      .sum_o       (sum),
+      .mxr_o       (mxr),
+      .tvm_o       (tvm),
+      .tw_o        (tw),
+      .tsr_o       (tsr)
+  );
+
+  mln_priv_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_addr_i   (csr_req_i.addr),
+      .csr_op_i     (csr_req_i.op),
+      .csr_wdata_i  (csr_req_i.wdata),
+      .csr_write_i  (csr_write),
+      .csr_hit_o    (irq_hit),
+      .csr_rdata_o  (irq_rdata),
+      .irq_mtimer_i (irq_mtimer_i),
+      .irq_msoft_i  (irq_msoft_i),
+      .irq_mext_i   (irq_mext_i),
+      .irq_sext_i   (irq_sext_i),
+      .bus_error_i  (bus_error_i),
+      .priv_i       (priv),
+      .global_mie_i (global_mie),
+      .global_sie_i (global_sie),
+      .mideleg_o    (mideleg),
+      .irq_pending_o(irq_pending_o),
+      .irq_cause_o  (irq_cause_o),
+      .wfi_wake_o   (wfi_wake_o)
+  );
+
+  mln_priv_control #(
+      .Cfg(Cfg)
+  ) u_control (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_addr_i    (csr_req_i.addr),
+      .csr_op_i      (csr_req_i.op),
+      .csr_wdata_i   (csr_req_i.wdata),
+      .csr_write_i   (csr_write),
+      .csr_hit_o     (control_hit),
+      .csr_rdata_o   (control_rdata),
+      .csr_tvm_trap_o(tvm_trap),
+      .satp_change_o (satp_change),
+      .hart_id_i     (hart_id_i),
+      .priv_i        (priv),
+      .tvm_i         (tvm),
+      .satp_o        (satp),
+      .policy_o      (policy),
+      .mcounteren_o  (mcounteren),
+      .scounteren_o  (scounteren)
+  );
+
+  mln_priv_counters u_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .csr_addr_i    (csr_req_i.addr),
+      .csr_op_i      (csr_req_i.op),
+      .csr_wdata_i   (csr_req_i.wdata),
+      .csr_write_i   (csr_write),
+      .csr_hit_o     (counter_hit),
+      .csr_rdata_o   (counter_rdata),
+      .csr_blocked_o (counter_blocked),
+      .priv_i        (priv),
+      .mcounteren_i  (mcounteren),
+      .scounteren_i  (scounteren),
+      .retire_count_i(retire_count_i),
+      .hpm_i         (hpm_i)
+  );
+
+  mln_priv_pmp u_pmp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .csr_addr_i  (csr_req_i.addr),
+      .csr_op_i    (csr_req_i.op),
+      .csr_wdata_i (csr_req_i.wdata),
+      .csr_write_i (csr_write),
+      .csr_hit_o   (pmp_hit),
+      .csr_rdata_o (pmp_rdata),
+      .pmp_change_o(pmp_change),
+      .pmp_o       (pmp)
+  );
+
+  // Context for the other units
+  assign csr_ctx_o = '{
+          priv: priv,
+          data_priv: data_priv,
+          satp: satp,
+          sum: sum,
+          mxr: mxr,
+          tvm: tvm,
+          tw: tw,
+          tsr: tsr,
+          fs: 2'b00,
+          policy: policy,
+          debug_mode: 1'b0,
+          pmp: pmp
+      };
+
+  // Interface checks
+  `MLN_ASSERT_ONEHOT0(csr_one_block, {status_hit, irq_hit, control_hit, counter_hit, pmp_hit},
+                      clk_i, rst_ni)
+  `MLN_ASSERT(xret_exclusive, !(mret_i && sret_i), clk_i, rst_ni)
+  `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
+  `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_write, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(csr_illegal_known, csr_illegal_o, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(ctx_known, csr_ctx_o, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(trap_valid_known, trap_req_i.valid, clk_i, rst_ni)
+  `MLN_COVER(write_beaten_by_trap,
+             csr_req_i.valid && csr_req_i.write && !csr_illegal && trap_req_i.valid, clk_i, rst_ni)
+
+endmodule

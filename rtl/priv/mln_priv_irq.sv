@@ -1,0 +1,191 @@
+// Interrupt enables, pending bits, delegation and selection
+
+`include "mln_assert.svh"
+
+// This block owns mie, mip, mideleg and mlnerr, and picks the interrupt to
+// take. Interrupts for M are served before those delegated to S, each group in
+// the order MEI, MSI, MTI, SEI, SSI, STI, bus error. Bit 16 (bus error) is
+// delegable like the standard S-level interrupts, so sie and sip show it only
+// while mideleg delegates it.
+module mln_priv_irq (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  mln_priv_pkg::csr_addr_t         csr_addr_i,
+    input  mln_pkg::csr_op_e                csr_op_i,
+    input  mln_pkg::xlen_t                  csr_wdata_i,
+    input  logic                            csr_write_i,
+    output logic                            csr_hit_o,
+    output mln_pkg::xlen_t                  csr_rdata_o,
+    input  logic                            irq_mtimer_i,
+    input  logic                            irq_msoft_i,
+    input  logic                            irq_mext_i,
+    input  logic                            irq_sext_i,
+    input  logic                      [1:0] bus_error_i,
+    input  mln_pkg::priv_e                  priv_i,
+    input  logic                            global_mie_i,
+    input  logic                            global_sie_i,
+    output mln_priv_pkg::irq_vector_t       mideleg_o,
+    output logic                            irq_pending_o,
+    output logic                      [4:0] irq_cause_o,
+    output logic                            wfi_wake_o
+);
+
+  import mln_pkg::*;
+  import mln_priv_pkg::*;
+
+  irq_vector_t mie_q, mie_d;
+  irq_vector_t mideleg_q, mideleg_d;
+  logic ssip_q, ssip_d;
+  logic stip_q, stip_d;
+  logic seip_q, seip_d;
+  logic [MlnerrWidth-1:0] mlnerr_q, mlnerr_d;
+
+  // Pending bits as software reads them
+  irq_vector_t mip_value;
+  irq_vector_t mip_software_view;
+
+  always_comb begin
+    mip_value              = '0;
+    mip_value[IrqSSoft]    = ssip_q;
+    mip_value[IrqMSoft]    = irq_msoft_i;
+    mip_value[IrqSTimer]   = stip_q;
+    mip_value[IrqMTimer]   = irq_mtimer_i;
+    mip_value[IrqSExt]     = seip_q | irq_sext_i;
+    mip_value[IrqMExt]     = irq_mext_i;
+    mip_value[IrqBusError] = |mlnerr_q;
+  end
+
+  // csrrs and csrrc on mip modify the software SEIP bit alone, so their old
+  // value leaves out the external line.
+  always_comb begin
+    mip_software_view          = mip_value;
+    mip_software_view[IrqSExt] = seip_q;
+  end
+
+  // CSR read
+  xlen_t csr_old;
+
+  always_comb begin
+    csr_hit_o   = 1'b1;
+    csr_old     = '0;
+    csr_rdata_o = '0;
+    unique case (csr_addr_i)
+      CsrMie: begin
+        csr_old     = XLen'(mie_q);
+        csr_rdata_o = csr_old;
+      end
+      CsrSie: begin
+        csr_old     = XLen'(mie_q & mideleg_q);
+        csr_rdata_o = csr_old;
+      end
+      CsrMip: begin
+        csr_old     = XLen'(mip_software_view);
+        csr_rdata_o = XLen'(mip_value);
+      end
+      CsrSip: begin
+        csr_old     = XLen'(mip_value & mideleg_q);
+        csr_rdata_o = csr_old;
+      end
+      CsrMideleg: begin
+        csr_old     = XLen'(mideleg_q);
+        csr_rdata_o = csr_old;
+      end
+      mln_pkg::CsrMlnerr: begin
+        csr_old     = XLen'(mlnerr_q);
+        csr_rdata_o = csr_old;
+      end
+      default: csr_hit_o = 1'b0;
+    endcase
+  end
+
+  irq_vector_t irq_written;
+
+  assign irq_written = irq_vector_t'(csr_apply(csr_op_i, csr_old, csr_wdata_i));
+
+  // CSR write
+  always_comb begin
+    mie_d     = mie_q;
+    mideleg_d = mideleg_q;
+    ssip_d    = ssip_q;
+    stip_d    = stip_q;
+    seip_d    = seip_q;
+    mlnerr_d  = mlnerr_q;
+
+    if (csr_write_i) begin
+      unique case (csr_addr_i)
+        CsrMie: mie_d = irq_written & MieWritable;
+        CsrSie: mie_d = (mie_q & ~mideleg_q) | (irq_written & mideleg_q);
+        CsrMip: begin
+          ssip_d = irq_written[IrqSSoft];
+          stip_d = irq_written[IrqSTimer];
+          seip_d = irq_written[IrqSExt];
+        end
+        CsrSip: begin
+          if (mideleg_q[IrqSSoft]) begin
+            ssip_d = irq_written[IrqSSoft];
+          end
+        end
+        CsrMideleg: mideleg_d = irq_written & MidelegWritable;
+        mln_pkg::CsrMlnerr: mlnerr_d = mlnerr_q & ~irq_written[MlnerrWidth-1:0];
+        default: ;
+      endcase
+    end
+
+    // A bus error in the cycle of a clearing write must not be lost
+    mlnerr_d = mlnerr_d | bus_error_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mie_q     <= '0;
+      mideleg_q <= '0;
+      ssip_q    <= 1'b0;
+      stip_q    <= 1'b0;
+      seip_q    <= 1'b0;
+      mlnerr_q  <= '0;
+    end else begin
+      mie_q     <= mie_d;
+      mideleg_q <= mideleg_d;
+      ssip_q    <= ssip_d;
+      stip_q    <= stip_d;
+      seip_q    <= seip_d;
+      mlnerr_q  <= mlnerr_d;
+    end
+  end
+
+  assign mideleg_o = mideleg_q;
+
+  // Selection
+  irq_vector_t pending;
+  irq_vector_t machine_set;
+  irq_vector_t supervisor_set;
+  logic machine_enabled;
+  logic supervisor_enabled;
+
+  assign pending = mip_value & mie_q;
+  assign machine_enabled = (priv_i != PrivM) || global_mie_i;
+  assign supervisor_enabled = (priv_i == PrivU) || ((priv_i == PrivS) && global_sie_i);
+  assign machine_set = machine_enabled ? (pending & ~mideleg_q) : '0;
+  assign supervisor_set = supervisor_enabled ? (pending & mideleg_q) : '0;
+
+  assign irq_pending_o = |machine_set || |supervisor_set;
+  assign irq_cause_o = (|machine_set) ? irq_highest(machine_set) : irq_highest(supervisor_set);
+  assign wfi_wake_o = |pending;
+
+  // Invariants
+  logic [31:0] pending_wide;
+  logic [31:0] mideleg_wide;
+
+  assign pending_wide = 32'(pending);
+  assign mideleg_wide = 32'(mideleg_q);
+
+  `MLN_ASSERT(mie_legal, (mie_q & ~MieWritable) == '0, clk_i, rst_ni)
+  `MLN_ASSERT(mideleg_legal, (mideleg_q & ~MidelegWritable) == '0, clk_i, rst_ni)
+  `MLN_ASSERT(pending_wakes, irq_pending_o |-> wfi_wake_o, clk_i, rst_ni)
+  `MLN_ASSERT(cause_is_pending, irq_pending_o |-> pending_wide[irq_cause_o], clk_i, rst_ni)
+  `MLN_ASSERT(m_keeps_own, irq_pending_o && priv_i == PrivM |-> !mideleg_wide[irq_cause_o], clk_i,
+              rst_ni)
+  `MLN_ASSERT(bus_error_recorded, |bus_error_i |=> |mlnerr_q, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(irq_pending_known, irq_pending_o, clk_i, rst_ni)
+
+endmodule

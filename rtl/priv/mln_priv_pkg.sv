@@ -1,0 +1,205 @@
+// Privilege unit CSR map, field layouts and helpers
+
+package mln_priv_pkg;
+
+  typedef logic [11:0] csr_addr_t;
+
+  // Address fields: lowest privilege allowed, and read-only when both access bits are set
+  localparam int unsigned CsrPrivField = 8;
+  localparam int unsigned CsrAccessField = 10;
+  localparam logic [1:0] CsrAccessReadOnly = 2'b11;
+
+  // Supervisor CSRs
+  localparam csr_addr_t CsrSstatus = 12'h100;
+  localparam csr_addr_t CsrSie = 12'h104;
+  localparam csr_addr_t CsrStvec = 12'h105;
+  localparam csr_addr_t CsrScounteren = 12'h106;
+  localparam csr_addr_t CsrSenvcfg = 12'h10A;
+  localparam csr_addr_t CsrSscratch = 12'h140;
+  localparam csr_addr_t CsrSepc = 12'h141;
+  localparam csr_addr_t CsrScause = 12'h142;
+  localparam csr_addr_t CsrStval = 12'h143;
+  localparam csr_addr_t CsrSip = 12'h144;
+  localparam csr_addr_t CsrSatp = 12'h180;
+
+  // Machine CSRs
+  localparam csr_addr_t CsrMvendorid = 12'hF11;
+  localparam csr_addr_t CsrMarchid = 12'hF12;
+  localparam csr_addr_t CsrMimpid = 12'hF13;
+  localparam csr_addr_t CsrMhartid = 12'hF14;
+  localparam csr_addr_t CsrMconfigptr = 12'hF15;
+  localparam csr_addr_t CsrMstatus = 12'h300;
+  localparam csr_addr_t CsrMisa = 12'h301;
+  localparam csr_addr_t CsrMedeleg = 12'h302;
+  localparam csr_addr_t CsrMideleg = 12'h303;
+  localparam csr_addr_t CsrMie = 12'h304;
+  localparam csr_addr_t CsrMtvec = 12'h305;
+  localparam csr_addr_t CsrMcounteren = 12'h306;
+  localparam csr_addr_t CsrMenvcfg = 12'h30A;
+  localparam csr_addr_t CsrMscratch = 12'h340;
+  localparam csr_addr_t CsrMepc = 12'h341;
+  localparam csr_addr_t CsrMcause = 12'h342;
+  localparam csr_addr_t CsrMtval = 12'h343;
+  localparam csr_addr_t CsrMip = 12'h344;
+
+  // Counter and event blocks, selected by address bits [11:5]
+  localparam int unsigned CounterIndexWidth = 5;
+  localparam int unsigned NumCounters = 32;
+  localparam logic [6:0] CsrUserCounterBlock = 7'h60;  // 0xC00..0xC1F
+  localparam logic [6:0] CsrMachineCounterBlock = 7'h58;  // 0xB00..0xB1F
+  localparam logic [6:0] CsrEventBlock = 7'h19;  // 0x320..0x33F
+
+  typedef logic [CounterIndexWidth-1:0] counter_index_t;
+  typedef logic [NumCounters-1:0] counter_vector_t;
+
+  localparam counter_index_t CounterCycle = 5'd0;
+  localparam counter_index_t CounterTime = 5'd1;
+  localparam counter_index_t CounterInstret = 5'd2;
+  localparam int unsigned FirstHpmCounter = 3;
+  localparam int unsigned LastHpmCounter = 10;
+  localparam counter_index_t FirstHpmIndex = 5'd3;
+
+  // Counters that exist: cycle, instret and hpm 3..10
+  localparam counter_vector_t CountersImplemented = 32'h0000_07FD;
+
+  // PMP blocks, selected by address bits [11:4]
+  localparam logic [7:0] CsrPmpcfgBlock = 8'h3A;  // 0x3A0..0x3AF
+  localparam logic [7:0] CsrPmpaddrBlock = 8'h3B;  // 0x3B0..0x3BF, entries 0..15
+  localparam logic [7:0] CsrPmpaddrHighFirst = 8'h3C;  // entries 16..63 read zero
+  localparam logic [7:0] CsrPmpaddrHighLast = 8'h3E;
+  localparam int unsigned PmpEntriesPerCfg = 8;
+  localparam int unsigned PmpCfgGroups = mln_pkg::NumPmpEntries / PmpEntriesPerCfg;
+  localparam int unsigned PmpAddrWidth = mln_pkg::PaWidth - 2;
+  localparam int unsigned PmpCfgWidth = $bits(mln_pkg::pmp_cfg_t);
+
+  // misa: MXL 64, extensions A C I M S U
+  localparam mln_pkg::xlen_t MisaValue = 64'h8000_0000_0014_1105;
+
+  // ---------------------------------------------------------------------------
+  // mstatus
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MstatusSie = 1;
+  localparam int unsigned MstatusMie = 3;
+  localparam int unsigned MstatusSpie = 5;
+  localparam int unsigned MstatusMpie = 7;
+  localparam int unsigned MstatusSpp = 8;
+  localparam int unsigned MstatusMpp = 11;
+  localparam int unsigned MstatusMprv = 17;
+  localparam int unsigned MstatusSum = 18;
+  localparam int unsigned MstatusMxr = 19;
+  localparam int unsigned MstatusTvm = 20;
+  localparam int unsigned MstatusTw = 21;
+  localparam int unsigned MstatusTsr = 22;
+  localparam int unsigned MstatusUxl = 32;
+  localparam int unsigned MstatusSxl = 34;
+
+  localparam logic [1:0] XlenEncoding64 = 2'd2;
+  localparam logic [1:0] PrivReserved = 2'b10;
+
+  // sstatus shows SIE, SPIE, SPP, SUM, MXR and UXL
+  localparam mln_pkg::xlen_t SstatusMask = 64'h0000_0003_000C_0122;
+
+  typedef struct packed {
+    logic           tsr;
+    logic           tw;
+    logic           tvm;
+    logic           mxr;
+    logic           sum;
+    logic           mprv;
+    mln_pkg::priv_e mpp;
+    logic           spp;
+    logic           mpie;
+    logic           spie;
+    logic           mie;
+    logic           sie;
+  } status_t;
+
+  function automatic mln_pkg::xlen_t mstatus_value(status_t status);
+    mln_pkg::xlen_t value;
+    value = '0;
+    value[MstatusSie] = status.sie;
+    value[MstatusMie] = status.mie;
+    value[MstatusSpie] = status.spie;
+    value[MstatusMpie] = status.mpie;
+    value[MstatusSpp] = status.spp;
+    value[MstatusMpp+:2] = status.mpp;
+    value[MstatusMprv] = status.mprv;
+    value[MstatusSum] = status.sum;
+    value[MstatusMxr] = status.mxr;
+    value[MstatusTvm] = status.tvm;
+    value[MstatusTw] = status.tw;
+    value[MstatusTsr] = status.tsr;
+    value[MstatusUxl+:2] = XlenEncoding64;
+    value[MstatusSxl+:2] = XlenEncoding64;
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trap vectors, delegation and interrupts
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [mln_pkg::XLen-3:0] base;
+    logic                     vector_mode;
+  } tvec_t;
+
+  localparam int unsigned NumExcCauses = 16;
+  localparam int unsigned NumIrqCauses = 17;
+  localparam int unsigned CauseWidth = 5;
+
+  typedef logic [NumExcCauses-1:0] exc_vector_t;
+  typedef logic [NumIrqCauses-1:0] irq_vector_t;
+
+  // medeleg: everything but ecall from M and the reserved codes
+  localparam exc_vector_t MedelegWritable = 16'hB3FF;
+
+  // Interrupt bits: SSI, MSI, STI, MTI, SEI, MEI and the bus-error interrupt
+  localparam irq_vector_t MieWritable = 17'h1_0AAA;
+  localparam irq_vector_t MidelegWritable = 17'h1_0222;
+
+  // Interrupt priority, highest first
+  localparam int unsigned NumIrqLines = 7;
+  localparam logic [NumIrqLines-1:0][CauseWidth-1:0] IrqPriorityOrder = {
+    mln_pkg::IrqBusError,
+    mln_pkg::IrqSTimer,
+    mln_pkg::IrqSSoft,
+    mln_pkg::IrqSExt,
+    mln_pkg::IrqMTimer,
+    mln_pkg::IrqMSoft,
+    mln_pkg::IrqMExt
+  };
+
+  // Highest-priority cause in a non-empty set of pending, enabled interrupts
+  function automatic logic [CauseWidth-1:0] irq_highest(irq_vector_t irq_set);
+    logic [CauseWidth-1:0] cause;
+    cause = IrqPriorityOrder[NumIrqLines-1];
+    for (int k = NumIrqLines - 1; k >= 0; k--) begin
+      if (irq_set[IrqPriorityOrder[k]]) begin
+        cause = IrqPriorityOrder[k];
+      end
+    end
+    return cause;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Custom CSRs
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MlnerrWidth = 2;
+  localparam logic [1:0] PolicyReserved = 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // CSR instruction result
+  // ---------------------------------------------------------------------------
+
+  function automatic mln_pkg::xlen_t csr_apply(mln_pkg::csr_op_e op, mln_pkg::xlen_t old_value,
+                                               mln_pkg::xlen_t operand);
+    case (op)
+      mln_pkg::CsrSet:   return old_value | operand;
+      mln_pkg::CsrClear: return old_value & ~operand;
+      default:           return operand;
+    endcase
+  endfunction
+
+endpackage
