@@ -1,0 +1,73 @@
+# Mullion-CPU make targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DELETE_ON_ERROR:
+
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+JOBS ?= 4
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+BUILDS := large small
+build_index_large := 0
+build_index_small := 1
+build_enum_large := mln_pkg::BuildLarge
+build_enum_small := mln_pkg::BuildSmall
+
+RTL_FILELIST := rtl/mln_core.f
+RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_FILELIST))
+
+.PHONY: all ci lint test elab model clean
+
+all: ci
+
+ci: lint test elab
+
+# ---------------------------------------------------------------------------
+# lint: Verilator -Wall and slang on each build
+# ---------------------------------------------------------------------------
+
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+
+lint: $(LINT_TARGETS)
+
+lint-verilator-%: $(RTL_SOURCES) rtl/lint/verilator.vlt
+	$(VERILATOR) --lint-only -Wall --assert --top-module mln_core \
+	  -GBuild=$(build_index_$*) rtl/lint/verilator.vlt -f $(RTL_FILELIST)
+
+lint-slang-%: $(RTL_SOURCES)
+	$(SLANG) --top mln_core -G "Build=$(build_enum_$*)" -f $(RTL_FILELIST) \
+	  --error-limit=0 -Werror
+
+# ---------------------------------------------------------------------------
+# elab: Yosys reads the whole design and checks the netlist
+# ---------------------------------------------------------------------------
+
+elab: $(foreach b,$(BUILDS),elab-$(b))
+
+elab-%: $(RTL_SOURCES) syn/elab.tcl
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp MLN_BUILD="$(build_enum_$*)" MLN_FILELIST=$(RTL_FILELIST) \
+	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# ---------------------------------------------------------------------------
+# test: unit smoke tests, top-level programs and target measurements
+# ---------------------------------------------------------------------------
+
+UNIT_TESTS :=
+include $(wildcard dv/unit/*/unit.mk)
+
+test: $(UNIT_TESTS)
+
+# ---------------------------------------------------------------------------
+# model: Murphi protocol models, outside CI
+# ---------------------------------------------------------------------------
+
+-include dv/model/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,317 @@
+Mullion-CPU design
+==================
+
+Mullion is a dual-issue, in-order RV64 application core with M, S and U modes
+and Sv39 paging. Its distinguishing feature is what it does on an L1 data-cache
+miss: instead of stalling, it takes a checkpoint of the register state, parks
+the missing load and everything that depends on it in a deferred queue (DQ),
+and keeps executing the independent instructions behind it as the *ahead
+thread*. When the data returns, the *behind thread* replays the DQ in program
+order and merges its results into the register file. Committed state only moves
+forward at a commit, so nothing speculative is ever visible outside the core.
+The mechanisms follow the master's thesis "A study of an in-order processor exploiting
+memory level parallelism with speculative execution" (T. Matsumura, 2013),
+sections 3 and 4, with the ISA, table sizes and policies
+changed for this core.
+
+The core built today runs with speculation off: a missing load stalls the
+pipeline at E3 until its line arrives. The speculation control unit, the FPU,
+debug mode and the trigger module are specified here so that the interfaces
+have room for them, and are listed in the known issues until they are built.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Unit
+     - Module
+     - Contents
+   * - Fetch and prediction
+     - ``mln_fetch``
+     - Next-PC select, bi-mode predictor (4K two-bit counters), 2K-entry
+       4-way BTB, 16-entry return stack with repair, global history, fetch
+       queue.
+   * - L1 instruction cache
+     - ``mln_icache``
+     - 32 KiB 4-way, virtually indexed and physically tagged, 64-byte lines,
+       16-byte fetch, 32-entry ITLB, next-line prefetch.
+   * - Decode
+     - ``mln_decode``
+     - RVC expansion, two decoders, the two issue slots.
+   * - Issue and retire
+     - ``mln_issue``
+     - Pairing, cascade steering, scoreboard, bypass select, the E1 to W
+       stage registers, in-order retire, trap entry, retire trace.
+   * - Integer execution
+     - ``mln_exu``
+     - Two early ALUs (E1), one late ALU (E2), branch unit (E1), 3-stage
+       64 x 64 multiplier, iterative divider.
+   * - Integer register state
+     - ``mln_regstate_int``
+     - Working register file in flops. The behind-thread, architectural and
+       checkpoint files with NA bits join it with speculation control.
+   * - Load-store unit and L1D
+     - ``mln_lsu``
+     - Load/store pipe, 48-entry store queue, 32 KiB 4-way write-back L1D,
+       8 MSHRs, write-back and uncached paths, LR/SC and AMOs, snoop handling.
+   * - MMU
+     - ``mln_mmu``
+     - 32-entry DTLB, 1K-entry 4-way L2 TLB shared with the ITLB, Sv39 walker
+       with a walk cache and hardware A/D update, the PMP checker.
+   * - Privilege and traps
+     - ``mln_priv``
+     - CSRs, traps and interrupts, 16 PMP entries, counters.
+   * - Bus interface
+     - ``mln_biu``
+     - 128-bit AXI4 master with 8 read IDs, 4-line write-back buffer, snoop
+       port.
+
+``mln_core`` instantiates the units and the reset synchronizer and nothing
+else. Shared types live in ``mln_pkg`` with the build parameters.
+
+Builds
+------
+
+One parameter, ``Build``, selects the build. Every size below comes from the
+``cfg_t`` record of ``mln_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - Speculation policies
+     - off, exclusive, simultaneous
+     - off, exclusive
+   * - Checkpoints and DQs
+     - 2
+     - 1
+   * - DQ entries each
+     - 64
+     - 32
+   * - Store queue entries
+     - 48
+     - 24
+   * - MSHRs
+     - 8
+     - 4
+   * - L1I and L1D
+     - 32 KiB 4-way each
+     - 16 KiB 4-way each
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - Next PC, I-cache tag and data read, ITLB, BTB and predictor read.
+   * - F2
+     - Tag compare, way select, PMP, taken-branch redirect (one bubble),
+       16-byte block into the fetch queue.
+   * - D
+     - Two instructions from the fetch queue, RVC expansion, decode into
+       micro-ops, written into the two issue slots.
+   * - I
+     - Register read, scoreboard, bypass select, pairing, cascade steering.
+   * - E1
+     - Early ALUs, branch resolution and redirect, address generation,
+       multiplier stage 1.
+   * - E2
+     - Late ALU, DTLB, L1D tag and data read, store-queue search, multiplier
+       stage 2.
+   * - E3
+     - Hit and way select, alignment, store forwarding, PMP, miss detection,
+       multiplier result.
+   * - W
+     - In-order retire of both slots, register write, CSR and system
+       instructions, trap entry.
+
+Slot 0 always holds the older instruction. Two instructions issue together
+when they do not need the same unit: one memory operation, one branch and one
+multiply or divide per pair. CSR instructions, fences, ``fence.i``,
+``sfence.vma``, AMOs, LR, SC, ``ecall``, ``ebreak``, ``mret``, ``sret``,
+``wfi`` and any instruction that already carries an exception issue alone and
+only when E1 to W are empty.
+
+When slot 1 reads the result of slot 0 and both are simple integer operations,
+the pair still issues together: slot 1 is steered to the late ALU, which runs
+in E2 and takes slot 0's E1 result directly. This is the ALU cascade, and it
+is what lets a kernel of dependent add pairs reach an IPC near two. A load
+feeding a simple operation issues its consumer one cycle later on the late
+ALU, so a load costs one bubble; an early-ALU consumer issues two cycles
+later. Results are forwarded from E1, E2, E3 and W.
+
+Branches resolve in E1. A mispredicted branch redirects fetch from E1, which
+costs five cycles, and kills the younger slot in E1 and everything in D and I.
+The multiplier is pipelined over E1 to E3 and accepts one operation a cycle.
+The divider is iterative: a divide retires at W with its destination still
+busy in the scoreboard, and the quotient or remainder is written later through
+a completion port that waits for a free register-file write port.
+
+A load that misses, or waits for a page-table walk, holds E1 to E3, I and D
+with speculation off, while W drains. Instructions with side effects that a
+checkpoint could not undo (CSR writes, AMOs, LR, SC, fences, A/D updates and
+I/O accesses) perform them only as the oldest instruction in the pipeline.
+After every CSR write, ``xret``, ``fence.i``, ``sfence.vma`` and ``wfi`` the
+core refetches the next instruction, so the instructions behind see the new
+state.
+
+Traps and interrupts are taken at W. A pending interrupt is taken at the oldest
+instruction that has not retired, which does not execute. If that instruction
+is a load or fetch still waiting for a miss or a walk, it is cancelled and its
+fill completes as a prefetch. Only an uncached access, AMO, LR, SC or A/D
+update that is already on its way delays the interrupt, so an interrupt is
+taken within a few hundred cycles even behind a cold page-table walk, inside
+the 512-cycle limit of the specification.
+
+Register state
+--------------
+
+Each of the integer and FP sides will hold four files, all in flops so that a
+copy takes one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - File
+     - Written by
+     - Read by
+   * - WRF
+     - the ahead thread at W; replay results whose tag matches
+     - issue, for the ahead thread
+   * - BRF
+     - every replay result
+     - issue, for NA operands of replayed instructions
+   * - ARF
+     - a copy of the WRF when speculation starts; a copy of the CPF at the
+       commit of the older epoch
+     - restore after a fail
+   * - CPF
+     - a copy of the WRF when the second checkpoint is taken (large build)
+     - restore of the younger epoch; commit
+
+Each WRF and CPF register carries an NA bit and a producer tag (DQ and entry).
+A deferred instruction sets its destination NA with its own tag. A replayed
+result clears NA in the WRF and CPF only where the tag still matches, so a
+register is NA exactly while its producer waits unreplayed. Every one-cycle
+copy (take, restore, commit) loads the next-state value of its source, so a
+write or merge in the same cycle is never lost. Integer and FP register state
+are separate modules so that each is placed and routed alone. Only the integer
+WRF is built today.
+
+Speculation
+-----------
+
+The mode machine has four modes: non-speculative, speculative (ahead thread
+only), re-execute (behind thread replaying) and scout. The custom CSR
+``mlnspec`` selects the policy: off, exclusive (the ahead thread stops while
+the behind thread replays) or simultaneous (the issue stage picks one thread
+per cycle, the behind thread first). The small build has only off and
+exclusive.
+
+An epoch is the run of instructions between two checkpoints. Epoch 0 starts at
+the committed checkpoint (the ARF). Epoch 1, in the large build only, starts
+at the CPF. Every in-flight instruction, DQ entry, store-queue entry, MSHR
+request and speculative-read bit carries its epoch.
+
+A load that misses at W takes the committed checkpoint, enters DQ 0 and marks
+its destination NA. An instruction defers when it is a missing load (or hits a
+line still being filled, or matches an older store whose data is NA) or when
+any operand is NA. Everything else retires into the WRF. A load that misses
+while every MSHR is busy holds the ahead thread at E3 until one frees, so every
+deferred miss is already on the bus. The second checkpoint is taken just after
+the first low-confidence deferred branch of the epoch, else the first deferred
+branch, or when the current DQ is three-quarters full.
+
+The behind thread replays the oldest DQ once its head is ready, taking NA
+operands from the BRF. Epoch *e* commits when its DQ is empty, none of its
+replayed operations is in flight and no in-flight instruction of the epoch
+will still defer. At the commit its stores become committed, its speculative
+bits clear, and the ARF takes the CPF. Thread sync is the commit of the last
+epoch.
+
+.. list-table:: Fail causes
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cause
+     - Epochs failed
+   * - replayed branch mispredicted, with the second checkpoint just after it
+     - epoch 1 only; fetch goes to the correct target
+   * - replayed branch mispredicted, otherwise
+     - all; fetch goes to the committed PC
+   * - invalidation or eviction of a line read speculatively by epoch *e*
+     - *e* and younger
+   * - replayed store resolving to a line read by a younger load past it
+     - the store's epoch and younger
+   * - poisoned entry reaches replay
+     - all
+   * - interrupt or debug halt request
+     - all
+   * - load partly overlapping an uncommitted older store
+     - all
+   * - scout epoch becomes the oldest
+     - all
+
+A fail restores the WRF with its NA bits from the ARF (or the CPF), together
+with the global history and the return stack, flushes the pipeline, clears the
+failed DQs, releases the failed store-queue entries and kills failed in-flight
+operations. Speculation stays off until the instruction that caused the fail
+has retired, so the oldest instruction always retires within one fill latency
+plus the pipeline depth. A fault seen by the ahead thread does not trap: the
+instruction enters the DQ poisoned. When replay reaches it, every epoch fails
+and the core re-executes without speculation, so the trap is precise. When the
+current DQ or the store queue is full, the ahead thread becomes a hardware
+scout that prefetches and ignores faults until its epoch is the oldest.
+
+Memory ordering
+---------------
+
+Stores enter the store queue in program order at E3 and are committed at W.
+Only committed entries drain to the L1D, in order, one read-modify-write per
+store because the data RAMs have no write mask. A snoop, fill or eviction that
+meets a line between a drain's read and its write waits for the write. Loads
+forward from the youngest older store that covers them; a load that only
+partly overlaps an older store waits until that store has drained.
+
+The large L1D is 8 KiB per way, so bit 12 of the set index is virtual and a
+physical line has two candidate sets. A line lives in only one of them: a miss
+probes the other set and evicts a copy found there, and a snoop probes both.
+The tags of the four ways share one RAM row. When a fill allocates, it reads
+the row again and replaces only its victim way's tag, and no other write
+reaches that row in between, so two fills to one set cannot undo each other.
+
+MMU and privilege
+-----------------
+
+The ITLB and DTLB are fully associative and miss to the shared L2 TLB, then to
+the walker. The walker reads page-table entries through the L1D, keeps non-leaf
+entries in a walk cache, and supports 4 KiB, 2 MiB and 1 GiB pages with ASIDs
+and global pages. It sets A and D with a compare-and-swap in the L1D, only for
+the oldest instruction (or for a fetch with the pipeline empty). PMP is checked
+on the physical address in E3 for loads and stores, in F2 for fetch, and on
+every page-table read. ``sfence.vma`` and writes to ``satp`` or the PMP
+registers flush the TLBs and the walk cache.
+
+Bus interface
+-------------
+
+The AXI4 master is 128 bits wide. Reads use IDs 0 to 7, one per outstanding
+read, shared by I-cache fills and prefetches, L1D fills and uncached loads.
+L1D fills ask the L2 for a unique copy, so the L2 snoops a line out of this
+core before any other agent uses it. Dirty lines leave through a four-line
+write-back buffer, which also holds back any read of a line whose write has
+not received its B response. The snoop port is handled one snoop at a time:
+both L1 caches invalidate the line, dirty data is written back, and the
+acknowledge follows the B response. The interface specification gives the
+exact behaviour at the ports.

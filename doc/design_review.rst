@@ -1,0 +1,244 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by reviewers who had no part in it and
+worked only from the requirements and the plan. A second reading of the plan
+and the requirements added the R rows. Each row gives the failing case, its
+severity, the fix now in the design, and the test or run that covers it. A
+row whose test does not exist yet says so.
+
+Ordinary operation
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - O1
+     - Simultaneous policy: DQ 0 holds one missing ``ld x5``, which replays
+       and empties the DQ while an ahead ``add x7,x5,x1`` that read x5 as NA
+       is still in flight. Thread sync fires before the add reaches W, so it
+       retires a stale operand or defers into a DQ that nothing replays.
+     - high
+     - An epoch commits only when no in-flight instruction of that epoch will
+       still defer.
+     - Not built yet (speculation control). Planned: directed test of this
+       sequence and the NA-bookkeeping proof.
+   * - O2
+     - ``addi a0,a0,8`` in slot 0 pairs with a missing ``ld`` in slot 1. The
+       one-cycle ARF copy misses slot 0's write, so after a fail a0 is never
+       incremented. The same holds for a deferred ``jalr`` link write and for
+       a replay merge in the cycle the CPF is taken.
+     - high
+     - Every one-cycle copy loads its source's next-state value, including
+       that cycle's older writes and merges.
+     - Not built yet. Planned: three directed tests, each followed by a
+       snoop that fails the epoch.
+   * - O3
+     - Simultaneous policy: a replayed ``sd`` resolves its address while an
+       ahead ``ld`` to the same address is between E2 and E3 and has not yet
+       set its alias bit. The load keeps stale data and nothing fails.
+     - high
+     - A resolving store also compares against ahead-thread loads between E2
+       and W and fails on a match.
+     - Not built yet. Planned: random aliasing-store mix under the
+       simultaneous policy and a directed test with the exact spacing.
+   * - O4
+     - ``fld f0`` misses in slot 0 with a younger ``fmadd.d`` in slot 1. If
+       the checkpoint waits for every long-latency op in flight, it waits for
+       one that cannot finish behind the held W. With a younger ``divu`` the
+       ARF would capture the younger result.
+     - medium
+     - The checkpoint waits only for older long-latency ops; younger ones
+       belong to the new epoch and write only the WRF.
+     - Not built yet. Planned: directed pairs with the cycle watchdog under
+       each policy.
+   * - O5
+     - A committed ``sw`` drains as a read-modify-write. A snoop between the
+       read and the write finds the line clean and invalidates it; the write
+       lands in an invalid way and the store is lost.
+     - medium
+     - A snoop, fill or eviction that meets a line between a drain's read
+       and its write waits for the write.
+     - Snoop model (``make model``); LSU smoke test with random snoops;
+       top-level snoop injection with the bus-side store check.
+
+Limits, errors and mode changes
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - ``ld x5`` misses and an independent ``amoadd.w`` or ``csrrw`` follows.
+       It performs inside epoch 0; a later fail re-executes it, so the AMO
+       happens twice and the CSR write survives the fail. A/D updates and
+       I/O accesses race the same way.
+     - high
+     - Side effects that a checkpoint cannot undo are performed only by the
+       oldest instruction in non-speculative mode. These instructions issue
+       alone with the pipeline empty; I/O accesses go out only when oldest.
+     - Serializing issue is in the pipeline now. Speculative directed tests
+       not built yet.
+   * - L2
+     - A missing load gives the base of a deferred ``lw``, which turns out at
+       replay to address a device register. The read goes out in an
+       uncommitted epoch and a later fail repeats it.
+     - high
+     - A replayed access that resolves to an I/O region fails every epoch and
+       re-executes without speculation.
+     - Not built yet. Planned: directed test with a bus-side count of device
+       reads.
+   * - L3
+     - The committed store at the SQ head misses and its write-allocate fill
+       returns SLVERR. The drain retries forever or the store vanishes
+       silently.
+     - high
+     - The store is dropped, ``mlnerr`` bit 0 is set and the bus-error
+       interrupt is raised.
+     - LSU smoke test with error beats. Top-level test not written yet.
+   * - L4
+     - Two agents contend for a lock line; each unique fill for a store, AMO
+       or SC is snooped away before it is used. Livelock.
+     - high
+     - A snooped fill still allocates and performs its oldest waiting access
+       before the line is invalidated.
+     - Snoop model; LSU smoke test. Top-level test not written yet.
+   * - L5
+     - While DQ 0 replays, an epoch-0 result merges x7 in the cycle that a
+       mispredicted deferred branch fails epoch 1 and restores the WRF from
+       the CPF. The WRF takes the old copy and x7 stays NA forever.
+     - high
+     - The restore takes the CPF's next-state value, as in O2.
+     - Not built yet. Planned: directed test and the NA assertion at thread
+       sync.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Only a branch with the checkpoint just after it restarts at its own
+       target; with one load-dependent branch per iteration, later
+       mispredicts restart at the committed PC. The small build has no second
+       checkpoint.
+     - high
+     - The free checkpoint goes to the first low-confidence deferred branch
+       and is free again when the older epoch commits. The latency is
+       counted in two hpm event pairs, one per restart point.
+     - Not built yet. Planned: redirect-latency measurement in both builds.
+   * - B2
+     - Four independent DRAM loads per iteration: misses beyond the eighth
+       defer without a request and are fetched one at a time at replay, so
+       the cycle ratio is about 0.7 and 1.4 MSHRs are busy.
+     - high
+     - A load that misses with every MSHR busy holds the ahead thread until
+       one frees; replay takes the pipeline as soon as the DQ head is ready.
+     - Not built yet. Planned: the cycle-ratio and MSHR targets.
+   * - B3
+     - One register-state unit of about 70K cells is too large to place and
+       route on a 24 GB machine.
+     - high
+     - Integer and FP register state are separate modules and layout units.
+     - Separate module built (``mln_regstate_int``). Cell report not run
+       yet.
+   * - B4
+     - With bit 12 virtual the tag is 28 bits, so a 128 x 28 tag way is built
+       from flops and the caches grow to 50K to 80K cells.
+     - high
+     - The four ways' tags share one row, so each tag array is one macro.
+     - Built in both caches. Cell report not run yet.
+   * - B5
+     - One 1R1W PHT cannot serve bi-mode, which reads a choice and a
+       direction counter in different rows.
+     - medium
+     - Choice and direction tables are separate arrays.
+     - Built in fetch; fetch smoke test.
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Loads A and B miss in one L1D set and read the same tag row. Fill A
+       writes its tag into way 0; fill B then writes back the row it read,
+       with its own tag in way 1 and the old tag P in way 0. A load of P hits
+       A's data.
+     - high
+     - A fill reads the tag row again when it allocates and replaces only its
+       victim way; no other write reaches that row in between.
+     - LSU smoke test with misses to one set. Directed top-level test not
+       written yet.
+   * - R2
+     - A dirty line is evicted (or its synonym copy is evicted), and a new
+       miss reads it while the write-back is still in flight. AXI does not
+       order the read behind the write, so the L2 returns old data.
+     - high
+     - A line read from either L1 waits while a write-back of the same line
+       has not received its B response.
+     - Snoop model. Bus interface not built yet.
+   * - R3
+     - Two cores defer loads X and Y in opposite orders. Each core's snoop
+       meets a fill whose oldest waiting access is a deferred load that
+       replays only after the other fill, which waits for the other core's
+       acknowledge. Deadlock.
+     - high
+     - A snoop waits only for an access that depends on no other fill (the
+       oldest non-speculative access, the DQ head or the SQ head). Otherwise
+       the fill allocates, the line is invalidated and acknowledged, and the
+       deferred load misses again at replay.
+     - Snoop model. Speculation control not built yet.
+   * - R4
+     - The core evicted a clean line; the L2 still lists it as owner and
+       snoops it for another core while the core's new read of the line is
+       queued behind that request. The snoop waits for the fill, the fill
+       waits for the acknowledge.
+     - high
+     - A snoop that meets a fill with no data yet is acknowledged at once.
+       The L2 holds snoops to a line from its first read beat until the last.
+     - Snoop model; LSU smoke test. Top-level test not written yet.
+   * - R5
+     - Three cores run an LR/SC lock loop on one line. Every LR's line is
+       snooped away before the SC, so every SC fails and no core takes the
+       lock.
+     - high
+     - After an LR, snoops to the reserved line are held until the SC or for
+       at most 128 cycles.
+     - Snoop model. Top-level test not written yet.
+   * - R6
+     - After a ``satp`` write a load misses every TLB level and its three
+       PTEs and its data are in DRAM. An interrupt pending from the start of
+       the walk waits about 800 cycles, past the 512-cycle bound.
+     - high
+     - A pending interrupt cancels a load, fetch or walk that is still
+       waiting and is taken at that instruction; the fill completes as a
+       prefetch.
+     - Not run yet. Planned: top-level interrupt-latency test with cold
+       walks.

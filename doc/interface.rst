@@ -1,0 +1,442 @@
+Interface specification
+=======================
+
+This page gives everything a user or a testbench sees at the boundary of
+``mln_core``: its ports, the bus and snoop protocols, the retire trace, the
+control and status registers, and the outcome wherever two requests can meet on
+one address or resource. Types named here are declared in ``mln_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk_i``
+     - in
+     - logic
+     - Core and bus clock, 400 MHz target.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous reset, active low. Released inside the core through a
+       two-flop synchronizer.
+   * - ``hart_id_i``
+     - in
+     - ``xlen_t``
+     - Value of ``mhartid``. Must be stable while the core is out of reset.
+   * - ``boot_addr_i``
+     - in
+     - ``paddr_t``
+     - Physical address of the first instruction after reset, in M mode.
+       Must be stable while the core is out of reset.
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 master request channels (AW, W, AR valid and payload; B and R
+       ready).
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 master response channels (AW, W, AR ready; B and R valid and
+       payload).
+   * - ``snoop_valid_i``
+     - in
+     - logic
+     - Invalidation snoop request from the L2.
+   * - ``snoop_ready_o``
+     - out
+     - logic
+     - The core accepts the snoop in a cycle with valid and ready high.
+   * - ``snoop_line_i``
+     - in
+     - ``line_addr_t``
+     - Physical line address (address bits 39 to 6) of the snoop.
+   * - ``snoop_ack_o``
+     - out
+     - logic
+     - One-cycle pulse, exactly once per accepted snoop, in acceptance
+       order.
+   * - ``irq_mtimer_i``
+     - in
+     - logic
+     - Machine timer interrupt level (``mip.MTIP``).
+   * - ``irq_msoft_i``
+     - in
+     - logic
+     - Machine software interrupt level (``mip.MSIP``).
+   * - ``irq_mext_i``
+     - in
+     - logic
+     - Machine external interrupt level (``mip.MEIP``).
+   * - ``irq_sext_i``
+     - in
+     - logic
+     - Supervisor external interrupt level, ORed into ``mip.SEIP``.
+   * - ``debug_req_i``
+     - in
+     - logic
+     - Debug halt request. Debug mode is not built yet and the input is
+       ignored (see the known issues).
+   * - ``trace_o``
+     - out
+     - ``trace_t``
+     - Retire trace, for verification only. Synthesis may leave it
+       unconnected.
+
+The interrupt inputs are levels and must be synchronous to ``clk_i``. The
+parameter ``Build`` selects the large (``BuildLarge``) or small
+(``BuildSmall``) build.
+
+Clock and reset
+---------------
+
+The core has one clock and one reset domain. While ``rst_ni`` is low, and for
+two cycles after it rises, every valid and ready output (``axi_req_o``
+``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready``, ``r_ready``, and
+``snoop_ready_o``, ``snoop_ack_o``) is low, so no transfer is accepted while the
+logic behind the port is in reset. Inputs are ignored during that time. Every
+control register is reset. RAM contents are not; every array that holds valid
+bits keeps them in flops, which are cleared by the reset.
+
+After reset the core fetches its first instruction from ``boot_addr_i`` in
+M mode with ``mstatus`` and the other CSRs at their reset values. A transfer
+the environment offers in the first cycle after the release is accepted
+normally. Asserting reset in the middle of traffic abandons every outstanding
+transaction; the environment must reset its side of the bus at the same time.
+
+Memory map and attributes
+-------------------------
+
+Physical addresses are 40 bits wide (``PaWidth``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Attributes
+   * - ``0x00_0000_0000`` to ``0x00_7FFF_FFFF``
+     - I/O: uncached, never accessed speculatively, every access is made
+       exactly once and only when its instruction is the oldest in the core.
+       AMOs, LR and SC to this range raise an access fault.
+   * - ``0x00_8000_0000`` to ``0xFF_FFFF_FFFF``
+     - Main memory: cacheable, write-back, coherent through the snoop port.
+
+Which addresses exist is decided by the system. An access that the bus answers
+with SLVERR or DECERR gives an access fault to the instruction that needed it
+(see `Errors`_).
+
+AXI4 master
+-----------
+
+The master uses 128-bit data, 40-bit addresses and 4-bit IDs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transaction
+     - Channel use
+   * - Line fill (I-cache, L1D, page-table walk through the L1D)
+     - AR with ``len`` 3, ``size`` 4 (16 bytes), ``burst`` INCR, the
+       line-aligned address, four R beats in address order.
+       ``ar.user[0]`` is 1 for L1D fills, asking the L2 for a unique copy,
+       and 0 for I-cache fills and prefetches.
+   * - Uncached load
+     - AR with ``len`` 0, ``size`` equal to the access size, the exact
+       address; one R beat, data in its byte lanes.
+   * - Write-back of a dirty line
+     - AW with ``len`` 3, ``size`` 4, INCR; four W beats with every strobe
+       set; one B response.
+   * - Uncached store
+     - AW with ``len`` 0, ``size`` equal to the access size; one W beat with
+       the strobes of the stored bytes; one B response.
+
+At most eight reads are outstanding, each with its own ID (0 to 7); an ID is
+reused only after the last beat of its previous read. Responses may return in
+any order across IDs. Writes use IDs 8 to 15, at most four write-back lines and
+one uncached store outstanding. ``lock`` is 0, ``cache`` is ``0011`` for
+cacheable transactions and ``0000`` for uncached ones, ``prot`` bit 2 marks
+I-cache fills and prefetches, and its other bits are 0.
+
+A read is never issued for a line that is waiting in the write-back buffer or
+whose write-back has not received its B response, because AXI does not order
+reads against writes: the read waits until the B response has arrived.
+
+Snoop port
+----------
+
+The L2 keeps the core's L1 contents by line and sends an invalidation snoop
+(``snoop_line_i``) before any other agent reads or writes a line the core may
+hold. The core acknowledges every accepted snoop with one ``snoop_ack_o`` pulse
+once the line is invalid in both L1 caches and, if it was dirty, its write-back
+has received its B response. A snoop to a line the core does not hold is
+acknowledged as well. The core handles one snoop at a time: ``snoop_ready_o``
+stays low from an accepted snoop until its acknowledge.
+
+The core's own I-cache counts as another agent. Before the L2 answers an
+I-cache fill (``ar.user[0]`` = 0, ``ar.prot[2]`` = 1) of a line that the L1D may
+hold, it snoops the line out of the core, so stores made before a ``fence.i``
+reach the instructions fetched after it. The I-cache fill has received no data
+at that point, so the snoop does not wait for it.
+
+The L2 must keep two rules. Once it has returned the first read beat of a line
+to the core, it holds snoops to that line until the core has accepted the last
+beat. It never needs a snoop acknowledge to return data for a read of the core
+that it has already started to serve.
+
+The outcome where a snoop meets other work on the same line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Snoop meets
+     - Outcome
+   * - a fill that has received no data yet
+     - The line is not present, so the snoop is acknowledged at once. The
+       fill allocates later as usual.
+   * - a fill that has received data
+     - The snoop waits until the fill has allocated and performed its oldest
+       waiting access (load, store, AMO or SC), then invalidates the line.
+       Each fill therefore makes progress even when every fill is snooped.
+   * - a store between its read and its write in the L1D
+     - The snoop waits for the write, then invalidates; the store is in the
+       write-back.
+   * - a line in the write-back buffer or awaiting its B response
+     - The acknowledge waits for the B response.
+   * - a line reserved by LR
+     - The snoop is held until the SC completes or 128 cycles have passed,
+       then invalidates the line, which clears the reservation.
+   * - a clean or dirty line in the L1D, or a line in the I-cache
+     - The line is invalidated in both candidate sets of each cache; dirty
+       data is written back first.
+
+Requests that meet on one address
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - a load and an older store to the same bytes
+     - The load returns the youngest older store's data (forwarding).
+   * - a load that partly overlaps an older store
+     - The load waits until the store has been written to the L1D.
+   * - a store and a younger load, both to I/O
+     - They reach the bus in program order, each exactly once.
+   * - two misses to one line
+     - They share one fill (one MSHR per line).
+   * - two misses to one set
+     - Each fill replaces only its own victim way's tag.
+   * - a miss to a line whose other candidate set holds it (synonym)
+     - The other copy is evicted, written back if dirty, and the fill waits
+       for that write's B response.
+   * - a pending interrupt and a load waiting for a miss or a page-table
+       walk, or a fetch waiting for the I-cache or ITLB
+     - The interrupt is taken at that instruction, which does not execute;
+       the fill completes as a prefetch.
+   * - a pending interrupt and an uncached access, AMO, LR, SC or A/D
+       update already sent
+     - The access completes and its instruction retires, then the interrupt
+       is taken.
+
+Errors
+------
+
+A read response with SLVERR or DECERR on any beat of a line fill leaves the
+line unallocated. The load, fetch or walk that needed the line takes an access
+fault (load access fault, instruction access fault, or the access fault of the
+access that caused the walk). A committed store cannot fault; if its
+write-allocate fill errs, the store is dropped, ``mlnerr`` bit 0 is set and the
+bus-error interrupt is raised. A B response with an error to a
+write-back sets ``mlnerr`` bit 1 and raises the same interrupt. An uncached load or store that gets an
+error takes a load or store access fault.
+
+Retire trace
+------------
+
+``trace_o`` carries, every cycle, two retire records (slot 0 older), one late
+register write, one drain record and one speculation event.
+
+.. list-table:: ``trace_retire_t``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The slot retired an instruction or took a trap this cycle.
+   * - ``behind``, ``epoch``
+     - Thread and epoch of the record. Zero while speculation is off.
+   * - ``seq``
+     - Sequence number, one more than the previous record's, wrapping.
+   * - ``pc``, ``insn``
+     - PC and instruction bits as fetched (16-bit instructions
+       zero-extended). ``insn`` is 0 for an interrupt.
+   * - ``priv``
+     - Privilege the instruction executed in.
+   * - ``rd_write``, ``rd_fp``, ``rd``, ``rd_wdata``
+     - Register write. Never set for ``x0``.
+   * - ``rd_late``
+     - The write comes later in ``late`` with the same ``seq`` (divide).
+   * - ``mem_write``, ``mem_vaddr``, ``mem_size``, ``mem_wdata``
+     - Memory write of a store, AMO or successful SC: virtual address, size
+       and value written.
+   * - ``trap``, ``interrupt``, ``cause``, ``tval``
+     - The instruction at ``pc`` did not retire and a trap was taken with
+       this cause and value.
+
+``drain`` reports every store as it is written into the L1D or sent to I/O:
+the physical address of its 8-byte word, the byte mask and the data in place.
+``spec_event`` reports commits and fails of epochs.
+
+Control and status registers
+----------------------------
+
+The core implements the machine and supervisor CSRs of the RISC-V privileged
+architecture for RV64 with Sv39, and these choices where the architecture
+leaves one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - CSR
+     - Behaviour
+   * - ``misa``
+     - Reads RV64 with A, C, I, M, S and U. Writes are ignored.
+   * - ``mvendorid``, ``marchid``, ``mimpid``, ``mconfigptr``
+     - Read 0.
+   * - ``mstatus``, ``sstatus``
+     - UXL and SXL read 2. FS and SD read 0 until the FPU is built.
+       MPP holds only legal modes.
+   * - ``mtvec``, ``stvec``
+     - Direct and vectored modes. In vectored mode interrupts go to
+       base + 4 x cause.
+   * - ``satp``
+     - Bare and Sv39 modes, 16-bit ASID. A write of another mode leaves the
+       register unchanged.
+   * - ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``
+     - 16 entries, granularity 4 bytes, OFF, TOR, NA4 and NAPOT, lock.
+       Writes to locked entries are ignored.
+   * - ``mcycle``, ``minstret``, ``mhpmcounter3`` to ``mhpmcounter10``
+     - 64-bit counters, stopped by ``mcountinhibit``. ``mhpmevent3`` to
+       ``mhpmevent10`` select an event of the table below. Counters 11 to 31
+       and their event registers read 0.
+   * - ``cycle``, ``instret``, ``hpmcounterN``
+     - Read-only copies, allowed in S and U mode by ``mcounteren`` and
+       ``scounteren``.
+   * - ``time``
+     - Not implemented: an access is an illegal instruction, which M-mode
+       software may emulate.
+   * - ``mlnspec`` (``0x7C0``)
+     - Speculation policy, bits 1 to 0: 0 off, 1 exclusive, 2 simultaneous.
+       Resets to off. A write of 3 is ignored. The small build reads 2 back
+       as 1. Writing it is serializing.
+   * - ``mlnerr`` (``0x7C1``)
+     - Bus error status. Bit 0: a committed store was dropped after its fill
+       erred. Bit 1: a write response carried an error. Write 1 to clear.
+       While any bit is set, interrupt 16 is pending in ``mip``.
+
+The interrupt with cause 16 (bus error) is enabled by ``mie`` bit 16 and can
+be delegated with ``mideleg`` bit 16. Its priority is below every standard
+interrupt.
+
+Trap values
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - ``tval``
+   * - illegal instruction
+     - the instruction bits as fetched
+   * - breakpoint (``ebreak``)
+     - the PC of the ``ebreak``
+   * - address misaligned, access fault, page fault on a load, store or AMO
+     - the virtual address of the access
+   * - instruction access or page fault
+     - the virtual address of the faulting halfword (the PC, or PC + 2 for a
+       32-bit instruction whose second half is on the faulting page)
+   * - ecall, interrupts
+     - 0
+
+Every load, store, AMO, LR and SC that is not naturally aligned raises an
+address-misaligned exception. Hardware sets the A and D bits of page-table
+entries.
+
+Performance events
+------------------
+
+Each ``mhpmeventN`` selects one of these events; the counter adds the event's
+increment every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Value
+     - Event
+     - Increment per cycle
+   * - 1 to 4
+     - cycles in non-speculative, speculative, re-execute, scout mode
+     - 1
+   * - 5, 6
+     - checkpoint takes, commits
+     - count
+   * - 7 to 12
+     - fails by mispredict, snoop, alias, poison, interrupt, other
+     - count
+   * - 13, 14
+     - instructions deferred, replayed
+     - count
+   * - 15
+     - scout entries
+     - count
+   * - 16
+     - cascaded pairs issued
+     - count
+   * - 17
+     - MSHRs busy
+     - number busy
+   * - 18
+     - cycles with at least one L1D miss outstanding
+     - 1
+   * - 19, 20
+     - deferred-mispredict redirect latency and count, restart at the
+       checkpoint after the branch
+     - cycles, count
+   * - 21, 22
+     - deferred-mispredict redirect latency and count, restart at the
+       committed PC
+     - cycles, count
+   * - 23 to 26
+     - L1D misses, L1I misses, DTLB misses, ITLB misses
+     - count
+   * - 27
+     - branch mispredicts resolved in E1
+     - count
+   * - 28
+     - cycles with two instructions issued
+     - 1
+   * - 29
+     - load-use bubbles
+     - count
+   * - 30
+     - stores drained into the L1D
+     - count
+   * - 31
+     - page-table walks
+     - count
+
+Events 2 to 15 and 19 to 22 belong to speculation control and stay 0 until it
+is built. Until then every cycle is non-speculative and event 1 counts every
+cycle.

@@ -1,0 +1,126 @@
+Test plan
+=========
+
+The core is verified at the top level by the class-based testbench in
+``dv/tb``: directed and generated programs run on ``mln_core`` against an AXI
+memory model, every retired instruction is compared with the reference
+simulator's commit log, and the bus-side model checks what leaves the core.
+The hardest units also have a smoke test of their own in ``dv/unit``. The
+tables below list what each area must show, the test that shows it and the
+cover points that must be hit. A row marked *planned* has no test yet.
+
+Programs and checks
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Area
+     - Test
+     - Cover points
+   * - Integer instructions, RVC
+     - directed cases per instruction class with edge values; generated
+       dependent chains
+     - every opcode and RVC form retired in both slots
+   * - Pairing and cascade
+     - dependent add-pair kernel; generated pairs
+     - cascaded pair issued; load-use bubble; pair split by a structural
+       conflict
+   * - Bypass
+     - generated back-to-back dependencies
+     - forwarding from E1, E2, E3 and W to each operand
+   * - Branches and prediction
+     - directed jumps, calls and returns deeper than 16, indirect jumps;
+       mispredict-biased generator
+     - mispredict in each slot; return-stack overflow; BTB hit of each kind
+   * - Multiply and divide
+     - directed edge values; generated mix
+     - divide completing while W writes; divide flushed by a trap
+   * - Loads and stores
+     - directed sizes and forwarding patterns; miss-heavy generator
+     - forward from each SQ age; partial overlap wait; SQ full; all MSHRs
+       busy; eviction of a dirty line; synonym eviction; two fills to one set
+   * - Atomics
+     - directed AMOs and LR/SC loops; generated AMO mix
+     - SC success and failure; reservation cleared by a snoop; LR snoop hold
+       expiring
+   * - Traps and privilege
+     - directed traps and returns in M, S and U with delegation; illegal
+       instructions; CSR access checks
+     - each exception cause; delegated and non-delegated; vectored mode
+   * - Virtual memory
+     - directed Sv39 programs with each page size; page-table edits with
+       ``sfence.vma``; A/D updates
+     - each page-fault condition; walk-cache hit; ASID flush keeping global
+       pages
+   * - PMP
+     - directed TOR, NA4, NAPOT and lock cases
+     - fetch, load, store and page-table access denied
+   * - Interrupts
+     - deterministic interrupts through the CLINT and the interrupt device;
+       interrupt-latency test with cold walks
+     - interrupt during a miss, a walk, a divide and ``wfi``; latency below
+       512 cycles
+   * - Bus and snoops
+     - AXI model in random-latency mode with reordering, SLVERR regions and
+       snoop injection
+     - snoop meeting a fill before and after data, a drain, the write-back
+       buffer and a reservation; SLVERR on a fill and on a write-back
+   * - Reset
+     - reset in mid-traffic, random initial state, access in the first cycle
+       after reset
+     - every valid output low in reset
+   * - Speculation (planned)
+     - every program under the exclusive and simultaneous policies; the
+       corner cases of the requirements
+     - each mode; each fail cause; checkpoint take in each slot
+
+Design-review cases
+-------------------
+
+Each case of the design review becomes a directed test; the review table
+names the test that covers each one or says that it is still to be written.
+The cases of the second reading are:
+
+* two misses to one L1D set, each filling a different way, followed by loads
+  of both lines and of the line each replaced;
+* a dirty line evicted and read again at once, and the same through a synonym
+  mapping, with the AXI model returning the old data when a read overtakes a
+  write;
+* two cores deferring loads in opposite orders (planned: needs a two-core
+  memory model);
+* a snoop to a line whose new fill has received no data, with an L2 that
+  serves the fill only after the acknowledge;
+* three cores in an LR/SC lock loop with snoops on every fill (planned: needs
+  a multi-core memory model);
+* an interrupt raised while a load walks three levels of cold page tables in
+  DRAM.
+
+Performance targets
+-------------------
+
+Each target is read from the hpm counters against the memory model in its
+fixed-latency mode (20-cycle L2 hits, 200-cycle DRAM) and printed with the
+requirement next to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Target
+     - Requirement
+     - Make target
+   * - Four-loads kernel, exclusive policy, cycles relative to speculation
+       off
+     - at most 0.6
+     - ``make target-mlp``
+   * - Same kernel, MSHRs busy on average while misses are outstanding
+     - at least 6
+     - ``make target-mlp``
+   * - Dependent add-pair kernel, IPC
+     - at least 1.7
+     - ``make target-ipc``
+   * - Deferred mispredict to first correct-path fetch
+     - at most 10 cycles
+     - ``make target-redirect``
