@@ -430,9 +430,7 @@ module mln_core #(
       .hpm_o                (lsu_hpm)
   );
 
-  mln_mmu #(
-      .Cfg(Cfg)
-  ) u_mmu (
+  mln_mmu u_mmu (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
       .csr_ctx_i            (csr_ctx),
