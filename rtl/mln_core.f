@@ -42,14 +42,15 @@ rtl/issue/mln_issue_retire.sv
 rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_trace.sv
 rtl/regstate/mln_regstate_int.sv
-rtl/lsu/mln_lsu_dcache.sv
-rtl/lsu/mln_lsu_sq.sv
-rtl/lsu/mln_lsu_mshr.sv
-rtl/lsu/mln_lsu_seq.sv
-rtl/lsu/mln_lsu_pipe.sv
-rtl/lsu/mln_lsu_drain.sv
-rtl/lsu/mln_lsu_ptw.sv
 rtl/lsu/mln_lsu.sv
+rtl/lsu/mln_lsu_dcache.sv
+rtl/lsu/mln_lsu_drain.sv
+rtl/lsu/mln_lsu_mshr.sv
+rtl/lsu/mln_lsu_pipe.sv
+rtl/lsu/mln_lsu_ptw.sv
+rtl/lsu/mln_lsu_seq.sv
+rtl/lsu/mln_lsu_sq.sv
+rtl/lsu/mln_lsu_uncached.sv
 rtl/biu/mln_biu.sv
 rtl/biu/mln_biu_read.sv
 rtl/biu/mln_biu_snoop.sv

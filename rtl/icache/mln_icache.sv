@@ -276,6 +276,7 @@ module mln_icache #(
 
   // Miss registers
   mshr_mask_t                           mshr_busy;
+  mshr_mask_t                           mshr_has_data;
   line_addr_t         [IcacheMshrs-1:0] mshr_line;
   set_index_t         [IcacheMshrs-1:0] mshr_set;
   icache_way_t        [IcacheMshrs-1:0] mshr_way;
@@ -614,6 +615,7 @@ module mln_icache #(
       .alloc_prefetch_i  (!demand_alloc),
       .free_index_o      (mshr_free_index),
       .busy_o            (mshr_busy),
+      .has_data_o        (mshr_has_data),
       .line_o            (mshr_line),
       .set_o             (mshr_set),
       .way_o             (mshr_way),
@@ -652,22 +654,23 @@ module mln_icache #(
   mln_icache_snoop #(
       .Sets(Sets)
   ) u_snoop (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .running_i     (running_q),
-      .snoop_valid_i (snoop_valid_i),
-      .snoop_ready_o (snoop_ready_o),
-      .snoop_line_i  (snoop_line_i),
-      .snoop_done_o  (snoop_done_o),
-      .mshr_busy_i   (mshr_busy),
-      .mshr_line_i   (mshr_line),
-      .read_request_o(snoop_wants_read),
-      .read_set_o    (snoop_read_set),
-      .read_grant_i  (snoop_read),
-      .tag_rdata_i   (tag_rdata),
-      .clear_o       (snoop_clear),
-      .clear_set_o   (snoop_clear_set),
-      .clear_ways_o  (snoop_clear_ways)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .running_i      (running_q),
+      .snoop_valid_i  (snoop_valid_i),
+      .snoop_ready_o  (snoop_ready_o),
+      .snoop_line_i   (snoop_line_i),
+      .snoop_done_o   (snoop_done_o),
+      .mshr_busy_i    (mshr_busy),
+      .mshr_has_data_i(mshr_has_data),
+      .mshr_line_i    (mshr_line),
+      .read_request_o (snoop_wants_read),
+      .read_set_o     (snoop_read_set),
+      .read_grant_i   (snoop_read),
+      .tag_rdata_i    (tag_rdata),
+      .clear_o        (snoop_clear),
+      .clear_set_o    (snoop_clear_set),
+      .clear_ways_o   (snoop_clear_ways)
   );
 
   // ---------------------------------------------------------------------------

@@ -25,6 +25,7 @@ module mln_icache_mshr #(
     input logic alloc_prefetch_i,
     output mln_fetch_pkg::icache_mshr_index_t free_index_o,
     output logic [Entries-1:0] busy_o,
+    output logic [Entries-1:0] has_data_o,
     output mln_pkg::line_addr_t [Entries-1:0] line_o,
     output logic [Entries-1:0][SetIndexWidth-1:0] set_o,
     output mln_fetch_pkg::icache_way_t [Entries-1:0] way_o,
@@ -72,6 +73,7 @@ module mln_icache_mshr #(
   logic        [Entries-1:0] prefetch_q;
   logic        [Entries-1:0] no_alloc_q;
   logic        [Entries-1:0] error_q;
+  logic        [Entries-1:0] has_data_q;
 
   // Free entry
   always_comb begin
@@ -87,8 +89,9 @@ module mln_icache_mshr #(
   end
 
   assign line_o = line_q;
-  assign set_o  = set_q;
-  assign way_o  = way_q;
+  assign has_data_o = has_data_q;
+  assign set_o = set_q;
+  assign way_o = way_q;
 
   // Request presented to the bus, demand misses first
   logic               present_q;
@@ -193,6 +196,7 @@ module mln_icache_mshr #(
       prefetch_q <= '0;
       no_alloc_q <= '0;
       error_q    <= '0;
+      has_data_q <= '0;
     end else begin
       if (accepted) begin
         state_q[present_index_q] <= MshrFill;
@@ -200,6 +204,7 @@ module mln_icache_mshr #(
 
       if (fill_beat_valid_i) begin
         error_q[beat_index] <= beat_error;
+        has_data_q[beat_index] <= 1'b1;
         if (fill_beat_i.last) begin
           state_q[beat_index] <= (beat_error || no_alloc_q[beat_index]) ? MshrFree : MshrTagRead;
         end
@@ -228,6 +233,7 @@ module mln_icache_mshr #(
         prefetch_q[free_index_o] <= alloc_prefetch_i;
         no_alloc_q[free_index_o] <= 1'b0;
         error_q[free_index_o]    <= 1'b0;
+        has_data_q[free_index_o] <= 1'b0;
       end
     end
   end

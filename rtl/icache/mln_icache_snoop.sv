@@ -4,8 +4,10 @@
 
 // A snoop reads the tag row of every set that can hold the line, one read per
 // candidate set, and clears the matching ways the cycle after each read, so
-// the compare of one set overlaps the read of the next. A snoop to a line that
-// a fill still owns is not accepted until the fill has finished.
+// the compare of one set overlaps the read of the next. A snoop to a line whose
+// fill has received data waits until that fill has written its tag, so the new
+// copy is invalidated too. A fill that has received nothing does not hold the
+// snoop, because the L2 may serve that fill only after the acknowledge.
 module mln_icache_snoop #(
     parameter int unsigned Sets = 128,
     localparam int unsigned SetIndexWidth = $clog2(Sets),
@@ -23,6 +25,7 @@ module mln_icache_snoop #(
 
     // Lines that fills own
     input logic                [Mshrs-1:0] mshr_busy_i,
+    input logic                [Mshrs-1:0] mshr_has_data_i,
     input mln_pkg::line_addr_t [Mshrs-1:0] mshr_line_i,
 
     // Tag RAM port
@@ -58,7 +61,8 @@ module mln_icache_snoop #(
   always_comb begin
     conflict = 1'b0;
     for (int index = 0; index < Mshrs; index++) begin
-      conflict = conflict || (mshr_busy_i[index] && (mshr_line_i[index] == snoop_line_i));
+      conflict = conflict || (mshr_busy_i[index] && mshr_has_data_i[index]
+                              && (mshr_line_i[index] == snoop_line_i));
     end
 
     // The page offset gives the low set bits; bit 12 takes both values
