@@ -1,0 +1,829 @@
+Testbench
+=========
+
+Commit log
+----------
+
+The reference simulator writes one line per architectural event, in program
+order, and the scoreboard compares the core's retire trace with it. Fields are
+separated by one space and every number is lower-case hexadecimal without a
+prefix.
+
+A retired instruction is written as::
+
+   I <pc:16> <insn:8> <priv> [x<n>=<value:16>]... [m<bytes>@<vaddr:16>=<value:16>]...
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``pc``
+     - Virtual address of the instruction, 16 digits.
+   * - ``insn``
+     - Encoding as fetched, 8 digits. A compressed instruction is its 16-bit
+       encoding zero-extended (``00004501``), not its expansion.
+   * - ``priv``
+     - Privilege the instruction ran in: ``M``, ``S`` or ``U``.
+   * - ``x<n>=<value>``
+     - Integer register write, ``n`` in decimal. Writes to x0 are never listed.
+       A write is listed even when the value does not change.
+   * - ``m<bytes>@<vaddr>=<value>``
+     - Memory write of 1, 2, 4 or 8 bytes at a virtual address, the value
+       zero-extended to 16 digits. Stores, AMOs and successful SCs write
+       memory. LR, failed SCs and loads do not.
+
+A trap taken instead of retiring the instruction at ``pc`` is written as::
+
+   T <pc:16> <cause:16> <tval:16>
+
+``cause`` is the value written to ``mcause`` or ``scause``, with bit 63 set for
+interrupts. ``tval`` is the value written to ``mtval`` or ``stval``. For an
+interrupt, ``pc`` is the instruction that was about to execute. A fault on an
+instruction fetch has no matching fetch, so its ``pc`` is the faulting address.
+
+For example, a load, a store, an AMO and an illegal instruction::
+
+   I 0000000080000194 00358613 M x12=0000000000000008
+   I 0000000080000096 0062b023 M m8@0000000002004000=ffffffffffffffff
+   I 000000008000038c 005aa02f M m4@0000000080000480=0000000000000015
+   T 00000000800001a2 0000000000000002 00000000ffffffff
+
+Counter reads
+-------------
+
+Counter values differ between QEMU and the core, so the scoreboard does not
+compare the register value written by a CSR instruction whose CSR address is
+0xB00 to 0xB1F (``mcycle``, ``minstret``, ``mhpmcounter3`` to 31) or 0xC00 to
+0xC1F (``cycle``, ``time``, ``instret``, ``hpmcounter3`` to 31). It finds them
+from the ``insn`` field. The instruction, its destination register and its
+trap behaviour are still compared.
+
+Programs must keep such values out of every other compared state. A value read
+from a counter is never used by arithmetic, stored or branched on. The kernels
+read ``mcycle`` and ``minstret`` into s8 to s11 at their start and end, and
+nothing reads those registers afterwards. Programs never load CLINT ``mtime``.
+Identification CSRs (``mvendorid``, ``marchid``, ``mimpid``, ``mconfigptr``)
+are read into x0 only.
+
+Interrupt programs
+------------------
+
+Interrupt timing differs between QEMU and the core, so an interrupt program
+makes every interrupt pending while it cannot be taken and then opens it at a
+chosen instruction. The usual sequence is:
+
+1. With ``mstatus.MIE`` clear, set the enable bit in ``mie`` and raise the
+   source through the CLINT (``msip`` = 1, or ``mtimecmp`` = 0).
+2. ``wfi``, which returns at once because the interrupt is pending.
+3. ``csrsi mstatus, 8``. The interrupt is taken at the next instruction, which
+   is then the ``pc`` of the ``T`` line.
+
+The default handler clears ``msip`` or sets ``mtimecmp`` to all ones, so the
+source is gone when it returns. An interrupt pending in U-mode or S-mode is
+taken at the first instruction after the ``mret`` that enters that mode.
+
+Test programs
+-------------
+
+Programs are single assembly (``.S``) or C files in ``dv/tests/cases/``. They
+are linked with ``dv/sw/crt0.S`` and ``dv/sw/link.ld`` and include
+``dv/sw/mln_test.h``. The toolchain is ``riscv64-unknown-elf-gcc`` with
+``-march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib
+-nostartfiles -static``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Result
+   * - ``make sw``
+     - ELF, images and disassembly of every case in ``build/sw/``.
+   * - ``make build/sw/NAME.commits``
+     - Reference commit log of one case from QEMU.
+   * - ``make refcheck``
+     - Every case built, run in QEMU to a pass and converted. Prints one
+       ``PASS``/``FAIL`` line per case and ``refcheck: N passed, N failed``.
+
+Each case gives these files in ``build/sw/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``NAME.elf``
+     - Linked program.
+   * - ``NAME.bin``
+     - Flat little-endian image of RAM from 0x8000_0000 to the end of
+       ``.data``.
+   * - ``NAME.hex``
+     - The same image as 64-bit words for ``$readmemh``, one per line. Line
+       ``n`` holds bytes ``8n`` to ``8n+7`` of the image, byte ``8n`` in bits
+       7:0.
+   * - ``NAME.commits``
+     - Reference commit log.
+   * - ``NAME.uart``
+     - UART output in QEMU.
+   * - ``NAME.dis``
+     - Disassembly.
+
+The testbench must load the image at 0x8000_0000 and clear the rest of RAM to
+zero, as QEMU does. ``.bss``, the stack and the kernels' large arrays are not in
+the image and rely on this.
+
+Start-up and the default trap handler
+-------------------------------------
+
+``crt0.S`` starts at 0x8000_0000 in M-mode. It clears x1 to x31, points
+``mtvec`` at the default handler, clears ``mie`` and ``mscratch``, opens all
+memory to S and U with PMP entry 0, writes all ones to CLINT ``mtimecmp`` and 0
+to ``msip``, sets ``gp`` and ``sp`` (16 KiB stack) and calls ``main``. When
+``main`` returns, 0 passes and any other value fails with that code.
+
+The default handler records ``mcause``, ``mepc`` and ``mtval`` in
+``mln_trap_frame`` and counts traps there. It clobbers ``mscratch``. What it
+does next is chosen by the program through the frame's resume word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Resume word
+     - Action
+   * - ``MLN_RESUME_NONE`` (0)
+     - Fail with code 0x100 plus the cause. This is the state after reset.
+   * - ``MLN_RESUME_SKIP`` (1)
+     - Return past the trapping instruction (2 or 4 bytes, read at ``mepc``
+       with M-mode addressing).
+   * - an even address
+     - Return to that address in the mode that trapped.
+   * - an odd address
+     - Return to the address less one in M-mode.
+
+Interrupts ignore the resume word. Machine software and timer interrupts are
+cleared at their source and return to ``mepc``, and any other interrupt fails.
+Programs that need more install their own ``mtvec`` or ``stvec``.
+
+``mln_test.h`` gives the memory map and causes as constants and, for assembly,
+these macros. Their scratch registers are t4, t5 and t6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Macro
+     - Use
+   * - ``mln_pass``
+     - Write 0x5555 to the finisher.
+   * - ``mln_fail code``
+     - Write ``(code << 16) | 0x3333`` to the finisher.
+   * - ``mln_check reg, value, code``
+     - Fail unless ``reg`` equals ``value``.
+   * - ``mln_check_reg reg, other, code``
+     - Fail unless the registers are equal.
+   * - ``mln_resume mode``, ``mln_resume_at label``, ``mln_resume_in_m label``
+     - Set the handler's resume word.
+   * - ``mln_expect_trap cause, count, code``
+     - Fail unless the last trap had this cause and ``count`` traps were taken.
+   * - ``mln_expect_tval reg, code``
+     - Fail unless the last ``mtval`` equals ``reg``.
+   * - ``mln_putc char``, ``mln_puts label``
+     - Write to the UART.
+
+Rules for programs
+------------------
+
+These keep a program's commit log the same in QEMU and in the core:
+
+- No misaligned ordinary load or store, because QEMU performs them and the
+  core traps.
+- Every SC has a destination register other than x0.
+- Counter values stay out of compared state (section "Counter reads").
+- No access to ``mlnspec`` or to CSRs the core lacks except to check that they
+  trap, and only legal WARL values written (reference simulator document,
+  section "QEMU compared with the core").
+- Access faults only at 0x0000_0000 to 0x0000_0FFF, 0x0020_0000, 0x8800_0000
+  and up, or past 40 bits. No other I/O address apart from the finisher, UART
+  and CLINT.
+- The last instruction is the finisher store.
+
+Directed programs
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Program
+     - Covers
+   * - ``smoke``
+     - A few instructions and a pass, to bring up the flow.
+   * - ``alu_int``
+     - Register and immediate ALU ops at edge values, shifts by 0, 31, 32 and
+       63, LUI and AUIPC, writes to x0 and writes of an unchanged value.
+   * - ``alu_word``
+     - W forms and their sign extension, shift amounts of 0, 31 and 32 and more.
+   * - ``muldiv``
+     - Every multiply and divide form, division by zero, signed overflow, MULH
+       forms.
+   * - ``rvc_all``
+     - Every RV64C encoding and 32-bit instructions that straddle 16-byte
+       fetch blocks.
+   * - ``branches``
+     - Every branch condition taken and not taken, JAL and JALR link values,
+       JALR with ``rd`` equal to ``rs1``, indirect jumps through a table.
+   * - ``calls_deep``
+     - Calls and returns nested 24 and 40 deep, mutual recursion, a
+       return address replaced before ``ret``, a tail call.
+   * - ``ldst_forward``
+     - Loads and stores of every size and extension, store-to-load forwarding
+       with full, partial and narrow-into-wide overlap.
+   * - ``lrsc_amo``
+     - LR/SC loops, SC failure, every AMO in W and D form, AMOs with ``rd`` x0.
+   * - ``misaligned_amo``
+     - Misaligned LR, SC and AMOs trap and write nothing.
+   * - ``illegal_insn``
+     - Reserved compressed encodings, F and D encodings, reserved fields of
+       base encodings.
+   * - ``csr_access``
+     - Read-only and missing CSRs, CSR read-modify-write forms, S and U access
+       checks, TVM, TW and TSR, counter enables.
+   * - ``trap_deleg``
+     - ``ecall`` from M, S and U, delegation of U traps to S, returns through
+       ``mret`` and ``sret``.
+   * - ``irq_clint``
+     - Machine software and timer interrupts through the CLINT, both pending at
+       once, interrupts disabled in ``mie``, an interrupt taken in U-mode.
+   * - ``io_uncached``
+     - UART writes, CLINT registers at every width.
+   * - ``access_fault``
+     - Loads, stores, AMOs, LR and fetches to unmapped addresses.
+   * - ``fence_i_smc``
+     - Self-modifying code with ``fence.i``, patched in a loop and in the same
+       fetch block, and ordinary fences.
+   * - ``vm_sv39``
+     - Sv39 with 4 KiB, 2 MiB and 1 GiB pages, SUM and MXR, every page fault
+       kind, hardware A/D update, page-table edits with ``sfence.vma``.
+   * - ``pmp``
+     - TOR, NA4 and NAPOT regions from S-mode, a locked entry in M-mode,
+       accesses that partly overlap a region.
+
+Performance kernels
+-------------------
+
+The kernels check their own results, so they pass in QEMU like any other
+program, and they read ``mcycle`` and ``minstret`` at their start and end. The
+targets themselves are read from the hpm counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kernel
+     - Shape
+   * - ``kernel_dram_loads``
+     - Four independent ``ld`` per iteration at a 64-byte stride, 256 bytes per
+       iteration over 1024 iterations (256 KiB, eight times the L1D). Every load
+       touches a line for the first time, so each one misses to DRAM whatever
+       the L2 holds. Four independent accumulators keep the adds off the
+       critical path.
+   * - ``kernel_dep_add``
+     - 16 pairs ``add a, b, s1`` then ``add d, a, s2`` per iteration, each pair
+       independent of the others, 500 iterations. 34 instructions per
+       iteration with the loop counter and branch.
+   * - ``kernel_mispredict``
+     - One load per 64-byte line over 1024 lines of pseudo-random data, with two
+       branches on bits of each loaded value, so the branches are taken at
+       random and resolve only when the miss returns.
+
+For shorter runs, ``ITERATIONS`` of ``kernel_dram_loads`` and
+``kernel_dep_add`` can be set at build time, for example
+``make SW_DEFINES=-DITERATIONS=64 build/sw/kernel_dep_add.hex``.
+
+Program generator
+-----------------
+
+The generator in ``dv/gen`` writes random RV64IMAC programs that link with the
+same start-up code and pass through the same QEMU flow as the directed cases.
+It is a small set of SystemVerilog classes run in Verilator. The knobs of a
+program are drawn in one ``randomize()`` call under the constraints of its
+profile, and everything below them comes from a seeded xorshift generator,
+because ``randomize()`` is too slow to call per instruction. A program is fixed
+by its profile and seed, so the same Verilator and z3 always write the same
+file.
+
+A program sets up its registers, runs weighted blocks until its length
+estimate reaches the target, returns to M-mode, checks its trap counts and
+writes the pass code. Each block comes from one category:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Category
+     - Block
+   * - ``alu``
+     - Register, immediate, shift, W-form, multiply and divide operations on
+       edge and random values, with some writes to x0.
+   * - ``chain``
+     - Each instruction reads the result of the one before, including loads
+       whose address is taken from the previous result.
+   * - ``pair``
+     - A loop of independent producer and consumer pairs (``add a, b, c`` then
+       ``add d, a, e``), as the cascade issues them.
+   * - ``miss``
+     - A loop of loads, and a few stores, at the miss stride through a region
+       larger than the L1D, so every line is touched for the first time.
+   * - ``local``
+     - Loads and stores of every size in a 2 KiB region, many of them on bytes
+       stored just before (same bytes, narrower inside, wider around).
+   * - ``branch``
+     - A loop of forward branches on bits of a shuffled register, which go
+       either way at random, and on the loop count or fixed compares.
+   * - ``call``
+     - Direct and indirect calls into generated functions that may call later
+       functions in turn or end in a tail call.
+   * - ``amo``
+     - AMOs of both widths with every ordering bit, LR/SC pairs, LR/SC retry
+       loops, and a second SC that finds no reservation.
+   * - ``csr``
+     - Reads and writes of scratch and exception registers and ``mstatus.MXR``
+       in M-mode or S-mode.
+   * - ``trap``
+     - One exception on purpose: ``ecall``, ``ebreak``, illegal encodings,
+       privileged instructions in a lower mode, access faults on loads, stores,
+       AMOs and fetches, or a misaligned LR, SC or AMO.
+   * - ``vm``
+     - Loads, stores and AMOs through a window of eight 4 KiB user pages, edits
+       of their PTEs followed by ``sfence.vma`` (global, by address or by
+       ASID), PTE read-back and fetches from the window.
+   * - ``phase``
+     - A move to another privilege mode. Lower modes return to M through an
+       ``ecall`` that resumes in M-mode.
+   * - ``irq``
+     - A software or timer interrupt in the pattern of section "Interrupt
+       programs".
+
+Registers are split so that every access is either legal or traps on purpose:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Use
+   * - t0 to t3, a0 to a7, s2 to s7
+     - Random data, destinations of generated instructions.
+   * - s0, s1
+     - Base of the local region, miss pointer.
+   * - s8
+     - Loop counter. Loops never nest.
+   * - s9
+     - Shuffled value that random branches test.
+   * - s10, s11
+     - Base of the AMO region, base of the page window (0x4000_0000).
+   * - t4 to t6
+     - Scratch for addresses and the ``mln_test.h`` macros. Never live across
+       an instruction that traps.
+   * - ra, sp
+     - Calls, and the stack of nested calls.
+
+Knobs
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Knob
+     - Meaning
+   * - ``weight``
+     - Weight of each category, 0 to 60.
+   * - ``target_instructions``
+     - Length estimate at which the blocks stop, 900 to 2200. Handlers and
+       loops are counted, and programs retire about 900 to 2400 instructions.
+   * - ``miss_footprint_kib``
+     - Size of the miss region: 64, 128, 256 or 512 KiB.
+   * - ``miss_stride``
+     - Bytes between miss loads: 64, 128, 192, 576, 4096 or 8192. The last two
+       put successive loads into one L1D set.
+   * - ``miss_loads_per_iteration``
+     - 1 to 4.
+   * - ``mispredict_percent``
+     - Share of branches that test a random bit, 20 to 90.
+   * - ``alias_percent``
+     - Share of local accesses that overlap a recent store, 10 to 70.
+   * - ``pte_edit_percent``
+     - Share of S-mode page-window operations that edit a PTE, 10 to 40.
+   * - ``function_count``
+     - Generated functions, 3 to 8.
+   * - ``use_vm``, ``asid``
+     - Sv39 with this ASID for S-mode and U-mode.
+   * - ``use_delegation``
+     - Illegal instruction, breakpoint and load and store page faults from
+       S-mode and U-mode go to the program's own S-mode handler.
+   * - ``allow_s``, ``allow_u``
+     - Modes that phases may enter.
+
+Profiles
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Profile
+     - Mix
+   * - ``alu``
+     - ALU blocks, chains and pairs, a few branches and calls. M-mode only.
+   * - ``mem``
+     - Miss-heavy loads and local loads and stores, with chains and a few AMOs.
+       M-mode only.
+   * - ``branch``
+     - Branches and calls with some ALU work. M-mode only.
+   * - ``amo``
+     - AMOs and LR/SC, local accesses and misaligned atomics that trap.
+       M-mode only.
+   * - ``vm``
+     - Sv39 page-window work in S-mode and U-mode, with PTE edits, page
+       faults, access faults and mode changes. Starts in S-mode or U-mode.
+   * - ``priv``
+     - Mode changes between M, S and U, traps from each mode, CSR accesses and
+       interrupts, without translation.
+   * - ``mix``
+     - Every category, each weight 2 to 20, with Sv39 in S-mode and U-mode.
+
+Translation and traps
+~~~~~~~~~~~~~~~~~~~~~
+
+Under Sv39 the root table maps the RAM gigapage at 0x8000_0000 to itself, so
+code, data and the default handler keep their addresses. S-mode cannot fetch
+from a user page, so the gigapage carries the U bit only while the program is
+in U-mode, and M-mode rewrites it with ``sfence.vma`` on each mode change. A
+second copy of the gigapage at 0xC000_0000 has no U bit, and the S-mode handler
+runs from there. ``mstatus.SUM`` stays set, so S-mode reaches the user window,
+and only MXR is toggled by the CSR blocks. Window pages are never executable,
+so a jump into the window always takes an instruction page fault. A window page
+that is remapped to 0x8800_0000 gives access faults, and its PTE is written
+with A and D already set so that no hardware update meets the fault.
+
+Every intended trap is counted when the program is built. The default handler
+of ``crt0.S`` skips the trapping instruction, and the S-mode handler does the
+same and counts in ``gen_supervisor_traps``. Fetch faults resume at a label
+instead, because the faulting address cannot be read back. At the end the
+program fails with code 0x200 unless both counts match, which catches a trap
+that went to the wrong mode or did not happen.
+
+The rules of section "Rules for programs" hold by construction. Ordinary
+loads and stores are always naturally aligned and only LR, SC and AMOs are
+misaligned on purpose. Every SC writes a real register. Counters are never
+read, and the interrupt blocks clear ``mstatus.MIE`` before they make the
+interrupt pending. Access faults use 0x0000_0000 to 0x0000_0FFF, 0x8800_0000
+and up, and (in M-mode) 0x100_0000_0000. The miss and window regions are in
+``.bss``, so the programs also rely on RAM beyond the image reading zero.
+
+Running the generator
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gen/gen.mk`` builds the generator once in ``build/gen/obj`` and reuses the
+rules of ``dv/sw/sw.mk`` for everything after the assembly file. A program is
+named by its profile and seed, and every file of section "Test programs" can
+be made for it:
+
+.. code-block:: text
+
+   make -f dv/gen/gen.mk build/gen/vm_17.commits build/gen/vm_17.hex
+
+The generator can also be run alone, for example
+``build/gen/obj/mln_gen_top +profile=mem +seed=4 +out=mem_4.S``. The first
+lines of a generated file give its profile, seed, length estimate and trap
+counts.
+
+``make -f dv/gen/gen.mk gen-refcheck`` generates seeds 1 to 5 of every profile,
+runs each in QEMU to a pass and converts its log. It prints one ``PASS`` or
+``FAIL`` line per program and ``gen-refcheck: N passed, N failed``, and takes
+about 70 s with the generator build. Each QEMU run is cut at 20 s (``QEMU_TIMEOUT``),
+because a generated program normally finishes in about a second.
+
+Testbench
+---------
+
+The top-level testbench runs one program on ``mln_core`` and checks it from
+both sides: the retire trace against the reference commit log, and the AXI and
+snoop ports against a transaction-level model of what may leave the core. It is
+written as plain SystemVerilog classes in ``dv/tb`` and runs in Verilator with
+``--timing``. ``mln_tb_top`` holds the core, the interface ``mln_tb_core_if``
+that the classes drive through, and the protocol assertions of
+``mln_tb_axi_assert``. The harness class owns every other component and steps
+them once a cycle: it samples all signals at the rising edge, lets each
+component update its state, and drives the new inputs at the falling edge, so no
+input ever changes at an edge the core samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Class
+     - Role
+   * - ``mln_tb_harness``
+     - Plusargs, image loading, reset sequences, the cycle loop, the watchdog,
+       the end of a run and the verdict.
+   * - ``mln_tb_axi_memory``
+     - AXI4 slave with the RAM, an L2 latency model, the devices and the L2's
+       snoop rules.
+   * - ``mln_tb_snoop_driver``
+     - Invalidation snoops at a set rate, and the final flush.
+   * - ``mln_tb_irq_driver``
+     - CLINT and the external-interrupt register, and the four interrupt
+       inputs they drive.
+   * - ``mln_tb_bus_checker``
+     - Transaction-level bus checks (section "Bus-side checks").
+   * - ``mln_tb_commit_log``, ``mln_tb_scoreboard``
+     - Reference log reader and the in-order comparison of retire records.
+   * - ``mln_tb_axi_traffic``
+     - Bus master that stands in for the core in the self-test.
+
+The test system has this map. Every other address answers SLVERR to reads and
+writes, so RAM past 128 MiB and the holes in the I/O range give access faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Address
+     - Device
+   * - ``0x8000_0000`` to ``0x87FF_FFFF``
+     - RAM, loaded from ``NAME.hex`` and zero elsewhere.
+   * - ``0x0010_0000``
+     - Test finisher. A 32-bit write of 0x5555 passes, ``(code << 16) |
+       0x3333`` fails.
+   * - ``0x1000_0000``
+     - UART transmit register. Bytes are printed to the run log line by line.
+       Offset 5 (line status) reads 0x60.
+   * - ``0x0200_0000``
+     - CLINT: ``msip`` at +0x0 drives ``irq_msoft_i``, ``mtimecmp`` at +0x4000,
+       ``mtime`` at +0xBFF8. ``irq_mtimer_i`` is high while ``mtime`` is at
+       least ``mtimecmp``.
+   * - ``0x0020_0000``
+     - External-interrupt register, 32 bits. Bit 0 drives ``irq_mext_i`` and
+       bit 1 ``irq_sext_i``. Accesses of any other width answer SLVERR.
+
+``mtime`` counts once every 40 cycles (10 MHz at 400 MHz) and ``mtimecmp``
+resets to 0, as in QEMU's ``virt`` machine. QEMU has no copy of the
+external-interrupt register, so programs that use it cannot be compared with a
+reference and must check themselves.
+
+AXI model
+~~~~~~~~~
+
+Reads are served from a list of accepted requests. Requests with the same ID
+are answered in order, and different IDs in any order, one burst at a time. The
+latency is counted from the AR handshake to the first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Item
+     - Fixed mode
+     - Random mode
+   * - RAM read
+     - 20 cycles on an L2 hit, 200 on a miss
+     - 1 to 600 cycles, most below 30
+   * - Write response
+     - 20 cycles for RAM, 4 for devices
+     - 1 to 80 cycles
+   * - AR, AW and W ready
+     - always high
+     - high in 65 % of cycles
+   * - R and B
+     - oldest ready response first, beats back to back
+     - random choice, gaps before and inside bursts
+
+The L2 is 1 MiB, direct-mapped, with 64-byte lines, and every read or
+write-back installs its line. RAM and devices change only when the B response
+is accepted, so a read that overtakes a write returns the old data. A read
+gets SLVERR on every beat (fixed mode) or on some beats (random mode) when it
+falls outside the map or on a line given with ``+bad_lines``. The reference
+cannot model bad lines, so only self-checking programs use them. With
+``+interleave=1`` the model may also switch between bursts of different IDs
+beat by beat.
+
+Snoops
+~~~~~~
+
+The model acts as the L2 and keeps its two rules: once it has sent the first
+beat of a line it sends no snoop to that line until the last beat is accepted,
+and it starts no read of a line while a snoop to that line waits for its
+acknowledge. ``+snoop_rate=N`` starts N snoops per 1000 cycles on average, with
+at most ``+snoop_depth`` (2) waiting. The target is picked as follows: 70 % a
+line the core holds with a unique copy (filled with ``ar.user[0]`` set and not
+written back or snooped since), 15 % a line whose fill has been requested but
+has no data yet, 10 % a line held by the I-cache and 5 % any line of the first
+megabyte of RAM. One snoop is also offered in the first cycle after every reset
+release. Snoops invalidate only: RAM is never changed behind the core.
+
+Scoreboard
+~~~~~~~~~~
+
+Retire records are compared with the commit log in program order, slot 0
+before slot 1. A retired instruction must match its ``I`` line in pc,
+instruction, privilege, register write and memory write, and a trap its ``T``
+line in pc, cause (bit 63 for interrupts) and ``tval``. Register values of
+counter reads are not compared (section "Counter reads"). A record with
+``rd_late`` set leaves its register value open until the ``late`` record with
+the same sequence number arrives. Sequence numbers must increase by one from
+record to record.
+
+With the policy off, a record of the behind thread, a nonzero epoch or any
+commit or fail event is an error. Under the other policies the scoreboard holds
+records once a checkpoint shows up (a behind-thread record or a gap in sequence
+numbers), sorts an epoch's records by sequence number when it commits and
+compares them, and drops an epoch and the younger ones when it fails. Records
+after the last line of the log (the core keeps running past the finisher store)
+are not compared, but their stores must still drain.
+
+The first mismatch ends the run and prints the program, seed, cycle, record
+number and both records::
+
+   ERROR scoreboard: first mismatch (instruction) in fence_i_smc, seed 1, cycle 1637, record 63, commit-log line 63
+     core: I 00000000800002b0 00100513 M x10=0000000000000001  (seq 62)
+     ref:  I 00000000800002b0 00200513 M x10=0000000000000002
+
+End of a run
+~~~~~~~~~~~~
+
+A run ends when the finisher is written. The harness then waits for the rest of
+the log to be matched and for every committed store to drain, snoops out every
+line the core holds with a unique copy, waits for the acknowledges and write
+responses, and compares RAM with the committed image. A finisher value other
+than 0x5555 fails the run. So does a watchdog: no finisher write within
+``+timeout`` cycles, or nothing retired for ``+hang`` cycles.
+
+Reset
+~~~~~
+
+Reset is asserted and released between clock edges. Every run starts with flops
+at random values (``--x-initial unique`` and ``+verilator+rand+reset+2``). With
+``+reset_at=N`` the harness asserts reset N cycles into the program, abandons
+every transaction on its side of the bus, reloads RAM from the image and runs
+the program again from the start. ``mln_tb_axi_assert`` checks that no valid or
+ready output of the core (and no snoop ready or acknowledge) is high while reset
+is asserted and for two cycles after it is released: 0.1 ns after reset falls,
+at every clock edge while it is low, and at the first two rising edges after
+it rises.
+
+Running
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Plusarg
+     - Meaning
+   * - ``+name=``, ``+image=``, ``+commits=``
+     - Program name for reports, its RAM image and its commit log.
+   * - ``+seed=N``
+     - Seed of every random choice in the testbench.
+   * - ``+latency=fixed|random``
+     - Latency mode of the AXI model.
+   * - ``+snoop_rate=N``, ``+snoop_depth=N``
+     - Snoops started per 1000 cycles, and how many may wait.
+   * - ``+policy=off``
+     - Speculation policy. Only ``off`` is built, and any other value fails.
+   * - ``+reset_at=N``
+     - Reset in traffic N cycles after the first release.
+   * - ``+bad_lines=A,B``
+     - Line addresses (hexadecimal) that answer SLVERR.
+   * - ``+interleave=1``, ``+bus_trace=1``
+     - Interleaved read bursts, and a log line for every transfer.
+   * - ``+timeout=N``, ``+hang=N``
+     - Watchdog limits in cycles (20,000,000 and 20,000).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Target
+     - Result
+   * - ``make tb-build``
+     - Models of the large and small builds in ``build/tb/large`` and
+       ``build/tb/small``.
+   * - ``make tb-run NAME=smoke SEED=1``
+     - One program under every policy built, with ``CORE=large|small``,
+       ``LATENCY``, ``SNOOP_RATE`` and extra plusargs in ``TB_ARGS``.
+       ``TB_PROGRAMS=build/gen`` runs a generated program.
+   * - ``make tb-regress``
+     - Every directed program at fixed latency (seed 1), at random latency
+       without snoops (seed 2) and with 20 snoops per 1000 cycles (seed 3), and
+       on the small build, plus reset-in-traffic runs of four programs (seed
+       4). One ``PASS`` or ``FAIL`` line per run and ``N passed, N failed``.
+   * - ``make tb-selftest``
+     - The AXI model and bus checks against ``mln_tb_axi_traffic``, in about
+       20 s.
+
+Each run leaves its log in ``build/tb/runs``. The last line of a log is the
+verdict, for example::
+
+   mln_tb: PASS smoke build=large policy=off latency=fixed seed=1 cycles=1296 retired=59 drains=3 writebacks=0 snoops=1 resets=1 errors=0
+
+Self-test
+~~~~~~~~~
+
+``mln_tb_axi_selftest`` replaces the core with ``mln_tb_axi_traffic``, a bus
+master with a 48-line cache of its own. It fills lines with and without a
+unique copy, stores into them (reporting each store as a drain and as a
+committed store), writes dirty lines back, makes uncached reads and stores to
+every device, answers snoops by the rules of the interface specification, and
+checks every fill and uncached read against its own copy of memory. Five clean
+runs cover both latency modes, interleaving, bad lines and reset in traffic.
+Then one fault at a time is injected, and the run must fail with the check
+that catches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Injected fault
+     - Caught by
+   * - read ID reused
+     - read-ID check of the bus checker
+   * - AR with ``len`` 2
+     - burst-shape check and ``ar_shape`` assertion
+   * - AR valid dropped before ready
+     - ``ar_channel_held`` assertion
+   * - store committed but never drained
+     - store-order check
+   * - write-back byte changed without a store
+     - write-back data check
+   * - second acknowledge for one snoop
+     - snoop acknowledge count
+   * - acknowledge before the write-back's B
+     - acknowledge ordering check
+   * - five write-backs outstanding
+     - write-back buffer limit
+   * - AR valid during reset
+     - ``reset_quiet`` assertion
+
+Bus-side checks
+---------------
+
+The bus checker rebuilds every transaction from the handshakes it samples and
+knows nothing of the core's insides. It keeps a committed image of RAM: the
+program image with every drained store applied. Because the commit log gives
+virtual addresses and drain records physical ones, a drain is matched with a
+committed store by page offset, byte mask and data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Store order
+     - Each drain must be the oldest committed store still waiting that
+       touches the same 8-byte word, with the same mask and data. A drain that
+       comes before its store retires (an I/O store is sent before it retires)
+       must be matched within 2000 cycles.
+   * - Stores reach memory once
+     - At the end every committed store has drained exactly once, except
+       stores to bad lines, and after the final flush RAM equals the committed
+       image byte for byte.
+   * - No uncommitted data
+     - Every write-back carries the committed image of its line. An uncached
+       store on the bus must equal the next I/O drain, in order.
+   * - Ownership
+     - A drain or a write-back must be to a line the core holds with a unique
+       copy, and never to a line whose snoop has been acknowledged since its
+       last fill.
+   * - Snoops
+     - Exactly one acknowledge per accepted snoop, and none while a
+       write-back of the line is waiting for its B response.
+   * - Reads
+     - At most eight outstanding, IDs 0 to 7, no ID reused while
+       outstanding, no read of a line whose write-back has no B response.
+   * - Writes
+     - IDs 8 to 15, at most four write-backs and one uncached store
+       outstanding, no second write-back of a line before the first one's B.
+   * - Burst shapes
+     - Fills and write-backs are ``len`` 3, ``size`` 4, INCR, line-aligned,
+       to RAM, ``cache`` 0011, with all strobes on write-back beats. Uncached
+       accesses are single beats, naturally aligned, ``cache`` 0000, with the
+       strobes of the access. L1D fills are not marked as instruction
+       accesses, and ``lock`` is never set.
+   * - Handshakes
+     - Valid held until ready and payload stable on every channel, the
+       model's own included, and known control values (assertions).
+
+AMOs and successful SCs count as stores: each must give one drain record.
+Two exceptions are made. A 64-bit value that differs from the committed image
+only by bits 6 and 7 being set is taken as a hardware A/D update of a
+page-table entry, which has no line in the commit log, whether it arrives as a
+drain or inside a write-back. Drains of stores retired after the end of the
+log are checked for order, but their bytes are left out of the final
+comparison because the core may still hold them.

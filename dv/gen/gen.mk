@@ -1,0 +1,54 @@
+# Generated test programs: generator, QEMU reference and gen-refcheck, run from the repository root
+
+GEN_DIR   := dv/gen
+GEN_BUILD ?= build/gen
+GEN_TOOL  := $(GEN_BUILD)/obj/mln_gen_top
+GEN_SOURCES := $(GEN_DIR)/mln_gen_pkg.sv $(GEN_DIR)/mln_gen_top.sv
+
+GEN_PROFILES := alu mem branch amo vm priv mix
+GEN_SEEDS    := 1 2 3 4 5
+GEN_NAMES    := $(foreach profile,$(GEN_PROFILES),$(foreach seed,$(GEN_SEEDS),$(profile)_$(seed)))
+
+# The program flow is the one of the directed cases, pointed at this folder
+GEN_SW_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(GEN_BUILD) SW_CASES_DIR=$(GEN_BUILD)
+
+.PHONY: gen-tool gen-refcheck
+.SECONDARY: $(GEN_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_NAMES:%=$(GEN_BUILD)/%.elf)
+
+gen-tool: $(GEN_TOOL)
+
+$(GEN_TOOL): $(GEN_SOURCES)
+	mkdir -p $(GEN_BUILD)
+	verilator --binary -j 4 --quiet -Wno-WIDTH --top-module mln_gen_top \
+	  -Mdir $(GEN_BUILD)/obj -o mln_gen_top $(GEN_SOURCES)
+
+# build/gen/PROFILE_SEED.S
+$(GEN_BUILD)/%.S: $(GEN_TOOL)
+	$(GEN_TOOL) +profile=$(firstword $(subst _, ,$*)) +seed=$(lastword $(subst _, ,$*)) +out=$@ +verilator+quiet
+
+$(GEN_BUILD)/%.elf: $(GEN_BUILD)/%.S dv/sw/crt0.S dv/sw/link.ld dv/sw/mln_test.h
+	$(GEN_SW_MAKE) $@
+
+$(GEN_BUILD)/%.hex: $(GEN_BUILD)/%.elf
+	$(GEN_SW_MAKE) $@
+
+$(GEN_BUILD)/%.dis: $(GEN_BUILD)/%.elf
+	$(GEN_SW_MAKE) $@
+
+$(GEN_BUILD)/%.commits: $(GEN_BUILD)/%.elf
+	$(GEN_SW_MAKE) $@
+
+# Every listed program must pass in QEMU and convert without an unparsed line
+# A program runs in QEMU in about a second, so a hang is cut short
+gen-refcheck: export QEMU_TIMEOUT ?= 20
+gen-refcheck: $(GEN_TOOL)
+	@passed=0; failed=0; \
+	for name in $(GEN_NAMES); do \
+	    if $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s $(GEN_BUILD)/$$name.commits $(GEN_BUILD)/$$name.hex > $(GEN_BUILD)/$$name.refcheck.txt 2>&1; then \
+	        passed=$$((passed + 1)); echo "PASS $$name $$(wc -l < $(GEN_BUILD)/$$name.commits) commits"; \
+	    else \
+	        failed=$$((failed + 1)); echo "FAIL $$name"; sed 's/^/    /' $(GEN_BUILD)/$$name.refcheck.txt; \
+	    fi; \
+	done; \
+	echo "gen-refcheck: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -gt 0

@@ -1,0 +1,274 @@
+// Runs one program on the core: reset, clocking of every component, end of test and verdict
+
+class mln_tb_harness;
+  localparam paddr_t BootAddress = 40'h00_8000_0000;
+  localparam bit [31:0] FinishPass = 32'h0000_5555;
+  localparam longint unsigned LogWaitCycles = 5_000;
+  localparam longint unsigned DrainWaitCycles = 50_000;
+  localparam longint unsigned FlushWaitCycles = 50_000;
+
+  virtual mln_tb_core_if vif;
+  mln_tb_options options;
+  mln_tb_random random;
+  mln_tb_memory image;
+  mln_tb_memory ram;
+  mln_tb_irq_driver irq;
+  mln_tb_axi_memory memory;
+  mln_tb_snoop_driver snoop;
+  mln_tb_bus_checker bus;
+  mln_tb_commit_log log;
+  mln_tb_scoreboard scoreboard;
+
+  longint unsigned cycle;
+  longint unsigned run_start_cycle;
+  longint unsigned resets;
+  bit in_reset;
+
+  function new(virtual mln_tb_core_if vif, string build);
+    this.vif = vif;
+    options = new();
+    options.build = build;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Set-up
+  // -------------------------------------------------------------------------
+
+  virtual function void build();
+    random = new(options.seed, 0);
+    image = new();
+    ram = new();
+    irq = new(options.mtime_period);
+    memory = new(options, ram, irq);
+    snoop = new(options, memory);
+    bus = new(options);
+    log = new();
+    scoreboard = new(options, log, bus);
+  endfunction
+
+  // The rest of RAM reads as zero, as in the reference
+  virtual function bit load_program();
+    int unsigned words;
+    image.clear();
+    words = image.load_hex(options.image, BootAddress);
+    if (words == 0) return 0;
+    mln_tb_report::note("harness", $sformatf("%0d bytes of image from %s", words * 8, options.image));
+    return log.load(options.commits);
+  endfunction
+
+  // Clean state of everything outside the core
+  virtual function void reset_components();
+    ram.copy(image);
+    irq.reset();
+    memory.reset();
+    snoop.reset();
+    bus.reset(image);
+    if (scoreboard != null) scoreboard.restart();
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Clocking
+  // -------------------------------------------------------------------------
+
+  function mln_tb_sample_t capture();
+    mln_tb_sample_t sample;
+    sample.rst_n = vif.rst_ni;
+    sample.req = vif.axi_req;
+    sample.rsp = vif.axi_rsp;
+    sample.snoop_valid = vif.snoop_valid;
+    sample.snoop_ready = vif.snoop_ready;
+    sample.snoop_line = vif.snoop_line;
+    sample.snoop_ack = vif.snoop_ack;
+    sample.trace = vif.trace;
+    return sample;
+  endfunction
+
+  virtual function void observe_extra(mln_tb_sample_t sample);
+  endfunction
+
+  virtual function void prepare_extra();
+  endfunction
+
+  virtual function void drive_extra();
+  endfunction
+
+  virtual function void reset_extra();
+  endfunction
+
+  virtual function void release_extra();
+  endfunction
+
+  function void drive();
+    if (in_reset) begin
+      vif.axi_rsp = '0;
+      vif.axi_rsp.ar_ready = memory.rsp.ar_ready;
+      vif.axi_rsp.aw_ready = memory.rsp.aw_ready;
+      vif.axi_rsp.w_ready = memory.rsp.w_ready;
+      vif.snoop_valid = 1'b0;
+      vif.snoop_line = '0;
+      irq.drive_idle(vif);
+    end else begin
+      memory.drive(vif);
+      snoop.drive(vif);
+      irq.drive(vif);
+    end
+    drive_extra();
+  endfunction
+
+  // Sample at the rising edge, drive at the falling edge
+  task step();
+    mln_tb_sample_t sample;
+    @(posedge vif.clk_i);
+    cycle++;
+    mln_tb_report::cycle = cycle;
+    memory.now = cycle;
+    sample = capture();
+    if (!in_reset && sample.rst_n) begin
+      if (scoreboard != null) scoreboard.observe(sample.trace);
+      bus.observe(sample);
+      memory.observe(sample);
+      snoop.observe(sample);
+      observe_extra(sample);
+      irq.tick();
+      snoop.prepare();
+      memory.prepare();
+      prepare_extra();
+    end
+    @(negedge vif.clk_i);
+    drive();
+  endtask
+
+  // Reset is asserted and released between clock edges, as an asynchronous reset may be
+  task assert_reset();
+    case (random.below(3))
+      0: #0.3;
+      1: #0.6;
+      default: #0.9;
+    endcase
+    vif.rst_ni = 1'b0;
+    in_reset = 1;
+    resets++;
+    reset_components();
+    reset_extra();
+    drive();
+  endtask
+
+  task release_reset();
+    repeat (random.between(3, 12)) step();
+    case (random.below(3))
+      0: #0.2;
+      1: #0.5;
+      default: #0.8;
+    endcase
+    vif.rst_ni = 1'b1;
+    in_reset = 0;
+    snoop.arm_release_offer();
+    release_extra();
+    scoreboard_restart_clock();
+  endtask
+
+  function void scoreboard_restart_clock();
+    run_start_cycle = cycle;
+    if (scoreboard != null) scoreboard.last_retire_cycle = cycle;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // A run
+  // -------------------------------------------------------------------------
+
+  function void print_header();
+    mln_tb_report::note("harness", $sformatf(
+        "program %s, build %s, policy %s, latency %s, seed %0d, snoops %0d per 1000 cycles", options.name,
+        options.build, options.policy, options.latency_name(), options.seed, options.snoop_rate));
+  endfunction
+
+  // Only the policy off is built, so a program runs once, with speculation off
+  function bit check_policy();
+    if (options.policy == "off") begin
+      mln_tb_report::note("harness", "running under policy off, the only speculation policy the core has built");
+      return 1;
+    end
+    mln_tb_report::error("harness", $sformatf("policy '%s' is not built in this core", options.policy));
+    return 0;
+  endfunction
+
+  virtual task run();
+    options.parse();
+    build();
+    print_header();
+    if (mln_tb_report::errors == 0 && check_policy() && load_program()) begin
+      vif.rst_ni = 1'b1;
+      vif.debug_req = 1'b0;
+      assert_reset();
+      release_reset();
+      if (options.reset_at != 0) reset_in_traffic();
+      if (mln_tb_report::errors == 0) run_program();
+      if (mln_tb_report::errors == 0) end_of_test();
+    end
+    verdict();
+  endtask
+
+  // Reset in the middle of the program, then run it again from a clean state
+  task reset_in_traffic();
+    while (cycle - run_start_cycle < options.reset_at && !memory.finished && mln_tb_report::errors == 0) step();
+    mln_tb_report::note("harness", $sformatf("reset asserted with %0d reads and %0d writes outstanding",
+                                             memory.reads.size(), memory.writes.size()));
+    assert_reset();
+    release_reset();
+  endtask
+
+  task run_program();
+    while (!memory.finished && mln_tb_report::errors == 0) begin
+      step();
+      if (cycle - run_start_cycle >= options.timeout_cycles)
+        mln_tb_report::error("watchdog", $sformatf("no finisher write after %0d cycles", options.timeout_cycles));
+      else if (cycle - scoreboard.last_retire_cycle >= options.hang_cycles)
+        mln_tb_report::error("watchdog", $sformatf("hang: nothing retired for %0d cycles, %0d of %0d commit-log lines matched",
+                                                   options.hang_cycles, scoreboard.next_entry, log.entries.size()));
+    end
+  endtask
+
+  // The finisher store is the last line of the log; then every store must drain and RAM must match
+  virtual task end_of_test();
+    longint unsigned start;
+    if (memory.finish_value != FinishPass)
+      mln_tb_report::error("program", $sformatf("finisher written with %h (fail code %0d)", memory.finish_value,
+                                                memory.finish_value[31:16]));
+
+    start = cycle;
+    while (!scoreboard.complete() && mln_tb_report::errors == 0 && cycle - start < LogWaitCycles) step();
+    if (!scoreboard.complete())
+      mln_tb_report::error("scoreboard", $sformatf(
+          "commit log not finished %0d cycles after the finisher write: %0d of %0d lines matched, %0d late writes due",
+          LogWaitCycles, scoreboard.next_entry, log.entries.size(), scoreboard.lates.size()));
+    flush_and_compare();
+  endtask
+
+  task flush_and_compare();
+    longint unsigned start = cycle;
+    while (!bus.stores_drained() && mln_tb_report::errors == 0 && cycle - start < DrainWaitCycles) step();
+    if (mln_tb_report::errors != 0) return;
+
+    snoop.flush_held();
+    start = cycle;
+    while (!(snoop.idle() && memory.writes_idle()) && mln_tb_report::errors == 0 && cycle - start < FlushWaitCycles)
+      step();
+    if (!snoop.idle())
+      mln_tb_report::error("harness", $sformatf("snoops of the final flush not acknowledged after %0d cycles",
+                                                FlushWaitCycles));
+    if (mln_tb_report::errors == 0) bus.final_check(ram);
+  endtask
+
+  function void verdict();
+    string result = (mln_tb_report::errors == 0) ? "PASS" : "FAIL";
+    $display("mln_tb: %s %s build=%s policy=%s latency=%s seed=%0d cycles=%0d retired=%0d drains=%0d writebacks=%0d snoops=%0d resets=%0d errors=%0d",
+             result, options.name, options.build, options.policy, options.latency_name(), options.seed, cycle,
+             (scoreboard != null) ? scoreboard.records : 0, bus.drains, bus.writebacks, bus.snoops_acknowledged,
+             resets, mln_tb_report::errors);
+    if (mln_tb_report::errors != 0) begin
+      $display("mln_tb: first error: %s", mln_tb_report::first_error);
+      $fatal(1, "mln_tb: run failed");
+    end
+    $finish;
+  endfunction
+endclass

@@ -1,0 +1,296 @@
+// Retire trace against the reference commit log, in program order
+
+class mln_tb_scoreboard;
+  typedef struct {
+    seq_t        seq;
+    bit [4:0]    rd;
+    bit [63:0]   value;
+    bit          compare_value;
+    int unsigned line_number;
+  } late_t;
+
+  mln_tb_options options;
+  mln_tb_commit_log log;
+  mln_tb_bus_checker bus;
+
+  int unsigned next_entry;
+  longint unsigned records;
+  longint unsigned records_after_log;
+  bit seq_known;
+  seq_t next_seq;
+  late_t lates[$];
+  longint unsigned last_retire_cycle;
+
+  // Records of open epochs, held until their commit
+  trace_retire_t held[$];
+  epoch_t open_epochs[$];
+  bit speculating;
+  longint unsigned commits;
+  longint unsigned fails;
+
+  function new(mln_tb_options options, mln_tb_commit_log log, mln_tb_bus_checker bus);
+    this.options = options;
+    this.log = log;
+    this.bus = bus;
+    restart();
+  endfunction
+
+  function void restart();
+    next_entry = 0;
+    records = 0;
+    records_after_log = 0;
+    seq_known = 0;
+    next_seq = '0;
+    lates.delete();
+    held.delete();
+    open_epochs.delete();
+    speculating = 0;
+    last_retire_cycle = mln_tb_report::cycle;
+  endfunction
+
+  function bit complete();
+    return next_entry >= log.entries.size() && lates.size() == 0 && held.size() == 0;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Formatting
+  // -------------------------------------------------------------------------
+
+  static function string priv_letter(priv_e priv);
+    case (priv)
+      PrivM: return "M";
+      PrivS: return "S";
+      PrivU: return "U";
+      default: return "?";
+    endcase
+  endfunction
+
+  static function bit [63:0] narrow(bit [63:0] value, int unsigned bytes);
+    return (bytes >= 8) ? value : (value & ((64'd1 << (bytes * 8)) - 1));
+  endfunction
+
+  static function bit [63:0] trap_cause(trace_retire_t record);
+    return {record.is_interrupt, 58'b0, record.cause};
+  endfunction
+
+  static function string format_record(trace_retire_t record);
+    string text;
+    if (record.trap) return $sformatf("T %016h %016h %016h", record.pc, trap_cause(record), record.tval);
+    text = $sformatf("I %016h %08h %s", record.pc, record.insn, priv_letter(record.priv));
+    if (record.rd_write)
+      text = {text, $sformatf(" %s%0d=%016h%s", record.rd_fp ? "f" : "x", record.rd, record.rd_wdata,
+                              record.rd_late ? " (late)" : "")};
+    if (record.mem_write)
+      text = {text, $sformatf(" m%0d@%016h=%016h", 1 << record.mem_size, record.mem_vaddr,
+                              narrow(record.mem_wdata, 1 << record.mem_size))};
+    return {text, $sformatf("  (seq %0d)", record.seq)};
+  endfunction
+
+  // Counter CSRs 0xB00 to 0xB1F and 0xC00 to 0xC1F differ from the reference by design
+  static function bit is_counter_read(bit [31:0] insn);
+    bit [11:0] csr = insn[31:20];
+    if (insn[6:0] != 7'h73 || insn[13:12] == 2'b00) return 0;
+    return (csr >= 12'hB00 && csr <= 12'hB1F) || (csr >= 12'hC00 && csr <= 12'hC1F);
+  endfunction
+
+  local function void mismatch(string what, trace_retire_t record, string reference_text, int unsigned line_number);
+    mln_tb_report::error("scoreboard", $sformatf(
+        "first mismatch (%s) in %s, seed %0d, cycle %0d, record %0d, commit-log line %0d\n  core: %s\n  ref:  %s",
+        what, options.name, options.seed, mln_tb_report::cycle, records, line_number,
+        format_record(record), reference_text));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // One cycle of trace
+  // -------------------------------------------------------------------------
+
+  // Retire records first, then the late write, then the epoch event of the same cycle
+  function void observe(trace_t trace);
+    for (int slot = 0; slot < 2; slot++) if (trace.retire[slot].valid) accept(trace.retire[slot]);
+    if (trace.late.valid) accept_late(trace.late);
+    if (trace.spec_event.commit) commit_epoch(trace.spec_event.epoch);
+    if (trace.spec_event.fail) fail_epoch(trace.spec_event.epoch, trace.spec_event.fail_cause);
+  endfunction
+
+  local function void accept(trace_retire_t record);
+    last_retire_cycle = mln_tb_report::cycle;
+    if (options.policy == "off") begin
+      if (record.behind || record.epoch != 0)
+        mismatch("speculative record with speculation off", record, "", next_entry + 1);
+      check_seq(record);
+      compare(record);
+      return;
+    end
+
+    // A gap in sequence numbers or a behind-thread record means a checkpoint was taken
+    if (!speculating && !record.behind && (!seq_known || record.seq == next_seq)) begin
+      check_seq(record);
+      compare(record);
+      return;
+    end
+    speculating = 1;
+    held.push_back(record);
+    foreach (open_epochs[i]) if (open_epochs[i] == record.epoch) return;
+    open_epochs.push_back(record.epoch);
+  endfunction
+
+  local function void check_seq(trace_retire_t record);
+    if (seq_known && record.seq != next_seq)
+      mismatch($sformatf("sequence number %0d where %0d was next", record.seq, next_seq), record, "",
+               next_entry + 1);
+    next_seq = record.seq + 1'b1;
+    seq_known = 1;
+  endfunction
+
+  local function void compare(trace_retire_t record);
+    commit_entry_t entry;
+    string what = "";
+    records++;
+    if (next_entry >= log.entries.size()) begin
+      // Past the finisher store the core keeps running; its stores must still drain
+      records_after_log++;
+      if (record.mem_write && !record.trap)
+        bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 1);
+      return;
+    end
+
+    entry = log.entries[next_entry];
+    if (record.trap != entry.trap) what = record.trap ? "trap where the reference retires" : "retire where the reference traps";
+    else if (record.pc != entry.pc) what = "pc";
+    else if (entry.trap) begin
+      if (trap_cause(record) != entry.cause) what = "trap cause";
+      else if (record.tval != entry.tval) what = "trap value";
+    end else begin
+      if (record.insn != entry.insn) what = "instruction";
+      else if (record.priv != entry.priv) what = "privilege";
+      else if (entry.reg_valid && !record.rd_write) what = "missing register write";
+      else if (!entry.reg_valid && record.rd_write) what = "extra register write";
+      else if (entry.reg_valid && (record.rd_fp || record.rd != entry.reg_index)) what = "destination register";
+      else if (entry.reg_valid && !record.rd_late && !is_counter_read(entry.insn)
+               && record.rd_wdata != entry.reg_value)
+        what = "register value";
+      else if (entry.mem_valid != record.mem_write) what = entry.mem_valid ? "missing memory write" : "extra memory write";
+      else if (entry.mem_valid) begin
+        if ((1 << record.mem_size) != entry.mem_bytes) what = "memory write size";
+        else if (record.mem_vaddr != entry.mem_vaddr) what = "memory write address";
+        else if (narrow(record.mem_wdata, entry.mem_bytes) != entry.mem_value) what = "memory write data";
+      end
+    end
+    if (what != "") begin
+      mismatch(what, record, entry.text, entry.line_number);
+      next_entry++;
+      return;
+    end
+
+    if (entry.reg_valid && record.rd_late) begin
+      late_t late;
+      late.seq = record.seq;
+      late.rd = entry.reg_index;
+      late.value = entry.reg_value;
+      late.compare_value = !is_counter_read(entry.insn);
+      late.line_number = entry.line_number;
+      lates.push_back(late);
+    end
+    if (record.mem_write) bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 0);
+    next_entry++;
+  endfunction
+
+  local function void accept_late(trace_late_t late);
+    foreach (lates[i]) begin
+      if (lates[i].seq != late.seq) continue;
+      if (late.rd_fp || late.rd != lates[i].rd || (lates[i].compare_value && late.wdata != lates[i].value))
+        mln_tb_report::error("scoreboard", $sformatf(
+            "first mismatch (late write) in %s, seed %0d, cycle %0d, seq %0d, commit-log line %0d\n  core: %s%0d=%016h\n  ref:  x%0d=%016h",
+            options.name, options.seed, mln_tb_report::cycle, late.seq, lates[i].line_number,
+            late.rd_fp ? "f" : "x", late.rd, late.wdata, lates[i].rd, lates[i].value));
+      lates.delete(i);
+      return;
+    end
+    foreach (held[i]) begin
+      if (held[i].seq == late.seq && held[i].rd_late) begin
+        held[i].rd_late = 0;
+        held[i].rd_wdata = late.wdata;
+        return;
+      end
+    end
+    mln_tb_report::error("scoreboard", $sformatf("late write for seq %0d (x%0d=%016h) matches no divide",
+                                                 late.seq, late.rd, late.wdata));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Epochs
+  // -------------------------------------------------------------------------
+
+  local function void commit_epoch(epoch_t epoch);
+    trace_retire_t records_of_epoch[$];
+    commits++;
+    if (options.policy == "off") begin
+      mln_tb_report::error("scoreboard", $sformatf("commit of epoch %0d with speculation off", epoch));
+      return;
+    end
+    if (open_epochs.size() > 0 && open_epochs[0] != epoch)
+      mln_tb_report::error("scoreboard", $sformatf("epoch %0d commits while epoch %0d is older", epoch, open_epochs[0]));
+
+    for (int i = 0; i < held.size(); i++) begin
+      if (held[i].epoch != epoch) continue;
+      records_of_epoch.push_back(held[i]);
+      held.delete(i);
+      i--;
+    end
+
+    // Program order is sequence order counted from the next expected number
+    for (int i = 1; i < records_of_epoch.size(); i++) begin
+      trace_retire_t record = records_of_epoch[i];
+      int j = i - 1;
+      while (j >= 0 && seq_t'(records_of_epoch[j].seq - next_seq) > seq_t'(record.seq - next_seq)) begin
+        records_of_epoch[j+1] = records_of_epoch[j];
+        j--;
+      end
+      records_of_epoch[j+1] = record;
+    end
+    foreach (records_of_epoch[i]) begin
+      check_seq(records_of_epoch[i]);
+      compare(records_of_epoch[i]);
+    end
+
+    foreach (open_epochs[i]) begin
+      if (open_epochs[i] == epoch) begin
+        open_epochs.delete(i);
+        break;
+      end
+    end
+    if (open_epochs.size() == 0) speculating = 0;
+  endfunction
+
+  local function void fail_epoch(epoch_t epoch, fail_cause_e cause);
+    int first = -1;
+    fails++;
+    if (options.policy == "off") begin
+      mln_tb_report::error("scoreboard", $sformatf("fail of epoch %0d (%s) with speculation off", epoch, cause.name()));
+      return;
+    end
+    foreach (open_epochs[i]) begin
+      if (open_epochs[i] == epoch) begin
+        first = i;
+        break;
+      end
+    end
+
+    // The epoch named and every younger one are dropped
+    if (first >= 0) begin
+      while (open_epochs.size() > first) begin
+        epoch_t dropped = open_epochs.pop_back();
+        for (int i = 0; i < held.size(); i++) begin
+          if (held[i].epoch == dropped) begin
+            held.delete(i);
+            i--;
+          end
+        end
+      end
+    end
+    if (open_epochs.size() == 0) begin
+      speculating = 0;
+      seq_known = 0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,135 @@
+// Error reporting, random numbers and run options
+
+typedef enum {
+  LatencyFixed,
+  LatencyRandom
+} latency_mode_e;
+
+class mln_tb_report;
+  static longint unsigned cycle;
+  static int unsigned errors;
+  static string first_error = "";
+  static int unsigned max_printed = 10;
+
+  static function void error(string source, string message);
+    errors++;
+    if (errors == 1) first_error = $sformatf("%s: %s", source, message);
+    if (errors <= max_printed) $display("[%0d] ERROR %s: %s", cycle, source, message);
+    if (errors == max_printed) $display("[%0d] further errors are counted, not printed", cycle);
+  endfunction
+
+  static function void note(string source, string message);
+    $display("[%0d] %s: %s", cycle, source, message);
+  endfunction
+endclass
+
+// xorshift64*, one stream per component so that runs repeat for a seed
+class mln_tb_random;
+  local bit [63:0] state;
+
+  function new(longint unsigned seed, int unsigned stream);
+    state = 64'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'(stream) * 64'hBF58_476D_1CE4_E5B9 + 64'd1;
+    if (state == 0) state = 64'd1;
+    repeat (8) void'(next());
+  endfunction
+
+  function bit [63:0] next();
+    state ^= state >> 12;
+    state ^= state << 25;
+    state ^= state >> 27;
+    return state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function int unsigned below(int unsigned limit);
+    bit [63:0] value;
+    if (limit <= 1) return 0;
+    value = (next() >> 32) % 64'(limit);
+    return int'(value);
+  endfunction
+
+  function int unsigned between(int unsigned low, int unsigned high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function bit chance(int unsigned per_mille);
+    return below(1000) < per_mille;
+  endfunction
+endclass
+
+class mln_tb_options;
+  string name = "unnamed";
+  string build = "large";
+  string image = "";
+  string commits = "";
+  longint unsigned seed = 1;
+  latency_mode_e latency = LatencyFixed;
+  string policy = "off";
+
+  // Snoops started per 1000 cycles, and how many may wait for their acknowledge
+  int unsigned snoop_rate = 0;
+  int unsigned snoop_depth = 2;
+  bit snoop_at_release = 1;
+
+  bit interleave = 0;
+  bit bus_trace = 0;
+  longint unsigned timeout_cycles = 20_000_000;
+  longint unsigned hang_cycles = 20_000;
+  longint unsigned reset_at = 0;
+  int unsigned mtime_period = 40;
+  line_key_t bad_lines[$];
+
+  // Self-test only
+  int unsigned traffic_cycles = 20_000;
+  string inject = "";
+
+  function void parse();
+    string text;
+    void'($value$plusargs("name=%s", name));
+    void'($value$plusargs("image=%s", image));
+    void'($value$plusargs("commits=%s", commits));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("policy=%s", policy));
+    void'($value$plusargs("snoop_rate=%d", snoop_rate));
+    void'($value$plusargs("snoop_depth=%d", snoop_depth));
+    void'($value$plusargs("snoop_at_release=%d", snoop_at_release));
+    void'($value$plusargs("interleave=%d", interleave));
+    void'($value$plusargs("bus_trace=%d", bus_trace));
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    void'($value$plusargs("hang=%d", hang_cycles));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("mtime_period=%d", mtime_period));
+    void'($value$plusargs("traffic_cycles=%d", traffic_cycles));
+    void'($value$plusargs("inject=%s", inject));
+    if ($value$plusargs("latency=%s", text)) begin
+      if (text == "fixed") latency = LatencyFixed;
+      else if (text == "random") latency = LatencyRandom;
+      else mln_tb_report::error("options", $sformatf("unknown latency mode '%s'", text));
+    end
+    if ($value$plusargs("bad_lines=%s", text)) parse_bad_lines(text);
+    if (snoop_rate > 1000) snoop_rate = 1000;
+    if (snoop_depth == 0) snoop_depth = 1;
+  endfunction
+
+  // Comma-separated hexadecimal byte addresses
+  local function void parse_bad_lines(string text);
+    int start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text.getc(i) == ",") begin
+        paddr_t address;
+        if (i > start && $sscanf(text.substr(start, i - 1), "%h", address) == 1)
+          bad_lines.push_back(address[PaWidth-1:LineOffsetWidth]);
+        else mln_tb_report::error("options", $sformatf("bad line list '%s' not understood", text));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function bit is_bad_line(line_key_t line);
+    foreach (bad_lines[i]) if (bad_lines[i] == line) return 1;
+    return 0;
+  endfunction
+
+  function string latency_name();
+    return latency == LatencyFixed ? "fixed" : "random";
+  endfunction
+endclass
