@@ -60,6 +60,9 @@ elab-%: $(RTL_SOURCES) syn/elab.tcl
 
 UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
+include dv/sw/sw.mk
+include dv/gen/gen.mk
+include dv/tb/tb.mk
 
 test: $(UNIT_TESTS)
 

@@ -25,6 +25,8 @@ FETCH_RTL := \
 
 .PHONY: unit-fetch
 
+UNIT_TESTS += unit-fetch
+
 unit-fetch: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
 	@for seed in $(FETCH_SEEDS); do \
 	  $(FETCH_BUILD)/large/mln_fetch_tb +seed=$$seed || exit 1; \

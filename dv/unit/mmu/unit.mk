@@ -19,6 +19,8 @@ MMU_TB_PKG := dv/unit/mmu/mln_mmu_tb_pkg.sv
 
 .PHONY: unit-mmu unit-mmu-pmp unit-mmu-mmu
 
+UNIT_TESTS += unit-mmu
+
 unit-mmu: unit-mmu-pmp unit-mmu-mmu
 
 unit-mmu-pmp: $(MMU_BUILD)/pmp/mln_pmp_tb

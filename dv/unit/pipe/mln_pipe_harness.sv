@@ -1,0 +1,187 @@
+// Integer pipeline as mln_core wires it: issue, execution units, register file
+
+module mln_pipe_harness (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mln_pkg::pc_t boot_pc_i,
+
+    input  mln_pkg::uop_t [1:0] issue_uop_i,
+    output logic          [1:0] issue_take_o,
+    output logic                decode_flush_o,
+
+    output mln_pkg::redirect_t  redirect_o,
+    output mln_pkg::bp_update_t bp_update_o,
+
+    output mln_pkg::lsu_req_t lsu_req_o,
+    output logic              exec_hold_o,
+    output logic              kill_e1_o,
+    input  logic              lsu_stall_i,
+    input  mln_pkg::lsu_rsp_t lsu_rsp_i,
+    output logic              lsu_oldest_o,
+    output logic              store_commit_o,
+    output logic              lsu_flush_o,
+    input  logic              lsu_irrevocable_i,
+
+    input  mln_pkg::csr_ctx_t        csr_ctx_i,
+    output mln_pkg::csr_req_t        csr_req_o,
+    input  mln_pkg::xlen_t           csr_rdata_i,
+    input  logic                     csr_illegal_i,
+    input  logic                     csr_tlb_flush_i,
+    output mln_pkg::trap_req_t       trap_req_o,
+    input  mln_pkg::pc_t             trap_pc_i,
+    output logic                     mret_o,
+    output logic                     sret_o,
+    input  mln_pkg::pc_t             xret_pc_i,
+    input  logic                     irq_pending_i,
+    input  logic               [4:0] irq_cause_i,
+    input  logic                     wfi_wake_i,
+    output logic               [1:0] retire_count_o,
+
+    output logic                ic_flush_all_o,
+    output logic                pipeline_empty_o,
+    output logic                tlb_flush_valid_o,
+    output mln_pkg::tlb_flush_t tlb_flush_o,
+
+    output mln_pkg::trace_retire_t   [1:0] trace_retire_o,
+    output mln_pkg::trace_late_t           trace_late_o,
+    output mln_pkg::hpm_increments_t       hpm_o
+);
+
+  localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
+
+  mln_pkg::reg_index_t [mln_pipe_pkg::NumReadPorts-1:0] rf_read_addr;
+  mln_pkg::xlen_t [mln_pipe_pkg::NumReadPorts-1:0] rf_read_data;
+  logic [mln_pipe_pkg::NumWritePorts-1:0] rf_write_valid;
+  mln_pkg::reg_index_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_addr;
+  mln_pkg::xlen_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_data;
+
+  logic exu_hold;
+  mln_pipe_pkg::pipe_entry_t exu_e1_entry[NumSlots];
+  mln_pkg::xlen_t exu_e1_operand_a[NumSlots];
+  mln_pkg::xlen_t exu_e1_operand_b[NumSlots];
+  logic exu_e1_advance;
+  mln_pkg::xlen_t exu_e1_result[NumSlots];
+  logic exu_e1_mispredict[NumSlots];
+  mln_pkg::pc_t exu_e1_next_pc[NumSlots];
+  mln_pkg::alu_op_e exu_late_op;
+  logic exu_late_word;
+  mln_pkg::xlen_t exu_late_operand_a;
+  mln_pkg::xlen_t exu_late_operand_b;
+  mln_pkg::xlen_t exu_late_result;
+  logic exu_mul_valid;
+  mln_pkg::xlen_t exu_mul_result;
+  logic exu_div_send;
+  logic exu_div_flush;
+  logic exu_div_ready;
+  logic exu_div_rsp_valid;
+  logic exu_div_rsp_ready;
+  mln_pkg::xlen_t exu_div_result;
+  mln_pkg::reg_index_t exu_div_tag;
+
+  mln_issue u_issue (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .boot_pc_i           (boot_pc_i),
+      .issue_uop_i         (issue_uop_i),
+      .issue_take_o        (issue_take_o),
+      .decode_flush_o      (decode_flush_o),
+      .redirect_o          (redirect_o),
+      .rf_read_addr_o      (rf_read_addr),
+      .rf_read_data_i      (rf_read_data),
+      .rf_write_valid_o    (rf_write_valid),
+      .rf_write_addr_o     (rf_write_addr),
+      .rf_write_data_o     (rf_write_data),
+      .exu_hold_o          (exu_hold),
+      .exu_e1_entry_o      (exu_e1_entry),
+      .exu_e1_operand_a_o  (exu_e1_operand_a),
+      .exu_e1_operand_b_o  (exu_e1_operand_b),
+      .exu_e1_advance_o    (exu_e1_advance),
+      .exu_e1_result_i     (exu_e1_result),
+      .exu_e1_mispredict_i (exu_e1_mispredict),
+      .exu_e1_next_pc_i    (exu_e1_next_pc),
+      .exu_late_op_o       (exu_late_op),
+      .exu_late_word_o     (exu_late_word),
+      .exu_late_operand_a_o(exu_late_operand_a),
+      .exu_late_operand_b_o(exu_late_operand_b),
+      .exu_late_result_i   (exu_late_result),
+      .exu_mul_valid_i     (exu_mul_valid),
+      .exu_mul_result_i    (exu_mul_result),
+      .exu_div_send_o      (exu_div_send),
+      .exu_div_flush_o     (exu_div_flush),
+      .exu_div_ready_i     (exu_div_ready),
+      .exu_div_rsp_valid_i (exu_div_rsp_valid),
+      .exu_div_rsp_ready_o (exu_div_rsp_ready),
+      .exu_div_result_i    (exu_div_result),
+      .exu_div_tag_i       (exu_div_tag),
+      .lsu_req_o           (lsu_req_o),
+      .exec_hold_o         (exec_hold_o),
+      .kill_e1_o           (kill_e1_o),
+      .lsu_stall_i         (lsu_stall_i),
+      .lsu_rsp_i           (lsu_rsp_i),
+      .lsu_oldest_o        (lsu_oldest_o),
+      .store_commit_o      (store_commit_o),
+      .lsu_flush_o         (lsu_flush_o),
+      .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .csr_ctx_i           (csr_ctx_i),
+      .csr_req_o           (csr_req_o),
+      .csr_rdata_i         (csr_rdata_i),
+      .csr_illegal_i       (csr_illegal_i),
+      .csr_tlb_flush_i     (csr_tlb_flush_i),
+      .trap_req_o          (trap_req_o),
+      .trap_pc_i           (trap_pc_i),
+      .mret_o              (mret_o),
+      .sret_o              (sret_o),
+      .xret_pc_i           (xret_pc_i),
+      .irq_pending_i       (irq_pending_i),
+      .irq_cause_i         (irq_cause_i),
+      .wfi_wake_i          (wfi_wake_i),
+      .retire_count_o      (retire_count_o),
+      .ic_flush_all_o      (ic_flush_all_o),
+      .pipeline_empty_o    (pipeline_empty_o),
+      .tlb_flush_valid_o   (tlb_flush_valid_o),
+      .tlb_flush_o         (tlb_flush_o),
+      .trace_retire_o      (trace_retire_o),
+      .trace_late_o        (trace_late_o),
+      .hpm_o               (hpm_o)
+  );
+
+  mln_exu u_exu (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .hold_i          (exu_hold),
+      .e1_entry_i      (exu_e1_entry),
+      .e1_operand_a_i  (exu_e1_operand_a),
+      .e1_operand_b_i  (exu_e1_operand_b),
+      .e1_advance_i    (exu_e1_advance),
+      .e1_result_o     (exu_e1_result),
+      .e1_mispredict_o (exu_e1_mispredict),
+      .e1_next_pc_o    (exu_e1_next_pc),
+      .bp_update_o     (bp_update_o),
+      .late_op_i       (exu_late_op),
+      .late_word_i     (exu_late_word),
+      .late_operand_a_i(exu_late_operand_a),
+      .late_operand_b_i(exu_late_operand_b),
+      .late_result_o   (exu_late_result),
+      .mul_valid_o     (exu_mul_valid),
+      .mul_result_o    (exu_mul_result),
+      .div_send_i      (exu_div_send),
+      .div_flush_i     (exu_div_flush),
+      .div_ready_o     (exu_div_ready),
+      .div_rsp_valid_o (exu_div_rsp_valid),
+      .div_rsp_ready_i (exu_div_rsp_ready),
+      .div_result_o    (exu_div_result),
+      .div_tag_o       (exu_div_tag)
+  );
+
+  mln_regstate_int u_regstate_int (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_addr_i  (rf_read_addr),
+      .read_data_o  (rf_read_data),
+      .write_valid_i(rf_write_valid),
+      .write_addr_i (rf_write_addr),
+      .write_data_i (rf_write_data)
+  );
+
+endmodule

@@ -1,0 +1,80 @@
+// Divide scoreboard and completion port
+
+`include "mln_assert.svh"
+
+// One divide is in flight at a time. Its rd stays busy from issue until the
+// divider result is written, which happens only after the divide has retired
+// and only on a cycle when W leaves a register file write port free. A flush
+// drops the divide only while it has not retired.
+module mln_issue_scoreboard (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                div_issue_i,
+    input mln_pkg::reg_index_t issue_rd_i,
+    input logic                issue_rd_write_i,
+    input logic                kill_e1_i,
+    input logic                flush_i,
+    input logic                div_retire_i,
+
+    // Divider response and the W write ports it may borrow
+    input  logic                                   rsp_valid_i,
+    output logic                                   rsp_ready_o,
+    input  logic [mln_pipe_pkg::NumWritePorts-1:0] port_busy_i,
+    output logic                                   write_valid_o,
+    output logic                                   write_port_o,
+
+    output logic                outstanding_o,
+    output mln_pkg::reg_index_t rd_o,
+    output logic                rd_write_o,
+    output logic                completing_o,
+    output logic                divider_flush_o
+);
+
+  logic outstanding_q;
+  logic retired_q;
+  mln_pkg::reg_index_t rd_q;
+  logic rd_write_q;
+  logic dropped;
+
+  assign outstanding_o = outstanding_q;
+  assign rd_o = rd_q;
+  assign rd_write_o = rd_write_q && rd_q != '0;
+
+  // Completion
+  assign rsp_ready_o = outstanding_q && retired_q && (!rd_write_o || !(&port_busy_i));
+  assign completing_o = rsp_valid_i && rsp_ready_o;
+  assign write_valid_o = completing_o && rd_write_o;
+  assign write_port_o = !port_busy_i[1];
+
+  // A retired divide always completes
+  assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i);
+  assign divider_flush_o = dropped && flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= 1'b0;
+      retired_q     <= 1'b0;
+      rd_q          <= '0;
+      rd_write_q    <= 1'b0;
+    end else begin
+      if (div_issue_i) begin
+        outstanding_q <= 1'b1;
+        retired_q     <= 1'b0;
+        rd_q          <= issue_rd_i;
+        rd_write_q    <= issue_rd_write_i;
+      end else if (completing_o || dropped) begin
+        outstanding_q <= 1'b0;
+        retired_q     <= 1'b0;
+      end else if (div_retire_i) begin
+        retired_q <= 1'b1;
+      end
+    end
+  end
+
+  `MLN_ASSERT(one_divide, div_issue_i |-> !outstanding_q, clk_i, rst_ni)
+  `MLN_ASSERT(retire_outstanding, div_retire_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
+  `MLN_ASSERT(response_expected, rsp_valid_i && retired_q |-> outstanding_q, clk_i, rst_ni)
+  `MLN_ASSERT(no_flush_after_retire, divider_flush_o |-> !retired_q, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/issue/mln_pipe_pkg.sv
+rtl/regstate/mln_regstate_int.sv
+rtl/exu/mln_exu.sv
+rtl/issue/mln_issue_bypass.sv
+rtl/issue/mln_issue_operands.sv
+rtl/issue/mln_issue_pairing.sv
+rtl/issue/mln_issue_scoreboard.sv
+rtl/issue/mln_issue_retire.sv
+rtl/issue/mln_issue_trace.sv
+rtl/issue/mln_issue.sv

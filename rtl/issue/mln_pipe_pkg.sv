@@ -1,0 +1,120 @@
+// Integer pipeline types shared by issue, execute and retire
+
+package mln_pipe_pkg;
+
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned NumReadPorts = 4;
+  localparam int unsigned NumWritePorts = 2;
+
+  // Bypass producers, youngest first. Slot 0 of the issuing pair comes first,
+  // then the two slots of E1, E2, E3 and W, then the divide completion port.
+  localparam int unsigned NumProducers = 10;
+  localparam int unsigned ProducerIssue = 0;
+  localparam int unsigned ProducerInFlight = 1;
+  localparam int unsigned ProducerDivide = 9;
+
+  // Stage at whose end an in-flight result is known
+  typedef enum logic [1:0] {
+    ResultEarly,
+    ResultLate,
+    ResultLong,
+    ResultNone
+  } result_kind_e;
+
+  // Where an operand not captured at issue is picked up later. E1 tags are
+  // resolved while the consumer is in E1 and E2 tags while it is in E2, each
+  // relative to the consumer's position at that time.
+  typedef enum logic [2:0] {
+    OperandReady,
+    OperandE1FromW0,
+    OperandE1FromW1,
+    OperandE2Cascade,
+    OperandE2FromE3Slot0,
+    OperandE2FromE3Slot1,
+    OperandE2FromW0,
+    OperandE2FromW1
+  } operand_src_e;
+
+  // One slot of a stage register from E1 to W
+  typedef struct packed {
+    logic                valid;
+    mln_pkg::uop_t       uop;
+    result_kind_e        kind;
+    logic                late;
+    logic                barrier;
+    operand_src_e        src_a;
+    operand_src_e        src_b;
+    mln_pkg::xlen_t      operand_a;
+    mln_pkg::xlen_t      operand_b;
+    mln_pkg::xlen_t      result;
+    mln_pkg::pc_t        next_pc;
+    logic                performed;
+    mln_pkg::exception_t mem_exception;
+    logic                mem_write;
+    mln_pkg::xlen_t      mem_vaddr;
+    mln_pkg::xlen_t      mem_wdata;
+  } pipe_entry_t;
+
+  // An in-flight instruction as seen by the bypass select of one operand
+  typedef struct packed {
+    logic                write;
+    mln_pkg::reg_index_t rd;
+    logic                ready;
+    operand_src_e        source;
+    logic                memory;
+  } producer_t;
+
+  // Outcome of the W stage for the trace
+  typedef struct packed {
+    logic           valid;
+    logic           is_interrupt;
+    logic [4:0]     cause;
+    mln_pkg::xlen_t tval;
+    mln_pkg::pc_t   epc;
+  } trap_info_t;
+
+  function automatic logic operand_in_e1(operand_src_e source);
+    return source inside {OperandE1FromW0, OperandE1FromW1};
+  endfunction
+
+  function automatic logic operand_in_e2(operand_src_e source);
+    return source inside {OperandE2Cascade, OperandE2FromE3Slot0, OperandE2FromE3Slot1,
+                          OperandE2FromW0, OperandE2FromW1};
+  endfunction
+
+  // The op goes to the LSU pipe
+  function automatic logic is_memory(mln_pkg::unit_e unit, logic exception);
+    return unit == mln_pkg::UnitLsu && !exception;
+  endfunction
+
+  function automatic logic is_serializing(mln_pkg::exec_class_e exec_class, logic exception);
+    return exec_class == mln_pkg::ClassSerializing || exception;
+  endfunction
+
+  // Serializing ops that end in a trap or a refetch, so nothing issues behind them
+  function automatic logic is_barrier(mln_pkg::unit_e unit, mln_pkg::lsu_op_e lsu_op,
+                                      logic exception);
+    return exception || unit inside {mln_pkg::UnitCsr, mln_pkg::UnitSys} ||
+        (unit == mln_pkg::UnitLsu && lsu_op inside {mln_pkg::LsuFenceI, mln_pkg::LsuSfenceVma});
+  endfunction
+
+  function automatic result_kind_e result_kind(mln_pkg::unit_e unit, logic exception, logic late);
+    result_kind_e kind;
+    if (exception) begin
+      kind = ResultNone;
+    end else begin
+      unique case (unit)
+        mln_pkg::UnitAlu:                   kind = late ? ResultLate : ResultEarly;
+        mln_pkg::UnitBranch:                kind = ResultEarly;
+        mln_pkg::UnitLsu, mln_pkg::UnitMul: kind = ResultLong;
+        default:                            kind = ResultNone;
+      endcase
+    end
+    return kind;
+  endfunction
+
+  function automatic mln_pkg::pc_t fallthrough(mln_pkg::pc_t pc, logic compressed);
+    return pc + (compressed ? mln_pkg::pc_t'(2) : mln_pkg::pc_t'(4));
+  endfunction
+
+endpackage
