@@ -1027,9 +1027,11 @@ package mln_gen_pkg;
     endfunction
 
     virtual function void build(mln_gen_context state);
-      static string machine_rw[4] = '{"mscratch", "mepc", "sscratch", "sepc"};
+      static string machine_rw[2] = '{"mscratch", "sscratch"};
+      static string machine_epc[2] = '{"mepc", "sepc"};
       static string machine_read[8] = '{"misa", "mhartid", "mstatus", "mtvec", "medeleg", "mcause", "mtval", "stvec"};
-      static string supervisor_rw[2] = '{"sscratch", "sepc"};
+      static string supervisor_rw[1] = '{"sscratch"};
+      static string supervisor_epc[1] = '{"sepc"};
       static string supervisor_read[5] = '{"sstatus", "stvec", "scause", "stval", "satp"};
       static string rw_ops[3] = '{"csrrw", "csrrs", "csrrc"};
       int unsigned count = state.random.range(2, 8);
@@ -1037,14 +1039,20 @@ package mln_gen_pkg;
       state.comment("csr accesses");
       for (int unsigned index = 0; index < count; index++) begin
         string name;
-        case (state.random.below(5))
+        case (state.random.below(6))
           0: begin
             name = machine ? machine_read[state.random.below(8)] : supervisor_read[state.random.below(5)];
             state.csr("csrrs", state.pool(), name, RegZero);
           end
           1: begin
-            name = machine ? machine_rw[state.random.below(4)] : supervisor_rw[state.random.below(2)];
+            name = machine ? machine_rw[state.random.below(2)] : supervisor_rw[0];
             state.csr_imm({rw_ops[state.random.below(3)], "i"}, state.destination(), name, state.random.below(32));
+          end
+          // QEMU keeps bit 0 of xepc where the core reads it as zero, so write even values only
+          5: begin
+            name = machine ? machine_epc[state.random.below(2)] : supervisor_epc[0];
+            state.i("andi", RegScratch0, state.pool(), -2);
+            state.csr(rw_ops[state.random.below(3)], state.destination(), name, RegScratch0);
           end
           // MXR only, because SUM stays set under translation
           2: begin
@@ -1053,7 +1061,7 @@ package mln_gen_pkg;
                         machine ? "mstatus" : "sstatus", RegScratch0);
           end
           default: begin
-            name = machine ? machine_rw[state.random.below(4)] : supervisor_rw[state.random.below(2)];
+            name = machine ? machine_rw[state.random.below(2)] : supervisor_rw[0];
             state.csr(rw_ops[state.random.below(3)], state.destination(), name, state.pool());
           end
         endcase
