@@ -1,0 +1,1349 @@
+// LSU smoke test: random memory traffic against reference memory models
+
+`include "mln_assert.svh"
+
+// The testbench plays the pipeline (E1 to W with holds, kills, traps and
+// interrupts), the MMU (identity translation, a synonym window, faulting
+// pages, TLB misses and A/D updates through the walker port), the bus (fills
+// reordered across tags with random latency, error lines, a write-back sink,
+// an uncached device) and the L2 snoop port. Loads are checked at retire
+// against a ops-order memory, every write the LSU reports is checked in
+// order, and at the end every line is snooped out and the bus memory compared.
+module mln_lsu_tb;
+
+  import mln_pkg::*;
+
+  parameter bit Small = 1'b0;
+  parameter int unsigned NumOps = 6000;
+
+  localparam cfg_t Cfg = Small ? CfgSmall : CfgLarge;
+
+  // ---------------------------------------------------------------------------
+  // Address map of the test
+  // ---------------------------------------------------------------------------
+
+  localparam longint unsigned HotBase = 64'h8000_0000;
+  localparam longint unsigned WideBase = 64'h8001_0000;
+  localparam longint unsigned PteBase = 64'h8020_0000;
+  localparam longint unsigned DirtyBase = 64'h8400_0000;
+  localparam longint unsigned FaultPage = 64'h8800_0000;
+  localparam longint unsigned DeniedPage = 64'h8900_0000;
+  localparam longint unsigned AliasBase = 64'h9000_0000;
+  localparam longint unsigned ErrorBase = 64'hA000_0000;
+  localparam longint unsigned DeviceBase = 64'h1000_0000;
+  localparam longint unsigned DeviceErrorBase = 64'h1F00_0000;
+  localparam int unsigned DirtyPages = 4;
+  localparam int unsigned PteCount = 16;
+
+  typedef enum int {
+    OpLoad,
+    OpStore,
+    OpLr,
+    OpSc,
+    OpAmo,
+    OpFence,
+    OpFenceI,
+    OpSfence
+  } op_kind_e;
+
+  typedef struct {
+    op_kind_e        kind;
+    amo_op_e         amo;
+    mem_size_e       size;
+    bit              zero_extend;
+    longint unsigned vaddr;
+    longint unsigned data;
+  } op_t;
+
+  typedef struct {
+    longint unsigned word;
+    byte unsigned    mask;
+    longint unsigned data;
+    bit              dropped;
+  } write_t;
+
+  typedef struct {
+    bit              write;
+    longint unsigned addr;
+    mem_size_e       size;
+    longint unsigned wdata;
+  } device_access_t;
+
+  typedef struct {
+    int              tag;
+    longint unsigned line;
+    int              beat;
+    longint          ready_at;
+    int              error_beat;
+  } fill_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = !clk;
+
+  lsu_req_t        lsu_req;
+  logic            exec_hold;
+  logic            kill_e1;
+  logic            lsu_stall;
+  lsu_rsp_t        lsu_rsp;
+  logic            lsu_oldest;
+  logic            store_commit;
+  logic            flush;
+  logic            irrevocable;
+  csr_ctx_t        csr_ctx;
+  logic            dtlb_req_valid;
+  xlen_t           dtlb_req_vaddr;
+  access_e         dtlb_req_access;
+  logic            dtlb_req_ad_allowed;
+  dtlb_rsp_t       dtlb_rsp;
+  logic            dtlb_retry;
+  logic            ptw_req_valid;
+  logic            ptw_req_ready;
+  ptw_req_t        ptw_req;
+  logic            ptw_rsp_valid;
+  ptw_rsp_t        ptw_rsp;
+  logic            fill_req_valid;
+  logic            fill_req_ready;
+  fill_req_t       fill_req;
+  logic            fill_beat_valid;
+  fill_beat_t      fill_beat;
+  logic            writeback_valid;
+  logic            writeback_ready;
+  writeback_req_t  writeback;
+  logic            uncached_req_valid;
+  logic            uncached_req_ready;
+  uncached_req_t   uncached_req;
+  logic            uncached_rsp_valid;
+  uncached_rsp_t   uncached_rsp;
+  logic            snoop_valid;
+  logic            snoop_ready;
+  line_addr_t      snoop_line;
+  logic            snoop_done;
+  logic            fill_store_error;
+  trace_drain_t    drain;
+  hpm_increments_t hpm;
+
+  mln_lsu #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .lsu_req_i            (lsu_req),
+      .exec_hold_i          (exec_hold),
+      .kill_e1_i            (kill_e1),
+      .lsu_stall_o          (lsu_stall),
+      .lsu_rsp_o            (lsu_rsp),
+      .lsu_oldest_i         (lsu_oldest),
+      .store_commit_i       (store_commit),
+      .flush_i              (flush),
+      .lsu_irrevocable_o    (irrevocable),
+      .csr_ctx_i            (csr_ctx),
+      .dtlb_req_valid_o     (dtlb_req_valid),
+      .dtlb_req_vaddr_o     (dtlb_req_vaddr),
+      .dtlb_req_access_o    (dtlb_req_access),
+      .dtlb_req_ad_allowed_o(dtlb_req_ad_allowed),
+      .dtlb_rsp_i           (dtlb_rsp),
+      .dtlb_retry_i         (dtlb_retry),
+      .ptw_req_valid_i      (ptw_req_valid),
+      .ptw_req_ready_o      (ptw_req_ready),
+      .ptw_req_i            (ptw_req),
+      .ptw_rsp_valid_o      (ptw_rsp_valid),
+      .ptw_rsp_o            (ptw_rsp),
+      .fill_req_valid_o     (fill_req_valid),
+      .fill_req_ready_i     (fill_req_ready),
+      .fill_req_o           (fill_req),
+      .fill_beat_valid_i    (fill_beat_valid),
+      .fill_beat_i          (fill_beat),
+      .writeback_valid_o    (writeback_valid),
+      .writeback_ready_i    (writeback_ready),
+      .writeback_o          (writeback),
+      .uncached_req_valid_o (uncached_req_valid),
+      .uncached_req_ready_i (uncached_req_ready),
+      .uncached_req_o       (uncached_req),
+      .uncached_rsp_valid_i (uncached_rsp_valid),
+      .uncached_rsp_i       (uncached_rsp),
+      .snoop_valid_i        (snoop_valid),
+      .snoop_ready_o        (snoop_ready),
+      .snoop_line_i         (snoop_line),
+      .snoop_done_o         (snoop_done),
+      .fill_store_error_o   (fill_store_error),
+      .drain_o              (drain),
+      .hpm_o                (hpm)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memories: bus side, ops order, and as written by the LSU
+  // ---------------------------------------------------------------------------
+
+  longint unsigned bus_mem[longint unsigned];
+  longint unsigned ref_mem[longint unsigned];
+  longint unsigned written_mem[longint unsigned];
+  bit touched_lines[longint unsigned];
+  int errors = 0;
+
+  function automatic longint unsigned initial_word(longint unsigned word);
+    return {word[31:0] ^ 32'h5A5A_0F0F, ~word[31:0] + 32'h1234_5678};
+  endfunction
+
+  function automatic longint unsigned read_bus(longint unsigned word);
+    return bus_mem.exists(word) ? bus_mem[word] : initial_word(word);
+  endfunction
+
+  function automatic longint unsigned read_ref(longint unsigned word);
+    return ref_mem.exists(word) ? ref_mem[word] : initial_word(word);
+  endfunction
+
+  function automatic longint unsigned read_written(longint unsigned word);
+    return written_mem.exists(word) ? written_mem[word] : initial_word(word);
+  endfunction
+
+  function automatic byte unsigned bytes_of(mem_size_e size);
+    case (size)
+      Size1:   return 8'h01;
+      Size2:   return 8'h03;
+      Size4:   return 8'h0F;
+      default: return 8'hFF;
+    endcase
+  endfunction
+
+  function automatic int width_of(mem_size_e size);
+    case (size)
+      Size1:   return 8;
+      Size2:   return 16;
+      Size4:   return 32;
+      default: return 64;
+    endcase
+  endfunction
+
+  function automatic longint unsigned apply_bytes(longint unsigned old_word, longint unsigned lanes,
+                                                  byte unsigned mask);
+    longint unsigned result = old_word;
+    for (int i = 0; i < 8; i++) begin
+      if (mask[i]) begin
+        result[8*i+:8] = lanes[8*i+:8];
+      end
+    end
+    return result;
+  endfunction
+
+  // Value of an access of this size at byte offset, sign- or zero-extended
+  function automatic longint unsigned value_at(longint unsigned word, int offset, mem_size_e size,
+                                               bit zero_extend);
+    longint unsigned raw = word >> (8 * offset);
+    int width = width_of(size);
+    if (width == 64) begin
+      return raw;
+    end
+    raw = raw & ((64'd1 << width) - 1);
+    if (!zero_extend && raw[width-1]) begin
+      raw = raw | ~((64'd1 << width) - 1);
+    end
+    return raw;
+  endfunction
+
+  function automatic longint unsigned truncate(longint unsigned value, mem_size_e size);
+    int width = width_of(size);
+    return (width == 64) ? value : (value & ((64'd1 << width) - 1));
+  endfunction
+
+  function automatic longint unsigned amo_result(amo_op_e op, longint unsigned old_value,
+                                                 longint unsigned operand, mem_size_e size);
+    longint signed   a;
+    longint signed   b;
+    longint unsigned ua;
+    longint unsigned ub;
+    if (size == Size4) begin
+      a  = longint'(int'(old_value[31:0]));
+      b  = longint'(int'(operand[31:0]));
+      ua = {32'd0, old_value[31:0]};
+      ub = {32'd0, operand[31:0]};
+    end else begin
+      a  = old_value;
+      b  = operand;
+      ua = old_value;
+      ub = operand;
+    end
+    case (op)
+      AmoSwap: return operand;
+      AmoAdd:  return old_value + operand;
+      AmoXor:  return old_value ^ operand;
+      AmoAnd:  return old_value & operand;
+      AmoOr:   return old_value | operand;
+      AmoMin:  return (a < b) ? old_value : operand;
+      AmoMax:  return (a > b) ? old_value : operand;
+      AmoMinu: return (ua < ub) ? old_value : operand;
+      AmoMaxu: return (ua > ub) ? old_value : operand;
+      default: return operand;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Translation and expected outcome
+  // ---------------------------------------------------------------------------
+
+  function automatic longint unsigned translate(longint unsigned vaddr);
+    // The synonym window flips bit 12, which the large L1D takes from the VA
+    if (vaddr >= AliasBase && vaddr < AliasBase + 64'h0100_0000) begin
+      return (vaddr - AliasBase + HotBase) ^ 64'h1000;
+    end
+    return vaddr;
+  endfunction
+
+  function automatic bit is_device(longint unsigned paddr);
+    return paddr < 64'h8000_0000;
+  endfunction
+
+  function automatic bit in_error_lines(longint unsigned paddr);
+    return paddr >= ErrorBase && paddr < ErrorBase + 64'h1000;
+  endfunction
+
+  function automatic bit in_dirty_pages(longint unsigned vaddr);
+    return vaddr >= DirtyBase && vaddr < DirtyBase + DirtyPages * 64'h1000;
+  endfunction
+
+  function automatic bit has_address(op_kind_e kind);
+    return kind inside {OpLoad, OpStore, OpLr, OpSc, OpAmo};
+  endfunction
+
+  function automatic bit reads(op_kind_e kind);
+    return kind inside {OpLoad, OpLr};
+  endfunction
+
+  // Exception the op must take: 0 when none
+  function automatic int expected_cause(op_t op, output bit valid);
+    longint unsigned paddr = translate(op.vaddr);
+    int alignment = width_of(op.size) / 8;
+    valid = 1'b1;
+    if (!has_address(op.kind)) begin
+      valid = 1'b0;
+      return 0;
+    end
+    if ((op.vaddr % alignment) != 0) begin
+      return reads(op.kind) ? ExcLoadMisaligned : ExcStoreMisaligned;
+    end
+    if (op.vaddr >= FaultPage && op.vaddr < FaultPage + 64'h1000) begin
+      return reads(op.kind) ? ExcLoadPageFault : ExcStorePageFault;
+    end
+    if (op.vaddr >= DeniedPage && op.vaddr < DeniedPage + 64'h1000) begin
+      return reads(op.kind) ? ExcLoadAccessFault : ExcStoreAccessFault;
+    end
+    if (is_device(paddr)) begin
+      if (!(op.kind inside {OpLoad, OpStore}) || paddr >= DeviceErrorBase) begin
+        return reads(op.kind) ? ExcLoadAccessFault : ExcStoreAccessFault;
+      end
+    end
+    if (in_error_lines(paddr) && (op.kind inside {OpLoad, OpLr, OpAmo})) begin
+      return reads(op.kind) ? ExcLoadAccessFault : ExcStoreAccessFault;
+    end
+    valid = 1'b0;
+    return 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Program generator
+  // ---------------------------------------------------------------------------
+
+  op_t ops[$];
+  int sc_countdown = 0;
+  longint unsigned sc_address = 0;
+  int burst_left = 0;
+  longint unsigned burst_address = 0;
+
+  // A stretch of store-heavy traffic over many lines with slow fills and
+  // frequent interrupts fills the store queue and leaves MSHRs as prefetches
+  bit stress = 1'b0;
+
+  function automatic longint unsigned hot_line();
+    return HotBase + ($urandom_range(0, 3) * 64) + ($urandom_range(0, 7) * 64'h2000);
+  endfunction
+
+  function automatic longint unsigned pick_address(mem_size_e size);
+    int choice = $urandom_range(0, 99);
+    longint unsigned base;
+    int alignment = width_of(size) / 8;
+    int offset = $urandom_range(0, 63) & ~(alignment - 1);
+    if ($urandom_range(0, 199) == 0) begin
+      offset = $urandom_range(0, 63);
+    end
+    if (choice < 55) begin
+      base = hot_line();
+    end else if (choice < 70) begin
+      base = (hot_line() - HotBase + AliasBase) ^ 64'h1000;
+    end else if (choice < 82) begin
+      base = WideBase + $urandom_range(0, 255) * 64;
+    end else if (choice < 88) begin
+      base = DirtyBase + $urandom_range(0, DirtyPages - 1) * 64'h1000 + $urandom_range(0, 3) * 64;
+    end else if (choice < 89) begin
+      base = FaultPage;
+    end else if (choice < 90) begin
+      base = DeniedPage + 64'h40;
+    end else if (choice < 92) begin
+      base = ErrorBase + $urandom_range(0, 3) * 64;
+    end else if (choice < 98) begin
+      base   = DeviceBase;
+      offset = $urandom_range(0, 31) & ~(alignment - 1);
+    end else begin
+      base   = DeviceErrorBase;
+      offset = 0;
+    end
+    return base + offset;
+  endfunction
+
+  // Recent addresses come back often, so loads meet older stores in flight
+  longint unsigned recent[4] = '{HotBase, HotBase + 8, HotBase + 64, HotBase + 128};
+
+  function automatic longint unsigned reuse_or_pick(mem_size_e size);
+    longint unsigned address;
+    int alignment = width_of(size) / 8;
+    int slot = $urandom_range(0, 3);
+    if ($urandom_range(0, 2) == 0) begin
+      address = (recent[slot] & ~64'(7)) + ($urandom_range(0, 7) & ~(alignment - 1));
+    end else begin
+      address = pick_address(size);
+      recent[slot] = address;
+    end
+    return address;
+  endfunction
+
+  function automatic mem_size_e pick_size();
+    return mem_size_e'($urandom_range(0, 3));
+  endfunction
+
+  function automatic op_t new_op();
+    op_t op;
+    int  choice = $urandom_range(0, 99);
+    op.amo = AmoSwap;
+    op.zero_extend = $urandom_range(0, 1);
+    op.data = {$urandom(), $urandom()};
+    op.size = pick_size();
+    if (sc_countdown > 0) begin
+      sc_countdown--;
+      if (sc_countdown == 0) begin
+        op.kind  = OpSc;
+        op.size  = Size8;
+        op.vaddr = sc_address;
+        return op;
+      end
+    end
+    // Bursts of stores to one word, then a load, so that several entries match
+    if (burst_left == 0 && $urandom_range(0, 79) == 0) begin
+      burst_left = $urandom_range(3, 8);
+      burst_address = hot_line() + $urandom_range(0, 7) * 8;
+    end
+    if (burst_left > 0) begin
+      burst_left--;
+      op.kind  = (burst_left == 0) ? OpLoad : OpStore;
+      op.size  = (burst_left == 0 || $urandom_range(0, 1)) ? Size8 : Size4;
+      op.vaddr = burst_address;
+      return op;
+    end
+    if (stress) begin
+      op.kind  = (choice < 70) ? OpStore : OpLoad;
+      op.size  = Size8;
+      op.vaddr = WideBase + $urandom_range(0, 255) * 64 + $urandom_range(0, 7) * 8;
+      return op;
+    end
+    if (choice < 42) begin
+      op.kind = OpLoad;
+    end else if (choice < 80) begin
+      op.kind = OpStore;
+    end else if (choice < 88) begin
+      op.kind = OpAmo;
+      op.amo  = amo_op_e'($urandom_range(0, 8));
+      op.size = $urandom_range(0, 1) ? Size4 : Size8;
+    end else if (choice < 93) begin
+      op.kind = OpLr;
+      op.size = Size8;
+    end else if (choice < 95) begin
+      op.kind = OpSc;
+      op.size = Size8;
+    end else if (choice < 97) begin
+      op.kind = OpFence;
+    end else if (choice < 98) begin
+      op.kind = OpFenceI;
+    end else begin
+      op.kind = OpSfence;
+    end
+    op.vaddr = reuse_or_pick(op.size);
+    if (op.kind == OpLr && sc_countdown == 0) begin
+      op.vaddr = hot_line() + $urandom_range(0, 7) * 8;
+      sc_address = op.vaddr;
+      sc_countdown = $urandom_range(1, 4);
+    end
+    return op;
+  endfunction
+
+  function automatic lsu_op_e op_code(op_kind_e kind);
+    case (kind)
+      OpLoad: return LsuLoad;
+      OpStore: return LsuStore;
+      OpLr: return LsuLr;
+      OpSc: return LsuSc;
+      OpAmo: return LsuAmo;
+      OpFence: return LsuFence;
+      OpFenceI: return LsuFenceI;
+      default: return LsuSfenceVma;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline model
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit valid;
+    int index;
+  } slot_t;
+
+  slot_t e1;
+  slot_t e2;
+  slot_t e3;
+  slot_t w;
+  lsu_rsp_t w_rsp;
+  int next_index = 0;
+  bit issuing = 1'b0;
+  bit random_hold_q = 1'b0;
+  bit w_hold_q = 1'b0;
+  bit kill_q = 1'b0;
+  bit interrupt_q = 1'b0;
+  bit younger_trap_q = 1'b0;
+  logic [31:0] offset_q;
+  int retired = 0;
+  longint last_retire_cycle = 0;
+
+  // Reservation as the ops sees it
+  bit reserved = 1'b0;
+  longint unsigned reserved_line = 0;
+
+  // Counters
+  int loads_checked = 0;
+  int stores_retired = 0;
+  int amos_retired = 0;
+  int sc_success = 0;
+  int sc_fail = 0;
+  int traps = 0;
+  int interrupts = 0;
+  int kills = 0;
+  int forwarded_error_loads = 0;
+  int resets = 0;
+
+  write_t expected_writes[$];
+  write_t seen_writes[$];
+  device_access_t device_log[$];
+
+  logic hold;
+  logic trap_now;
+  logic younger_trap_now;
+  logic interrupt_now;
+  logic commit_kind;
+
+  assign hold = exec_hold || lsu_stall;
+  assign exec_hold = random_hold_q || (w.valid && w_hold_q);
+  assign lsu_oldest = e3.valid && !w.valid;
+  assign trap_now = w.valid && !w_hold_q && w_rsp.exception.valid;
+  // The W op retires and the instruction paired behind it traps
+  assign younger_trap_now = younger_trap_q && w.valid && !w_hold_q && !w_rsp.exception.valid;
+  assign interrupt_now = interrupt_q && !irrevocable && !trap_now && !younger_trap_now && rst_n;
+  assign flush = trap_now || younger_trap_now || interrupt_now;
+  assign kill_e1 = kill_q && e1.valid && !hold && !flush;
+
+  always_comb begin
+    commit_kind = 1'b0;
+    if (w.valid) begin
+      commit_kind = (ops[w.index].kind inside {OpStore, OpAmo}) ||
+          ((ops[w.index].kind == OpSc) && (w_rsp.data == 64'd0));
+    end
+  end
+
+  assign store_commit = w.valid && !w_hold_q && !w_rsp.exception.valid && commit_kind &&
+      !interrupt_now;
+
+  op_t next_op;
+
+  always_comb begin
+    next_op = ops[next_index];
+  end
+
+  always_comb begin
+    lsu_req = '0;
+    if (issuing && next_index < ops.size()) begin
+      lsu_req.valid = !hold && !flush && !kill_e1;
+      lsu_req.op = op_code(next_op.kind);
+      lsu_req.amo_op = next_op.amo;
+      lsu_req.size = next_op.size;
+      lsu_req.mem_unsigned = next_op.zero_extend;
+      lsu_req.offset = offset_q;
+      lsu_req.base = next_op.vaddr - {{32{offset_q[31]}}, offset_q};
+      lsu_req.store_data = next_op.data;
+      lsu_req.seq = seq_t'(next_index);
+    end
+  end
+
+  task automatic fail(string message);
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    errors++;
+    if (errors > 10) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // Retire the op in W, or take its trap
+  task automatic retire(slot_t slot, lsu_rsp_t rsp);
+    op_t op = ops[slot.index];
+    bit exc_expected;
+    int cause = expected_cause(op, exc_expected);
+    longint unsigned paddr = translate(op.vaddr);
+    longint unsigned word = paddr >> 3;
+    int offset = paddr[2:0];
+    byte unsigned mask = bytes_of(op.size) << offset;
+    longint unsigned old_word = read_ref(word);
+    longint unsigned expected;
+    longint unsigned new_value;
+    bit device = is_device(paddr);
+
+    if (rsp.vaddr != op.vaddr) begin
+      fail($sformatf("op %0d vaddr %h, expected %h", slot.index, rsp.vaddr, op.vaddr));
+    end
+
+    // Device accesses are logged once each, in ops order
+    if (device && has_address(
+            op.kind
+        ) && (!exc_expected || paddr >= DeviceErrorBase) && (op.kind inside {OpLoad, OpStore}) &&
+            (op.vaddr % (width_of(
+            op.size
+        ) / 8) == 0)) begin
+      if (device_log.size() == 0) begin
+        fail($sformatf("op %0d: device access missing", slot.index));
+      end else begin
+        device_access_t access = device_log.pop_front();
+        if (access.addr != paddr || access.write != (op.kind == OpStore) ||
+            access.size != op.size || (access.write && access.wdata != truncate(
+                op.data, op.size
+            ))) begin
+          fail($sformatf("op %0d: device access %p differs", slot.index, access));
+        end
+      end
+    end
+
+    if (rsp.exception.valid) begin
+      traps++;
+      // A device store that erred was still sent, and reported as a write
+      if (device && op.kind == OpStore && paddr >= DeviceErrorBase && (op.vaddr % (width_of(
+              op.size
+          ) / 8) == 0)) begin
+        expected_writes.push_back('{word, mask, op.data << (8 * offset), 1'b0});
+      end
+      if (in_error_lines(paddr) && op.kind == OpLoad && !exc_expected) begin
+        fail($sformatf("op %0d: unexpected fault", slot.index));
+      end else if (!exc_expected || rsp.exception.cause != exc_cause_e'(cause) ||
+                   rsp.exception.tval != op.vaddr) begin
+        fail($sformatf(
+             "op %0d kind %0d vaddr %h: exception %0d, expected %0d (%0d)",
+             slot.index,
+             op.kind,
+             op.vaddr,
+             rsp.exception.cause,
+             cause,
+             exc_expected
+             ));
+      end
+      return;
+    end
+
+    if (exc_expected && !(in_error_lines(paddr) && op.kind == OpLoad)) begin
+      fail($sformatf(
+           "op %0d kind %0d vaddr %h: no exception, expected %0d",
+           slot.index,
+           op.kind,
+           op.vaddr,
+           cause
+           ));
+      return;
+    end
+
+    case (op.kind)
+      OpLoad, OpLr: begin
+        expected = value_at(old_word, offset, op.size, op.kind == OpLoad ? op.zero_extend : 1'b0);
+        if (rsp.data != expected) begin
+          fail($sformatf(
+               "op %0d load %h size %0d: got %h, expected %h",
+               slot.index,
+               op.vaddr,
+               op.size,
+               rsp.data,
+               expected
+               ));
+        end
+        loads_checked++;
+        if (exc_expected) begin
+          forwarded_error_loads++;
+        end
+        if (op.kind == OpLr) begin
+          reserved = 1'b1;
+          reserved_line = paddr >> 6;
+        end
+      end
+      OpStore: begin
+        if (!rsp.mem_write || rsp.mem_wdata != truncate(op.data, op.size)) begin
+          fail($sformatf(
+               "op %0d store: mem_write %0d data %h", slot.index, rsp.mem_write, rsp.mem_wdata));
+        end
+        ref_mem[word] = apply_bytes(old_word, op.data << (8 * offset), mask);
+        expected_writes.push_back('{word, mask, op.data << (8 * offset), in_error_lines(paddr)});
+        stores_retired++;
+      end
+      OpAmo: begin
+        expected = value_at(old_word, offset, op.size, 1'b0);
+        if (rsp.data != expected) begin
+          fail($sformatf(
+               "op %0d amo %0d %h: got %h, expected %h",
+               slot.index,
+               op.amo,
+               op.vaddr,
+               rsp.data,
+               expected
+               ));
+        end
+        new_value = amo_result(op.amo, expected, op.data, op.size);
+        ref_mem[word] = apply_bytes(old_word, new_value << (8 * offset), mask);
+        expected_writes.push_back('{word, mask, new_value << (8 * offset), 1'b0});
+        amos_retired++;
+      end
+      OpSc: begin
+        if (rsp.data == 64'd0) begin
+          if (!reserved || reserved_line != (paddr >> 6)) begin
+            fail($sformatf("op %0d: SC succeeded without a reservation", slot.index));
+          end
+          ref_mem[word] = apply_bytes(old_word, op.data << (8 * offset), mask);
+          expected_writes.push_back('{word, mask, op.data << (8 * offset), 1'b0});
+          sc_success++;
+        end else if (rsp.data == 64'd1) begin
+          sc_fail++;
+        end else begin
+          fail($sformatf("op %0d: SC returned %h", slot.index, rsp.data));
+        end
+        reserved = 1'b0;
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // Pipeline step
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      e1 <= '{0, 0};
+      e2 <= '{0, 0};
+      e3 <= '{0, 0};
+      w  <= '{0, 0};
+    end else begin
+      automatic slot_t e1_next = e1;
+      automatic slot_t e2_next = e2;
+      automatic slot_t e3_next = e3;
+      automatic slot_t w_next = w;
+      automatic lsu_rsp_t w_rsp_next = w_rsp;
+
+      if (lsu_rsp.valid && !e3.valid) begin
+        fail("response without an op in E3");
+      end
+
+      if (flush) begin
+        if (trap_now || younger_trap_now) begin
+          retire(w, w_rsp);
+          retired += younger_trap_now ? 1 : 0;
+          next_index = w.index + 1;
+        end else begin
+          interrupts++;
+          next_index = w.valid ? w.index : e3.valid ? e3.index : e2.valid ? e2.index :
+              e1.valid ? e1.index : next_index;
+        end
+        reserved = 1'b0;
+        e1_next  = '{0, 0};
+        e2_next  = '{0, 0};
+        e3_next  = '{0, 0};
+        w_next   = '{0, 0};
+      end else begin
+        if (w.valid && !w_hold_q) begin
+          retire(w, w_rsp);
+          retired++;
+          last_retire_cycle = cycle;
+          w_next = '{0, 0};
+        end
+        if (!hold) begin
+          if (e3.valid) begin
+            if (!lsu_rsp.valid) begin
+              fail("E3 op left without a response");
+            end
+            w_next = e3;
+            w_rsp_next = lsu_rsp;
+          end
+          e3_next = e2;
+          e2_next = kill_e1 ? '{0, 0} : e1;
+          e1_next = '{0, 0};
+          if (kill_e1) begin
+            kills++;
+            next_index = e1.index;
+          end
+          if (lsu_req.valid) begin
+            e1_next = '{1, next_index};
+            next_index++;
+          end
+        end
+      end
+
+      e1 <= e1_next;
+      e2 <= e2_next;
+      e3 <= e3_next;
+      w <= w_next;
+      w_rsp <= w_rsp_next;
+    end
+
+    // Random pipeline behaviour for the next cycle
+    random_hold_q <= $urandom_range(0, 9) == 0;
+    w_hold_q <= $urandom_range(0, 7) == 0;
+    kill_q <= issuing && ($urandom_range(0, 39) == 0);
+    interrupt_q <= issuing && ($urandom_range(0, stress ? 39 : 299) == 0);
+    younger_trap_q <= issuing && ($urandom_range(0, 99) == 0);
+    offset_q <= $urandom_range(
+        0, 3
+    ) == 0 ? 32'(-$urandom_range(
+        0, 2047
+    )) : 32'($urandom_range(
+        0, 2047
+    ));
+    while (ops.size() < next_index + 4) begin
+      stress = (ops.size() >= NumOps / 8) && (ops.size() < NumOps / 8 + 1000);
+      ops.push_back(new_op());
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Writes reported by the LSU, in ops order
+  // ---------------------------------------------------------------------------
+
+  task automatic match_writes();
+    while (expected_writes.size() > 0 && seen_writes.size() > 0) begin
+      write_t expected = expected_writes.pop_front();
+      write_t seen = seen_writes.pop_front();
+      if (expected.dropped != seen.dropped || (!seen.dropped && (expected.word != seen.word ||
+          expected.mask != seen.mask ||
+          apply_bytes(
+              0, expected.data, expected.mask
+          ) != apply_bytes(
+              0, seen.data, seen.mask
+          )))) begin
+        fail($sformatf("write %p, expected %p", seen, expected));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (drain.valid) begin
+        automatic longint unsigned word = drain.paddr >> 3;
+        written_mem[word] = apply_bytes(read_written(word), drain.data, drain.byte_mask);
+        if (drain.paddr[2:0] != 3'd0) begin
+          fail("drain record not word aligned");
+        end
+        if (!(drain.paddr >= PteBase && drain.paddr < PteBase + 64'h1000)) begin
+          seen_writes.push_back('{word, drain.byte_mask, drain.data, 1'b0});
+        end
+      end
+      if (fill_store_error) begin
+        seen_writes.push_back('{0, 8'h00, 0, 1'b1});
+      end
+      match_writes();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MMU model
+  // ---------------------------------------------------------------------------
+
+  bit tlb_present[longint unsigned];
+  bit page_dirty[longint unsigned];
+  longint unsigned pte_model[PteCount];
+  bit walk_busy = 1'b0;
+  bit walk_swap = 1'b0;
+  longint walk_done_at = 0;
+  longint unsigned walk_page = 0;
+  bit ptw_sent = 1'b0;
+  bit ptw_check_read = 1'b0;
+  int ptw_read_index = 0;
+  int swaps_done = 0;
+  int pte_reads_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dtlb_rsp <= '0;
+      dtlb_retry <= 1'b0;
+      ptw_req_valid <= 1'b0;
+      walk_busy = 1'b0;
+      ptw_sent  = 1'b0;
+    end else begin
+      dtlb_retry <= 1'b0;
+
+      // Lookups
+      if (dtlb_req_valid) begin
+        automatic dtlb_rsp_t rsp = '0;
+        automatic longint unsigned vaddr = dtlb_req_vaddr;
+        automatic longint unsigned page = vaddr >> 12;
+        rsp.paddr = paddr_t'(translate(vaddr));
+        rsp.hit   = 1'b1;
+        if (vaddr >= FaultPage && vaddr < FaultPage + 64'h1000) begin
+          rsp.page_fault = 1'b1;
+        end else if (vaddr >= DeniedPage && vaddr < DeniedPage + 64'h1000) begin
+          rsp.access_fault = 1'b1;
+        end else if (!tlb_present.exists(page) || $urandom_range(0, 24) == 0) begin
+          rsp.hit = 1'b0;
+          if (!walk_busy) begin
+            walk_busy = 1'b1;
+            walk_swap = 1'b0;
+            walk_page = page;
+            walk_done_at = cycle + $urandom_range(3, 30);
+          end
+        end else if (in_dirty_pages(
+                vaddr
+            ) && dtlb_req_access == AccessWrite && !page_dirty.exists(
+                page
+            )) begin
+          if (!dtlb_req_ad_allowed) begin
+            rsp.ad_needed = 1'b1;
+          end else begin
+            rsp.hit = 1'b0;
+            if (!walk_busy) begin
+              walk_busy = 1'b1;
+              walk_swap = 1'b1;
+              walk_page = page;
+              walk_done_at = cycle + $urandom_range(2, 10);
+            end
+          end
+        end
+        dtlb_rsp <= rsp;
+      end
+
+      // Walks end with a retry pulse; A/D walks swap the PTE first
+      if (walk_busy && cycle >= walk_done_at && !ptw_check_read) begin
+        if (!walk_swap) begin
+          tlb_present[walk_page] = 1'b1;
+          walk_busy = 1'b0;
+          dtlb_retry <= 1'b1;
+        end else if (!ptw_sent && !ptw_req_valid) begin
+          automatic int index = int'(walk_page - (DirtyBase >> 12));
+          ptw_req_valid <= 1'b1;
+          ptw_req.addr <= paddr_t'(PteBase + index * 8);
+          ptw_req.compare_swap <= 1'b1;
+          ptw_req.expected <= pte_model[index];
+          ptw_req.swap_data <= pte_model[index] | 64'h80;
+        end
+      end
+
+      // Reads of the walker for fetch-side misses
+      if (!walk_busy && !ptw_req_valid && !ptw_sent && $urandom_range(0, 39) == 0) begin
+        ptw_read_index = $urandom_range(0, PteCount - 1);
+        ptw_check_read = 1'b1;
+        ptw_req_valid <= 1'b1;
+        ptw_req.addr <= paddr_t'(PteBase + ptw_read_index * 8);
+        ptw_req.compare_swap <= 1'b0;
+        ptw_req.expected <= '0;
+        ptw_req.swap_data <= '0;
+      end
+
+      if (ptw_sent && ptw_req.compare_swap && !irrevocable) begin
+        fail("walker swap in flight without lsu_irrevocable_o");
+      end
+
+      if (ptw_req_valid && ptw_req_ready) begin
+        ptw_req_valid <= 1'b0;
+        ptw_sent = 1'b1;
+      end
+
+      if (ptw_rsp_valid) begin
+        if (!ptw_sent) begin
+          fail("walker response without a request");
+        end
+        ptw_sent = 1'b0;
+        if (ptw_rsp.access_fault) begin
+          fail("walker access fault on page-table memory");
+        end
+        if (ptw_check_read) begin
+          ptw_check_read = 1'b0;
+          pte_reads_done++;
+          if (ptw_rsp.data != pte_model[ptw_read_index]) begin
+            fail($sformatf(
+                 "PTE read %0d: %h, expected %h",
+                 ptw_read_index,
+                 ptw_rsp.data,
+                 pte_model[ptw_read_index]
+                 ));
+          end
+        end else begin
+          automatic int index = int'(walk_page - (DirtyBase >> 12));
+          if (ptw_rsp.data != pte_model[index]) begin
+            fail($sformatf(
+                 "PTE swap %0d returned %h, expected %h", index, ptw_rsp.data, pte_model[index]));
+          end
+          pte_model[index] = pte_model[index] | 64'h80;
+          page_dirty[walk_page] = 1'b1;
+          tlb_present[walk_page] = 1'b1;
+          walk_busy = 1'b0;
+          swaps_done++;
+          dtlb_retry <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bus model
+  // ---------------------------------------------------------------------------
+
+  longint unsigned snoop_queue[$];
+  longint unsigned snoops_waiting[$];
+  fill_t fills[$];
+  bit fill_tag_busy[16];
+  longint unsigned line_in_beats[longint unsigned];
+  bit uncached_busy = 1'b0;
+  longint uncached_at = 0;
+  uncached_rsp_t uncached_pending;
+  int fills_done = 0;
+  int fill_errors = 0;
+  int writebacks_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_req_ready <= 1'b0;
+      fill_beat_valid <= 1'b0;
+      writeback_ready <= 1'b0;
+      uncached_req_ready <= 1'b0;
+      uncached_rsp_valid <= 1'b0;
+      fills.delete();
+      uncached_busy = 1'b0;
+      foreach (fill_tag_busy[i]) fill_tag_busy[i] = 1'b0;
+      line_in_beats.delete();
+    end else begin
+      // Fill requests
+      if (fill_req_valid && fill_req_ready) begin
+        fill_t fill;
+        automatic longint unsigned paddr = {fill_req.line, 6'd0};
+        if (fill_tag_busy[fill_req.tag]) begin
+          fail($sformatf("fill tag %0d reused", fill_req.tag));
+        end
+        foreach (fills[i]) begin
+          if (fills[i].line == fill_req.line) begin
+            fail($sformatf("two fills of line %h", paddr));
+          end
+        end
+        if (!fill_req.unique_copy || is_device(paddr)) begin
+          fail($sformatf("bad fill request %p", fill_req));
+        end
+        fill.tag = fill_req.tag;
+        fill.line = fill_req.line;
+        fill.beat = 0;
+        fill.ready_at = cycle + ((stress || $urandom_range(0, 9) == 0) ? $urandom_range(100, 300) :
+                                 $urandom_range(2, 40));
+        fill.error_beat = in_error_lines(paddr) ? $urandom_range(0, 3) : -1;
+        fill_tag_busy[fill.tag] = 1'b1;
+        touched_lines[fill.line] = 1'b1;
+        fills.push_back(fill);
+      end
+      fill_req_ready  <= $urandom_range(0, 3) != 0;
+
+      // One beat a cycle from any fill whose data is ready
+      fill_beat_valid <= 1'b0;
+      if (fills.size() > 0 && $urandom_range(0, 4) != 0) begin
+        automatic int pick = $urandom_range(0, fills.size() - 1);
+        automatic bit snooped = 1'b0;
+        foreach (snoops_waiting[i]) begin
+          snooped |= snoops_waiting[i] == fills[pick].line;
+        end
+        snooped |= snoop_valid && (snoop_line == line_addr_t'(fills[pick].line));
+        // The L2 serves a line under snoop only once the snoop is acknowledged
+        if (fills[pick].ready_at <= cycle && !(snooped && fills[pick].beat == 0)) begin
+          fill_beat_t beat;
+          automatic longint unsigned word = fills[pick].line << 3;
+          beat.tag = fills[pick].tag;
+          beat.beat = fills[pick].beat;
+          beat.data = {
+            read_bus(word + 2 * fills[pick].beat + 1), read_bus(word + 2 * fills[pick].beat)
+          };
+          beat.error = fills[pick].error_beat == fills[pick].beat;
+          beat.last = fills[pick].beat == 3;
+          fill_beat_valid <= 1'b1;
+          fill_beat <= beat;
+          line_in_beats[fills[pick].line] = 1;
+          if (beat.last) begin
+            line_in_beats.delete(fills[pick].line);
+            fill_tag_busy[fills[pick].tag] = 1'b0;
+            fills_done++;
+            fill_errors += (fills[pick].error_beat >= 0) ? 1 : 0;
+            fills.delete(pick);
+          end else begin
+            fills[pick].beat++;
+          end
+        end
+      end
+
+      // Write-back sink
+      if (writeback_valid && writeback_ready) begin
+        automatic longint unsigned paddr = {writeback.line, 6'd0};
+        if (is_device(paddr) || in_error_lines(paddr)) begin
+          fail($sformatf("write-back of line %h", paddr));
+        end
+        for (int i = 0; i < 8; i++) begin
+          bus_mem[(writeback.line<<3)+i] = writeback.data[64*i+:64];
+        end
+        writebacks_done++;
+      end
+      writeback_ready <= $urandom_range(0, 3) != 0;
+
+      // Uncached device
+      uncached_rsp_valid <= 1'b0;
+      if (uncached_req_valid && uncached_req_ready) begin
+        automatic longint unsigned addr = uncached_req.addr;
+        if (uncached_busy) begin
+          fail("second uncached request outstanding");
+        end
+        if (!is_device(addr)) begin
+          fail("uncached request to main memory");
+        end
+        device_log.push_back('{uncached_req.write, addr, uncached_req.size, uncached_req.wdata});
+        uncached_pending = '0;
+        if (addr >= DeviceErrorBase) begin
+          uncached_pending.error = 1'b1;
+        end else if (uncached_req.write) begin
+          bus_mem[addr>>3] = apply_bytes(
+            read_bus(
+              addr >> 3
+            ),
+            uncached_req.wdata << (8 * addr[2:0]),
+            bytes_of(
+              uncached_req.size) << addr[2:0]
+          );
+        end else begin
+          uncached_pending.rdata = read_bus(addr >> 3) >> (8 * addr[2:0]);
+        end
+        uncached_busy = 1'b1;
+        uncached_at   = cycle + $urandom_range(1, 12);
+      end
+      if (uncached_busy && cycle >= uncached_at) begin
+        uncached_rsp_valid <= 1'b1;
+        uncached_rsp <= uncached_pending;
+        uncached_busy = 1'b0;
+      end
+      uncached_req_ready <= !uncached_busy && $urandom_range(0, 2) != 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snoops from the L2
+  // ---------------------------------------------------------------------------
+
+  bit snoop_random = 1'b0;
+  int snoops_done = 0;
+  longint snoop_started = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_valid <= 1'b0;
+      snoops_waiting.delete();
+    end else begin
+      if (snoop_valid && snoop_ready) begin
+        snoops_waiting.push_back(snoop_line);
+        snoop_started = cycle;
+        snoop_valid <= 1'b0;
+      end
+
+      if (snoop_done) begin
+        if (snoops_waiting.size() == 0) begin
+          fail("snoop acknowledge without a snoop");
+        end else begin
+          automatic longint unsigned line = snoops_waiting.pop_front();
+          for (int i = 0; i < 8; i++) begin
+            automatic longint unsigned word = (line << 3) + i;
+            if (read_bus(word) != read_written(word)) begin
+              fail($sformatf(
+                   "line %h word %0d after snoop: bus %h, written %h",
+                   line << 6,
+                   i,
+                   read_bus(
+                       word
+                   ),
+                   read_written(
+                       word
+                   )
+                   ));
+            end
+          end
+          snoops_done++;
+        end
+      end
+
+      if (snoops_waiting.size() > 0 && cycle - snoop_started > 3000) begin
+        fail("snoop not acknowledged");
+        snoop_started = cycle;
+      end
+
+      // The L2 holds snoops to a line while its fill is between beats
+      if (!snoop_valid && !(snoop_valid && snoop_ready) && snoops_waiting.size() == 0) begin
+        automatic longint unsigned line = 0;
+        automatic bit send = 1'b0;
+        if (snoop_queue.size() > 0) begin
+          line = snoop_queue[0];
+          send = !line_in_beats.exists(line);
+          if (send) begin
+            void'(snoop_queue.pop_front());
+          end
+        end else if (snoop_random && $urandom_range(0, 24) == 0) begin
+          automatic int choice = $urandom_range(0, 9);
+          if (choice < 6) begin
+            line = hot_line() >> 6;
+          end else if (choice < 8) begin
+            line = (WideBase >> 6) + $urandom_range(0, 255);
+          end else begin
+            line = (PteBase >> 6) + $urandom_range(0, 1);
+          end
+          send = !line_in_beats.exists(line);
+        end
+        if (send) begin
+          snoop_valid <= 1'b1;
+          snoop_line  <= line_addr_t'(line);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 64'(NumOps) * 200) begin
+      $fatal(1, "test did not finish in %0d cycles (retired %0d)", cycle, retired);
+    end
+    if (rst_n && issuing && cycle - last_retire_cycle > 5000) begin
+      $fatal(1, "no retirement for 5000 cycles (op %0d, E3 %p, W %p)", next_index, e3, w);
+    end
+  end
+
+  initial begin
+    csr_ctx = '0;
+    csr_ctx.priv = PrivM;
+    csr_ctx.data_priv = PrivM;
+    for (int i = 0; i < PteCount; i++) begin
+      pte_model[i] = 64'h2000_0000_0000_00CF ^ (64'(i) << 10);
+      pte_model[i][7] = 1'b0;
+      bus_mem[(PteBase>>3)+i] = pte_model[i];
+      ref_mem[(PteBase>>3)+i] = pte_model[i];
+      written_mem[(PteBase>>3)+i] = pte_model[i];
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    issuing = 1'b1;
+    snoop_random = 1'b1;
+    last_retire_cycle = cycle;
+
+    // Reset in the middle of traffic: the cache and every transfer in flight
+    // are lost, so the environment restarts from the memory behind the bus.
+    wait (retired >= NumOps / 2);
+    @(posedge clk);
+    next_index = w.valid ? w.index : e3.valid ? e3.index : e2.valid ? e2.index :
+        e1.valid ? e1.index : next_index;
+    issuing = 1'b0;
+    snoop_random = 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    ref_mem = bus_mem;
+    written_mem = bus_mem;
+    expected_writes.delete();
+    seen_writes.delete();
+    device_log.delete();
+    line_in_beats.delete();
+    tlb_present.delete();
+    page_dirty.delete();
+    ptw_check_read = 1'b0;
+    reserved = 1'b0;
+    for (int i = 0; i < PteCount; i++) begin
+      pte_model[i] = read_bus((PteBase >> 3) + i);
+      if (pte_model[i][7]) begin
+        page_dirty[(DirtyBase>>12)+i] = 1'b1;
+      end
+    end
+    resets++;
+    rst_n <= 1'b1;
+    issuing = 1'b1;
+    snoop_random = 1'b1;
+    last_retire_cycle = cycle;
+
+    wait (retired >= NumOps);
+    issuing = 1'b0;
+    snoop_random = 1'b0;
+    repeat (20) @(posedge clk);
+    wait (!e1.valid && !e2.valid && !e3.valid && !w.valid);
+
+    // Let the store queue drain, then snoop every line out
+    begin
+      automatic longint start = cycle;
+      while (expected_writes.size() > 0 && cycle - start < 20000) begin
+        @(posedge clk);
+      end
+      if (expected_writes.size() > 0) begin
+        fail($sformatf("%0d writes never reported", expected_writes.size()));
+      end
+    end
+    wait (!ptw_req_valid && !ptw_sent);
+    foreach (touched_lines[line]) begin
+      snoop_queue.push_back(line);
+    end
+    for (int i = 0; i < PteCount / 8; i++) begin
+      snoop_queue.push_back((PteBase >> 6) + i);
+    end
+    wait (snoop_queue.size() == 0 && snoops_waiting.size() == 0);
+    repeat (50) @(posedge clk);
+
+    // Final image: memory behind the bus against ops order
+    foreach (ref_mem[word]) begin
+      automatic longint unsigned paddr = word << 3;
+      if (!in_error_lines(
+              paddr
+          ) && !(paddr >= PteBase && paddr < PteBase + 64'h1000) && read_bus(
+              word
+          ) != ref_mem[word]) begin
+        fail($sformatf("memory %h: %h, expected %h", paddr, read_bus(word), ref_mem[word]));
+      end
+    end
+    for (int i = 0; i < PteCount; i++) begin
+      if (read_bus((PteBase >> 3) + i) != pte_model[i]) begin
+        fail($sformatf(
+             "PTE %0d in memory %h, expected %h", i, read_bus((PteBase >> 3) + i), pte_model[i]));
+      end
+    end
+    if (device_log.size() != 0) begin
+      fail($sformatf("%0d device accesses without an op", device_log.size()));
+    end
+    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0) begin
+      fail("a feature was never exercised");
+    end
+
+    $display("lsu %s: %0d retired, %0d loads checked, %0d stores, %0d AMOs, SC %0d/%0d,",
+             Small ? "small" : "large", retired, loads_checked, stores_retired, amos_retired,
+             sc_success, sc_fail);
+    $display("  %0d traps, %0d interrupts, %0d kills, %0d fills (%0d erred), %0d write-backs,",
+             traps, interrupts, kills, fills_done, fill_errors, writebacks_done);
+    $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d cycles", snoops_done,
+             swaps_done, pte_reads_done, resets, cycle);
+    if (errors != 0) begin
+      $fatal(1, "FAILED with %0d errors", errors);
+    end
+    $display("PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,33 @@
+# LSU smoke test, run from the repository root
+
+LSU_BUILD := build/lsu
+LSU_VERILATOR := verilator --binary --assert --timing -j 4 -Irtl/common rtl/lint/verilator.vlt \
+  dv/unit/lsu/mln_lsu_tb.vlt
+LSU_SEED ?= 1
+
+LSU_RTL := \
+  rtl/pkg/mln_pkg.sv \
+  rtl/common/mln_ram_1p.sv \
+  rtl/common/mln_ram_1r1w.sv \
+  rtl/mmu/mln_pmp.sv \
+  $(shell cat rtl/lsu/mln_lsu.f)
+
+UNIT_TESTS += unit-lsu
+
+.PHONY: unit-lsu unit-lsu-large unit-lsu-small
+
+unit-lsu: unit-lsu-large unit-lsu-small
+
+unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
+	$< +verilator+seed+$(LSU_SEED)
+
+unit-lsu-small: $(LSU_BUILD)/small/mln_lsu_tb
+	$< +verilator+seed+$(LSU_SEED)
+
+$(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
+	  -GSmall=0 -Mdir $(LSU_BUILD)/large -o mln_lsu_tb
+
+$(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
+	  -GSmall=1 -Mdir $(LSU_BUILD)/small -o mln_lsu_tb

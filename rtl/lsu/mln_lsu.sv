@@ -1,0 +1,512 @@
+// Load-store unit and L1 data cache
+
+`include "mln_assert.svh"
+
+// The pipeline, the store queue drain and the walker port share the L1D
+// arrays through one arbiter, and every line movement (fills, synonym probes,
+// snoops) runs in the line sequencer. Misses of any of them go to the MSHRs,
+// which fetch the line and hand it to the sequencer for allocation.
+module mln_lsu #(
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pipeline
+    input  mln_pkg::lsu_req_t lsu_req_i,
+    input  logic              exec_hold_i,
+    input  logic              kill_e1_i,
+    output logic              lsu_stall_o,
+    output mln_pkg::lsu_rsp_t lsu_rsp_o,
+    input  logic              lsu_oldest_i,
+    input  logic              store_commit_i,
+    input  logic              flush_i,
+    output logic              lsu_irrevocable_o,
+    input  mln_pkg::csr_ctx_t csr_ctx_i,
+
+    // MMU
+    output logic               dtlb_req_valid_o,
+    output mln_pkg::xlen_t     dtlb_req_vaddr_o,
+    output mln_pkg::access_e   dtlb_req_access_o,
+    output logic               dtlb_req_ad_allowed_o,
+    input  mln_pkg::dtlb_rsp_t dtlb_rsp_i,
+    input  logic               dtlb_retry_i,
+    input  logic               ptw_req_valid_i,
+    output logic               ptw_req_ready_o,
+    input  mln_pkg::ptw_req_t  ptw_req_i,
+    output logic               ptw_rsp_valid_o,
+    output mln_pkg::ptw_rsp_t  ptw_rsp_o,
+
+    // Bus interface
+    output logic                     fill_req_valid_o,
+    input  logic                     fill_req_ready_i,
+    output mln_pkg::fill_req_t       fill_req_o,
+    input  logic                     fill_beat_valid_i,
+    input  mln_pkg::fill_beat_t      fill_beat_i,
+    output logic                     writeback_valid_o,
+    input  logic                     writeback_ready_i,
+    output mln_pkg::writeback_req_t  writeback_o,
+    output logic                     uncached_req_valid_o,
+    input  logic                     uncached_req_ready_i,
+    output mln_pkg::uncached_req_t   uncached_req_o,
+    input  logic                     uncached_rsp_valid_i,
+    input  mln_pkg::uncached_rsp_t   uncached_rsp_i,
+    input  logic                     snoop_valid_i,
+    output logic                     snoop_ready_o,
+    input  mln_pkg::line_addr_t      snoop_line_i,
+    output logic                     snoop_done_o,
+    output logic                     fill_store_error_o,
+    output mln_pkg::trace_drain_t    drain_o,
+    output mln_pkg::hpm_increments_t hpm_o
+);
+
+  import mln_pkg::*;
+  import mln_lsu_pkg::*;
+
+  // Array port
+  logic                             seq_high_req;
+  logic                             seq_low_req;
+  logic                             seq_lock;
+  array_cmd_t                       seq_cmd;
+  state_update_t                    seq_update;
+  logic                             seq_grant;
+  set_t                             seq_set;
+  tag_row_t                         tag_row;
+  data_rows_t                       data_rows;
+  way_mask_t                        seq_valid;
+  way_mask_t                        seq_dirty;
+  plru_t                            seq_plru;
+  logic                             e2_req;
+  word_access_t                     e2_access;
+  logic                             e2_grant;
+  logic                             e3_req;
+  logic                             e3_lock;
+  word_access_t                     e3_access;
+  logic                             e3_grant;
+  logic                             ptw_req;
+  logic                             ptw_lock;
+  word_access_t                     ptw_access;
+  logic                             ptw_grant;
+  logic                             drain_req;
+  logic                             drain_lock;
+  logic                             drain_urgent;
+  word_access_t                     drain_access;
+  logic                             drain_grant;
+  lookup_t                          lookup;
+
+  // Store queue
+  logic                             sq_write;
+  sq_entry_t                        sq_write_entry;
+  logic                             sq_write_virtual_bit;
+  logic                             sq_full;
+  logic                             sq_empty;
+  logic                             sq_urgent;
+  word_addr_t                       sq_search_word;
+  byte_mask_t                       sq_search_mask;
+  logic                             sq_bypass_valid;
+  word_addr_t                       sq_bypass_word;
+  byte_mask_t                       sq_bypass_mask;
+  sq_forward_t                      sq_search;
+  sq_index_t                        sq_forward_index;
+  word_t                            sq_forward_data;
+  logic          [MaxSqEntries-1:0] sq_entry_valid;
+  logic                             sq_head_valid;
+  sq_entry_t                        sq_head;
+  logic                             sq_head_virtual_bit;
+  logic                             sq_pop;
+  logic                             pipe_sq_wanted;
+  logic                             ptw_sq_wanted;
+
+  // MSHRs
+  mshr_alloc_t                      pipe_alloc;
+  mshr_alloc_t                      drain_alloc;
+  mshr_alloc_t                      ptw_alloc;
+  mshr_alloc_t                      mshr_alloc;
+  logic                             mshr_free;
+  mshr_index_t                      mshr_alloc_index;
+  line_addr_t                       pipe_lookup_line;
+  line_addr_t                       drain_lookup_line;
+  line_addr_t                       ptw_lookup_line;
+  line_addr_t                       lookup_line;
+  logic                             mshr_match;
+  mshr_index_t                      mshr_match_index;
+  line_addr_t                       snoop_query_line;
+  logic                             snoop_no_data;
+  logic                             snoop_busy;
+  logic                             probe_valid;
+  mshr_index_t                      probe_index;
+  line_addr_t                       probe_line;
+  set_t                             probe_set;
+  logic                             probe_done;
+  mshr_index_t                      probe_done_index;
+  logic                             full_valid;
+  mshr_index_t                      full_index;
+  line_addr_t                       full_line;
+  set_t                             full_set;
+  logic                             alloc_done;
+  mshr_index_t                      alloc_done_index;
+  logic                             buffer_read;
+  mshr_index_t                      buffer_index;
+  logic                             buffer_half;
+  half_line_t                       buffer_data;
+  mshr_done_t                       mshr_done;
+  logic          [MshrIndexWidth:0] mshr_busy_count;
+  logic                             mshr_miss;
+
+  // Lines that must stay
+  line_guard_t   [             2:0] guards;
+  logic                             reservation_hold;
+  line_addr_t                       reservation_line;
+  logic                             line_removed;
+  line_addr_t                       line_removed_line;
+  logic                             evict_valid;
+  line_addr_t                       evict_line;
+
+  // Completion records
+  trace_drain_t                     pipe_drain;
+  trace_drain_t                     sq_drain;
+  trace_drain_t                     ptw_drain;
+  logic                             pipe_irrevocable;
+  logic                             ptw_irrevocable;
+
+  mln_lsu_pipe #(
+      .Cfg(Cfg)
+  ) u_pipe (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .lsu_req_i             (lsu_req_i),
+      .exec_hold_i           (exec_hold_i),
+      .kill_e1_i             (kill_e1_i),
+      .lsu_stall_o           (lsu_stall_o),
+      .lsu_rsp_o             (lsu_rsp_o),
+      .lsu_oldest_i          (lsu_oldest_i),
+      .flush_i               (flush_i),
+      .irrevocable_o         (pipe_irrevocable),
+      .pmp_i                 (csr_ctx_i.pmp),
+      .data_priv_i           (csr_ctx_i.data_priv),
+      .dtlb_req_valid_o      (dtlb_req_valid_o),
+      .dtlb_req_vaddr_o      (dtlb_req_vaddr_o),
+      .dtlb_req_access_o     (dtlb_req_access_o),
+      .dtlb_req_ad_allowed_o (dtlb_req_ad_allowed_o),
+      .dtlb_rsp_i            (dtlb_rsp_i),
+      .dtlb_retry_i          (dtlb_retry_i),
+      .uncached_req_valid_o  (uncached_req_valid_o),
+      .uncached_req_ready_i  (uncached_req_ready_i),
+      .uncached_req_o        (uncached_req_o),
+      .uncached_rsp_valid_i  (uncached_rsp_valid_i),
+      .uncached_rsp_i        (uncached_rsp_i),
+      .e2_req_o              (e2_req),
+      .e2_access_o           (e2_access),
+      .e2_grant_i            (e2_grant),
+      .e3_req_o              (e3_req),
+      .e3_lock_o             (e3_lock),
+      .e3_access_o           (e3_access),
+      .e3_grant_i            (e3_grant),
+      .lookup_i              (lookup),
+      .lookup_line_o         (pipe_lookup_line),
+      .sq_write_o            (sq_write),
+      .sq_write_entry_o      (sq_write_entry),
+      .sq_write_virtual_bit_o(sq_write_virtual_bit),
+      .sq_full_i             (sq_full),
+      .sq_empty_i            (sq_empty),
+      .sq_search_word_o      (sq_search_word),
+      .sq_search_mask_o      (sq_search_mask),
+      .sq_bypass_valid_o     (sq_bypass_valid),
+      .sq_bypass_word_o      (sq_bypass_word),
+      .sq_bypass_mask_o      (sq_bypass_mask),
+      .sq_search_i           (sq_search),
+      .sq_forward_index_o    (sq_forward_index),
+      .sq_forward_data_i     (sq_forward_data),
+      .sq_entry_valid_i      (sq_entry_valid),
+      .sq_wanted_o           (pipe_sq_wanted),
+      .mshr_alloc_o          (pipe_alloc),
+      .mshr_free_i           (mshr_free),
+      .mshr_alloc_index_i    (mshr_alloc_index),
+      .mshr_match_i          (mshr_match),
+      .mshr_match_index_i    (mshr_match_index),
+      .mshr_done_i           (mshr_done),
+      .guard_o               (guards[0]),
+      .reservation_hold_o    (reservation_hold),
+      .reservation_line_o    (reservation_line),
+      .line_removed_i        (line_removed),
+      .line_removed_line_i   (line_removed_line),
+      .drain_busy_i          (sq_drain.valid || ptw_drain.valid),
+      .drain_o               (pipe_drain)
+  );
+
+  mln_lsu_sq #(
+      .Cfg(Cfg)
+  ) u_sq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_i            (sq_write),
+      .write_entry_i      (sq_write_entry),
+      .write_virtual_bit_i(sq_write_virtual_bit),
+      .full_o             (sq_full),
+      .empty_o            (sq_empty),
+      .urgent_o           (sq_urgent),
+      .commit_i           (store_commit_i),
+      .flush_i            (flush_i),
+      .search_word_i      (sq_search_word),
+      .search_mask_i      (sq_search_mask),
+      .bypass_valid_i     (sq_bypass_valid),
+      .bypass_word_i      (sq_bypass_word),
+      .bypass_mask_i      (sq_bypass_mask),
+      .search_o           (sq_search),
+      .forward_index_i    (sq_forward_index),
+      .forward_data_o     (sq_forward_data),
+      .entry_valid_o      (sq_entry_valid),
+      .head_valid_o       (sq_head_valid),
+      .head_o             (sq_head),
+      .head_virtual_bit_o (sq_head_virtual_bit),
+      .pop_i              (sq_pop)
+  );
+
+  mln_lsu_drain #(
+      .Cfg(Cfg)
+  ) u_drain (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .head_valid_i      (sq_head_valid),
+      .head_i            (sq_head),
+      .head_virtual_bit_i(sq_head_virtual_bit),
+      .pop_o             (sq_pop),
+      .urgent_i          (sq_urgent || pipe_sq_wanted || ptw_sq_wanted),
+      .req_o             (drain_req),
+      .lock_o            (drain_lock),
+      .urgent_o          (drain_urgent),
+      .access_o          (drain_access),
+      .grant_i           (drain_grant),
+      .lookup_i          (lookup),
+      .lookup_line_o     (drain_lookup_line),
+      .mshr_alloc_o      (drain_alloc),
+      .mshr_free_i       (mshr_free),
+      .mshr_alloc_index_i(mshr_alloc_index),
+      .mshr_match_i      (mshr_match),
+      .mshr_match_index_i(mshr_match_index),
+      .mshr_done_i       (mshr_done),
+      .guard_o           (guards[1]),
+      .fill_store_error_o(fill_store_error_o),
+      .drain_o           (sq_drain)
+  );
+
+  mln_lsu_ptw #(
+      .Cfg(Cfg)
+  ) u_ptw (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ptw_req_valid_i   (ptw_req_valid_i),
+      .ptw_req_ready_o   (ptw_req_ready_o),
+      .ptw_req_i         (ptw_req_i),
+      .ptw_rsp_valid_o   (ptw_rsp_valid_o),
+      .ptw_rsp_o         (ptw_rsp_o),
+      .sq_empty_i        (sq_empty),
+      .sq_wanted_o       (ptw_sq_wanted),
+      .req_o             (ptw_req),
+      .lock_o            (ptw_lock),
+      .access_o          (ptw_access),
+      .grant_i           (ptw_grant),
+      .lookup_i          (lookup),
+      .lookup_line_o     (ptw_lookup_line),
+      .mshr_alloc_o      (ptw_alloc),
+      .mshr_free_i       (mshr_free),
+      .mshr_alloc_index_i(mshr_alloc_index),
+      .mshr_match_i      (mshr_match),
+      .mshr_match_index_i(mshr_match_index),
+      .mshr_done_i       (mshr_done),
+      .guard_o           (guards[2]),
+      .irrevocable_o     (ptw_irrevocable),
+      .drain_o           (ptw_drain)
+  );
+
+  // Only the owner of this cycle's lookup can miss
+  always_comb begin
+    unique case (lookup.client)
+      ClientDrain: lookup_line = drain_lookup_line;
+      ClientPtw: lookup_line = ptw_lookup_line;
+      default: lookup_line = pipe_lookup_line;
+    endcase
+  end
+
+  always_comb begin
+    mshr_alloc = '0;
+    if (pipe_alloc.valid) begin
+      mshr_alloc = pipe_alloc;
+    end else if (drain_alloc.valid) begin
+      mshr_alloc = drain_alloc;
+    end else if (ptw_alloc.valid) begin
+      mshr_alloc = ptw_alloc;
+    end
+  end
+
+  mln_lsu_mshr #(
+      .Cfg(Cfg)
+  ) u_mshr (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_i             (mshr_alloc),
+      .free_available_o    (mshr_free),
+      .alloc_index_o       (mshr_alloc_index),
+      .lookup_line_i       (lookup_line),
+      .lookup_match_o      (mshr_match),
+      .lookup_match_index_o(mshr_match_index),
+      .snoop_line_i        (snoop_query_line),
+      .snoop_no_data_o     (snoop_no_data),
+      .snoop_busy_o        (snoop_busy),
+      .fill_req_valid_o    (fill_req_valid_o),
+      .fill_req_ready_i    (fill_req_ready_i),
+      .fill_req_o          (fill_req_o),
+      .fill_beat_valid_i   (fill_beat_valid_i),
+      .fill_beat_i         (fill_beat_i),
+      .evict_valid_i       (evict_valid),
+      .evict_line_i        (evict_line),
+      .probe_valid_o       (probe_valid),
+      .probe_index_o       (probe_index),
+      .probe_line_o        (probe_line),
+      .probe_set_o         (probe_set),
+      .probe_done_i        (probe_done),
+      .probe_done_index_i  (probe_done_index),
+      .full_valid_o        (full_valid),
+      .full_index_o        (full_index),
+      .full_line_o         (full_line),
+      .full_set_o          (full_set),
+      .alloc_done_i        (alloc_done),
+      .alloc_done_index_i  (alloc_done_index),
+      .buffer_read_i       (buffer_read),
+      .buffer_index_i      (buffer_index),
+      .buffer_half_i       (buffer_half),
+      .buffer_data_o       (buffer_data),
+      .done_o              (mshr_done),
+      .busy_count_o        (mshr_busy_count),
+      .miss_o              (mshr_miss)
+  );
+
+  mln_lsu_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .high_req_o         (seq_high_req),
+      .low_req_o          (seq_low_req),
+      .lock_o             (seq_lock),
+      .cmd_o              (seq_cmd),
+      .update_o           (seq_update),
+      .grant_i            (seq_grant),
+      .set_o              (seq_set),
+      .tag_row_i          (tag_row),
+      .data_rows_i        (data_rows),
+      .valid_i            (seq_valid),
+      .dirty_i            (seq_dirty),
+      .plru_i             (seq_plru),
+      .probe_valid_i      (probe_valid),
+      .probe_index_i      (probe_index),
+      .probe_line_i       (probe_line),
+      .probe_set_i        (probe_set),
+      .probe_done_o       (probe_done),
+      .probe_done_index_o (probe_done_index),
+      .full_valid_i       (full_valid),
+      .full_index_i       (full_index),
+      .full_line_i        (full_line),
+      .full_set_i         (full_set),
+      .alloc_done_o       (alloc_done),
+      .alloc_done_index_o (alloc_done_index),
+      .buffer_read_o      (buffer_read),
+      .buffer_index_o     (buffer_index),
+      .buffer_half_o      (buffer_half),
+      .buffer_data_i      (buffer_data),
+      .snoop_query_line_o (snoop_query_line),
+      .snoop_no_data_i    (snoop_no_data),
+      .snoop_busy_i       (snoop_busy),
+      .guards_i           (guards),
+      .reservation_hold_i (reservation_hold),
+      .reservation_line_i (reservation_line),
+      .line_removed_o     (line_removed),
+      .line_removed_line_o(line_removed_line),
+      .writeback_valid_o  (writeback_valid_o),
+      .writeback_ready_i  (writeback_ready_i),
+      .writeback_o        (writeback_o),
+      .evict_valid_o      (evict_valid),
+      .evict_line_o       (evict_line),
+      .snoop_valid_i      (snoop_valid_i),
+      .snoop_ready_o      (snoop_ready_o),
+      .snoop_line_i       (snoop_line_i),
+      .snoop_done_o       (snoop_done_o)
+  );
+
+  mln_lsu_dcache #(
+      .Cfg(Cfg)
+  ) u_dcache (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .seq_high_req_i(seq_high_req),
+      .seq_low_req_i (seq_low_req),
+      .seq_lock_i    (seq_lock),
+      .seq_cmd_i     (seq_cmd),
+      .seq_update_i  (seq_update),
+      .seq_grant_o   (seq_grant),
+      .e3_req_i      (e3_req),
+      .e3_lock_i     (e3_lock),
+      .e3_access_i   (e3_access),
+      .e3_grant_o    (e3_grant),
+      .ptw_req_i     (ptw_req),
+      .ptw_lock_i    (ptw_lock),
+      .ptw_access_i  (ptw_access),
+      .ptw_grant_o   (ptw_grant),
+      .drain_req_i   (drain_req),
+      .drain_urgent_i(drain_urgent),
+      .drain_lock_i  (drain_lock),
+      .drain_access_i(drain_access),
+      .drain_grant_o (drain_grant),
+      .e2_req_i      (e2_req),
+      .e2_access_i   (e2_access),
+      .e2_grant_o    (e2_grant),
+      .lookup_o      (lookup),
+      .seq_set_i     (seq_set),
+      .tag_row_o     (tag_row),
+      .data_rows_o   (data_rows),
+      .seq_valid_o   (seq_valid),
+      .seq_dirty_o   (seq_dirty),
+      .seq_plru_o    (seq_plru)
+  );
+
+  // Translation state is the MMU's own business
+  logic unused_context;
+
+  assign unused_context = ^{csr_ctx_i.priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
+                            csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
+                            csr_ctx_i.policy, csr_ctx_i.debug_mode};
+
+  // Outputs
+  assign lsu_irrevocable_o = pipe_irrevocable || ptw_irrevocable;
+
+  always_comb begin
+    drain_o = '0;
+    if (sq_drain.valid) begin
+      drain_o = sq_drain;
+    end else if (pipe_drain.valid) begin
+      drain_o = pipe_drain;
+    end else if (ptw_drain.valid) begin
+      drain_o = ptw_drain;
+    end
+  end
+
+  always_comb begin
+    hpm_o = '0;
+    hpm_o[HpmL1dMiss] = HpmIncrementWidth'(mshr_miss);
+    hpm_o[HpmMshrOccupancy] = HpmIncrementWidth'(mshr_busy_count);
+    hpm_o[HpmMissOutstanding] = HpmIncrementWidth'(mshr_busy_count != '0);
+    hpm_o[HpmStoreDrain] = HpmIncrementWidth'(sq_drain.valid);
+  end
+
+  // Assertions
+  `MLN_ASSERT_ONEHOT0(single_miss, {pipe_alloc.valid, drain_alloc.valid, ptw_alloc.valid}, clk_i,
+                      rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_drain_record, {sq_drain.valid, pipe_drain.valid, ptw_drain.valid},
+                      clk_i, rst_ni)
+  `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)
+  `MLN_ASSERT_HANDSHAKE(snoop_request, snoop_valid_i, snoop_ready_o, snoop_line_i, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(outputs_known, {lsu_stall_o, fill_req_valid_o, writeback_valid_o,
+                                    uncached_req_valid_o, snoop_ready_o, snoop_done_o,
+                                    ptw_rsp_valid_o}, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,203 @@
+// Store queue drain into the L1D
+
+`include "mln_assert.svh"
+
+// The committed store at the head of the queue is written with one
+// read-modify-write: we read the tag row and the word with the arrays locked,
+// and in the next cycle merge the store's bytes into the hit way's word and
+// write it back. A miss allocates or joins an MSHR and the store is retried
+// once the line is in. If the fill errs, the store is dropped and reported.
+module mln_lsu_drain #(
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Store queue head
+    input  logic               head_valid_i,
+    input  mln_pkg::sq_entry_t head_i,
+    input  logic               head_virtual_bit_i,
+    output logic               pop_o,
+    input  logic               urgent_i,
+
+    // L1D arrays
+    output logic                      req_o,
+    output logic                      lock_o,
+    output logic                      urgent_o,
+    output mln_lsu_pkg::word_access_t access_o,
+    input  logic                      grant_i,
+    input  mln_lsu_pkg::lookup_t      lookup_i,
+    output mln_pkg::line_addr_t       lookup_line_o,
+
+    // MSHRs
+    output mln_lsu_pkg::mshr_alloc_t mshr_alloc_o,
+    input  logic                     mshr_free_i,
+    input  mln_pkg::mshr_index_t     mshr_alloc_index_i,
+    input  logic                     mshr_match_i,
+    input  mln_pkg::mshr_index_t     mshr_match_index_i,
+    input  mln_lsu_pkg::mshr_done_t  mshr_done_i,
+
+    // Results
+    output mln_lsu_pkg::line_guard_t guard_o,
+    output logic                     fill_store_error_o,
+    output mln_pkg::trace_drain_t    drain_o
+);
+
+  import mln_pkg::*;
+  import mln_lsu_pkg::*;
+
+  localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
+  localparam bit HasSynonyms = SetWidth > PhysicalSetWidth;
+
+  drain_state_e state_q;
+  drain_state_e state_d;
+  mshr_index_t  mshr_q;
+  mshr_index_t  mshr_d;
+  logic         guard_q;
+  logic         guard_set;
+  logic         guard_clear;
+
+  set_t         head_set;
+  line_addr_t   head_line;
+  logic         lookup_mine;
+  logic         done_mine;
+
+  always_comb begin
+    head_set = set_t'(head_i.paddr[PageOffsetWidth-1:LineOffsetWidth]);
+    if (HasSynonyms) begin
+      head_set[PhysicalSetWidth] = head_virtual_bit_i;
+    end
+  end
+
+  assign head_line = head_i.paddr[PaWidth-1:LineOffsetWidth];
+
+  // Only committed entries reach the head port
+  logic unused_head;
+
+  assign unused_head = ^{head_i.state, head_i.epoch, head_i.addr_known, head_i.data_known,
+                         head_i.io};
+  assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientDrain);
+  assign done_mine = mshr_done_i.valid && (mshr_done_i.index == mshr_q);
+  assign lookup_line_o = head_line;
+  assign urgent_o = urgent_i || guard_q || (state_q == DrainLookup) || (state_q == DrainDrop);
+
+  always_comb begin
+    state_d = state_q;
+    mshr_d = mshr_q;
+    guard_set = 1'b0;
+    guard_clear = 1'b0;
+    req_o = 1'b0;
+    lock_o = 1'b0;
+    pop_o = 1'b0;
+    fill_store_error_o = 1'b0;
+    drain_o = '0;
+    mshr_alloc_o = '0;
+    mshr_alloc_o.line = head_line;
+    mshr_alloc_o.set = head_set;
+    access_o = '0;
+    access_o.set = head_set;
+    access_o.tag = head_i.paddr[PaWidth-1:PageOffsetWidth];
+    access_o.word = head_i.paddr[LineOffsetWidth-1:WordOffsetWidth];
+    access_o.way = lookup_i.way;
+    access_o.wdata = merge_bytes(lookup_i.word, head_i.data, head_i.byte_mask);
+
+    unique case (state_q)
+      DrainIdle: begin
+        if (head_valid_i) begin
+          req_o = 1'b1;
+          lock_o = 1'b1;
+          access_o.read = 1'b1;
+          if (grant_i) begin
+            state_d = DrainLookup;
+          end
+        end
+      end
+
+      DrainLookup: begin
+        guard_clear = 1'b1;
+        state_d = DrainIdle;
+        if (lookup_i.hit) begin
+          req_o = 1'b1;
+          access_o.write = 1'b1;
+          pop_o = 1'b1;
+          drain_o.valid = 1'b1;
+          drain_o.paddr = {head_i.paddr[PaWidth-1:WordOffsetWidth], 3'b000};
+          drain_o.byte_mask = head_i.byte_mask;
+          drain_o.data = access_o.wdata;
+        end else if (mshr_match_i) begin
+          if (!(mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i))) begin
+            mshr_d  = mshr_match_index_i;
+            state_d = DrainWaitMshr;
+          end
+        end else if (mshr_free_i) begin
+          mshr_alloc_o.valid = 1'b1;
+          mshr_d = mshr_alloc_index_i;
+          state_d = DrainWaitMshr;
+        end else begin
+          state_d = DrainWaitFree;
+        end
+      end
+
+      DrainWaitMshr: begin
+        if (done_mine) begin
+          if (mshr_done_i.error) begin
+            state_d = DrainDrop;
+          end else begin
+            guard_set = 1'b1;
+            state_d   = DrainIdle;
+          end
+        end
+      end
+
+      // Entries leave the queue only in a cycle we own the arrays, so a load
+      // that searched the queue with its read never forwards from a freed one.
+      DrainDrop: begin
+        req_o = 1'b1;
+        if (grant_i) begin
+          pop_o = 1'b1;
+          fill_store_error_o = 1'b1;
+          state_d = DrainIdle;
+        end
+      end
+
+      DrainWaitFree: begin
+        if (mshr_done_i.valid) begin
+          state_d = DrainIdle;
+        end
+      end
+
+      default: begin
+        state_d = DrainIdle;
+      end
+    endcase
+  end
+
+  assign guard_o.valid = guard_q;
+  assign guard_o.line  = head_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DrainIdle;
+      mshr_q  <= '0;
+      guard_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      mshr_q  <= mshr_d;
+      if (guard_set) begin
+        guard_q <= 1'b1;
+      end else if (guard_clear) begin
+        guard_q <= 1'b0;
+      end
+    end
+  end
+
+  // Assertions
+  `MLN_ASSERT(lookup_follows_read, (state_q == DrainLookup) |-> lookup_mine, clk_i, rst_ni)
+  `MLN_ASSERT(write_granted, (req_o && access_o.write) |-> grant_i, clk_i, rst_ni)
+  `MLN_ASSERT(head_stays_committed, (state_q != DrainIdle) |-> head_valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(head_address_known,
+              head_valid_i |-> (head_i.addr_known && head_i.data_known && !head_i.io), clk_i,
+              rst_ni)
+  `MLN_ASSERT(guard_only_with_head, guard_q |-> head_valid_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,75 @@
+// Uncached access engine
+
+`include "mln_assert.svh"
+
+// One I/O access at a time: the request is held until the bus interface takes
+// it, and the response is handed to E3. An access already sent runs to its
+// response even if a flush has dropped the op, so the bus never sees a
+// request without a taker.
+module mln_lsu_uncached (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // E3
+    input  logic                   start_i,
+    input  mln_pkg::uncached_req_t start_req_i,
+    input  logic                   flush_i,
+    output logic                   idle_o,
+    output logic                   done_o,
+
+    // Bus interface
+    output logic                   req_valid_o,
+    input  logic                   req_ready_i,
+    output mln_pkg::uncached_req_t req_o,
+    input  logic                   rsp_valid_i
+);
+
+  import mln_lsu_pkg::*;
+
+  uncached_state_e        state_q;
+  logic                   owned_q;
+  mln_pkg::uncached_req_t req_q;
+
+  assign idle_o = state_q == UncachedIdle;
+  assign done_o = (state_q == UncachedResponse) && rsp_valid_i && owned_q && !flush_i;
+  assign req_valid_o = state_q == UncachedRequest;
+  assign req_o = req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= UncachedIdle;
+      owned_q <= 1'b0;
+      req_q   <= '0;
+    end else begin
+      unique case (state_q)
+        UncachedIdle: begin
+          if (start_i) begin
+            state_q <= UncachedRequest;
+            owned_q <= 1'b1;
+            req_q   <= start_req_i;
+          end
+        end
+        UncachedRequest: begin
+          if (req_ready_i) begin
+            state_q <= UncachedResponse;
+          end
+        end
+        default: begin
+          if (rsp_valid_i) begin
+            state_q <= UncachedIdle;
+            owned_q <= 1'b0;
+          end
+        end
+      endcase
+      if (flush_i) begin
+        owned_q <= 1'b0;
+      end
+    end
+  end
+
+  `MLN_ASSERT(start_when_idle, start_i |-> idle_o, clk_i, rst_ni)
+  `MLN_ASSERT(start_not_with_flush, !(start_i && flush_i), clk_i, rst_ni)
+  `MLN_ASSERT(response_expected, rsp_valid_i |-> (state_q == UncachedResponse), clk_i, rst_ni)
+  `MLN_ASSERT_HANDSHAKE(request, req_valid_o, req_ready_i, req_o, clk_i, rst_ni)
+
+endmodule
