@@ -1,0 +1,31 @@
+# Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
+
+MUTANT_JOBS ?= 4
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
+
+.PHONY: mutants mutant-draw
+.PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
+.PHONY: unit-priv-build mutant-top mutant-top-build
+
+mutants:
+	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+
+# Builds alone, so that a mutant that does not compile is told apart from one that is killed
+unit-decode-build: $(DECODE_BUILD)/mln_decode_tb
+unit-fetch-build: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
+unit-lsu-build: $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb
+unit-mmu-build: $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
+unit-pipe-build: $(PIPE_BUILD)/tb/mln_pipe_tb
+unit-priv-build: $(PRIV_BUILD)/tb/mln_priv_tb
+
+# Top-level check for units without a smoke test of their own: bus traffic with
+# random latency, reordering and snoops
+MUTANT_TOP_CASES := ldst_forward lrsc_amo io_uncached vm_sv39 c_checksum
+
+mutant-top-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_TOP_CASES:%=$(SW_BUILD)/%.hex) \
+                  $(MUTANT_TOP_CASES:%=$(SW_BUILD)/%.commits)
+
+mutant-top: mutant-top-build
+	@for name in $(MUTANT_TOP_CASES); do \
+	  $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 || exit 1; \
+	done
