@@ -19,5 +19,6 @@ unit-decode: $(DECODE_BUILD)/mln_decode_tb
 	$(DECODE_BUILD)/mln_decode_tb +verilator+seed+$(DECODE_SEED)
 
 $(DECODE_BUILD)/mln_decode_tb: $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv
+	@mkdir -p $(@D)
 	$(DECODE_VERILATOR) $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv --top-module mln_decode_tb \
 	  -Mdir $(DECODE_BUILD) -o mln_decode_tb

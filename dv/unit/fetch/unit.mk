@@ -34,9 +34,11 @@ unit-fetch: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
 	$(FETCH_BUILD)/small/mln_fetch_tb +seed=1
 
 $(FETCH_BUILD)/large/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv
+	@mkdir -p $(@D)
 	$(FETCH_VERILATOR) $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv --top-module mln_fetch_tb \
 	  -GBuild=0 -Mdir $(FETCH_BUILD)/large -o mln_fetch_tb
 
 $(FETCH_BUILD)/small/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv
+	@mkdir -p $(@D)
 	$(FETCH_VERILATOR) $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv --top-module mln_fetch_tb \
 	  -GBuild=1 -Mdir $(FETCH_BUILD)/small -o mln_fetch_tb

@@ -19,5 +19,6 @@ unit-fu: $(FU_BUILD)/mln_fu_tb
 	$(FU_BUILD)/mln_fu_tb +verilator+seed+$(FU_SEED)
 
 $(FU_BUILD)/mln_fu_tb: $(FU_RTL) dv/unit/fu/mln_fu_tb.sv
+	@mkdir -p $(@D)
 	$(FU_VERILATOR) $(FU_RTL) dv/unit/fu/mln_fu_tb.sv --top-module mln_fu_tb \
 	  -Mdir $(FU_BUILD) -o mln_fu_tb

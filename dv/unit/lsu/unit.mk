@@ -25,9 +25,11 @@ unit-lsu-small: $(LSU_BUILD)/small/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED)
 
 $(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
 	  -GSmall=0 -Mdir $(LSU_BUILD)/large -o mln_lsu_tb
 
 $(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
 	  -GSmall=1 -Mdir $(LSU_BUILD)/small -o mln_lsu_tb
