@@ -191,6 +191,7 @@ module mln_lsu_pipe #(
   lsu_rsp_t           e3_result_q;
   logic               w_irrevocable_q;
   logic               retry_seen_q;
+  logic               e3_tlb_own_q;
 
   // Reservation
   logic               reservation_valid_q;
@@ -365,7 +366,10 @@ module mln_lsu_pipe #(
               to_done = 1'b1;
             end
           end else if (route == RouteTlbMiss) begin
-            if (retry_seen_q) begin
+            // A miss answered in E2 may be stale, because walks of older ops
+            // can end (and their retry be used up) before this op reaches E3,
+            // so the first E3 lookup does not wait for a retry.
+            if (retry_seen_q || !e3_tlb_own_q) begin
               tlb_request = 1'b1;
               e3_state_d  = E3TlbWait;
             end
@@ -690,6 +694,7 @@ module mln_lsu_pipe #(
       e3_result_q <= '0;
       w_irrevocable_q <= 1'b0;
       retry_seen_q <= 1'b0;
+      e3_tlb_own_q <= 1'b0;
       reservation_valid_q <= 1'b0;
       reservation_line_q <= '0;
       reservation_count_q <= '0;
@@ -732,6 +737,7 @@ module mln_lsu_pipe #(
         e3_vaddr_q <= e2_vaddr_q;
         e3_misaligned_q <= e2_misaligned_q;
         e3_tlb_q <= e2_tlb;
+        e3_tlb_own_q <= 1'b0;
         e3_state_q <= (e2_req_o && e2_grant_i) ? E3Lookup : E3Check;
         e3_forward_q <= sq_search_i;
         e3_guard_q <= 1'b0;
@@ -744,6 +750,7 @@ module mln_lsu_pipe #(
         end
         if (e3_state_q == E3TlbWait) begin
           e3_tlb_q <= dtlb_rsp_i;
+          e3_tlb_own_q <= 1'b1;
         end
         if (guard_set) begin
           e3_guard_q <= 1'b1;
