@@ -61,6 +61,23 @@ module mln_biu (
   logic [NumWriteback-1:0] wb_pending;
   line_addr_t [NumWriteback-1:0] wb_line;
 
+  // A write-back entering the buffer in this cycle holds back reads of its
+  // line too, and a write-back of a line whose read waits on AR is held back
+  // until the read is accepted, so AR never carries a line that has a
+  // write-back outstanding.
+  logic [NumWriteback:0] read_block_valid;
+  line_addr_t [NumWriteback:0] read_block_line;
+  logic writeback_behind_read;
+  logic writeback_valid;
+  logic writeback_ready;
+
+  assign read_block_valid = {dc_writeback_valid_i, wb_pending};
+  assign read_block_line = {dc_writeback_i.line, wb_line};
+  assign writeback_behind_read = axi_req_o.ar_valid
+      && (axi_req_o.ar.addr[PaWidth-1:LineOffsetWidth] == dc_writeback_i.line);
+  assign writeback_valid = dc_writeback_valid_i && !writeback_behind_read;
+  assign dc_writeback_ready_o = writeback_ready && !writeback_behind_read;
+
   // Uncached requests split by direction
   logic uc_read_ready;
   logic uc_write_ready;
@@ -72,7 +89,7 @@ module mln_biu (
   assign dc_uncached_req_ready_o = dc_uncached_req_i.write ? uc_write_ready : uc_read_ready;
 
   mln_biu_read #(
-      .NumWriteback(NumWriteback)
+      .NumWriteback(NumWriteback + 1)
   ) u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -92,8 +109,8 @@ module mln_biu (
       .uc_req_size_i  (dc_uncached_req_i.size),
       .uc_rsp_valid_o (uc_read_rsp_valid),
       .uc_rsp_o       (uc_read_rsp),
-      .wb_pending_i   (wb_pending),
-      .wb_line_i      (wb_line),
+      .wb_pending_i   (read_block_valid),
+      .wb_line_i      (read_block_line),
       .ar_valid_o     (axi_req_o.ar_valid),
       .ar_o           (axi_req_o.ar),
       .ar_ready_i     (axi_rsp_i.ar_ready),
@@ -107,8 +124,8 @@ module mln_biu (
   ) u_write (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .wb_valid_i    (dc_writeback_valid_i),
-      .wb_ready_o    (dc_writeback_ready_o),
+      .wb_valid_i    (writeback_valid),
+      .wb_ready_o    (writeback_ready),
       .wb_i          (dc_writeback_i),
       .uc_req_valid_i(dc_uncached_req_valid_i && dc_uncached_req_i.write),
       .uc_req_ready_o(uc_write_ready),
