@@ -28,11 +28,14 @@ def run_one(row, root, timeout):
         elif source.exists():
             shutil.copy2(source, work / item)
 
+    # The line is found by its text, nearest to the recorded number, so that
+    # edits elsewhere in the file do not lose it
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "gone", "line no longer matches the table"
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return row, "gone", "line no longer in the file"
+    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
