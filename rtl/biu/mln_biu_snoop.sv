@@ -87,7 +87,6 @@ module mln_biu_snoop #(
             dc_sent_q <= 1'b0;
             ic_done_q <= 1'b0;
             dc_done_q <= 1'b0;
-            ready_q <= 1'b0;
           end
         end
         SnoopProbe: begin
