@@ -267,4 +267,21 @@ module mln_icache_mshr #(
   `MLN_ASSERT(rmw_in_write, rmw_write_q |-> (state_q[rmw_index_q] == MshrTagWrite), clk_i, rst_ni)
   `MLN_ASSERT(grant_requested, tag_read_grant_i |-> tag_read_request_o, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // One fill per line, except a fill that a flush has told not to allocate
+  logic duplicate_line;
+
+  always_comb begin
+    duplicate_line = 1'b0;
+    for (int first = 0; first < Entries; first++) begin
+      for (int second = first + 1; second < Entries; second++) begin
+        duplicate_line |= (state_q[first] != MshrFree) && (state_q[second] != MshrFree)
+            && !no_alloc_q[first] && !no_alloc_q[second] && (line_q[first] == line_q[second]);
+      end
+    end
+  end
+
+  `MLN_ASSERT(one_fill_per_line, !duplicate_line, clk_i, rst_ni)
+`endif
+
 endmodule

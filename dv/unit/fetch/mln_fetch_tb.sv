@@ -138,7 +138,7 @@ module mln_fetch_tb;
     $display("ERROR cycle %0d: %s", cycle, message);
     if (errors > 20) begin
       $display("too many errors");
-      $finish;
+      $fatal(1, "mln_fetch_tb failed");
     end
   endtask
 
