@@ -132,7 +132,9 @@ def main():
             drawn.add((file, line))
             quota -= 1
 
-    for number, row in enumerate(rows + picks, 1):
+    # Rows keep their IDs; new rows continue from the highest one
+    last = max((int(row["id"][1:]) for row in rows), default=0)
+    for number, row in enumerate(picks, last + 1):
         row["id"] = f"M{number:02d}"
     fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
     with table.open("w", newline="") as handle:

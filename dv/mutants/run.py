@@ -8,12 +8,17 @@ Exits non-zero when any mutant survives that the waiver list does not name.
 import argparse
 import concurrent.futures
 import csv
+import os
 import shutil
 import subprocess
 import sys
 from pathlib import Path
 
 COPY = ["Makefile", "rtl", "dv", "sw", "syn"]
+# How far a line may have moved from its recorded number
+SEARCH_WINDOW = 10
+# Test runs are short, so unoptimized C++ builds much faster and costs little
+BUILD_ENV = dict(os.environ, OPT_FAST="-O0", OPT_SLOW="-O0", OPT_GLOBAL="-O0")
 BUILD_ERROR = ("%Error", "error:", "Error 1", "make: *** No rule")
 
 
@@ -32,21 +37,23 @@ def run_one(row, root, timeout):
     # edits elsewhere in the file do not lose it
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    recorded = int(row["line"]) - 1
+    matches = [i for i, text in enumerate(lines)
+               if text.strip() == row["old"] and abs(i - recorded) <= SEARCH_WINDOW]
     if not matches:
         return row, "gone", "line no longer in the file"
-    index = min(matches, key=lambda i: abs(i - (int(row["line"]) - 1)))
+    index = min(matches, key=lambda i: abs(i - recorded))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    build = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=work,
+    build = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=work, env=BUILD_ENV,
                            capture_output=True, text=True, timeout=timeout)
     if build.returncode != 0:
         return row, "build-error", (build.stdout + build.stderr)[-400:]
     try:
-        test = subprocess.run(["make", "-s", row["test"]], cwd=work, capture_output=True,
-                              text=True, timeout=timeout)
+        test = subprocess.run(["make", "-s", row["test"]], cwd=work, env=BUILD_ENV,
+                              capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "timeout", f"no result within {timeout} s"
     if test.returncode != 0:
