@@ -189,7 +189,6 @@ module mln_lsu_pipe #(
   way_t               e3_way_q;
   word_t              e3_old_word_q;
   lsu_rsp_t           e3_result_q;
-  logic               w_irrevocable_q;
   logic               retry_seen_q;
   logic               e3_tlb_own_q;
 
@@ -646,7 +645,9 @@ module mln_lsu_pipe #(
 
   // Raised the cycle after the access starts; a flush in the starting cycle
   // finds nothing performed yet and no uncached request sent.
-  assign irrevocable_o = (e3_valid_q && e3_started_q) || w_irrevocable_q || !uncached_idle;
+  // The pipeline keeps its own mark on an op that performed before leaving E3,
+  // so this covers only the op in E3 and the uncached access on the bus.
+  assign irrevocable_o = (e3_valid_q && e3_started_q) || !uncached_idle;
 
   always_comb begin
     drain_o = '0;
@@ -692,7 +693,6 @@ module mln_lsu_pipe #(
       e3_way_q <= '0;
       e3_old_word_q <= '0;
       e3_result_q <= '0;
-      w_irrevocable_q <= 1'b0;
       retry_seen_q <= 1'b0;
       e3_tlb_own_q <= 1'b0;
       reservation_valid_q <= 1'b0;
@@ -771,14 +771,6 @@ module mln_lsu_pipe #(
       if (capture_old) begin
         e3_old_word_q <= lookup_i.word;
         e3_way_q <= lookup_i.way;
-      end
-
-      // A performed serializing op stays irrevocable until W retires it
-      if (flush_i || !exec_hold_i) begin
-        w_irrevocable_q <= 1'b0;
-      end
-      if (e3_leave && e3_started_q) begin
-        w_irrevocable_q <= 1'b1;
       end
 
       // A walk can end while the missed op is still in E2, and lookups of

@@ -549,7 +549,12 @@ module mln_lsu_tb;
   assign trap_now = w.valid && !w_hold_q && w_rsp.exception.valid;
   // The W op retires and the instruction paired behind it traps
   assign younger_trap_now = younger_trap_q && w.valid && !w_hold_q && !w_rsp.exception.valid;
-  assign interrupt_now = interrupt_q && !irrevocable && !trap_now && !younger_trap_now && rst_n;
+  // An op that performed its access before it left E3 is never cancelled in W
+  logic w_performed_q;
+  logic w_performed_next;
+
+  assign interrupt_now = interrupt_q && !irrevocable && !(w.valid && w_performed_q) && !trap_now &&
+      !younger_trap_now && rst_n;
   assign flush = trap_now || younger_trap_now || interrupt_now;
   assign kill_e1 = kill_q && e1.valid && !hold && !flush;
 
@@ -742,12 +747,14 @@ module mln_lsu_tb;
       e2 <= '{0, 0};
       e3 <= '{0, 0};
       w  <= '{0, 0};
+      w_performed_q <= 1'b0;
     end else begin
       automatic slot_t e1_next = e1;
       automatic slot_t e2_next = e2;
       automatic slot_t e3_next = e3;
       automatic slot_t w_next = w;
       automatic lsu_rsp_t w_rsp_next = w_rsp;
+      w_performed_next = w_performed_q;
 
       if (lsu_rsp.valid && !e3.valid) begin
         fail("response without an op in E3");
@@ -782,6 +789,7 @@ module mln_lsu_tb;
             end
             w_next = e3;
             w_rsp_next = lsu_rsp;
+            w_performed_next = irrevocable;
           end
           e3_next = e2;
           e2_next = kill_e1 ? '{0, 0} : e1;
@@ -802,6 +810,7 @@ module mln_lsu_tb;
       e3 <= e3_next;
       w <= w_next;
       w_rsp <= w_rsp_next;
+      w_performed_q <= w_performed_next;
     end
 
     // Random pipeline behaviour for the next cycle
