@@ -63,6 +63,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include dv/sw/sw.mk
 include dv/gen/gen.mk
 include dv/tb/tb.mk
+include dv/tb/regress.mk
 include dv/mutants/mutants.mk
 
 test: $(UNIT_TESTS)

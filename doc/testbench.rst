@@ -272,6 +272,113 @@ Directed programs
      - TOR, NA4 and NAPOT regions from S-mode, a locked entry in M-mode,
        accesses that partly overlap a region.
 
+Front end, pipeline and memory programs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These programs are named by the area they aim at (``fe_``, ``pipe_``,
+``mem_``), and each retires fewer than about 15,000 instructions. Most of them
+check their own results against values worked out when the program was
+written, and the scoreboard compares everything else with QEMU. Programs that
+use Sv39 build their page tables in M-mode and run the test in S-mode or
+U-mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Program
+     - Checks
+   * - ``fe_page_cross``
+     - Code that runs through three 4 KiB pages mapped in reverse physical
+       order, with execute-only and global pages, and 32-bit instructions split
+       across two page boundaries.
+   * - ``fe_straddle_fault``
+     - A 32-bit instruction whose second half is on an invalid, non-executable
+       or user page takes an instruction page fault with ``tval`` at PC + 2,
+       then completes once the page is usable and sets its A bit.
+   * - ``fe_indirect_table``
+     - One ``jalr`` calling 16 targets in random order and one ``jr`` jumping
+       through eight targets in a fixed period, some of them at 2 mod 4.
+   * - ``fe_call_recursion``
+     - Recursion 16, 17, 24 and 40 deep with leaf calls at every level,
+       recursive Fibonacci, and an escape that drops 20 frames at once.
+   * - ``fe_rvc_loops``
+     - Loops of two to ten instructions mixing compressed and 32-bit code at
+       every halfword alignment, a 32-bit instruction split across fetch
+       blocks inside a loop, and a nested loop.
+   * - ``fe_smc_alias``
+     - Code rewritten through a second, writable mapping that differs in
+       address bit 12, then run after ``fence.i``, in the first and second
+       line of its page.
+   * - ``fetch_straight``
+     - 2048 independent 32-bit ALU instructions followed by 2048 compressed
+       ones, run once to warm up and once between the counter reads.
+   * - ``fetch_loop``
+     - An eight-instruction loop of independent ALU work run 1000 times
+       between the counter reads.
+   * - ``pipe_alu_pairs``
+     - Every register and immediate ALU operation as producer and as consumer
+       of a dependent pair, chains of three, LUI and AUIPC. Each result is
+       compared with the same pair run eight nops apart.
+   * - ``pipe_load_use``
+     - Every load kind followed by its consumers zero to three instructions
+       later, on warm lines and on first touches, branches on loaded values, a
+       pointer chase and a loaded value stored at once.
+   * - ``pipe_muldiv_use``
+     - Every multiply at distances zero to three, every divide form with
+       division by zero and overflow, divides followed by 2 to 64 independent
+       instructions, and multiply chains.
+   * - ``pipe_bypass``
+     - Producer to consumer at distances zero to seven through rs1 and rs2,
+       two producers at different distances, load and multiply producers, and
+       store data and address.
+   * - ``pipe_branch_slots``
+     - Random branches at each position of a fetch block and of an issue pair,
+       two branches in one pair, and ``jal`` and ``jalr`` after a branch, so
+       that mispredicts land in both slots.
+   * - ``pipe_priv_modes``
+     - Traps from U and S delegated to S, not delegated to M, nested (an
+       S handler that traps to M), through a vectored ``stvec``, with
+       ``scause``, ``stval``, ``sepc``, SPP and SPIE logged.
+   * - ``pipe_pmp_modes``
+     - Fetch, load and store against read-only, execute-only, no-access and
+       read-write regions from S and U, a lower entry that wins, and a 32-bit
+       fetch that runs into a region without X.
+   * - ``pipe_irq_stalls``
+     - Interrupts opened just before a load miss, a divide, a multiply chain,
+       a taken branch, an AMO and ``fence.i``, and while a miss, a divide, a
+       multiply chain and an AMO are in flight.
+   * - ``mem_writeback_256k``
+     - Stores to every line of 256 KiB, then a read of every line, so dirty
+       lines are evicted, written back and filled again.
+   * - ``mem_forward``
+     - Every store size and offset against every load size, offset and
+       extension within one doubleword, once with the whole doubleword queued
+       and once on a settled doubleword, and several stores where the
+       youngest byte wins.
+   * - ``mem_sfence_forms``
+     - Leaf and non-leaf edits followed by each ``sfence.vma`` form, a global
+       leaf, and two ASIDs switched through ``satp`` without a fence.
+   * - ``mem_ad_update``
+     - First loads and stores to pages with A or D clear in S-mode and U-mode,
+       a U-mode fetch that sets A, and the PTEs read back.
+   * - ``mem_amo_store``
+     - AMOs and LR/SC loops on lines stored to right before and after them,
+       including a store and an AMO to the same word.
+   * - ``mem_io_sizes``
+     - UART stores of every size, UART and CLINT loads of every size QEMU
+       accepts, and program order across devices.
+   * - ``mem_error_loads``
+     - Loads of every size to three error regions fault precisely: the
+       destination is kept, older misses retire, younger stores and ALU ops do
+       not, and a load behind an always-taken branch never faults.
+
+Note that QEMU answers byte and halfword accesses to the CLINT with an access
+fault and reads each UART register on its own, returning it in the low byte
+whatever the access size. The test system returns every byte of a wider UART
+read, so programs read the UART a byte at a time except at offset 0, and use
+only word and doubleword CLINT accesses.
+
 Performance kernels
 -------------------
 
@@ -569,12 +676,21 @@ writes, so RAM past 128 MiB and the holes in the I/O range give access faults.
        ``mtime`` at +0xBFF8. ``irq_mtimer_i`` is high while ``mtime`` is at
        least ``mtimecmp``.
    * - ``0x0020_0000``
-     - External-interrupt register, 32 bits. Bit 0 drives ``irq_mext_i`` and
-       bit 1 ``irq_sext_i``. Accesses of any other width answer SLVERR.
+     - External-interrupt level register, 32 bits. Bit 0 drives
+       ``irq_mext_i`` and bit 1 ``irq_sext_i``. Accesses of any other width
+       to this register and the two below answer SLVERR.
+   * - ``0x0020_0004``
+     - Delayed raise. A write of N sets bit 0 of the level register N cycles
+       after the write's B response, and the testbench then measures the
+       interrupt latency (section "Self-checking programs"). Reads 0.
+   * - ``0x0020_0008``
+     - Cold flush. A write snoops out every line the core holds with a unique
+       copy and then empties the L2, so that the next reads go to DRAM. Reads
+       1 until that is done.
 
 ``mtime`` counts once every 40 cycles (10 MHz at 400 MHz) and ``mtimecmp``
 resets to 0, as in QEMU's ``virt`` machine. QEMU has no copy of the
-external-interrupt register, so programs that use it cannot be compared with a
+registers at 0x0020_0000, so programs that use them cannot be compared with a
 reference and must check themselves.
 
 AXI model
@@ -602,16 +718,30 @@ latency is counted from the AR handshake to the first beat.
      - high in 65 % of cycles
    * - R and B
      - oldest ready response first, beats back to back
-     - random choice, gaps before and inside bursts
+     - random choice, gaps before and inside bursts, R beats of different IDs
+       interleaved
 
 The L2 is 1 MiB, direct-mapped, with 64-byte lines, and every read or
 write-back installs its line. RAM and devices change only when the B response
 is accepted, so a read that overtakes a write returns the old data. A read
 gets SLVERR on every beat (fixed mode) or on some beats (random mode) when it
 falls outside the map or on a line given with ``+bad_lines``. The reference
-cannot model bad lines, so only self-checking programs use them. With
-``+interleave=1`` the model may also switch between bursts of different IDs
-beat by beat.
+cannot model bad lines, so only self-checking programs use them. In random
+mode the model switches between bursts of different IDs beat by beat, as the
+interface specification allows. ``+interleave=0`` turns that off and
+``+interleave=1`` turns it on in fixed mode.
+
+``+write_delay=N`` adds N cycles to every RAM write response. The window in
+which a read can overtake a write-back then grows to hundreds of cycles, and a
+core that reads a line before the B response of its write-back gets the old
+data and fails the comparison. The bus checker reports the read as well.
+
+The L2 treats the core's I-cache as another agent. Before it serves an I-cache
+fill (``ar.user[0]`` = 0, ``ar.prot[2]`` = 1) it waits for every older L1D fill
+of the same line, and if the line is then held with a unique copy it snoops it
+out and waits for the acknowledge. Stores made before a ``fence.i`` are then in
+RAM when the instructions after it are fetched. This snoop is queued ahead of
+the random ones and is sent even when ``+snoop_rate`` is 0.
 
 Snoops
 ~~~~~~
@@ -626,6 +756,33 @@ written back or snooped since), 15 % a line whose fill has been requested but
 has no data yet, 10 % a line held by the I-cache and 5 % any line of the first
 megabyte of RAM. One snoop is also offered in the first cycle after every reset
 release. Snoops invalidate only: RAM is never changed behind the core.
+
+Random snoops pause from a retired LR until the next SC or trap retires. The
+interface specification holds a snoop to a reserved line for at most 128
+cycles, so an SC delayed past that (by an I-cache miss, for example) may fail
+where QEMU succeeds, and the commit log would no longer match. Snoops to
+reserved lines are made on purpose with ``+snoop_lr`` instead.
+
+Three modes aim snoops at chosen moments. The snoops they queue go ahead of
+the random ones, and a read of a queued line waits for its acknowledge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Snoop
+   * - ``+snoop_fills=N``
+     - At the line of a fill, as its AR is accepted, for N fills in 1000. The
+       fill has no data yet, so the core must acknowledge at once, and the
+       model serves the fill only after that.
+   * - ``+snoop_stores=N``
+     - At the line of a store retired in M-mode (whose virtual address is its
+       physical one), for N stores in 1000, so that it meets the store while it
+       drains.
+   * - ``+snoop_line=A``, ``+snoop_lr=N``
+     - At line A after N in 1000 retired LRs, which lands between the LR and
+       its SC. ``+snoop_line`` also aims every random snoop at A.
 
 Scoreboard
 ~~~~~~~~~~
@@ -646,6 +803,16 @@ numbers), sorts an epoch's records by sequence number when it commits and
 compares them, and drops an epoch and the younger ones when it fails. Records
 after the last line of the log (the core keeps running past the finisher store)
 are not compared, but their stores must still drain.
+
+Two differences from the reference are legal and are let through. The
+interface specification lets a snoop that has waited 128 cycles clear an LR
+reservation, and QEMU never loses one, so an SC that fails where the reference
+succeeds is accepted when a snoop was accepted at most 1000 cycles before its
+LR or later. The core's retry is then not compared, but it may not store or
+trap, and it must come back to the same SC within 1000 records and succeed
+there. An I/O store that takes an access fault has already been sent, so its
+drain record is dropped when the trap retires. The scoreboard also prints the
+value of every counter read, which the targets use.
 
 The first mismatch ends the run and prints the program, seed, cycle, record
 number and both records::
@@ -673,9 +840,17 @@ at random values (``--x-initial unique`` and ``+verilator+rand+reset+2``). With
 every transaction on its side of the bus, reloads RAM from the image and runs
 the program again from the start. ``mln_tb_axi_assert`` checks that no valid or
 ready output of the core (and no snoop ready or acknowledge) is high while reset
-is asserted and for two cycles after it is released: 0.1 ns after reset falls,
-at every clock edge while it is low, and at the first two rising edges after
-it rises.
+is asserted and for two cycles after it is released.
+
+When the check starts depends on what the flops held before. A flop with an
+asynchronous reset takes its reset value only at an edge of its reset or of
+the clock, so after time zero, with random initial state and possibly no edge
+on the core's internal reset, the outputs are only defined after the first
+rising clock edge with reset asserted. The first reset is therefore checked
+0.1 ns after that edge. A reset asserted while the core runs finds the flops
+out of reset, so it is checked 0.1 ns after ``rst_ni`` falls. From then on the
+check is made at every clock edge while reset is low and at the first two
+rising edges after it rises.
 
 Running
 ~~~~~~~
@@ -700,8 +875,18 @@ Running
      - Reset in traffic N cycles after the first release.
    * - ``+bad_lines=A,B``
      - Line addresses (hexadecimal) that answer SLVERR.
-   * - ``+interleave=1``, ``+bus_trace=1``
-     - Interleaved read bursts, and a log line for every transfer.
+   * - ``+interleave=0|1``, ``+bus_trace=1``
+     - Interleaved read bursts (default on in random mode), and a log line for
+       every transfer.
+   * - ``+write_delay=N``
+     - Extra cycles before every RAM write response.
+   * - ``+snoop_fills=N``, ``+snoop_stores=N``, ``+snoop_line=A``,
+       ``+snoop_lr=N``
+     - Aimed snoops (section "Snoops").
+   * - ``+commits=none``
+     - Self-checking program without a reference log.
+   * - ``+irq_latency_max=N``
+     - Bound on the latency of an interrupt raised through 0x0020_0004 (512).
    * - ``+timeout=N``, ``+hang=N``
      - Watchdog limits in cycles (20,000,000 and 20,000).
 
@@ -726,11 +911,168 @@ Running
    * - ``make tb-selftest``
      - The AXI model and bus checks against ``mln_tb_axi_traffic``, in about
        20 s.
+   * - ``make tb-suite``
+     - The suite that ``make test`` runs (section "Suite").
+   * - ``make target-ipc``, ``target-mlp``, ``target-redirect``
+     - One target measurement, printed with its requirement and ``PASS`` or
+       ``FAIL`` (section "Targets").
 
 Each run leaves its log in ``build/tb/runs``. The last line of a log is the
 verdict, for example::
 
    mln_tb: PASS smoke build=large policy=off latency=fixed seed=1 cycles=1296 retired=59 drains=3 writebacks=0 snoops=1 resets=1 errors=0
+
+Self-checking programs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Some cases cannot be compared with QEMU because they use the registers at
+0x0020_0000, ``mlnerr`` or bad lines. They live in
+``dv/tests/cases/selfcheck/``, outside the reference flow, and run with
+``+commits=none``. The scoreboard then compares nothing and takes every store
+that retires as committed, so the bus-side checks still apply in full, and the
+program's finisher write gives the verdict.
+
+Interrupt latency is measured by the testbench for every interrupt raised
+through 0x0020_0004. It counts from the first rising edge at which the core
+samples the input high to the edge at which the trap record appears. A value
+of 0 means the trap was taken in the first cycle the input was high. A latency
+above ``+irq_latency_max`` or an interrupt that is never taken fails the run,
+and each latency is printed in the log.
+
+Design-review programs
+~~~~~~~~~~~~~~~~~~~~~~
+
+These programs cover the cases of the design review. The QEMU-checked ones are
+ordinary directed cases, run with the bus modes of the last column in the
+suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 40 28
+
+   * - Case
+     - Program
+     - What it does
+     - Bus mode
+   * - R1
+     - ``dcache_set_conflict``
+     - Fills four lines of one L1D set, then a store miss and a load miss
+       back to back and two independent load misses to the same set, and
+       reads back every line, including those replaced. Four sets in turn.
+     - every mode
+   * - R2
+     - ``dcache_evict_reread``
+     - A dirty line pushed out by eight clean lines of its set and read at
+       once, then the same with eight dirty lines, so several write-backs are
+       queued.
+     - ``+write_delay=300``
+   * - R2
+     - ``dcache_synonym``
+     - Sv39 in S-mode with two virtual pages that differ in bit 12 and map one
+       physical page. Stores through one alias and loads through the other,
+       at once, in both directions, over 32 lines.
+     - ``+write_delay=300``
+   * - R4
+     - ``dcache_set_conflict``, ``dcache_evict_reread``, ``ldst_forward``
+     - Snoops at half of all fills before they have data.
+     - ``+snoop_fills=500``
+   * - R5
+     - ``lrsc_snooped``
+     - 200 LR/SC increments and 200 AMO plus word LR/SC rounds on one line,
+       with a snoop to that line after every LR. Every SC must succeed, as in
+       QEMU, and the loop must finish.
+     - ``+snoop_line=80700000 +snoop_lr=1000``
+   * - R6
+     - ``selfcheck/irq_latency``
+     - External interrupts raised 40 to 200 cycles into a load that walks
+       three cold levels (through ``mstatus.MPRV``), a chase of four cold
+       misses, 24 dependent divides and ``wfi``. The cold flush puts the page
+       tables and data in DRAM first. The program checks the loaded values and
+       the handler count, and the testbench the latency.
+     - self-checking
+   * - O5
+     - ``ldst_forward``, ``dcache_set_conflict``, ``lrsc_amo``
+     - Snoops at the lines of retired stores while they drain, checked by the
+       store-order and RAM checks.
+     - ``+snoop_stores=300``
+   * - L3
+     - ``selfcheck/store_fill_error``
+     - A store to a bad line retires; its write-allocate fill gets SLVERR. The
+       program waits for interrupt 16, checks that ``mlnerr`` bit 0 was set
+       and clears it, then checks that a load of the line faults.
+     - ``+bad_lines=80a00000``
+
+Suite
+~~~~~
+
+``make test`` runs ``tb-suite`` from ``dv/tb/regress.mk``, after the unit
+tests. Every run is a make target, so ``make -j8 test`` runs eight at a time,
+and each prints one line (``PASS`` or ``FAIL`` with the first error). The
+suite is made of these runs, all with the policy off:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Programs
+     - Runs
+   * - Every directed case
+     - large build at fixed latency (seed 1), large build at random latency
+       with 20 snoops per 1000 cycles (seed 3), small build at fixed latency
+       (seed 1)
+   * - Every generated program of ``gen.mk`` (seven profiles, seeds 1 to 5)
+     - large build at fixed latency (seed 1) and at random latency with snoops
+       (seed 3); seed 1 of each profile also on the small build with snoops
+   * - ``smoke``, ``io_uncached``, ``ldst_forward``, ``lrsc_amo``,
+       ``irq_clint``, ``vm_sv39``
+     - reset in traffic on the large build (random latency, snoops, cycle 700)
+       and on the small build (fixed latency, cycle 400)
+   * - Design-review programs
+     - the bus modes of the table above, on both builds where the mode applies
+   * - Targets
+     - ``target-ipc``, ``target-mlp``, ``target-redirect``
+
+The end prints ``tb-suite: N passed, N failed``. A run named in
+``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
+known-issues list) that fails is counted as a known failure and does not fail
+the suite. A listed run that passes is reported so that its line can be
+removed. Every other failure fails ``make test``.
+
+Left out to stay within about eight minutes at ``make -j8``: the random
+latency run without snoops (the snoop runs cover random latency), the small
+build at random latency for directed cases and for generated seeds 2 to 5, and
+the policies other than off, which the core does not have yet.
+
+Targets
+~~~~~~~
+
+Each target runs one kernel at fixed latency (20-cycle L2 hits, 200-cycle
+DRAM) on the large build and prints one line with the figure, the requirement
+and ``PASS`` or ``FAIL``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Target
+     - Measurement
+     - Requirement
+   * - ``target-ipc``
+     - ``kernel_dep_add``: instructions over cycles between the kernel's two
+       pairs of ``mcycle`` and ``minstret`` reads. The scoreboard prints the
+       value of every counter read from the trace.
+     - at least 1.7
+   * - ``target-mlp``
+     - ``kernel_dram_loads`` under the exclusive policy against policy off,
+       and MSHRs busy on average while misses are outstanding
+     - at most 0.6, at least 6
+   * - ``target-redirect``
+     - ``kernel_mispredict``: deferred mispredict to first correct-path fetch
+     - at most 10 cycles
+
+``target-mlp`` and ``target-redirect`` need speculation control. Until it is
+built the testbench refuses the exclusive policy, and both targets fail with
+that reason. They are listed as known failures.
 
 Self-test
 ~~~~~~~~~

@@ -46,21 +46,39 @@ module mln_tb_axi_assert (
     return ax.len == 8'd0 && ax.size <= 3'd3 && (ax.addr & ((40'd1 << ax.size) - 40'd1)) == '0;
   endfunction
 
-  // No valid or ready of the core while reset is asserted and for two cycles after
-  `MLN_ASSERT(reset_quiet, quiet |-> !core_handshake_active, clk_i, 1'b1)
+  // Flops start at random values, and one with an asynchronous reset takes its reset value only at an
+  // edge of its reset or of the clock. The first reset after time zero is therefore checked from its
+  // first clock edge; a reset asserted while the core runs is checked 0.1 ns after it falls.
+  bit reset_settled = 1'b0;
 
-  // The outputs drop when reset is asserted, not at the next clock edge
+  always @(posedge clk_i) begin
+    if (!rst_ni && !reset_settled) begin
+      #0.1;
+      reset_settled = 1'b1;
+      if (!rst_ni) begin
+        reset_quiet_first_edge :
+        assert (!core_handshake_active)
+        else $error("assertion %m.reset_quiet_first_edge failed");
+      end
+    end
+  end
+
+  // No valid or ready of the core while reset is asserted and for two cycles after
+  `MLN_ASSERT(reset_quiet, quiet |-> !core_handshake_active, clk_i, reset_settled)
+
   always @(negedge rst_ni) begin
-    #0.1;
-    if (!rst_ni) begin
-      reset_quiet_asynchronous :
-      assert (!core_handshake_active)
-      else $error("assertion %m.reset_quiet_asynchronous failed");
+    if (reset_settled) begin
+      #0.1;
+      if (!rst_ni) begin
+        reset_quiet_asynchronous :
+        assert (!core_handshake_active)
+        else $error("assertion %m.reset_quiet_asynchronous failed");
+      end
     end
   end
 
   always @(negedge clk_i) begin
-    if (!rst_ni) begin
+    if (!rst_ni && reset_settled) begin
       reset_quiet_falling :
       assert (!core_handshake_active)
       else $error("assertion %m.reset_quiet_falling failed");

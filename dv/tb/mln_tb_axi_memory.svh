@@ -29,6 +29,7 @@ class mln_tb_axi_memory;
   localparam int unsigned DramCycles = 200;
   localparam int unsigned DeviceCycles = 4;
   localparam int unsigned MaxReads = 32;
+  localparam paddr_t ColdFlushAddress = 40'h00_0020_0008;
 
   mln_tb_options options;
   mln_tb_random random;
@@ -52,6 +53,9 @@ class mln_tb_axi_memory;
 
   bit finished;
   bit [31:0] finish_value;
+
+  // Snoops every line the core holds with a unique copy, then empties the L2, so later reads go to DRAM
+  bit cold_flush;
   string uart_text;
 
   int unsigned read_count;
@@ -82,6 +86,7 @@ class mln_tb_axi_memory;
     l2.clear();
     rsp = '0;
     finished = 0;
+    cold_flush = 0;
     finish_value = '0;
     uart_text = "";
     rsp.ar_ready = options.latency == LatencyFixed;
@@ -109,18 +114,39 @@ class mln_tb_axi_memory;
   function bit is_error(axi_ax_t ax);
     if (ax.len != 0) return !is_ram(ax.addr) || options.is_bad_line(ax.addr[PaWidth-1:LineOffsetWidth]);
     if (is_ram(ax.addr)) return options.is_bad_line(ax.addr[PaWidth-1:LineOffsetWidth]);
-    if (irq.is_device(ax.addr)) return ax.size != 3'd2;
+    if (irq.is_device(ax.addr) || is_cold_flush(ax.addr)) return ax.size != 3'd2;
     return !(is_finisher(ax.addr) || is_uart(ax.addr) || irq.is_clint(ax.addr));
   endfunction
 
+  local function void start_cold_flush();
+    line_key_t line;
+    cold_flush = 1;
+    if (snoop == null || held_unique.first(line) == 0) return;
+    do snoop.request(line); while (held_unique.next(line) != 0);
+  endfunction
+
+  // The L2 is emptied once the snoops and their write-backs are done
+  local function void finish_cold_flush();
+    if (!cold_flush || (snoop != null && !snoop.idle()) || writes.size() != 0 || aw_waiting.size() != 0) return;
+    l2.clear();
+    cold_flush = 0;
+  endfunction
+
+  function bit is_cold_flush(paddr_t address);
+    return address[PaWidth-1:2] == ColdFlushAddress[PaWidth-1:2];
+  endfunction
+
   function bit [7:0] device_read_byte(paddr_t address);
+    if (is_cold_flush(address)) return (address[1:0] == 0) ? {7'b0, cold_flush} : 8'h00;
     if (is_uart(address)) return (address[7:0] == 8'h05) ? 8'h60 : 8'h00;
     if (irq.is_clint(address) || irq.is_device(address)) return irq.read_byte(address);
     return 8'h00;
   endfunction
 
   function void device_write_byte(paddr_t address, bit [7:0] value);
-    if (is_finisher(address)) begin
+    if (is_cold_flush(address)) begin
+      if (address[1:0] == 0 && !cold_flush) start_cold_flush();
+    end else if (is_finisher(address)) begin
       if (address[11:2] == 0) begin
         finish_value[int'(address[1:0])*8+:8] = value;
         finished = 1;
@@ -193,6 +219,27 @@ class mln_tb_axi_memory;
     end
     reads.push_back(read);
     read_count++;
+
+    // Aimed at a fill before it has any data: the fill is then served only after the acknowledge
+    if (snoop != null && ax.len != 0 && is_ram(ax.addr) && options.snoop_fills != 0
+        && random.chance(options.snoop_fills))
+      snoop.request(ax.addr[PaWidth-1:LineOffsetWidth]);
+  endfunction
+
+  local function bit is_icache_fill(axi_ax_t ax);
+    return ax.len != 0 && !ax.user[0] && ax.prot[2];
+  endfunction
+
+  // The I-cache is another agent: a line the L1D may hold is snooped out before the fill is served
+  local function bit icache_fill_blocked(int index);
+    mln_tb_read read = reads[index];
+    line_key_t line = read.ax.addr[PaWidth-1:LineOffsetWidth];
+    if (!is_icache_fill(read.ax) || read.beats_sent != 0) return 0;
+    for (int i = 0; i < index; i++)
+      if (reads[i].ax.user[0] && reads[i].ax.addr[PaWidth-1:LineOffsetWidth] == line) return 1;
+    if (!held_unique.exists(line)) return 0;
+    if (snoop != null) snoop.request(line);
+    return 1;
   endfunction
 
   local function void finish_read(mln_tb_read read);
@@ -223,7 +270,8 @@ class mln_tb_axi_memory;
         write.ready_cycle = now + 64'((options.latency == LatencyFixed) ? DeviceCycles : random.between(1, 20));
       else begin
         void'(l2.access(write.ax.addr[PaWidth-1:LineOffsetWidth]));
-        write.ready_cycle = now + 64'((options.latency == LatencyFixed) ? L2HitCycles : random.between(1, 80));
+        write.ready_cycle = now + 64'((options.latency == LatencyFixed) ? L2HitCycles : random.between(1, 80))
+                            + 64'(options.write_delay);
       end
       writes.push_back(write);
       write_count++;
@@ -272,7 +320,7 @@ class mln_tb_axi_memory;
   local function mln_tb_read choose_read();
     int chosen = -1;
     int candidates[$];
-    if (active_read != null && active_read.beats_sent > 0 && !options.interleave) begin
+    if (active_read != null && active_read.beats_sent > 0 && options.interleave == 0) begin
       if (options.latency == LatencyRandom && random.chance(200)) return null;
       return active_read;
     end
@@ -283,6 +331,7 @@ class mln_tb_axi_memory;
       if (read.beats_sent == 0 && snoop != null
           && snoop.holds_line(read.ax.addr[PaWidth-1:LineOffsetWidth]))
         continue;
+      if (icache_fill_blocked(i)) continue;
       candidates.push_back(i);
     end
     if (candidates.size() == 0) return null;
@@ -337,6 +386,7 @@ class mln_tb_axi_memory;
   endfunction
 
   function void prepare();
+    finish_cold_flush();
     rsp.ar_ready = ready_now(reads.size(), MaxReads);
     rsp.aw_ready = ready_now(aw_waiting.size(), 8);
     rsp.w_ready = ready_now(w_waiting.size(), 32);

@@ -397,6 +397,19 @@ class mln_tb_bus_checker;
     if (!pma_is_io(drained.paddr)) image.write_word(drained.paddr, record.data, record.byte_mask);
   endfunction
 
+  // An I/O store is sent before it retires, so one that then takes an access fault leaves a drain with
+  // no committed store behind it
+  function void store_faulted(bit [63:0] tval);
+    paddr_t word = {tval[PaWidth-1:3], 3'b0};
+    if (tval[63:PaWidth] != 0 || !pma_is_io(word)) return;
+    foreach (early_drains[i]) begin
+      if (early_drains[i].paddr == word) begin
+        early_drains.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   local function void check_early_drains();
     if (early_drains.size() > 0 && mln_tb_report::cycle > early_drains[0].cycle + 64'(EarlyDrainCycles)) begin
       fail($sformatf("drain to %h (mask %b, data %h) matches no retired store after %0d cycles",

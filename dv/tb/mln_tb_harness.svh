@@ -24,6 +24,10 @@ class mln_tb_harness;
   longint unsigned resets;
   bit in_reset;
 
+  mln_tb_random aim_random;
+  int unsigned interrupts_measured;
+  longint unsigned worst_latency;
+
   function new(virtual mln_tb_core_if vif, string build);
     this.vif = vif;
     options = new();
@@ -36,6 +40,7 @@ class mln_tb_harness;
 
   virtual function void build();
     random = new(options.seed, 0);
+    aim_random = new(options.seed, 5);
     image = new();
     ram = new();
     irq = new(options.mtime_period);
@@ -53,6 +58,10 @@ class mln_tb_harness;
     words = image.load_hex(options.image, BootAddress);
     if (words == 0) return 0;
     mln_tb_report::note("harness", $sformatf("%0d bytes of image from %s", words * 8, options.image));
+    if (options.self_checking()) begin
+      mln_tb_report::note("harness", "self-checking program: no reference log, the finisher gives the verdict");
+      return 1;
+    end
     return log.load(options.commits);
   endfunction
 
@@ -115,6 +124,48 @@ class mln_tb_harness;
     drive_extra();
   endfunction
 
+  // Interrupt latency from the first edge the raised input is sampled to the trap record
+  function void measure_interrupt(trace_retire_t record);
+    longint unsigned latency;
+    if (!irq.raise_measured) return;
+    latency = cycle - irq.raised_cycle;
+    irq.raise_measured = 0;
+    interrupts_measured++;
+    if (latency > worst_latency) worst_latency = latency;
+    mln_tb_report::note("interrupt", $sformatf("cause %0d taken at pc %h, %0d cycles after the input rose (bound %0d)",
+                                               record.cause, record.pc, latency, options.irq_latency_max));
+    if (latency > options.irq_latency_max)
+      mln_tb_report::error("interrupt", $sformatf("taken %0d cycles after the input rose, bound %0d", latency,
+                                                  options.irq_latency_max));
+  endfunction
+
+  // Stores retired in M-mode name their physical line, so a snoop can be aimed at it as it drains
+  function void aim_store_snoop(trace_retire_t record);
+    paddr_t address = record.mem_vaddr[PaWidth-1:0];
+    if (options.snoop_stores == 0 || !record.mem_write || record.trap || record.priv != PrivM) return;
+    if (record.mem_vaddr[63:PaWidth] != 0 || !memory.is_ram(address)) return;
+    if (aim_random.chance(options.snoop_stores)) snoop.request(address[PaWidth-1:LineOffsetWidth]);
+  endfunction
+
+  // An LR names no address in the trace, so the snoop goes to the line given with +snoop_line
+  function void aim_reservation_snoop(trace_retire_t record);
+    if (options.snoop_lr == 0 || !options.snoop_line_set || !mln_tb_scoreboard::is_lr(record.insn) || record.trap)
+      return;
+    if (aim_random.chance(options.snoop_lr)) snoop.request(options.snoop_line);
+  endfunction
+
+  function void watch_trace(trace_t trace);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!trace.retire[slot].valid) continue;
+      if (trace.retire[slot].trap && trace.retire[slot].is_interrupt) measure_interrupt(trace.retire[slot]);
+      aim_store_snoop(trace.retire[slot]);
+      aim_reservation_snoop(trace.retire[slot]);
+      if (mln_tb_scoreboard::is_lr(trace.retire[slot].insn) && !trace.retire[slot].trap) snoop.reservation_open = 1;
+      else if (mln_tb_scoreboard::is_sc(trace.retire[slot].insn) || trace.retire[slot].trap)
+        snoop.reservation_open = 0;
+    end
+  endfunction
+
   // Sample at the rising edge, drive at the falling edge
   task step();
     mln_tb_sample_t sample;
@@ -124,7 +175,9 @@ class mln_tb_harness;
     memory.now = cycle;
     sample = capture();
     if (!in_reset && sample.rst_n) begin
+      if (scoreboard != null && sample.snoop_valid && sample.snoop_ready) scoreboard.snoop_accepted();
       if (scoreboard != null) scoreboard.observe(sample.trace);
+      watch_trace(sample.trace);
       bus.observe(sample);
       memory.observe(sample);
       snoop.observe(sample);
@@ -231,6 +284,11 @@ class mln_tb_harness;
   // The finisher store is the last line of the log; then every store must drain and RAM must match
   virtual task end_of_test();
     longint unsigned start;
+    if (irq.raise_measured)
+      mln_tb_report::error("interrupt", $sformatf("raised at cycle %0d and never taken", irq.raised_cycle));
+    if (interrupts_measured != 0)
+      mln_tb_report::note("interrupt", $sformatf("%0d raised by the testbench, worst latency %0d cycles (bound %0d)",
+                                                 interrupts_measured, worst_latency, options.irq_latency_max));
     if (memory.finish_value != FinishPass)
       mln_tb_report::error("program", $sformatf("finisher written with %h (fail code %0d)", memory.finish_value,
                                                 memory.finish_value[31:16]));

@@ -11,6 +11,11 @@ class mln_tb_irq_driver;
   bit [63:0] mtimecmp;
   bit [63:0] mtime;
   bit [31:0] external;
+
+  // A write of N to the second device register raises the machine external interrupt N cycles later
+  longint unsigned raise_countdown;
+  longint unsigned raised_cycle;
+  bit raise_measured;
   local int unsigned period;
   local int unsigned divider;
 
@@ -26,9 +31,20 @@ class mln_tb_irq_driver;
     mtime = '0;
     external = '0;
     divider = 0;
+    raise_countdown = 0;
+    raise_measured = 0;
   endfunction
 
   function void tick();
+    if (raise_countdown != 0) begin
+      raise_countdown--;
+      if (raise_countdown == 0) begin
+        // The core first samples the input at the next rising edge
+        external[0] = 1'b1;
+        raised_cycle = mln_tb_report::cycle + 1;
+        raise_measured = 1;
+      end
+    end
     divider++;
     if (divider >= period) begin
       divider = 0;
@@ -40,14 +56,15 @@ class mln_tb_irq_driver;
     return address >= ClintBase && address < ClintEnd;
   endfunction
 
-  // One 32-bit register: bit 0 drives meip, bit 1 seip
+  // 32-bit registers: the levels (bit 0 drives meip, bit 1 seip), the delayed raise, and at +8 the cold
+  // flush that the memory model serves
   function bit is_device(paddr_t address);
-    return address[PaWidth-1:2] == DeviceBase[PaWidth-1:2];
+    return address[PaWidth-1:4] == DeviceBase[PaWidth-1:4] && address[3:2] != 2'd3;
   endfunction
 
   function bit [7:0] read_byte(paddr_t address);
     int unsigned offset = int'(address - ClintBase);
-    if (is_device(address)) return external[int'(address[1:0])*8+:8];
+    if (is_device(address)) return (address[3:2] == 0) ? external[int'(address[1:0])*8+:8] : 8'h00;
     if (offset == 0) return {7'b0, msip};
     if (offset >= MtimecmpOffset && offset < MtimecmpOffset + 8)
       return mtimecmp[(offset-MtimecmpOffset)*8+:8];
@@ -58,7 +75,8 @@ class mln_tb_irq_driver;
   function void write_byte(paddr_t address, bit [7:0] value);
     int unsigned offset = int'(address - ClintBase);
     if (is_device(address)) begin
-      if (address[1:0] == 0) external = {30'b0, value[1:0]};
+      if (address[3:2] == 1) raise_countdown[int'(address[1:0])*8+:8] = value;
+      else if (address[3:2] == 0 && address[1:0] == 0) external = {30'b0, value[1:0]};
       return;
     end
     if (offset == 0) msip = value[0];

@@ -21,6 +21,16 @@ class mln_tb_scoreboard;
   late_t lates[$];
   longint unsigned last_retire_cycle;
 
+  // An SC may fail after a snoop cleared its reservation; the core's retry is then skipped
+  localparam longint unsigned SnoopWindowCycles = 1000;
+  localparam int unsigned RetryRecordLimit = 1000;
+  longint unsigned last_snoop_cycle;
+  bit snoop_seen;
+  longint unsigned lr_cycle;
+  bit retrying;
+  int unsigned retry_records;
+  longint unsigned sc_retries;
+
   // Records of open epochs, held until their commit
   trace_retire_t held[$];
   epoch_t open_epochs[$];
@@ -45,7 +55,31 @@ class mln_tb_scoreboard;
     held.delete();
     open_epochs.delete();
     speculating = 0;
+    snoop_seen = 0;
+    retrying = 0;
     last_retire_cycle = mln_tb_report::cycle;
+  endfunction
+
+  function void snoop_accepted();
+    snoop_seen = 1;
+    last_snoop_cycle = mln_tb_report::cycle;
+  endfunction
+
+  static function bit is_lr(bit [31:0] insn);
+    return insn[6:0] == 7'h2F && insn[31:27] == 5'b00010;
+  endfunction
+
+  static function bit is_sc(bit [31:0] insn);
+    return insn[6:0] == 7'h2F && insn[31:27] == 5'b00011;
+  endfunction
+
+  // The interface lets a snoop held 128 cycles clear a reservation, so an SC that fails where the reference
+  // succeeds is legal when a snoop came in since shortly before its LR
+  local function bit sc_failure_allowed(trace_retire_t record, commit_entry_t entry);
+    if (!is_sc(record.insn) || record.trap || entry.trap || record.pc != entry.pc || record.insn != entry.insn)
+      return 0;
+    if (!record.rd_write || record.rd_wdata == 0 || !entry.reg_valid || entry.reg_value != 0) return 0;
+    return snoop_seen && last_snoop_cycle + SnoopWindowCycles >= lr_cycle;
   endfunction
 
   function bit complete();
@@ -146,6 +180,25 @@ class mln_tb_scoreboard;
     commit_entry_t entry;
     string what = "";
     records++;
+    if (record.trap && !record.is_interrupt && record.cause == 5'd7) bus.store_faulted(record.tval);
+    if (is_counter_read(record.insn) && record.rd_write && !record.trap)
+      mln_tb_report::note("counter", $sformatf("csr %h read %016h into x%0d", record.insn[31:20], record.rd_wdata,
+                                               record.rd));
+
+    // A self-checking program has no log, and every store it retires must drain
+    if (options.self_checking()) begin
+      if (record.rd_write && record.rd_late && !record.trap) begin
+        late_t late;
+        late.seq = record.seq;
+        late.rd = record.rd;
+        late.compare_value = 0;
+        lates.push_back(late);
+      end
+      if (record.mem_write && !record.trap)
+        bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 0);
+      return;
+    end
+
     if (next_entry >= log.entries.size()) begin
       // Past the finisher store the core keeps running; its stores must still drain
       records_after_log++;
@@ -155,6 +208,27 @@ class mln_tb_scoreboard;
     end
 
     entry = log.entries[next_entry];
+    if (is_lr(record.insn) && !record.trap) lr_cycle = mln_tb_report::cycle;
+
+    // Skip the retry after a failed SC until the SC comes back to the reference's line
+    if (retrying) begin
+      if (record.pc == entry.pc && sc_failure_allowed(record, entry)) return;
+      if (record.pc == entry.pc) retrying = 0;
+      else if (record.mem_write || record.trap || ++retry_records > RetryRecordLimit) begin
+        mismatch("SC retry that stores, traps or does not return", record, entry.text, entry.line_number);
+        retrying = 0;
+        next_entry++;
+        return;
+      end else return;
+    end else if (sc_failure_allowed(record, entry)) begin
+      mln_tb_report::note("scoreboard", $sformatf("SC at %h failed after a snoop; its retry is not compared",
+                                                  record.pc));
+      sc_retries++;
+      retrying = 1;
+      retry_records = 0;
+      return;
+    end
+
     if (record.trap != entry.trap) what = record.trap ? "trap where the reference retires" : "retire where the reference traps";
     else if (record.pc != entry.pc) what = "pc";
     else if (entry.trap) begin

@@ -10,10 +10,12 @@ class mln_tb_snoop_driver;
   line_key_t awaiting[$];
   line_key_t forced[$];
   bit injecting = 1;
+  bit reservation_open;
   bit offer_next;
 
   int unsigned sent;
   int unsigned acknowledged;
+  int unsigned requested;
 
   function new(mln_tb_options options, mln_tb_axi_memory memory);
     this.options = options;
@@ -29,6 +31,7 @@ class mln_tb_snoop_driver;
     awaiting.delete();
     forced.delete();
     offer_next = 0;
+    reservation_open = 0;
   endfunction
 
   // Offer one snoop in the first cycle after reset is released
@@ -36,11 +39,19 @@ class mln_tb_snoop_driver;
     offer_next = options.snoop_at_release;
   endfunction
 
-  // A line with a snoop presented or waiting for its acknowledge is not served
+  // A line with a snoop queued, presented or waiting for its acknowledge is not served
   function bit holds_line(line_key_t target);
     if (valid && line == target) return 1;
     foreach (awaiting[i]) if (awaiting[i] == target) return 1;
+    foreach (forced[i]) if (forced[i] == target) return 1;
     return 0;
+  endfunction
+
+  // Queue a snoop ahead of the random ones; a line already queued or in flight is not queued again
+  function void request(line_key_t target);
+    if (holds_line(target)) return;
+    forced.push_back(target);
+    requested++;
   endfunction
 
   function void observe(mln_tb_sample_t sample);
@@ -64,11 +75,19 @@ class mln_tb_snoop_driver;
     return 1;
   endfunction
 
+  local function bit awaiting_line(line_key_t target);
+    foreach (awaiting[i]) if (awaiting[i] == target) return 1;
+    return 0;
+  endfunction
+
   local function bit pick_target(output line_key_t target);
     int unsigned choice = random.below(100);
     line_key_t waiting[$];
     bit found = 0;
-    if (choice < 70) found = pick_from(memory.held_unique, target);
+    if (options.snoop_line_set) begin
+      target = options.snoop_line;
+      found = 1;
+    end else if (choice < 70) found = pick_from(memory.held_unique, target);
     else if (choice < 85) begin
       memory.waiting_read_lines(waiting);
       if (waiting.size() > 0) begin
@@ -92,10 +111,11 @@ class mln_tb_snoop_driver;
     line_key_t target;
     if (valid || awaiting.size() >= options.snoop_depth) return;
 
-    if (forced.size() > 0) begin
-      target = forced[0];
-      if (memory.line_in_burst(target) || holds_line(target)) return;
-      void'(forced.pop_front());
+    // The first queued line that is not in a burst goes first
+    foreach (forced[i]) begin
+      target = forced[i];
+      if (memory.line_in_burst(target) || (valid && line == target) || awaiting_line(target)) continue;
+      forced.delete(i);
       start(target);
       return;
     end
@@ -107,7 +127,8 @@ class mln_tb_snoop_driver;
       return;
     end
 
-    if (!injecting || options.snoop_rate == 0 || !random.chance(options.snoop_rate)) return;
+    // Random snoops pause from an LR to its SC, because one held past 128 cycles may legally fail the SC
+    if (!injecting || reservation_open || options.snoop_rate == 0 || !random.chance(options.snoop_rate)) return;
     if (pick_target(target)) start(target);
   endfunction
 

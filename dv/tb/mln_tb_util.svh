@@ -70,8 +70,22 @@ class mln_tb_options;
   int unsigned snoop_depth = 2;
   bit snoop_at_release = 1;
 
-  bit interleave = 0;
+  // Interleaved read bursts, on by default in the random latency mode
+  int interleave = -1;
   bit bus_trace = 0;
+
+  // Aimed snoops: at fills as they are requested, at lines of retired stores, or at one line
+  int unsigned snoop_fills = 0;
+  int unsigned snoop_stores = 0;
+  int unsigned snoop_lr = 0;
+  bit snoop_line_set = 0;
+  line_key_t snoop_line;
+
+  // Write responses held back, so that a read overtaking a write sees the old data
+  int unsigned write_delay = 0;
+
+  // Interrupt latency bound, checked on every interrupt raised by the testbench
+  longint unsigned irq_latency_max = 512;
   longint unsigned timeout_cycles = 20_000_000;
   longint unsigned hang_cycles = 20_000;
   longint unsigned reset_at = 0;
@@ -93,6 +107,11 @@ class mln_tb_options;
     void'($value$plusargs("snoop_depth=%d", snoop_depth));
     void'($value$plusargs("snoop_at_release=%d", snoop_at_release));
     void'($value$plusargs("interleave=%d", interleave));
+    void'($value$plusargs("snoop_fills=%d", snoop_fills));
+    void'($value$plusargs("snoop_stores=%d", snoop_stores));
+    void'($value$plusargs("snoop_lr=%d", snoop_lr));
+    void'($value$plusargs("write_delay=%d", write_delay));
+    void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
     void'($value$plusargs("bus_trace=%d", bus_trace));
     void'($value$plusargs("timeout=%d", timeout_cycles));
     void'($value$plusargs("hang=%d", hang_cycles));
@@ -106,7 +125,18 @@ class mln_tb_options;
       else mln_tb_report::error("options", $sformatf("unknown latency mode '%s'", text));
     end
     if ($value$plusargs("bad_lines=%s", text)) parse_bad_lines(text);
+    if ($value$plusargs("snoop_line=%s", text)) begin
+      paddr_t address;
+      if ($sscanf(text, "%h", address) == 1) begin
+        snoop_line = address[PaWidth-1:LineOffsetWidth];
+        snoop_line_set = 1;
+      end else mln_tb_report::error("options", $sformatf("snoop line '%s' not understood", text));
+    end
+    if (interleave < 0) interleave = (latency == LatencyRandom) ? 1 : 0;
     if (snoop_rate > 1000) snoop_rate = 1000;
+    if (snoop_fills > 1000) snoop_fills = 1000;
+    if (snoop_stores > 1000) snoop_stores = 1000;
+    if (snoop_lr > 1000) snoop_lr = 1000;
     if (snoop_depth == 0) snoop_depth = 1;
   endfunction
 
@@ -127,6 +157,11 @@ class mln_tb_options;
   function bit is_bad_line(line_key_t line);
     foreach (bad_lines[i]) if (bad_lines[i] == line) return 1;
     return 0;
+  endfunction
+
+  // Self-checking programs have no reference log and judge themselves through the finisher
+  function bit self_checking();
+    return commits == "none";
   endfunction
 
   function string latency_name();

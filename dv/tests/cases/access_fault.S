@@ -14,8 +14,12 @@ main:
     mln_expect_tval s0, 2
     lbu     a0, 5(s0)
     mln_expect_trap MLN_CAUSE_LOAD_ACCESS, 2, 3
-    sw      a0, 8(s0)
+    // A committed store to missing cacheable memory is dropped with an error interrupt and never faults,
+    // so the store probe goes to a hole in the I/O region, which faults in QEMU as well
+    li      s1, 0x8
+    sw      a0, 0(s1)
     mln_expect_trap MLN_CAUSE_STORE_ACCESS, 3, 4
+    mln_expect_tval s1, 15
     amoadd.w a0, a0, (s0)
     mln_expect_trap MLN_CAUSE_STORE_ACCESS, 4, 5
     lr.d    a0, (s0)
