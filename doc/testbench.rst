@@ -207,8 +207,10 @@ These keep a program's commit log the same in QEMU and in the core:
   trap, and only legal WARL values written (reference simulator document,
   section "QEMU compared with the core").
 - Access faults only at 0x0000_0000 to 0x0000_0FFF, 0x0020_0000, 0x8800_0000
-  and up, or past 40 bits. No other I/O address apart from the finisher, UART
-  and CLINT.
+  and up, or past 40 bits. Stores and AMOs that are meant to fault use only the
+  I/O holes or addresses past 40 bits, because a committed store to missing
+  cacheable memory is dropped with a bus-error interrupt instead of trapping.
+  No other I/O address apart from the finisher, UART and CLINT.
 - The last instruction is the finisher store.
 
 Directed programs
@@ -575,8 +577,9 @@ second copy of the gigapage at 0xC000_0000 has no U bit, and the S-mode handler
 runs from there. ``mstatus.SUM`` stays set, so S-mode reaches the user window,
 and only MXR is toggled by the CSR blocks. Window pages are never executable,
 so a jump into the window always takes an instruction page fault. A window page
-that is remapped to 0x8800_0000 gives access faults, and its PTE is written
-with A and D already set so that no hardware update meets the fault.
+that is remapped to the I/O hole at physical address 0 gives access faults,
+and its PTE is written with A and D already set so that no hardware update
+meets the fault.
 
 Every intended trap is counted when the program is built. The default handler
 of ``crt0.S`` skips the trapping instruction, and the S-mode handler does the
@@ -590,7 +593,7 @@ loads and stores are always naturally aligned and only LR, SC and AMOs are
 misaligned on purpose. Every SC writes a real register. Counters are never
 read, and the interrupt blocks clear ``mstatus.MIE`` before they make the
 interrupt pending. Access faults use 0x0000_0000 to 0x0000_0FFF, 0x8800_0000
-and up, and (in M-mode) 0x100_0000_0000. The miss and window regions are in
+and up (loads and fetches only), and (in M-mode) 0x100_0000_0000. The miss and window regions are in
 ``.bss``, so the programs also rely on RAM beyond the image reading zero.
 
 Running the generator

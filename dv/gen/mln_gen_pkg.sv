@@ -79,6 +79,9 @@ package mln_gen_pkg;
   localparam int unsigned WindowPages = 8;
   localparam longint unsigned WindowVa = 64'h4000_0000;
   localparam longint unsigned FaultPa = 64'h8800_0000;
+  // Stores to missing cacheable memory are dropped with an error interrupt in
+  // the core but trap in QEMU, so store faults aim at this hole in the I/O range
+  localparam longint unsigned HolePa = 64'h0;
   localparam longint unsigned AliasOffset = 64'h4000_0000;
   localparam longint unsigned GigaPte = 64'h2000_0000;
 
@@ -638,7 +641,7 @@ package mln_gen_pkg;
     // PTE value of window page index as a constant, or through t4 at run time
     function void pte_to_scratch(int unsigned index);
       if (page_target[index] < 0) begin
-        li(RegScratch0, ((FaultPa >> 12) << 10) | 64'(page_flags[index]));
+        li(RegScratch0, ((HolePa >> 12) << 10) | 64'(page_flags[index]));
       end else begin
         la(RegScratch0, $sformatf("gen_window + %0d", page_target[index] * 4096));
         i("srli", RegScratch0, RegScratch0, 12);
@@ -1125,6 +1128,7 @@ package mln_gen_pkg;
         end
         4: begin
           longint unsigned address;
+          int unsigned kind;
           if (translated) begin
             address = FaultPa + 64'(random.below(512) * 8);
           end else begin
@@ -1134,8 +1138,15 @@ package mln_gen_pkg;
               default: address = state.mode == ModeM ? 64'h100_0000_0000 : FaultPa;
             endcase
           end
+          kind = random.below(4);
+          // A store or AMO faults only in the I/O hole or beyond the physical address range
+          if ((kind < 2) && !translated && (address >= FaultPa) && (address < 64'h100_0000_0000)) begin
+            address = HolePa + (address & 64'hff8);
+          end else if ((kind < 2) && translated) begin
+            kind = 2;
+          end
           state.li(RegScratch0, address);
-          case (random.below(4))
+          case (kind)
             0: begin
               state.store("sd", state.pool(), RegScratch0, 0);
               state.expect_trap(CauseStoreAccess);
