@@ -27,8 +27,9 @@ Ordinary operation
      - high
      - An epoch commits only when no in-flight instruction of that epoch will
        still defer.
-     - Not built yet (speculation control). Planned: directed test of this
-       sequence and the NA-bookkeeping proof.
+     - Speculation model (``make model``) fails with the fix off and passes
+       with it. RTL not built yet (speculation control). Planned: directed
+       test of this sequence and the NA-bookkeeping proof.
    * - O2
      - ``addi a0,a0,8`` in slot 0 pairs with a missing ``ld`` in slot 1. The
        one-cycle ARF copy misses slot 0's write, so after a fail a0 is never
@@ -37,8 +38,8 @@ Ordinary operation
      - high
      - Every one-cycle copy loads its source's next-state value, including
        that cycle's older writes and merges.
-     - Not built yet. Planned: three directed tests, each followed by a
-       snoop that fails the epoch.
+     - Speculation model, as for O1. RTL not built yet. Planned: three
+       directed tests, each followed by a snoop that fails the epoch.
    * - O3
      - Simultaneous policy: a replayed ``sd`` resolves its address while an
        ahead ``ld`` to the same address is between E2 and E3 and has not yet
@@ -46,8 +47,9 @@ Ordinary operation
      - high
      - A resolving store also compares against ahead-thread loads between E2
        and W and fails on a match.
-     - Not built yet. Planned: random aliasing-store mix under the
-       simultaneous policy and a directed test with the exact spacing.
+     - Speculation model, as for O1. RTL not built yet. Planned: random
+       aliasing-store mix under the simultaneous policy and a directed test
+       with the exact spacing.
    * - O4
      - ``fld f0`` misses in slot 0 with a younger ``fmadd.d`` in slot 1. If
        the checkpoint waits for every long-latency op in flight, it waits for
@@ -66,7 +68,9 @@ Ordinary operation
      - A snoop, fill or eviction that meets a line between a drain's read
        and its write waits for the write.
      - Snoop model (``make model``); LSU smoke test with random snoops;
-       top-level snoop injection with the bus-side store check.
+       ``make test`` runs ``ldst_forward``, ``dcache_set_conflict`` and
+       ``lrsc_amo`` with snoops aimed at lines whose stores are draining
+       (``snoop_stores`` runs), checked by the bus-side store check.
 
 Limits, errors and mode changes
 -------------------------------
@@ -89,7 +93,9 @@ Limits, errors and mode changes
      - Side effects that a checkpoint cannot undo are performed only by the
        oldest instruction in non-speculative mode. These instructions issue
        alone with the pipeline empty; I/O accesses go out only when oldest.
-     - Serializing issue is in the pipeline now. Speculative directed tests
+     - Serializing issue and the performed-access mark that keeps an
+       interrupt from repeating an AMO, SC or I/O access are built and run in
+       every program with such accesses. The speculative directed tests are
        not built yet.
    * - L2
      - A missing load gives the base of a deferred ``lw``, which turns out at
@@ -107,22 +113,25 @@ Limits, errors and mode changes
      - high
      - The store is dropped, ``mlnerr`` bit 0 is set and the bus-error
        interrupt is raised.
-     - LSU smoke test with error beats. Top-level test not written yet.
+     - LSU smoke test with error beats; ``store_fill_error`` (self-checking,
+       both builds) checks the dropped store, ``mlnerr`` bit 0 and
+       interrupt 16.
    * - L4
      - Two agents contend for a lock line; each unique fill for a store, AMO
        or SC is snooped away before it is used. Livelock.
      - high
      - A snooped fill still allocates and performs its oldest waiting access
        before the line is invalidated.
-     - Snoop model; LSU smoke test. Top-level test not written yet.
+     - Snoop model; LSU smoke test; ``snoop_fills`` runs. The I-cache held
+       such a snoop until its fill ended, which hung every snoop run; fixed.
    * - L5
      - While DQ 0 replays, an epoch-0 result merges x7 in the cycle that a
        mispredicted deferred branch fails epoch 1 and restores the WRF from
        the CPF. The WRF takes the old copy and x7 stays NA forever.
      - high
      - The restore takes the CPF's next-state value, as in O2.
-     - Not built yet. Planned: directed test and the NA assertion at thread
-       sync.
+     - Speculation model, as for O1. RTL not built yet. Planned: directed
+       test and the NA assertion at thread sync.
 
 Budgets
 -------
@@ -159,14 +168,15 @@ Budgets
        route on a 24 GB machine.
      - high
      - Integer and FP register state are separate modules and layout units.
-     - Separate module built (``mln_regstate_int``). Cell report not run
-       yet.
+     - Separate module built (``mln_regstate_int``). The speculative files
+       and the cell report of the full register state come later.
    * - B4
      - With bit 12 virtual the tag is 28 bits, so a 128 x 28 tag way is built
        from flops and the caches grow to 50K to 80K cells.
      - high
      - The four ways' tags share one row, so each tag array is one macro.
-     - Built in both caches. Cell report not run yet.
+     - Built in both caches; the implementation document gives the
+       synthesized cell count per unit.
    * - B5
      - One 1R1W PHT cannot serve bi-mode, which reads a choice and a
        direction counter in different rows.
@@ -194,8 +204,9 @@ Second reading
      - high
      - A fill reads the tag row again when it allocates and replaces only its
        victim way; no other write reaches that row in between.
-     - LSU smoke test with misses to one set. Directed top-level test not
-       written yet.
+     - Fixed in the L1D's fill sequencer, which picks the victim when the
+       fill allocates. ``dcache_set_conflict`` in both builds, with and
+       without snoops.
    * - R2
      - A dirty line is evicted (or its synonym copy is evicted), and a new
        miss reads it while the write-back is still in flight. AXI does not
@@ -203,7 +214,11 @@ Second reading
      - high
      - A line read from either L1 waits while a write-back of the same line
        has not received its B response.
-     - Snoop model. Bus interface not built yet.
+     - Snoop model; ``dcache_evict_reread`` and ``dcache_synonym`` with write
+       responses delayed by 300 cycles; the bus-side check flags any read of
+       a line whose write-back has no B response. A read granted in the cycle
+       a write-back of its line entered the buffer was found by
+       ``fe_smc_alias`` and fixed.
    * - R3
      - Two cores defer loads X and Y in opposite orders. Each core's snoop
        meets a fill whose oldest waiting access is a deferred load that
@@ -214,7 +229,9 @@ Second reading
        oldest non-speculative access, the DQ head or the SQ head). Otherwise
        the fill allocates, the line is invalidated and acknowledged, and the
        deferred load misses again at replay.
-     - Snoop model. Speculation control not built yet.
+     - Snoop model. The rule is in the specification; the RTL comes with
+       speculation control, and the two-core test needs a two-core memory
+       model, which is planned.
    * - R4
      - The core evicted a clean line; the L2 still lists it as owner and
        snoops it for another core while the core's new read of the line is
@@ -223,7 +240,8 @@ Second reading
      - high
      - A snoop that meets a fill with no data yet is acknowledged at once.
        The L2 holds snoops to a line from its first read beat until the last.
-     - Snoop model; LSU smoke test. Top-level test not written yet.
+     - Snoop model; LSU smoke test; ``snoop_fills`` runs. The I-cache held
+       such a snoop until its fill ended, which hung every snoop run; fixed.
    * - R5
      - Three cores run an LR/SC lock loop on one line. Every LR's line is
        snooped away before the SC, so every SC fails and no core takes the
@@ -231,7 +249,9 @@ Second reading
      - high
      - After an LR, snoops to the reserved line are held until the SC or for
        at most 128 cycles.
-     - Snoop model. Top-level test not written yet.
+     - Snoop model; ``lrsc_snooped`` with a snoop after every LR, both
+       builds. The three-core case needs a multi-core memory model, which is
+       planned.
    * - R6
      - After a ``satp`` write a load misses every TLB level and its three
        PTEs and its data are in DRAM. An interrupt pending from the start of
@@ -240,5 +260,8 @@ Second reading
      - A pending interrupt cancels a load, fetch or walk that is still
        waiting and is taken at that instruction; the fill completes as a
        prefetch.
-     - Not run yet. Planned: top-level interrupt-latency test with cold
-       walks.
+     - ``irq_latency`` (self-checking, both builds): interrupts during a
+       cold three-level walk, cold misses, divides and ``wfi``. It found a
+       missing load marked as performed behind an I/O store, which delayed
+       the interrupt by a whole miss; fixed, and the worst latency measured
+       is now 1 cycle.

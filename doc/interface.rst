@@ -293,8 +293,10 @@ register write, one drain record and one speculation event.
      - The instruction at ``pc`` did not retire and a trap was taken with
        this cause and value.
 
-``drain`` reports every store as it is written into the L1D or sent to I/O:
-the physical address of its 8-byte word, the byte mask and the data in place.
+``drain`` reports every store as it is written into the L1D, and every I/O
+store once the device has answered it without an error: the physical address
+of its 8-byte word, the byte mask and the data in place. AMOs, successful SCs
+and the walker's A/D updates are reported in the same way.
 ``spec_event`` reports commits and fails of epochs.
 
 Control and status registers

@@ -29,6 +29,9 @@ class mln_tb_bus_checker;
   word_write_t early_drains[$];
   word_write_t io_drains[$];
   word_write_t io_writes[$];
+  // Uncached stores wait for their B response: only one that the device took
+  // without an error has a drain record
+  word_write_t uncached_by_id[int];
 
   bit read_busy[16];
   axi_ax_t read_ax[16];
@@ -64,6 +67,7 @@ class mln_tb_bus_checker;
     early_drains.delete();
     io_drains.delete();
     io_writes.delete();
+    uncached_by_id.delete();
     foreach (read_busy[i]) read_busy[i] = 0;
     reads_busy = 0;
     aw_queue.delete();
@@ -267,8 +271,7 @@ class mln_tb_bus_checker;
     write.mask = beat.strb[int'(aw.addr[3])*8+:8];
     write.data = beat.data[int'(aw.addr[3])*64+:64] & byte_bits(write.mask);
     write.cycle = mln_tb_report::cycle;
-    io_writes.push_back(write);
-    pair_io();
+    uncached_by_id[int'(aw.id)] = write;
   endfunction
 
   local function void write_response(axi_b_t b);
@@ -286,7 +289,16 @@ class mln_tb_bus_checker;
     if (writes_busy[index].len == 3) begin
       writeback_lines.delete(writes_busy[index].addr[PaWidth-1:LineOffsetWidth]);
       writebacks_busy--;
-    end else uncached_busy--;
+    end else begin
+      uncached_busy--;
+      if (uncached_by_id.exists(int'(b.id))) begin
+        if (b.resp == AxiRespOkay) begin
+          io_writes.push_back(uncached_by_id[int'(b.id)]);
+          pair_io();
+        end
+        uncached_by_id.delete(int'(b.id));
+      end
+    end
     writes_busy.delete(index);
   endfunction
 

@@ -10,7 +10,7 @@ TB_SELFCHECK_NAMES  := $(sort $(basename $(notdir $(wildcard $(TB_SELFCHECK_DIR)
 TB_SELFCHECK_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_SELFCHECK_BUILD) \
                     SW_CASES_DIR=$(TB_SELFCHECK_DIR)
 
-.PHONY: tb-suite target-ipc target-mlp target-redirect
+.PHONY: tb-suite target-ipc target-mlp target-redirect measure-fetch
 .SECONDARY: $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.elf) $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.hex)
 
 $(TB_SELFCHECK_BUILD)/%.hex: $(TB_SELFCHECK_DIR)/%.S $(SW_KIT)
@@ -143,6 +143,35 @@ $(TB_SUITE)/target-redirect.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-input
 	@$(TB_SPEC_TARGET); \
 	tb_spec_target target-redirect kernel_mispredict \
 	  "requirement: deferred mispredict to first correct-path fetch within 10 cycles" | tee $@
+
+# Front-end throughput on straight-line and loop code; the requirements set no figure
+TB_FETCH_IPC = tb_fetch_ipc() { \
+	  name=$$1; log=$(TB_SUITE)/measure-fetch.$$name.log; \
+	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(SW_BUILD)/$$name.hex \
+	    +commits=$(SW_BUILD)/$$name.commits +seed=1 +latency=fixed +snoop_rate=0 +snoop_at_release=0 \
+	    +policy=off +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
+	  c0=$$(tb_counter $$log b00 1); i0=$$(tb_counter $$log b02 1); c1=$$(tb_counter $$log b00 2); \
+	  i1=$$(tb_counter $$log b02 2); \
+	  if ! grep -q '^mln_tb: PASS' $$log || [ -z "$$c0" ] || [ -z "$$i0" ] || [ -z "$$c1" ] || [ -z "$$i1" ]; then \
+	    echo "$$name failed, see $$log"; return 1; \
+	  fi; \
+	  awk -v i=$$(( 0x$$i1 - 0x$$i0 )) -v c=$$(( 0x$$c1 - 0x$$c0 )) \
+	    'BEGIN { printf "%.3f (%d instructions in %d cycles)", i / c, i, c }'; }
+
+$(TB_SUITE)/measure-fetch.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
+	@mkdir -p $(TB_SUITE)
+	@$(TB_COUNTERS); $(TB_FETCH_IPC); \
+	if straight=$$(tb_fetch_ipc fetch_straight) && loop=$$(tb_fetch_ipc fetch_loop); then \
+	  echo "PASS measure-fetch: IPC $$straight on straight-line code, $$loop on a loop, no figure required"; \
+	else \
+	  echo "FAIL measure-fetch: $$straight $$loop"; \
+	fi | tee $@
+
+measure-fetch: $(TB_SUITE)/measure-fetch.result
+	@grep -q '^PASS' $<
+
+TB_SUITE_RUNS += measure-fetch
+TB_SUITE_INPUTS += $(foreach name,fetch_straight fetch_loop,$(SW_BUILD)/$(name).hex $(SW_BUILD)/$(name).commits)
 
 TB_SUITE_RUNS += target-ipc target-mlp target-redirect
 TB_SUITE_INPUTS += $(foreach name,kernel_dep_add kernel_dram_loads kernel_mispredict,$(SW_BUILD)/$(name).hex \

@@ -656,7 +656,8 @@ module mln_lsu_pipe #(
       drain_o.paddr = {e3_paddr[PaWidth-1:WordOffsetWidth], 3'b000};
       drain_o.byte_mask = e3_mask;
       drain_o.data = write_word;
-    end else if (uncached_start && (e3_q.op == LsuStore)) begin
+    end else if (e3_valid_q && (e3_state_q == E3Uncached) && uncached_done &&
+                 !uncached_rsp_i.error && (e3_q.op == LsuStore)) begin
       drain_o.valid = 1'b1;
       drain_o.paddr = {e3_paddr[PaWidth-1:WordOffsetWidth], 3'b000};
       drain_o.byte_mask = e3_mask;

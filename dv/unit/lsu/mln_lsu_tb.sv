@@ -638,12 +638,7 @@ module mln_lsu_tb;
 
     if (rsp.exception.valid) begin
       traps++;
-      // A device store that erred was still sent, and reported as a write
-      if (device && op.kind == OpStore && paddr >= DeviceErrorBase && (op.vaddr % (width_of(
-              op.size
-          ) / 8) == 0)) begin
-        expected_writes.push_back('{word, mask, op.data << (8 * offset), 1'b0});
-      end
+      // A device store that erred is not reported as a write
       if (in_error_lines(paddr) && op.kind == OpLoad && !exc_expected) begin
         fail($sformatf("op %0d: unexpected fault", slot.index));
       end else if (!exc_expected || rsp.exception.cause != exc_cause_e'(cause) ||
