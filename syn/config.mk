@@ -1,0 +1,51 @@
+# OpenROAD flow configuration of mln_core on ASAP7
+
+MLN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+MLN_FILELIST ?= $(MLN_ROOT)/rtl/mln_core.f
+
+export DESIGN_NAME = mln_core
+export DESIGN_NICKNAME = mln_core
+export PLATFORM = asap7
+
+# Sources
+export VERILOG_FILES = $(addprefix $(MLN_ROOT)/,$(filter %.sv,$(shell cat $(MLN_FILELIST))))
+export VERILOG_INCLUDE_DIRS = $(addprefix $(MLN_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(MLN_FILELIST)))))
+export VERILOG_DEFINES = -D SYNTHESIS -D MLN_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = Build $(or $(MLN_BUILD),mln_pkg::BuildLarge)
+export SDC_FILE = $(MLN_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# ABC maps with its area script and the clock as delay target. The speed
+# script had not finished mapping the LSU after 35 minutes.
+export ABC_AREA = 1
+
+# The units keep their own hierarchy so that cells, area and paths can be
+# reported per unit and each unit can later be laid out alone.
+MLN_UNITS = fetch icache decode issue exu regstate_int lsu mmu priv biu
+export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit))
+
+# An empty map keeps the parallel-prefix adders from synthesis instead of
+# rebuilding them from the platform's full-adder cells.
+export ADDER_MAP_FILE =
+
+# RAM macros
+MLN_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+  fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 \
+  fakeram_64x22 fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MLN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MLN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macros have one Liberty view, which is used at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export MACRO_PLACE_HALO = 2 2

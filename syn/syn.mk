@@ -1,0 +1,35 @@
+# make synth: full-size synthesis of mln_core with the OpenROAD flow
+
+SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SYN_DIR := $(SYN_ROOT)/build/syn
+SYN_JOBS ?= 4
+FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+
+SYN_RESULTS := $(SYN_DIR)/results/asap7/mln_core/base
+SYN_REPORT := $(SYN_DIR)/mln_core_synth.txt
+SYN_DETAIL := $(SYN_DIR)/mln_core_paths.txt
+SYN_UNITS := u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_lsu u_mmu u_priv u_biu
+
+# Yosys's abc hangs when TMPDIR is long, so the flow runs with /tmp.
+SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYN_DIR) NUM_CORES=$(SYN_JOBS)
+
+SYN_SECTIONS := "Cells and area per unit" "Macros" "Setup summary per unit" \
+  $(foreach unit,$(SYN_UNITS) mln_core,"Worst setup paths: $(unit)") "Worst setup paths from inputs"
+
+.PHONY: synth
+
+synth:
+	mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) clean_synth
+	$(SYN_FLOW) synth
+	MLN_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MLN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc \
+	  MLN_REPORT=$(SYN_REPORT) MLN_DETAIL=$(SYN_DETAIL) \
+	  $(STA) -no_init -no_splash -threads $(SYN_JOBS) -exit $(SYN_ROOT)/syn/report.tcl \
+	  > $(SYN_DIR)/sta.log 2>&1 || (tail -20 $(SYN_DIR)/sta.log; exit 1)
+	for section in $(SYN_SECTIONS); do \
+	  grep -qx "== $$section" $(SYN_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
+	done
+	cat $(SYN_REPORT)
