@@ -68,6 +68,7 @@ module mln_bimode (
       .Width($bits(counter_row_t))
   ) u_choice (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (read),
       .read_addr_i (read_choice_index),
       .rdata_o     (choice_rdata),
@@ -81,6 +82,7 @@ module mln_bimode (
       .Width($bits(counter_row_t))
   ) u_taken_bank (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (read),
       .read_addr_i (read_direction_index),
       .rdata_o     (taken_bank_rdata),
@@ -94,6 +96,7 @@ module mln_bimode (
       .Width($bits(counter_row_t))
   ) u_not_taken_bank (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (read),
       .read_addr_i (read_direction_index),
       .rdata_o     (not_taken_bank_rdata),

@@ -59,6 +59,7 @@ module mln_btb (
       .Width($bits(btb_row_t))
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .write_i(ram_write),
       .addr_i (ram_addr),

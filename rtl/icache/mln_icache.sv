@@ -133,6 +133,7 @@ module mln_icache #(
       .Width($bits(icache_tag_row_t))
   ) u_tags (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (tag_req),
       .write_i(mshr_tag_write),
       .addr_i (tag_addr),
@@ -157,6 +158,7 @@ module mln_icache #(
         .Width(FetchWidth)
     ) u_data (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (lookup || way_write),
         .write_i(way_write),
         .addr_i (way_addr),

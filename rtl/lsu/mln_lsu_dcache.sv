@@ -178,6 +178,7 @@ module mln_lsu_dcache #(
       .Width(NumWays * TagWidth)
   ) u_tag_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (cmd.tag_req),
       .write_i(cmd.tag_write),
       .addr_i (cmd_set),
@@ -195,6 +196,7 @@ module mln_lsu_dcache #(
           .Width(WordWidth)
       ) u_data_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .req_i  (cmd.data_req[w][b]),
           .write_i(cmd.data_write),
           .addr_i (cmd_row),

@@ -220,6 +220,7 @@ module mln_lsu_mshr #(
       .Width(AxiDataWidth)
   ) u_buffer_even (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (buffer_read_i),
       .read_addr_i (buffer_read_addr),
       .rdata_o     (buffer_even_data),
@@ -233,6 +234,7 @@ module mln_lsu_mshr #(
       .Width(AxiDataWidth)
   ) u_buffer_odd (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .read_i      (buffer_read_i),
       .read_addr_i (buffer_read_addr),
       .rdata_o     (buffer_odd_data),

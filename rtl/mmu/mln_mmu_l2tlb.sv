@@ -72,6 +72,7 @@ module mln_mmu_l2tlb (
         .Width(EntryWidth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (probe_valid_i || (fill_valid_i && (fill_way == l2_way_t'(way)))),
         .write_i(fill_valid_i),
         .addr_i (fill_valid_i ? fill_set : probe_set),
