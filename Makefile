@@ -21,11 +21,11 @@ build_enum_small := mln_pkg::BuildSmall
 RTL_FILELIST := rtl/mln_core.f
 RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_FILELIST))
 
-.PHONY: all ci lint test elab model clean
+.PHONY: all ci lint test elab model synth clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each build
@@ -72,7 +72,13 @@ test: $(UNIT_TESTS)
 # model: Murphi protocol models, outside CI
 # ---------------------------------------------------------------------------
 
--include dv/model/model.mk
+include dv/model/model.mk
+
+# ---------------------------------------------------------------------------
+# synth: full-size synthesis on ASAP7, outside CI
+# ---------------------------------------------------------------------------
+
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

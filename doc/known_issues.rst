@@ -1,8 +1,8 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a missed target or a failing test, with
-its reason.
+Each line is a feature not yet built, a missed target, a failing test or a
+weakness found by a test or by reading the design, with its reason.
 
 Features not yet built
 ----------------------
@@ -15,19 +15,21 @@ Features not yet built
      - Reason
    * - Speculation control (checkpoints, deferred queues, ahead and behind
        threads, scout, fails, commit) and the BRF, ARF and CPF with NA bits
-     - Built after the core runs end to end with speculation off. Until then
-       ``mlnspec`` holds the policy but the core always runs with speculation
-       off.
+     - Built after the core runs end to end with speculation off, which it
+       now does. Until then ``mlnspec`` holds the policy but the core always
+       runs with speculation off, and the testbench runs every program under
+       the policy off only.
    * - FPU and FP register state
      - Built after speculation control. F and D encodings are illegal
        instructions.
    * - Debug mode and the four Sdtrig triggers
      - Built last. ``debug_req_i`` is ignored.
-   * - RAM macro mapping for synthesis
-     - The RAM wrappers hold only the behavioural model. ``make synth`` and
-       ``make pnr`` do not exist yet.
-   * - Coverage, formal and mutant targets in CI
-     - Not started.
+   * - Coverage and formal targets in CI
+     - They join once every unit, speculation control and the FPU included,
+       runs at the top level.
+   * - ``make pnr``
+     - Not written yet. ``make synth`` runs synthesis only (see the
+       implementation document).
 
 Targets not met
 ---------------
@@ -39,6 +41,38 @@ Targets not met
    * - Target
      - Reason
    * - Four-loads kernel cycle ratio (at most 0.6) and six busy MSHRs
-     - Needs speculation control.
+       (``make target-mlp``)
+     - Needs speculation control. The target fails with that reason and is a
+       listed known failure of ``make test``.
    * - Deferred-mispredict redirect within 10 cycles
-     - Needs speculation control.
+       (``make target-redirect``)
+     - Needs speculation control, as above.
+
+Weaknesses and open points
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - The LR snoop hold counts every cycle
+     - The snoop model's rule counts only cycles in which the LR/SC loop is
+       stalled. The L1D counts 128 cycles from the LR, so an I-cache miss
+       between LR and SC can let the hold expire and fail the SC once; the
+       retry then finds the code cached. Forward progress holds in the
+       tests, but the rule of the model is not implemented as written.
+   * - No multi-core tests
+     - The two-core deadlock of deferred loads and the three-core LR/SC
+       livelock are checked only in the snoop model. The testbench has one
+       core and an L2 model.
+   * - Misaligned loads and stores are not compared with the reference
+     - QEMU performs them without a trap where the core traps, so programs
+       avoid them (reference simulator document).
+   * - Odd values written to ``mepc`` and ``sepc``
+     - QEMU reads back bit 0 where the core reads it as 0, as the privileged
+       architecture requires. Programs write even values only.
+   * - ``time`` CSR
+     - Not implemented; an access is an illegal instruction. QEMU implements
+       it, so programs do not read it.
