@@ -263,6 +263,13 @@ epoch.
    * - scout epoch becomes the oldest
      - all
 
+A snoop that meets a fill waits only for an access that depends on no other
+fill: the oldest non-speculative access, the DQ head or the SQ head. If the
+oldest access waiting on the fill is a deferred load behind the DQ head, the
+fill allocates, the line is invalidated and acknowledged at once, and the load
+misses again when it replays. Otherwise two cores that defer loads of the same
+two lines in opposite orders would each hold the other's snoop forever.
+
 A fail restores the WRF with its NA bits from the ARF (or the CPF), together
 with the global history and the return stack, flushes the pipeline, clears the
 failed DQs, releases the failed store-queue entries and kills failed in-flight

@@ -81,21 +81,21 @@ Design-review cases
 
 Each case of the design review becomes a directed test; the review table
 names the test that covers each one or says that it is still to be written.
-The cases of the second reading are:
+The cases of the second reading are covered as follows:
 
 * two misses to one L1D set, each filling a different way, followed by loads
-  of both lines and of the line each replaced;
+  of both lines and of the lines they replaced: ``dcache_set_conflict``;
 * a dirty line evicted and read again at once, and the same through a synonym
-  mapping, with the AXI model returning the old data when a read overtakes a
-  write;
-* two cores deferring loads in opposite orders (planned: needs a two-core
-  memory model);
+  mapping, with the AXI model delaying write responses by 300 cycles:
+  ``dcache_evict_reread`` and ``dcache_synonym``;
+* two cores deferring loads in opposite orders: planned, it needs speculation
+  control and a two-core memory model;
 * a snoop to a line whose new fill has received no data, with an L2 that
-  serves the fill only after the acknowledge;
-* three cores in an LR/SC lock loop with snoops on every fill (planned: needs
-  a multi-core memory model);
+  serves the fill only after the acknowledge: the ``snoop_fills`` runs;
+* an LR/SC loop with a snoop after every LR: ``lrsc_snooped``; three cores in
+  a lock loop are planned and need a multi-core memory model;
 * an interrupt raised while a load walks three levels of cold page tables in
-  DRAM.
+  DRAM, during cold misses, divides and ``wfi``: ``irq_latency``.
 
 Performance targets
 -------------------
@@ -121,6 +121,9 @@ requirement next to it.
    * - Dependent add-pair kernel, IPC
      - at least 1.7
      - ``make target-ipc``
+   * - Front-end IPC on straight-line code and on a hot loop
+     - no figure
+     - ``make measure-fetch``
    * - Deferred mispredict to first correct-path fetch
      - at most 10 cycles
      - ``make target-redirect``

@@ -1,0 +1,16 @@
+Mullion-CPU
+===========
+
+.. toctree::
+   :maxdepth: 1
+
+   design
+   interface
+   design_review
+   protocol_models
+   test_plan
+   testbench
+   reference_simulator
+   mutants
+   implementation
+   known_issues
