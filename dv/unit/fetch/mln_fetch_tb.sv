@@ -631,15 +631,24 @@ module mln_fetch_tb;
     longint unsigned ready_cycle;
   } inflight_t;
 
-  inflight_t       inflight      [$];
+  inflight_t       inflight            [$];
   longint unsigned arch_pc;
   bit              wrong_path;
   bit              stream_valid;
   longint unsigned stream_pc;
   bit              stream_fault;
-  longint unsigned call_stack    [$];
+  longint unsigned call_stack          [$];
   longint unsigned last_progress;
   bit              quiesce;
+
+  // Return stack phase: the training of returns is read from the
+  // resolutions seen before each pass starts
+  bit              directed;
+  bit              driver_calls        [longint unsigned];
+  longint unsigned directed_targets    [longint unsigned];
+  bit              returns_resolved    [longint unsigned];
+  bit              returns_trained     [longint unsigned];
+  int unsigned     count_return_checks;
 
   task automatic redirect_to(longint unsigned pc, redirect_cause_e cause);
     if ($test$plusargs("trace")) $display("%0d redirect %h cause %0d", cycle, pc, cause);
@@ -753,15 +762,18 @@ module mln_fetch_tb;
         unique case (record.kind)
           BtbBranch: record.taken = $urandom_range(1, 100) <= taken_percent(insn.pc);
           BtbReturn: begin
-            record.taken  = 1;
+            record.taken = 1;
+            if (directed && returns_trained.exists(insn.pc)) check_return(insn);
             record.target = (call_stack.size() != 0) ? call_stack.pop_back() : random_target();
           end
           BtbIndirect, BtbIndirectCall: begin
-            record.taken  = 1;
-            record.target = indirect_target(insn.pc);
+            record.taken = 1;
+            record.target = directed_targets.exists(insn.pc) ? directed_targets[insn.pc] :
+                indirect_target(insn.pc);
           end
           default:   record.taken = 1;
         endcase
+        if (directed && driver_calls.exists(insn.pc)) returns_trained = returns_resolved;
         if (!wrong_path && (record.kind == BtbCall || record.kind == BtbIndirectCall)) begin
           call_stack.push_back(insn.pc + length);
           if (call_stack.size() > 64) void'(call_stack.pop_front());
@@ -817,6 +829,7 @@ module mln_fetch_tb;
       bp_update.target = record.target;
       bp_update.mispredict = record.mispredict;
       bp_update.pred = record.pred;
+      if (directed && record.kind == BtbReturn) returns_resolved[record.pc] = 1;
     end
 
     if (record.fault) begin
@@ -825,11 +838,11 @@ module mln_fetch_tb;
       redirect_to(random_target(), RedirectTrap);
     end else if (record.mispredict) begin
       redirect_to(record.next_pc, RedirectMispredict);
-    end else if ($urandom_range(0, 999) == 0) begin
+    end else if ($urandom_range(0, 999) == 0 && !directed) begin
       count_traps++;
       switch_mode_maybe();
       redirect_to(random_target(), RedirectTrap);
-    end else if ($urandom_range(0, 999) == 0) begin
+    end else if ($urandom_range(0, 999) == 0 && !directed) begin
       tlb_flush_valid = 1'b1;
       tlb_flush = '{all_addresses: 1'b1, all_asids: 1'b1, vpn: '0, asid: '0};
       redirect_to(record.next_pc, RedirectRefetch);
@@ -1094,6 +1107,249 @@ module mln_fetch_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Traffic of one cycle and reset in traffic
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_in_traffic();
+    rst_n = 1'b0;
+    fetch_pop = '0;
+    redirect = '0;
+    bp_update = '0;
+    flush_all = 1'b0;
+    tlb_flush_valid = 1'b0;
+    walk_req_ready = 1'b0;
+    walk_rsp_valid = 1'b0;
+    fill_req_ready = 1'b0;
+    fill_beat_valid = 1'b0;
+    snoop_valid = 1'b0;
+    fills.delete();
+    inflight.delete();
+    call_stack.delete();
+    walk_busy = 0;
+    snoops_pending = 0;
+    quiet_state = QuietNone;
+    translate_on = 0;
+    csr_ctx.priv = PrivM;
+    csr_ctx.satp.mode = SatpBare;
+    arch_pc = boot_pc;
+    wrong_path = 0;
+    stream_valid = 1;
+    stream_pc = boot_pc;
+    stream_fault = 0;
+    repeat (3) begin
+      @(negedge clk);
+      cycle++;
+      if (snoop_ready || walk_req_valid || fill_req_valid || fetch_insn[0].valid) begin
+        fail("an interface is active in reset");
+      end
+    end
+    rst_n = 1'b1;
+    last_progress = cycle;
+  endtask
+
+  task automatic traffic_cycle();
+    redirect = '0;
+    bp_update = '0;
+    fetch_pop = '0;
+    flush_all = 1'b0;
+    tlb_flush_valid = 1'b0;
+
+    // Fetch must hold nothing in [1] without [0]
+    if (fetch_insn[1].valid && !fetch_insn[0].valid) fail("slot 1 valid without slot 0");
+
+    if (inflight.size() != 0 && inflight[0].ready_cycle <= cycle) begin
+      resolve();
+    end
+
+    if (!redirect.valid && !directed) begin
+      quiet_step();
+    end
+
+    // Decode pops at random while nothing redirects this cycle
+    if (!redirect.valid && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
+      int want;
+      want = $urandom_range(1, 2);
+      if (fetch_insn[0].valid) begin
+        fetch_pop[0] = 1'b1;
+        take(fetch_insn[0]);
+        if (want == 2 && fetch_insn[1].valid) begin
+          fetch_pop[1] = 1'b1;
+          take(fetch_insn[1]);
+        end
+      end
+    end
+
+    pipeline_empty = inflight.size() == 0;
+    walker_step();
+    bus_step();
+    snoop_step(quiet_state == QuietNone && !directed);
+
+    if (quiet_state == QuietNone && cycle - last_progress > 5000) begin
+      fail($sformatf("no progress on the correct path at %h", arch_pc));
+      $display(
+          "  fetch pc %h stopped %0d f2 %0d queue %0d want %0d go %0d bp_ready %0d ic_ready %0d",
+          u_fetch.fetch_pc_q, u_fetch.stopped_q, u_fetch.f2_valid_q, u_fetch.queue_count,
+          u_fetch.want, u_fetch.go, u_fetch.bp_ready, ic_ready);
+      $display(
+          "  icache wait %0d mshr busy %b tag busy %0d snoop active %0d probe %0d inflight %0d wrong %0d",
+          u_icache.wait_q, u_icache.mshr_busy, u_icache.tag_port_busy, u_icache.u_snoop.active_q,
+          u_icache.probe_pending_q, inflight.size(), wrong_path);
+      $display("  mshr states %p present %0d/%0d fills %0d req valid %0d ready %0d",
+               u_icache.u_mshr.state_q, u_icache.u_mshr.present_q, u_icache.u_mshr.present_index_q,
+               fills.size(), fill_req_valid, fill_req_ready);
+      last_progress = cycle;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Return stack phase
+  // ---------------------------------------------------------------------------
+
+  // A chain of functions with one entry stub per call site. Pass 0 trains
+  // the returns in the BTB. Passes 1 and 2 enter every level through a call
+  // the BTB has never seen, so each call is repaired at resolution with its
+  // own push. Pass 2 also ends in a leaf whose return misses the BTB, and its
+  // first level calls with c.jalr. Pass 3 reuses the sites of pass 1, which
+  // the BTB predicts by then.
+  localparam int unsigned ReturnLevels = 5;
+  localparam int unsigned ReturnSites = 3;
+  localparam int unsigned ReturnPasses = 4;
+  localparam int unsigned PassSite[ReturnPasses] = '{0, 1, 2, 1};
+  localparam int unsigned PaddingWords = 64;
+  localparam int unsigned LevelBytes = ReturnSites * 16 + 32;
+  localparam longint unsigned DriverBase = MemBase + 'h1000;
+  localparam longint unsigned FunctionBase = DriverBase + 'h800;
+  localparam longint unsigned LeafBase = FunctionBase + ReturnLevels * LevelBytes;
+  localparam longint unsigned FreshLeafBase = LeafBase + 32;
+  localparam int unsigned ExpectedReturnChecks = 3 * ReturnLevels + 2;
+  localparam longint unsigned ReturnPhaseCycles = 40000;
+
+  localparam logic [31:0] Nop = 32'h0000_0013;
+  localparam logic [15:0] CompressedNop = 16'h0001;
+
+  longint unsigned return_done;
+
+  function automatic longint unsigned stub_at(int unsigned level, int unsigned site);
+    return FunctionBase + level * LevelBytes + site * 16;
+  endfunction
+
+  function automatic longint unsigned tail_at(int unsigned level);
+    return FunctionBase + level * LevelBytes + ReturnSites * 16;
+  endfunction
+
+  task automatic put_nops(longint unsigned at, int unsigned words);
+    for (int unsigned word = 0; word < words; word++) begin
+      put32(at + 4 * word, Nop);
+    end
+  endtask
+
+  // Straight code behind every call site and leaf keeps wrong paths from
+  // reaching a predicted call, whose push could overwrite a live entry
+  task automatic build_return_program();
+    longint unsigned at;
+
+    // Driver: one call site per pass, then the end of the phase
+    at = DriverBase;
+    for (int unsigned pass = 0; pass < ReturnPasses; pass++) begin
+      put32(at, enc_jal(int'(stub_at(0, PassSite[pass]) - at), 5'd1));
+      driver_calls[at] = 1;
+      put_nops(at + 4, PaddingWords);
+      at += 4 + 4 * PaddingWords;
+    end
+    return_done = at;
+    put32(at, enc_jal(0, 5'd0));
+    put_nops(at + 4, PaddingWords);
+
+    // Levels: each stub calls the next level and jumps to the shared tail
+    for (int unsigned level = 0; level < ReturnLevels; level++) begin
+      for (int unsigned site = 0; site < ReturnSites; site++) begin
+        longint unsigned callee;
+        at = stub_at(level, site);
+        if (level + 1 < ReturnLevels) begin
+          callee = stub_at(level + 1, site);
+        end else begin
+          callee = (site == 2) ? FreshLeafBase : LeafBase;
+        end
+        if (level == 0 && site == 2) begin
+          put16(at, enc_cjr(5'd6, 1'b1));
+          directed_targets[at] = callee;
+          put32(at + 2, enc_jal(int'(tail_at(level) - (at + 2)), 5'd0));
+          put_nops(at + 6, 2);
+          put16(at + 14, CompressedNop);
+        end else begin
+          put32(at, enc_jal(int'(callee - at), 5'd1));
+          put32(at + 4, enc_jal(int'(tail_at(level) - (at + 4)), 5'd0));
+          put_nops(at + 8, 2);
+        end
+      end
+
+      // Tail: odd levels return with c.jr
+      at = tail_at(level);
+      put_nops(at, 7);
+      if (level % 2 == 1) begin
+        put16(at + 28, enc_cjr(5'd1, 1'b0));
+        put16(at + 30, CompressedNop);
+      end else begin
+        put32(at + 28, enc_jalr(5'd0, 5'd1));
+      end
+    end
+
+    put_nops(LeafBase, 7);
+    put32(LeafBase + 28, enc_jalr(5'd0, 5'd1));
+    put_nops(FreshLeafBase, 1);
+    put16(FreshLeafBase + 4, enc_cjr(5'd1, 1'b0));
+    put16(FreshLeafBase + 6, CompressedNop);
+    put_nops(FreshLeafBase + 8, PaddingWords);
+  endtask
+
+  // A return trained in an earlier pass is predicted taken to the link
+  // address of the innermost open call
+  task automatic check_return(fetch_insn_t insn);
+    longint unsigned link;
+    count_return_checks++;
+    link = (call_stack.size() != 0) ? call_stack[$] : 0;
+    if (!insn.pred.taken || insn.pred.target != link) begin
+      fail($sformatf(
+           "return at %h predicted taken %0d to %h, expected %h at call depth %0d",
+           insn.pc,
+           insn.pred.taken,
+           insn.pred.target,
+           link,
+           call_stack.size()
+           ));
+    end
+  endtask
+
+  // Runs after a reset, so the BTB and the I-cache start empty and the code
+  // written here cannot be stale
+  task automatic run_return_phase();
+    longint unsigned phase_start;
+
+    build_return_program();
+    directed = 1;
+    count_return_checks = 0;
+    boot_pc = DriverBase;
+    reset_in_traffic();
+
+    phase_start = cycle;
+    while (arch_pc != return_done) begin
+      @(negedge clk);
+      cycle++;
+      traffic_cycle();
+      if (cycle - phase_start > ReturnPhaseCycles) begin
+        fail($sformatf("return stack phase stuck at %h", arch_pc));
+        break;
+      end
+    end
+
+    $display("return stack phase: %0d of %0d returns checked", count_return_checks,
+             ExpectedReturnChecks);
+    if (count_return_checks != ExpectedReturnChecks) begin
+      fail("return stack phase did not check every trained return");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main loop
   // ---------------------------------------------------------------------------
 
@@ -1156,6 +1412,7 @@ module mln_fetch_tb;
     snoops_pending = 0;
     walk_busy = 0;
     quiet_state = QuietNone;
+    directed = 0;
 
     arch_pc = MemBase;
     wrong_path = 0;
@@ -1173,95 +1430,14 @@ module mln_fetch_tb;
 
       // Reset in mid-traffic: the bus, walker and back end forget everything too
       if (cycle == Cycles / 2) begin
-        rst_n = 1'b0;
-        fetch_pop = '0;
-        redirect = '0;
-        bp_update = '0;
-        flush_all = 1'b0;
-        tlb_flush_valid = 1'b0;
-        walk_req_ready = 1'b0;
-        walk_rsp_valid = 1'b0;
-        fill_req_ready = 1'b0;
-        fill_beat_valid = 1'b0;
-        snoop_valid = 1'b0;
-        fills.delete();
-        inflight.delete();
-        call_stack.delete();
-        walk_busy = 0;
-        snoops_pending = 0;
-        quiet_state = QuietNone;
-        translate_on = 0;
-        csr_ctx.priv = PrivM;
-        csr_ctx.satp.mode = SatpBare;
-        arch_pc = MemBase;
-        wrong_path = 0;
-        stream_valid = 1;
-        stream_pc = MemBase;
-        stream_fault = 0;
-        repeat (3) begin
-          @(negedge clk);
-          cycle++;
-          if (snoop_ready || walk_req_valid || fill_req_valid || fetch_insn[0].valid) begin
-            fail("an interface is active in reset");
-          end
-        end
-        rst_n = 1'b1;
-        last_progress = cycle;
+        reset_in_traffic();
         continue;
       end
 
-      redirect = '0;
-      bp_update = '0;
-      fetch_pop = '0;
-      flush_all = 1'b0;
-      tlb_flush_valid = 1'b0;
-
-      // Fetch must hold nothing in [1] without [0]
-      if (fetch_insn[1].valid && !fetch_insn[0].valid) fail("slot 1 valid without slot 0");
-
-      if (inflight.size() != 0 && inflight[0].ready_cycle <= cycle) begin
-        resolve();
-      end
-
-      if (!redirect.valid) begin
-        quiet_step();
-      end
-
-      // Decode pops at random while nothing redirects this cycle
-      if (!redirect.valid && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
-        int want;
-        want = $urandom_range(1, 2);
-        if (fetch_insn[0].valid) begin
-          fetch_pop[0] = 1'b1;
-          take(fetch_insn[0]);
-          if (want == 2 && fetch_insn[1].valid) begin
-            fetch_pop[1] = 1'b1;
-            take(fetch_insn[1]);
-          end
-        end
-      end
-
-      pipeline_empty = inflight.size() == 0;
-      walker_step();
-      bus_step();
-      snoop_step(quiet_state == QuietNone);
-
-      if (quiet_state == QuietNone && cycle - last_progress > 5000) begin
-        fail($sformatf("no progress on the correct path at %h", arch_pc));
-        $display(
-            "  fetch pc %h stopped %0d f2 %0d queue %0d want %0d go %0d bp_ready %0d ic_ready %0d",
-            u_fetch.fetch_pc_q, u_fetch.stopped_q, u_fetch.f2_valid_q, u_fetch.queue_count,
-            u_fetch.want, u_fetch.go, u_fetch.bp_ready, ic_ready);
-        $display(
-            "  icache wait %0d mshr busy %b tag busy %0d snoop active %0d probe %0d inflight %0d wrong %0d",
-            u_icache.wait_q, u_icache.mshr_busy, u_icache.tag_port_busy, u_icache.u_snoop.active_q,
-            u_icache.probe_pending_q, inflight.size(), wrong_path);
-        $display("  mshr states %p present %0d/%0d fills %0d req valid %0d ready %0d",
-                 u_icache.u_mshr.state_q, u_icache.u_mshr.present_q,
-                 u_icache.u_mshr.present_index_q, fills.size(), fill_req_valid, fill_req_ready);
-        last_progress = cycle;
-      end
+      traffic_cycle();
     end
+
+    run_return_phase();
 
     // Every feature must have been seen
     $display(
