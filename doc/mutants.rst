@@ -54,6 +54,11 @@ History of the table
      - Survived its first run because the fetch smoke test ended without an
        error code when it gave up after too many errors. The test now fails
        in that case and kills M05.
+   * - M18
+     - Survived: a wrong return-stack repair after a mispredicted call costs
+       only predictions, which the smoke test did not check. The fetch smoke
+       test gained a return-stack phase that checks every trained return's
+       prediction against its own call stack, and kills M18.
 
 Results
 -------
