@@ -30,6 +30,18 @@ Features not yet built
    * - ``make pnr``
      - Not written yet. ``make synth`` runs synthesis only (see the
        implementation document).
+   * - Timing at 400 MHz
+     - Not met. ``make synth`` gives a worst setup slack of -1,327 ps at the
+       slow corner, without wire load, from a cone that runs from the E3
+       load result through the LSU, issue and privilege logic in one cycle,
+       and from the interrupt inputs and the trace output, which are not
+       registered. The paths are listed per unit in the implementation
+       document; fixing them in the RTL comes with the layout work.
+   * - Units over the 40,000-cell layout limit
+     - ``make synth`` gives 123 thousand cells for the LSU, 80 thousand for
+       fetch and 64 thousand for the MMU, largely flops (fetch keeps its
+       predictor tables in flops). Layout unit by unit needs these units
+       reduced or split.
 
 Targets not met
 ---------------
@@ -73,6 +85,14 @@ Weaknesses and open points
    * - Odd values written to ``mepc`` and ``sepc``
      - QEMU reads back bit 0 where the core reads it as 0, as the privileged
        architecture requires. Programs write even values only.
+   * - CI time
+     - Lint, test and elab take about 3 minutes on the 8-core machine; with
+       the 30 mutants ``.ci/run`` took 14.5 minutes on a fresh clone, over
+       the ten-minute aim.
+   * - RAM wrapper tiling
+     - The shape tables and the choice of macro are written out in both the
+       one-port and the 1R1W wrapper. They differ only in their tables; one
+       shared package would serve both.
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.

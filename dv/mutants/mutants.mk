@@ -1,6 +1,6 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= 6
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
 
 .PHONY: mutants mutant-draw
