@@ -1,5 +1,7 @@
 // Clock gate wrapper
 
+`include "mln_assert.svh"
+
 // The enable is latched while the clock is low so that the gated clock cannot
 // glitch. The flow maps this to the library's integrated clock gate.
 module mln_clock_gate (
@@ -18,5 +20,7 @@ module mln_clock_gate (
   end
 
   assign clk_o = clk_i & enable_latched;
+
+  `MLN_ASSERT_KNOWN(enable_known, {enable_i, test_enable_i}, clk_i, 1'b1)
 
 endmodule
