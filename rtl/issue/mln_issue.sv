@@ -432,7 +432,8 @@ module mln_issue (
       redirect_o = '{
           valid: 1'b1,
           pc: exu_e1_next_pc_i[mispredict_slot],
-          cause: mln_pkg::RedirectMispredict
+          cause: mln_pkg::RedirectMispredict,
+          default: '0
       };
     end
   end

@@ -252,11 +252,11 @@ module mln_issue_retire (
   always_comb begin
     redirect_o = '0;
     if (trap_o.valid) begin
-      redirect_o = '{valid: 1'b1, pc: trap_pc_i, cause: mln_pkg::RedirectTrap};
+      redirect_o = '{valid: 1'b1, pc: trap_pc_i, cause: mln_pkg::RedirectTrap, default: '0};
     end else if (xret) begin
-      redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: mln_pkg::RedirectReturn};
+      redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: mln_pkg::RedirectReturn, default: '0};
     end else if (refetch) begin
-      redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: mln_pkg::RedirectRefetch};
+      redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: mln_pkg::RedirectRefetch, default: '0};
     end
   end
 

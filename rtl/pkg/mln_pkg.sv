@@ -94,6 +94,8 @@ package mln_pkg;
   typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [GhistWidth-1:0] ghist_t;
   typedef logic [SqIndexWidth-1:0] sq_index_t;
+  typedef logic [SqIndexWidth:0] sq_pointer_t;
+  typedef logic [NumEpochs-1:0] epoch_mask_t;
   typedef logic [DqIndexWidth-1:0] dq_index_t;
   typedef logic [MshrIndexWidth-1:0] mshr_index_t;
 
@@ -404,10 +406,15 @@ package mln_pkg;
     RedirectFail
   } redirect_cause_e;
 
+  // A repairing redirect also restores the global history and the return-stack
+  // pointer to the values that were in effect just before the instruction at pc
   typedef struct packed {
-    logic            valid;
-    pc_t             pc;
-    redirect_cause_e cause;
+    logic                       valid;
+    pc_t                        pc;
+    redirect_cause_e            cause;
+    logic                       repair;
+    ghist_t                     history;
+    logic [RasPointerWidth-1:0] ras_pointer;
   } redirect_t;
 
   // Branch unit result, sent to fetch at resolution in E1
@@ -422,6 +429,48 @@ package mln_pkg;
     logic      mispredict;
     bp_pred_t  pred;
   } bp_update_t;
+
+  // ---------------------------------------------------------------------------
+  // FPU
+  // ---------------------------------------------------------------------------
+
+  // Floating-point flags, fflags order
+  typedef struct packed {
+    logic invalid;
+    logic divide_by_zero;
+    logic overflow;
+    logic underflow;
+    logic inexact;
+  } fp_flags_t;
+
+  typedef logic [3:0] fpu_tag_t;
+
+  // fp_double gives the format of the FP result, or of the FP source for
+  // results that go to an integer register. CvtFF converts from the other
+  // format. int_word and int_unsigned give the integer side of conversions.
+  // rm is resolved (never dynamic). Operands are whole register values, with
+  // single values NaN-boxed; an integer source is in operand_a.
+  typedef struct packed {
+    fpu_op_e  op;
+    logic     fp_double;
+    logic     int_word;
+    logic     int_unsigned;
+    logic [2:0] rm;
+    xlen_t    operand_a;
+    xlen_t    operand_b;
+    xlen_t    operand_c;
+    fpu_tag_t tag;
+  } fpu_req_t;
+
+  // FP results are NaN-boxed when single; integer results are sign-extended
+  // from 32 bits for word and single-format results
+  typedef struct packed {
+    xlen_t     result;
+    fp_flags_t flags;
+    fpu_tag_t  tag;
+  } fpu_rsp_t;
+
+  localparam int unsigned FpuLatency = 4;
 
   // ---------------------------------------------------------------------------
   // Translation
@@ -568,6 +617,17 @@ package mln_pkg;
     logic        rs2_zero;
     seq_t        seq;
     epoch_t      epoch;
+
+    // Speculation: the op belongs to an uncommitted epoch, or is replayed by
+    // the behind thread, or runs in scout mode. An NA base or store value is
+    // not known yet; the LSU only books the op's place in the store queue.
+    logic        speculative;
+    logic        behind;
+    logic        scout;
+    logic        base_na;
+    logic        data_na;
+    sq_index_t   sq_index;
+    sq_pointer_t sq_age;
   } lsu_req_t;
 
   // Result of the memory operation leaving E3
@@ -578,6 +638,17 @@ package mln_pkg;
     logic       mem_write;
     xlen_t      mem_wdata;
     exception_t exception;
+
+    // The load has no data yet (miss, line still filling, or a forward from a
+    // store whose data is NA) and defers, waiting on MSHR mshr_index if
+    // mshr_wait is set. A poisoned op was not performed because it needs
+    // non-speculative mode (I/O region, A/D update).
+    logic        deferred;
+    logic        mshr_wait;
+    mshr_index_t mshr_index;
+    logic        poisoned;
+    sq_index_t   sq_index;
+    sq_pointer_t sq_age;
   } lsu_rsp_t;
 
   typedef struct packed {
@@ -662,6 +733,33 @@ package mln_pkg;
     FailPartialOverlap,
     FailScout
   } fail_cause_e;
+
+  // Commit and fail as seen by the memory system. Epoch numbers name a DQ;
+  // oldest_epoch says which of them is the older one.
+  typedef struct packed {
+    spec_mode_e  mode;
+    epoch_t      oldest_epoch;
+    epoch_t      current_epoch;
+    logic        commit;
+    epoch_t      commit_epoch;
+    logic        fail;
+    epoch_mask_t fail_epochs;
+  } spec_ctl_t;
+
+  // A fail found by the memory system: the named epoch and every younger one
+  typedef struct packed {
+    logic        valid;
+    fail_cause_e cause;
+    epoch_t      epoch;
+  } spec_fail_req_t;
+
+  // The store at W, in program order: committed at once when not speculative,
+  // else tagged with its epoch
+  typedef struct packed {
+    logic   valid;
+    logic   speculative;
+    epoch_t epoch;
+  } sq_retire_t;
 
   // ---------------------------------------------------------------------------
   // hpm events (mhpmeventN value selects one)
@@ -854,6 +952,7 @@ package mln_pkg;
     logic        commit;
     logic        fail;
     epoch_t      epoch;
+    epoch_mask_t fail_epochs;
     fail_cause_e fail_cause;
   } trace_event_t;
 
