@@ -647,9 +647,21 @@ package mln_pkg;
     logic        mshr_wait;
     mshr_index_t mshr_index;
     logic        poisoned;
+    logic        sq_full;
     sq_index_t   sq_index;
     sq_pointer_t sq_age;
   } lsu_rsp_t;
+
+  // The one load parked at W after it left E3 with deferred set. mshr_held:
+  // it now owns or shares an MSHR, so it may defer. done: it finished with
+  // data or an exception, for a load that is not allowed to defer.
+  typedef struct packed {
+    logic       mshr_held;
+    mshr_index_t mshr_index;
+    logic       done;
+    xlen_t      data;
+    exception_t exception;
+  } lsu_park_t;
 
   typedef struct packed {
     logic        valid;
