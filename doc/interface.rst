@@ -262,8 +262,31 @@ error takes a load or store access fault.
 Retire trace
 ------------
 
-``trace_o`` carries, every cycle, two retire records (slot 0 older), one late
-register write, one drain record and one speculation event.
+``trace_o`` carries, every cycle, two retire records (``retire[0]`` and
+``retire[1]``), one late register write, one drain record and one speculation
+event. It is registered at the core boundary: everything that happens at W in
+one cycle appears on ``trace_o`` in the next cycle, all fields together. The
+trace is for verification only and has no effect on the core.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+Every instruction gets a sequence number (``seq``) before it issues, one more
+than the instruction before it in program order, wrapping at 16 bits. A
+deferred instruction keeps its number in the deferred queue, and its replay
+reports it. Numbers given to instructions that are later flushed (wrong path,
+trap, refetch) are given again, so the committed instructions form one
+unbroken sequence: the record of every committed instruction or trap has the
+number one more than the committed record before it. An interrupt record takes
+the number of the instruction it was taken in front of.
+
+Records
+~~~~~~~
+
+A record is given for each W slot that retires an instruction or takes a
+trap. ``retire[1]`` is valid only when ``retire[0]`` is valid, and when both
+are valid they belong to the same thread and ``retire[0]`` has the smaller
+number.
 
 .. list-table:: ``trace_retire_t``
    :header-rows: 1
@@ -272,11 +295,17 @@ register write, one drain record and one speculation event.
    * - Field
      - Meaning
    * - ``valid``
-     - The slot retired an instruction or took a trap this cycle.
-   * - ``behind``, ``epoch``
-     - Thread and epoch of the record. Zero while speculation is off.
+     - The record is valid.
+   * - ``speculative``
+     - The instruction belongs to an epoch that has not committed. The record
+       must be held until the commit or fail of ``epoch``.
+   * - ``behind``
+     - The record comes from the behind thread (a replay from a deferred
+       queue). Always 0 when ``speculative`` is 0.
+   * - ``epoch``
+     - Epoch of a speculative record. 0 when ``speculative`` is 0.
    * - ``seq``
-     - Sequence number, one more than the previous record's, wrapping.
+     - Sequence number (see above).
    * - ``pc``, ``insn``
      - PC and instruction bits as fetched (16-bit instructions
        zero-extended). ``insn`` is 0 for an interrupt.
@@ -289,15 +318,76 @@ register write, one drain record and one speculation event.
    * - ``mem_write``, ``mem_vaddr``, ``mem_size``, ``mem_wdata``
      - Memory write of a store, AMO or successful SC: virtual address, size
        and value written.
-   * - ``trap``, ``interrupt``, ``cause``, ``tval``
+   * - ``trap``, ``is_interrupt``, ``cause``, ``tval``
      - The instruction at ``pc`` did not retire and a trap was taken with
-       this cause and value.
+       this cause and value. Traps are only taken without speculation, so a
+       trap record is never speculative.
+
+With speculation off, every record is non-speculative and the records come in
+program order. With speculation on, the rules are these:
+
+* A non-speculative record is final. It is compared at once.
+* An instruction that defers gives no record. Its replay by the behind thread
+  gives the record (``behind`` set), with the instruction's own ``seq`` and the
+  same fields a non-speculative retire would give. This includes the link
+  register write of a deferred ``jalr`` and the register write of a deferred
+  load.
+* Every instruction that retires between a checkpoint and the commit of its
+  epoch gives a speculative record, from either thread. Within one thread and
+  epoch the records come in program order, but the two threads interleave and
+  the ahead thread runs ahead of replays, so a held epoch is ordered only by
+  ``seq`` at its commit.
+* At the commit of an epoch, its held records, sorted by ``seq``, are exactly
+  the committed instructions of the epoch, and the smallest ``seq`` among them
+  is one more than the last committed record. Records of the epoch never come
+  after its commit event.
+* At a fail, the held records of every failed epoch are dropped. Execution
+  restarts with the first instruction that has not committed (or, for a fail
+  of epoch 1 alone, the first instruction after the mispredicted branch), and
+  its record takes the number that instruction had before.
+* In scout mode no records are given.
+
+A late record (``late``) gives the value of a divide that retired with
+``rd_late`` set. It arrives in the same cycle as the record or later, and
+possibly after the commit of the divide's epoch. No late record is given for a
+divide whose epoch failed.
 
 ``drain`` reports every store as it is written into the L1D, and every I/O
 store once the device has answered it without an error: the physical address
 of its 8-byte word, the byte mask and the data in place. AMOs, successful SCs
-and the walker's A/D updates are reported in the same way.
-``spec_event`` reports commits and fails of epochs.
+and the walker's A/D updates are reported in the same way. Only committed
+stores drain, so drain records are never speculative.
+
+Speculation events
+~~~~~~~~~~~~~~~~~~
+
+``spec_event`` reports at most one commit or one fail per cycle, never both.
+The event of a cycle takes effect after the records of the same cycle, so a
+record of a failed epoch in the fail cycle is dropped with the others.
+
+.. list-table:: ``trace_event_t``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``commit``
+     - Epoch ``epoch`` committed. It is always the oldest open epoch. When it
+       was the only one, the core is non-speculative from the next record on.
+   * - ``fail``
+     - The epochs set in ``fail_epochs`` failed (bit *e* for epoch *e*).
+       ``epoch`` is the oldest of them. Either every open epoch fails, or, in
+       the large build, the younger one alone.
+   * - ``fail_cause``
+     - ``fail_cause_e``: 1 mispredicted replayed branch with the checkpoint
+       after it (epoch 1 alone), 2 mispredicted replayed branch otherwise,
+       3 snoop, 4 eviction, 5 alias, 6 poisoned entry or replayed fault,
+       7 interrupt, 8 partial store overlap, 9 scout.
+
+An epoch number names a deferred queue, not an age. In the large build the two
+numbers take turns: after epoch 0 commits with epoch 1 open, epoch 1 is the
+oldest and the next checkpoint opens epoch 0 again. The small build only uses
+epoch 0.
 
 Control and status registers
 ----------------------------
@@ -329,7 +419,9 @@ leaves one.
      - 16 entries, granularity 4 bytes, OFF, TOR, NA4 and NAPOT, lock.
        Writes to locked entries are ignored.
    * - ``mcycle``, ``minstret``, ``mhpmcounter3`` to ``mhpmcounter10``
-     - 64-bit counters, stopped by ``mcountinhibit``. ``mhpmevent3`` to
+     - 64-bit counters, stopped by ``mcountinhibit``. ``minstret`` counts
+       committed instructions only: the instructions of an epoch are added
+       in the cycle after its commit, and those of a failed epoch never. ``mhpmevent3`` to
        ``mhpmevent10`` select an event of the table below. Counters 11 to 31
        and their event registers read 0.
    * - ``cycle``, ``instret``, ``hpmcounterN``
@@ -341,7 +433,8 @@ leaves one.
    * - ``mlnspec`` (``0x7C0``)
      - Speculation policy, bits 1 to 0: 0 off, 1 exclusive, 2 simultaneous.
        Resets to off. A write of 3 is ignored. The small build reads 2 back
-       as 1. Writing it is serializing.
+       as 1. The other bits read 0 and ignore writes. Writing it is
+       serializing, so the new policy holds from the next instruction on.
    * - ``mlnerr`` (``0x7C1``)
      - Bus error status. Bit 0: a committed store was dropped after its fill
        erred. Bit 1: a write response carried an error. Write 1 to clear.
@@ -439,6 +532,19 @@ increment every cycle.
      - page-table walks
      - count
 
-Events 2 to 15 and 19 to 22 belong to speculation control and stay 0 until it
-is built. Until then every cycle is non-speculative and event 1 counts every
-cycle.
+Every cycle counts in exactly one of events 1 to 4, by the mode at the end of
+the cycle. Events 7 to 12 split the fail causes of ``fail_cause_e`` this way:
+mispredict (both kinds), snoop, alias, poison, interrupt, and other (eviction,
+partial overlap, scout). Event 13 counts instructions appended to a deferred
+queue and event 14 instructions replayed at W. Event 17 adds the number of
+MSHRs waiting for a fill in the cycle, so event 17 divided by event 18 is the
+mean number of busy MSHRs while a miss is outstanding.
+
+Events 19 to 22 measure a replayed branch or indirect jump that resolves
+mispredicted in E1. The latency is counted from the cycle the branch resolves
+to the cycle the fetch unit receives the redirect to the first correct-path
+instruction, both included, and is added when the redirect is sent. Events 19
+and 20 count the case where only epoch 1 fails and fetch goes to the branch's
+correct target. Events 21 and 22 count the case where every epoch fails and
+fetch goes to the committed PC. The specification's limit is 10 cycles for
+both.

@@ -932,6 +932,7 @@ package mln_pkg;
 
   typedef struct packed {
     logic        valid;
+    logic        speculative;
     logic        behind;
     epoch_t      epoch;
     seq_t        seq;
