@@ -710,10 +710,12 @@ package mln_pkg;
     logic       rs2_na;
     logic       rs3_na;
     sq_index_t  sq_index;
-    sq_index_t  sq_age;
+    sq_pointer_t sq_age;
     logic       poisoned;
     exc_cause_e poison_cause;
     seq_t       seq;
+    logic        mshr_wait;
+    mshr_index_t mshr_index;
   } dq_entry_t;
 
   // Producer tag carried by an NA register
