@@ -1,0 +1,600 @@
+// Speculation control
+
+`include "mln_assert.svh"
+
+// Owns the deferred queues, the epochs and the mode. The issue stage asks for
+// checkpoints and appends deferred instructions at W; we hand it the DQ head
+// of the oldest epoch to replay once its miss has returned. An epoch commits
+// when its DQ has drained and nothing in flight can still defer into it, and
+// fails by the causes of the fail table, which restores the register state,
+// clears the failed DQs and sends fetch back to where the failed work began.
+module mln_spec #(
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input mln_pkg::spec_policy_e policy_i,
+
+    // State for issue and the memory system
+    output mln_pkg::spec_ctl_t spec_ctl_o,
+    output logic               spec_allowed_o,
+    output logic               ahead_stop_o,
+    output logic               cpf_free_o,
+    output logic         [1:0] dq_room_o,
+    output logic               dq_half_o,
+    output logic               dq_three_quarter_o,
+
+    // Requests from W
+    input logic                         take_arf_i,
+    input logic                         take_cpf_i,
+    input mln_spec_pkg::epoch_start_t   start_i,
+    input logic                  [ 1:0] append_valid_i,
+    input logic                  [ 1:0] append_new_i,
+    input mln_pkg::dq_entry_t    [ 1:0] append_entry_i,
+    output mln_pkg::na_tag_t     [ 1:0] append_tag_o,
+    input logic                         scout_i,
+    input logic                  [ 1:0] ahead_retire_i,
+    input logic                  [ 1:0] behind_retire_i,
+    input logic                  [ 1:0] record_valid_i,
+    input mln_pkg::seq_t         [ 1:0] record_seq_i,
+    input logic                         inflight_na_i,
+
+    // Replay
+    output logic                 replay_valid_o,
+    output mln_pkg::dq_entry_t   replay_entry_o,
+    output mln_pkg::na_tag_t     replay_tag_o,
+    input  logic                 replay_take_i,
+    input  logic [mln_pkg::MaxMshrs-1:0] mshr_pending_i,
+
+    // Fail sources
+    input mln_spec_pkg::branch_fail_t branch_fail_i,
+    input mln_spec_pkg::branch_resolve_t branch_resolve_i,
+    input logic                       replay_fault_i,
+    input mln_pkg::spec_fail_req_t    lsu_fail_i,
+    input logic                       irq_pending_i,
+
+    // Register state copies
+    output logic restore_arf_o,
+    output logic restore_cpf_o,
+    output logic commit_copy_o,
+
+    // Fail outcome for issue and fetch
+    output logic                        fail_o,
+    output mln_pkg::redirect_t          fail_redirect_o,
+    output mln_pkg::seq_t               restart_seq_o,
+    output mln_spec_pkg::instret_t      commit_instret_o,
+    output mln_pkg::trace_event_t       trace_event_o,
+    output mln_pkg::hpm_increments_t    hpm_o
+);
+
+  import mln_pkg::*;
+  import mln_spec_pkg::*;
+
+  localparam int unsigned NumDqs = Cfg.num_checkpoints;
+  localparam int unsigned Entries = Cfg.dq_entries;
+  localparam int unsigned IndexWidth = $clog2(Entries);
+  localparam int unsigned PointerWidth = IndexWidth + 1;
+  localparam int unsigned HalfEntries = Entries / 2;
+  localparam int unsigned ThreeQuarterEntries = Entries - Entries / 4;
+  localparam bit TwoEpochs = NumDqs > 1;
+
+  typedef logic [PointerWidth-1:0] pointer_t;
+
+  // ---------------------------------------------------------------------------
+  // Epoch state
+  // ---------------------------------------------------------------------------
+
+  logic [NumEpochs-1:0] open_q, open_d;
+  logic [NumEpochs-1:0] committable_q, committable_d;
+  epoch_t oldest_q, oldest_d;
+  epoch_t current_q, current_d;
+  epoch_start_t start_q[NumEpochs];
+  instret_t instret_q[NumEpochs];
+  logic replaying_q, replaying_d;
+  logic scout_q, scout_d;
+  logic block_q, block_d;
+  seq_t block_seq_q, block_seq_d;
+  spec_fail_req_t lsu_fail_q;
+  logic irq_q;
+
+  logic speculative;
+  logic two_open;
+  epoch_t younger;
+
+  assign speculative = |open_q;
+  assign two_open = TwoEpochs && (&open_q);
+  assign younger = two_open ? ~oldest_q : oldest_q;
+
+  // ---------------------------------------------------------------------------
+  // Deferred queues
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] dq_append_valid[NumEpochs];
+  dq_entry_t [1:0] dq_append_entry[NumEpochs];
+  logic dq_head_valid[NumEpochs];
+  dq_entry_t dq_head_entry[NumEpochs];
+  logic dq_replay_take[NumEpochs];
+  logic [1:0] dq_retire_count[NumEpochs];
+  logic dq_clear[NumEpochs];
+  logic dq_rewind;
+  pointer_t dq_tail[NumEpochs];
+  pointer_t dq_replay[NumEpochs];
+  pointer_t dq_head[NumEpochs];
+  logic [IndexWidth:0] dq_free[NumEpochs];
+  logic dq_empty[NumEpochs];
+  logic dq_replay_empty[NumEpochs];
+
+  // Target epoch of each append: the current one, or the one a checkpoint of
+  // this cycle opens
+  epoch_t new_epoch;
+  epoch_t append_epoch[2];
+
+  assign new_epoch = speculative ? ~current_q : oldest_q;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_append_epoch
+    assign append_epoch[slot] = append_new_i[slot] ? new_epoch : current_q;
+  end
+
+  // Appends into one queue are packed in order
+  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_dq_inputs
+    logic [1:0] here;
+
+    assign here[0] = append_valid_i[0] && append_epoch[0] == epoch_t'(dq);
+    assign here[1] = append_valid_i[1] && append_epoch[1] == epoch_t'(dq);
+
+    always_comb begin
+      dq_append_valid[dq] = 2'b00;
+      dq_append_entry[dq] = append_entry_i;
+      if (here[0]) begin
+        dq_append_valid[dq] = {here[1], 1'b1};
+      end else if (here[1]) begin
+        dq_append_valid[dq] = 2'b01;
+        dq_append_entry[dq][0] = append_entry_i[1];
+      end
+    end
+  end
+
+  // Tags: entry index in its queue
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_tag
+    pointer_t position;
+    logic earlier;
+
+    assign earlier = slot == 1 && append_valid_i[0] && append_epoch[0] == append_epoch[1];
+    assign position = dq_tail[append_epoch[slot]] + pointer_t'(earlier);
+    assign append_tag_o[slot] = '{dq: append_epoch[slot], entry: dq_index_t'(position[IndexWidth-1:0])};
+  end
+
+  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_dq
+    if (dq < NumDqs) begin : gen_queue
+      mln_spec_dq #(
+          .Entries(Entries)
+      ) u_dq (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .append_valid_i(dq_append_valid[dq]),
+          .append_entry_i(dq_append_entry[dq]),
+          .head_valid_o  (dq_head_valid[dq]),
+          .head_entry_o  (dq_head_entry[dq]),
+          .replay_take_i (dq_replay_take[dq]),
+          .retire_count_i(dq_retire_count[dq]),
+          .rewind_i      (dq_rewind),
+          .clear_i       (dq_clear[dq]),
+          .tail_o        (dq_tail[dq]),
+          .replay_o      (dq_replay[dq]),
+          .head_o        (dq_head[dq]),
+          .free_o        (dq_free[dq]),
+          .empty_o       (dq_empty[dq]),
+          .replay_empty_o(dq_replay_empty[dq])
+      );
+    end else begin : gen_none
+      assign dq_head_valid[dq] = 1'b0;
+      assign dq_head_entry[dq] = '0;
+      assign dq_tail[dq] = '0;
+      assign dq_replay[dq] = '0;
+      assign dq_head[dq] = '0;
+      assign dq_free[dq] = '0;
+      assign dq_empty[dq] = 1'b1;
+      assign dq_replay_empty[dq] = 1'b1;
+
+      logic unused_inputs;
+      assign unused_inputs = ^{dq_append_valid[dq], dq_append_entry[dq], dq_replay_take[dq],
+                               dq_retire_count[dq], dq_clear[dq]};
+    end
+  end
+
+  // Room in the queue the ahead thread appends to
+  logic [IndexWidth:0] current_free;
+  logic [IndexWidth:0] current_used;
+
+  assign current_free = dq_free[current_q];
+  assign current_used = (IndexWidth + 1)'(Entries) - current_free;
+  assign dq_room_o = {current_free >= (IndexWidth + 1)'(2), current_free >= (IndexWidth + 1)'(1)};
+  assign dq_half_o = current_used >= (IndexWidth + 1)'(HalfEntries);
+  assign dq_three_quarter_o = current_used >= (IndexWidth + 1)'(ThreeQuarterEntries);
+
+  // ---------------------------------------------------------------------------
+  // Replay of the oldest queue
+  // ---------------------------------------------------------------------------
+
+  dq_entry_t head;
+  logic head_present;
+  logic head_ready;
+  logic scout_oldest;
+
+  assign head = dq_head_entry[oldest_q];
+  assign head_present = open_q[oldest_q] && dq_head_valid[oldest_q] && !dq_replay_empty[oldest_q];
+  assign head_ready = head_present && !(head.mshr_wait && mshr_pending_i[head.mshr_index]);
+  assign scout_oldest = scout_q && open_q[oldest_q] && !committable_q[oldest_q];
+
+  assign replay_valid_o = head_ready && !head.poisoned && !scout_oldest && !fail_o;
+  assign replay_entry_o = head;
+  assign replay_tag_o = '{dq: oldest_q, entry: dq_index_t'(dq_replay[oldest_q][IndexWidth-1:0])};
+
+  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_replay
+    assign dq_replay_take[dq] = replay_take_i && oldest_q == epoch_t'(dq);
+    assign dq_retire_count[dq] = (oldest_q == epoch_t'(dq)) ?
+        2'(behind_retire_i[0]) + 2'(behind_retire_i[1]) : 2'b00;
+  end
+
+  // Exclusive policy: the ahead thread stops from the start of replay until
+  // thread sync or a fail
+  assign ahead_stop_o = !(Cfg.has_simultaneous && policy_i == PolicySimultaneous) && (replaying_q || replay_valid_o);
+
+  // ---------------------------------------------------------------------------
+  // Commit
+  // ---------------------------------------------------------------------------
+
+  logic commit_ready;
+  logic commit;
+  logic thread_sync;
+
+  assign commit_ready = open_q[oldest_q] && committable_q[oldest_q] && dq_empty[oldest_q] &&
+      !(oldest_q == current_q && inflight_na_i);
+  assign commit = commit_ready && !fail_o && !take_arf_i && !take_cpf_i && !(|append_valid_i) &&
+      !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
+  assign thread_sync = commit && !two_open;
+  assign commit_copy_o = commit && two_open;
+
+  // ---------------------------------------------------------------------------
+  // Fail
+  // ---------------------------------------------------------------------------
+
+  logic branch_young_only;
+  logic fail_all;
+  logic fail_young;
+  fail_cause_e fail_cause;
+  epoch_mask_t fail_mask;
+  epoch_t lsu_fail_epoch;
+
+  assign branch_young_only = branch_fail_i.valid && two_open &&
+      start_q[younger].after_branch && start_q[younger].branch_seq == branch_fail_i.seq;
+  assign lsu_fail_epoch = lsu_fail_q.epoch;
+
+  always_comb begin
+    fail_young = 1'b0;
+    fail_all = 1'b0;
+    fail_cause = FailNone;
+    if (speculative) begin
+      if (replay_fault_i || (head_present && head.poisoned)) begin
+        fail_all   = 1'b1;
+        fail_cause = FailPoison;
+      end else if (branch_fail_i.valid) begin
+        fail_young = branch_young_only;
+        fail_all   = !branch_young_only;
+        fail_cause = branch_young_only ? FailMispredictYoung : FailMispredictAll;
+      end else if (lsu_fail_q.valid && open_q[lsu_fail_epoch]) begin
+        fail_young = two_open && lsu_fail_epoch == younger;
+        fail_all   = !fail_young;
+        fail_cause = lsu_fail_q.cause;
+      end else if (irq_q) begin
+        fail_all   = 1'b1;
+        fail_cause = FailInterrupt;
+      end else if (scout_oldest && (dq_replay_empty[oldest_q] || head_ready)) begin
+        fail_all   = 1'b1;
+        fail_cause = FailScout;
+      end
+    end
+  end
+
+  assign fail_o = fail_all || fail_young;
+  assign restore_arf_o = fail_all;
+  assign restore_cpf_o = fail_young;
+  assign dq_rewind = fail_young;
+
+  always_comb begin
+    fail_mask = '0;
+    if (fail_all) begin
+      fail_mask = open_q;
+    end else if (fail_young) begin
+      fail_mask[younger] = 1'b1;
+    end
+  end
+
+  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_clear
+    assign dq_clear[dq] = fail_mask[dq];
+  end
+
+  // Restart point
+  epoch_start_t restart;
+
+  always_comb begin
+    restart = fail_young ? start_q[younger] : start_q[oldest_q];
+    if (fail_young && branch_fail_i.valid) begin
+      restart.pc          = branch_fail_i.target;
+      restart.history     = branch_fail_i.history;
+      restart.ras_pointer = branch_fail_i.ras_pointer;
+    end
+  end
+
+  always_comb begin
+    fail_redirect_o = '0;
+    fail_redirect_o.valid = fail_o;
+    fail_redirect_o.pc = restart.pc;
+    fail_redirect_o.cause = RedirectFail;
+    fail_redirect_o.repair = 1'b1;
+    fail_redirect_o.history = restart.history;
+    fail_redirect_o.ras_pointer = restart.ras_pointer;
+  end
+
+  assign restart_seq_o = restart.seq;
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+
+  logic block_release;
+
+  always_comb begin
+    block_release = 1'b0;
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      block_release = block_release || (record_valid_i[slot] && record_seq_i[slot] == block_seq_q);
+    end
+  end
+
+  always_comb begin
+    open_d = open_q;
+    committable_d = committable_q;
+    oldest_d = oldest_q;
+    current_d = current_q;
+    replaying_d = replaying_q || replay_valid_o;
+    scout_d = scout_q;
+    block_d = block_q && !block_release;
+    block_seq_d = block_seq_q;
+
+    if (take_arf_i || take_cpf_i) begin
+      open_d[new_epoch] = 1'b1;
+      committable_d[new_epoch] = 1'b1;
+      current_d = new_epoch;
+    end
+
+    if (scout_i && !scout_q) begin
+      scout_d = 1'b1;
+      committable_d[current_d] = 1'b0;
+    end
+
+    if (commit) begin
+      open_d[oldest_q] = 1'b0;
+      oldest_d = two_open ? ~oldest_q : oldest_q;
+      if (thread_sync) begin
+        replaying_d = 1'b0;
+      end
+    end
+
+    if (fail_all) begin
+      open_d = '0;
+      committable_d = '0;
+      current_d = oldest_q;
+      replaying_d = 1'b0;
+      scout_d = 1'b0;
+      block_d = 1'b1;
+      block_seq_d = (fail_cause inside {FailMispredictAll, FailPoison} && branch_fail_i.valid) ?
+          branch_fail_i.seq : restart.seq;
+    end else if (fail_young) begin
+      committable_d[younger] = 1'b1;
+      replaying_d = 1'b0;
+      scout_d = 1'b0;
+    end
+  end
+
+  // Instructions retired per epoch, added to minstret at commit
+  instret_t instret_next[NumEpochs];
+  instret_t commit_instret_q;
+
+  for (genvar epoch = 0; epoch < NumEpochs; epoch++) begin : gen_instret
+    always_comb begin
+      instret_next[epoch] = instret_q[epoch];
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (ahead_retire_i[slot] && append_epoch[slot] == epoch_t'(epoch)) begin
+          instret_next[epoch] = instret_next[epoch] + instret_t'(1);
+        end
+        if (behind_retire_i[slot] && oldest_q == epoch_t'(epoch)) begin
+          instret_next[epoch] = instret_next[epoch] + instret_t'(1);
+        end
+      end
+    end
+  end
+
+  // A fail request of the memory system waits here for one cycle; a second
+  // request keeps the older epoch
+  spec_fail_req_t lsu_fail_d;
+
+  always_comb begin
+    lsu_fail_d = lsu_fail_q;
+    if (lsu_fail_i.valid && (!lsu_fail_q.valid || lsu_fail_i.epoch == oldest_q)) begin
+      lsu_fail_d = lsu_fail_i;
+    end
+    if (fail_all || (fail_young && lsu_fail_d.epoch == younger) ||
+        (lsu_fail_q.valid && fail_cause == lsu_fail_q.cause && !lsu_fail_i.valid)) begin
+      lsu_fail_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q           <= '0;
+      committable_q    <= '0;
+      oldest_q         <= '0;
+      current_q        <= '0;
+      replaying_q      <= 1'b0;
+      scout_q          <= 1'b0;
+      block_q          <= 1'b0;
+      block_seq_q      <= '0;
+      lsu_fail_q       <= '0;
+      irq_q            <= 1'b0;
+      commit_instret_q <= '0;
+      for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
+        start_q[epoch]   <= '0;
+        instret_q[epoch] <= '0;
+      end
+    end else begin
+      open_q           <= TwoEpochs ? open_d : {1'b0, open_d[0]};
+      committable_q    <= committable_d;
+      oldest_q         <= TwoEpochs ? oldest_d : '0;
+      current_q        <= TwoEpochs ? current_d : '0;
+      replaying_q      <= replaying_d && !fail_o;
+      scout_q          <= scout_d;
+      block_q          <= block_d;
+      block_seq_q      <= block_seq_d;
+      lsu_fail_q       <= lsu_fail_d;
+      irq_q            <= irq_pending_i && speculative && !fail_o;
+      commit_instret_q <= commit ? instret_next[oldest_q] : '0;
+      for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
+        if ((take_arf_i || take_cpf_i) && new_epoch == epoch_t'(epoch)) begin
+          start_q[epoch] <= start_i;
+        end
+        if (fail_mask[epoch] || (commit && oldest_q == epoch_t'(epoch))) begin
+          instret_q[epoch] <= '0;
+        end else begin
+          instret_q[epoch] <= instret_next[epoch];
+        end
+      end
+    end
+  end
+
+  assign commit_instret_o = commit_instret_q;
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  spec_mode_e mode;
+
+  always_comb begin
+    if (!speculative) begin
+      mode = ModeNonSpeculative;
+    end else if (scout_q) begin
+      mode = ModeScout;
+    end else if (replaying_q) begin
+      mode = ModeReexecute;
+    end else begin
+      mode = ModeSpeculative;
+    end
+  end
+
+  assign spec_allowed_o = policy_i != PolicyOff && !block_q && !speculative;
+  assign cpf_free_o = TwoEpochs && speculative && !two_open && !scout_q;
+
+  always_comb begin
+    spec_ctl_o = '0;
+    spec_ctl_o.mode = mode;
+    spec_ctl_o.oldest_epoch = oldest_q;
+    spec_ctl_o.current_epoch = current_q;
+    spec_ctl_o.commit = commit;
+    spec_ctl_o.commit_epoch = oldest_q;
+    spec_ctl_o.fail = fail_o;
+    spec_ctl_o.fail_epochs = fail_mask;
+  end
+
+  always_comb begin
+    trace_event_o = '0;
+    trace_event_o.commit = commit;
+    trace_event_o.fail = fail_o;
+    trace_event_o.epoch = fail_o ? (fail_young ? younger : oldest_q) : oldest_q;
+    trace_event_o.fail_epochs = fail_mask;
+    trace_event_o.fail_cause = fail_o ? fail_cause : FailNone;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------
+
+  // Redirect latency: from the cycle a replayed branch resolves mispredicted
+  // in E1 to the cycle its fail redirects fetch, both included
+  logic redirect_timing_q;
+  logic redirect_young_q;
+  logic redirect_done;
+  logic resolve_young;
+
+  assign resolve_young = two_open && start_q[younger].after_branch &&
+      start_q[younger].branch_seq == branch_resolve_i.seq;
+  assign redirect_done = redirect_timing_q && fail_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_timing_q <= 1'b0;
+      redirect_young_q  <= 1'b0;
+    end else if (fail_o) begin
+      redirect_timing_q <= 1'b0;
+      redirect_young_q  <= 1'b0;
+    end else if (branch_resolve_i.valid && !redirect_timing_q) begin
+      redirect_timing_q <= 1'b1;
+      redirect_young_q  <= resolve_young;
+    end
+  end
+
+  always_comb begin
+    hpm_o = '0;
+    hpm_o[HpmCyclesNonSpec] = HpmIncrementWidth'(mode == ModeNonSpeculative);
+    hpm_o[HpmCyclesSpec] = HpmIncrementWidth'(mode == ModeSpeculative);
+    hpm_o[HpmCyclesReexecute] = HpmIncrementWidth'(mode == ModeReexecute);
+    hpm_o[HpmCyclesScout] = HpmIncrementWidth'(mode == ModeScout);
+    hpm_o[HpmCheckpointTake] = HpmIncrementWidth'(take_arf_i || take_cpf_i);
+    hpm_o[HpmCommit] = HpmIncrementWidth'(commit);
+    hpm_o[HpmFailMispredict] =
+        HpmIncrementWidth'(fail_o && fail_cause inside {FailMispredictYoung, FailMispredictAll});
+    hpm_o[HpmFailSnoop] = HpmIncrementWidth'(fail_o && fail_cause == FailSnoop);
+    hpm_o[HpmFailAlias] = HpmIncrementWidth'(fail_o && fail_cause == FailAlias);
+    hpm_o[HpmFailPoison] = HpmIncrementWidth'(fail_o && fail_cause == FailPoison);
+    hpm_o[HpmFailInterrupt] = HpmIncrementWidth'(fail_o && fail_cause == FailInterrupt);
+    hpm_o[HpmFailOther] = HpmIncrementWidth'(fail_o &&
+        fail_cause inside {FailEviction, FailPartialOverlap, FailScout});
+    hpm_o[HpmDeferred] = HpmIncrementWidth'(append_valid_i[0]) +
+        HpmIncrementWidth'(append_valid_i[1]);
+    hpm_o[HpmReplayed] = HpmIncrementWidth'(behind_retire_i[0]) +
+        HpmIncrementWidth'(behind_retire_i[1]);
+    hpm_o[HpmScoutEntry] = HpmIncrementWidth'(scout_i && !scout_q);
+    hpm_o[HpmRedirectLatencyCkpt] = HpmIncrementWidth'(redirect_timing_q && redirect_young_q) +
+        HpmIncrementWidth'(branch_resolve_i.valid && !redirect_timing_q && resolve_young);
+    hpm_o[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && redirect_young_q);
+    hpm_o[HpmRedirectLatencyCommitted] =
+        HpmIncrementWidth'(redirect_timing_q && !redirect_young_q) +
+        HpmIncrementWidth'(branch_resolve_i.valid && !redirect_timing_q && !resolve_young);
+    hpm_o[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !redirect_young_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `MLN_ASSERT(take_arf_when_idle, take_arf_i |-> !speculative && spec_allowed_o, clk_i, rst_ni)
+  `MLN_ASSERT(take_cpf_when_free, take_cpf_i |-> cpf_free_o, clk_i, rst_ni)
+  `MLN_ASSERT(one_take, !(take_arf_i && take_cpf_i), clk_i, rst_ni)
+  `MLN_ASSERT(commit_not_with_fail, !(commit && fail_o), clk_i, rst_ni)
+  `MLN_ASSERT(commit_oldest_only, commit |-> open_q[oldest_q], clk_i, rst_ni)
+  `MLN_ASSERT(append_needs_epoch, |append_valid_i |-> speculative || take_arf_i, clk_i, rst_ni)
+  `MLN_ASSERT(replay_only_ready, replay_take_i |-> replay_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(current_open, speculative |-> open_q[current_q], clk_i, rst_ni)
+  `MLN_ASSERT(oldest_open, speculative |-> open_q[oldest_q], clk_i, rst_ni)
+  `MLN_ASSERT(closed_queue_empty, !open_q[0] |-> dq_empty[0], clk_i, rst_ni)
+  `MLN_ASSERT(nonspec_no_scout, !speculative |-> !scout_q && !replaying_q, clk_i, rst_ni)
+  `MLN_ASSERT(fail_mask_open, fail_o |-> (fail_mask & ~open_q) == '0, clk_i, rst_ni)
+  `MLN_ASSERT(fail_young_keeps_oldest, fail_young |-> two_open, clk_i, rst_ni)
+  `MLN_ASSERT(no_spec_while_blocked, block_q |-> !take_arf_i, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(fail_known, fail_o, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(commit_known, commit, clk_i, rst_ni)
+  `MLN_COVER(cover_commit_with_younger, commit && two_open, clk_i, rst_ni)
+  `MLN_COVER(cover_fail_young, fail_young, clk_i, rst_ni)
+  `MLN_COVER(cover_scout_fail, fail_o && fail_cause == FailScout, clk_i, rst_ni)
+
+endmodule
