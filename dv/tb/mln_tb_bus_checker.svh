@@ -1,5 +1,7 @@
 // Transaction-level checks of what leaves the core: AXI rules, snoops and store data
 
+typedef class mln_tb_scoreboard;
+
 class mln_tb_bus_checker;
   localparam int unsigned MaxWritebacks = 4;
   localparam int unsigned EarlyDrainCycles = 2000;
@@ -20,6 +22,9 @@ class mln_tb_bus_checker;
   } word_write_t;
 
   mln_tb_options options;
+
+  // Stores of epochs that have not committed, which must not reach the L1D or the bus
+  mln_tb_scoreboard scoreboard;
 
   // Initial image with every drained store applied: what RAM must hold once the caches are empty
   mln_tb_memory image;
@@ -398,6 +403,9 @@ class mln_tb_bus_checker;
         break;
       end
     end
+    if (index < 0 && scoreboard != null && scoreboard.holds_store(drained.paddr[11:0], drained.mask))
+      fail($sformatf("drain to %h (mask %b, data %h) of a store whose epoch has not committed", drained.paddr,
+                     drained.mask, drained.data));
     if (index >= 0) begin
       compare_drain(drained, stores[index]);
       stores.delete(index);
@@ -407,6 +415,15 @@ class mln_tb_bus_checker;
     else early_drains.push_back(drained);
 
     if (!pma_is_io(drained.paddr)) image.write_word(drained.paddr, record.data, record.byte_mask);
+  endfunction
+
+  // Only a store performed by the oldest instruction without speculation drains before it retires, so a fail
+  // never finds one waiting; otherwise the store would match its own re-execution
+  function void speculation_failed();
+    foreach (early_drains[i])
+      fail($sformatf("drain to %h (mask %b, data %h) before its store retired, and then speculation failed",
+                     early_drains[i].paddr, early_drains[i].mask, early_drains[i].data));
+    early_drains.delete();
   endfunction
 
   // An I/O store is sent before it retires, so one that then takes an access fault leaves a drain with

@@ -6,6 +6,7 @@ interface mln_tb_core_if (
   timeunit 1ns; timeprecision 10ps;
 
   logic                rst_ni;
+  mln_pkg::paddr_t     boot_addr;
   mln_pkg::axi_req_t   axi_req;
   mln_pkg::axi_rsp_t   axi_rsp;
   logic                snoop_valid;

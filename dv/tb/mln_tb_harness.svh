@@ -2,6 +2,8 @@
 
 class mln_tb_harness;
   localparam paddr_t BootAddress = 40'h00_8000_0000;
+  // Top of RAM, which programs leave alone because QEMU keeps its device tree there
+  localparam paddr_t PolicyStubAddress = 40'h00_87FF_FF00;
   localparam bit [31:0] FinishPass = 32'h0000_5555;
   localparam longint unsigned LogWaitCycles = 5_000;
   localparam longint unsigned DrainWaitCycles = 50_000;
@@ -49,6 +51,43 @@ class mln_tb_harness;
     bus = new(options);
     log = new();
     scoreboard = new(options, log, bus);
+    bus.scoreboard = scoreboard;
+  endfunction
+
+  // The core boots into a stub that writes mlnspec, reads it back and jumps to the program, because QEMU
+  // has no mlnspec and the programs must not touch it
+  function void place_policy_stub();
+    bit [31:0] insns[$];
+    commit_entry_t entry;
+    bit [4:0] policy = 5'(options.policy_value());
+    insns.push_back({12'h7C0, policy, 3'b101, 5'd0, 7'h73});
+    insns.push_back({12'h7C0, 5'd0, 3'b010, 5'd5, 7'h73});
+    insns.push_back({12'd1, 5'd0, 3'b000, 5'd5, 7'h13});
+    insns.push_back({12'd31, 5'd5, 3'b001, 5'd5, 7'h13});
+    insns.push_back({12'd0, 5'd5, 3'b000, 5'd0, 7'h67});
+    scoreboard.stub_entries.delete();
+    foreach (insns[i]) begin
+      paddr_t address = PolicyStubAddress + paddr_t'(i * 4);
+      image.write_word({address[PaWidth-1:3], 3'b0}, {2{insns[i]}}, address[2] ? 8'hF0 : 8'h0F);
+      entry.trap = 0;
+      entry.mem_valid = 0;
+      entry.mem_bytes = 0;
+      entry.mem_vaddr = 0;
+      entry.mem_value = 0;
+      entry.cause = 0;
+      entry.tval = 0;
+      entry.line_number = 0;
+      entry.pc = 64'(address);
+      entry.insn = insns[i];
+      entry.priv = PrivM;
+      entry.reg_valid = insns[i][11:7] != 0;
+      entry.reg_index = insns[i][11:7];
+      entry.reg_value = (i == 1) ? 64'(policy) : (i == 2) ? 64'd1 : 64'h8000_0000;
+      entry.text = $sformatf("I %016h %08h M%s  (policy stub)", entry.pc, entry.insn,
+                             entry.reg_valid ? $sformatf(" x5=%016h", entry.reg_value) : "");
+      scoreboard.stub_entries.push_back(entry);
+    end
+    vif.boot_addr = PolicyStubAddress;
   endfunction
 
   // The rest of RAM reads as zero, as in the reference
@@ -57,6 +96,7 @@ class mln_tb_harness;
     image.clear();
     words = image.load_hex(options.image, BootAddress);
     if (words == 0) return 0;
+    place_policy_stub();
     mln_tb_report::note("harness", $sformatf("%0d bytes of image from %s", words * 8, options.image));
     if (options.self_checking()) begin
       mln_tb_report::note("harness", "self-checking program: no reference log, the finisher gives the verdict");
@@ -235,14 +275,17 @@ class mln_tb_harness;
         options.build, options.policy, options.latency_name(), options.seed, options.snoop_rate));
   endfunction
 
-  // Only the policy off is built, so a program runs once, with speculation off
+  // The small build has no simultaneous policy and would read it back as exclusive
   function bit check_policy();
-    if (options.policy == "off") begin
-      mln_tb_report::note("harness", "running under policy off, the only speculation policy the core has built");
-      return 1;
+    if (options.policy_value() < 0) begin
+      mln_tb_report::error("harness", $sformatf("unknown policy '%s'", options.policy));
+      return 0;
     end
-    mln_tb_report::error("harness", $sformatf("policy '%s' is not built in this core", options.policy));
-    return 0;
+    if (options.build == "small" && options.policy == "simultaneous") begin
+      mln_tb_report::error("harness", "the small build has no simultaneous policy");
+      return 0;
+    end
+    return 1;
   endfunction
 
   virtual task run();

@@ -14,6 +14,10 @@ class mln_tb_scoreboard;
   mln_tb_bus_checker bus;
 
   int unsigned next_entry;
+
+  // Lines of the policy stub that runs before the program, matched ahead of the log
+  commit_entry_t stub_entries[$];
+  int unsigned stub_next;
   longint unsigned records;
   longint unsigned records_after_log;
   bit seq_known;
@@ -47,6 +51,7 @@ class mln_tb_scoreboard;
 
   function void restart();
     next_entry = 0;
+    stub_next = 0;
     records = 0;
     records_after_log = 0;
     seq_known = 0;
@@ -82,8 +87,17 @@ class mln_tb_scoreboard;
     return snoop_seen && last_snoop_cycle + SnoopWindowCycles >= lr_cycle;
   endfunction
 
+  // A held record of an open epoch stores to this page offset
+  function bit holds_store(bit [11:0] offset, bit [7:0] mask);
+    foreach (held[i]) begin
+      if (!held[i].mem_write || held[i].trap || held[i].mem_vaddr[11:3] != offset[11:3]) continue;
+      if ((mln_tb_bus_checker::byte_mask(held[i].mem_vaddr, held[i].mem_size) & mask) != 0) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit complete();
-    return next_entry >= log.entries.size() && lates.size() == 0 && held.size() == 0;
+    return stub_next >= stub_entries.size() && next_entry >= log.entries.size() && lates.size() == 0 && held.size() == 0;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -176,6 +190,33 @@ class mln_tb_scoreboard;
     seq_known = 1;
   endfunction
 
+  // The first field in which a record differs from its line, or an empty string
+  local function string difference(trace_retire_t record, commit_entry_t entry);
+    string what = "";
+    if (record.trap != entry.trap) what = record.trap ? "trap where the reference retires" : "retire where the reference traps";
+    else if (record.pc != entry.pc) what = "pc";
+    else if (entry.trap) begin
+      if (trap_cause(record) != entry.cause) what = "trap cause";
+      else if (record.tval != entry.tval) what = "trap value";
+    end else begin
+      if (record.insn != entry.insn) what = "instruction";
+      else if (record.priv != entry.priv) what = "privilege";
+      else if (entry.reg_valid && !record.rd_write) what = "missing register write";
+      else if (!entry.reg_valid && record.rd_write) what = "extra register write";
+      else if (entry.reg_valid && (record.rd_fp || record.rd != entry.reg_index)) what = "destination register";
+      else if (entry.reg_valid && !record.rd_late && !is_counter_read(entry.insn)
+               && record.rd_wdata != entry.reg_value)
+        what = "register value";
+      else if (entry.mem_valid != record.mem_write) what = entry.mem_valid ? "missing memory write" : "extra memory write";
+      else if (entry.mem_valid) begin
+        if ((1 << record.mem_size) != entry.mem_bytes) what = "memory write size";
+        else if (record.mem_vaddr != entry.mem_vaddr) what = "memory write address";
+        else if (narrow(record.mem_wdata, entry.mem_bytes) != entry.mem_value) what = "memory write data";
+      end
+    end
+    return what;
+  endfunction
+
   local function void compare(trace_retire_t record);
     commit_entry_t entry;
     string what = "";
@@ -184,6 +225,13 @@ class mln_tb_scoreboard;
     if (is_counter_read(record.insn) && record.rd_write && !record.trap)
       mln_tb_report::note("counter", $sformatf("csr %h read %016h into x%0d", record.insn[31:20], record.rd_wdata,
                                                record.rd));
+
+    if (stub_next < stub_entries.size()) begin
+      entry = stub_entries[stub_next++];
+      what = difference(record, entry);
+      if (what != "") mismatch({what, " in the policy stub"}, record, entry.text, 0);
+      return;
+    end
 
     // A self-checking program has no log, and every store it retires must drain
     if (options.self_checking()) begin
@@ -229,27 +277,7 @@ class mln_tb_scoreboard;
       return;
     end
 
-    if (record.trap != entry.trap) what = record.trap ? "trap where the reference retires" : "retire where the reference traps";
-    else if (record.pc != entry.pc) what = "pc";
-    else if (entry.trap) begin
-      if (trap_cause(record) != entry.cause) what = "trap cause";
-      else if (record.tval != entry.tval) what = "trap value";
-    end else begin
-      if (record.insn != entry.insn) what = "instruction";
-      else if (record.priv != entry.priv) what = "privilege";
-      else if (entry.reg_valid && !record.rd_write) what = "missing register write";
-      else if (!entry.reg_valid && record.rd_write) what = "extra register write";
-      else if (entry.reg_valid && (record.rd_fp || record.rd != entry.reg_index)) what = "destination register";
-      else if (entry.reg_valid && !record.rd_late && !is_counter_read(entry.insn)
-               && record.rd_wdata != entry.reg_value)
-        what = "register value";
-      else if (entry.mem_valid != record.mem_write) what = entry.mem_valid ? "missing memory write" : "extra memory write";
-      else if (entry.mem_valid) begin
-        if ((1 << record.mem_size) != entry.mem_bytes) what = "memory write size";
-        else if (record.mem_vaddr != entry.mem_vaddr) what = "memory write address";
-        else if (narrow(record.mem_wdata, entry.mem_bytes) != entry.mem_value) what = "memory write data";
-      end
-    end
+    what = difference(record, entry);
     if (what != "") begin
       mismatch(what, record, entry.text, entry.line_number);
       next_entry++;

@@ -7,8 +7,6 @@ module mln_tb_top #(
 );
   timeunit 1ns; timeprecision 10ps;
 
-  localparam mln_pkg::paddr_t BootAddress = 40'h00_8000_0000;
-
   logic clk;
 
   // 400 MHz
@@ -23,7 +21,7 @@ module mln_tb_top #(
       .clk_i        (clk),
       .rst_ni       (core_if.rst_ni),
       .hart_id_i    ('0),
-      .boot_addr_i  (BootAddress),
+      .boot_addr_i  (core_if.boot_addr),
       .axi_req_o    (core_if.axi_req),
       .axi_rsp_i    (core_if.axi_rsp),
       .snoop_valid_i(core_if.snoop_valid),
@@ -59,6 +57,7 @@ module mln_tb_top #(
   initial begin
     mln_tb_pkg::mln_tb_harness harness;
     core_if.rst_ni = 1'b1;
+    core_if.boot_addr = 40'h00_8000_0000;
     core_if.debug_req = 1'b0;
     core_if.axi_rsp = '0;
     core_if.snoop_valid = 1'b0;

@@ -164,6 +164,16 @@ class mln_tb_options;
     return commits == "none";
   endfunction
 
+  // Value written to mlnspec, or -1 for a name that is not a policy
+  function int policy_value();
+    case (policy)
+      "off": return 0;
+      "exclusive": return 1;
+      "simultaneous": return 2;
+      default: return -1;
+    endcase
+  endfunction
+
   function string latency_name();
     return latency == LatencyFixed ? "fixed" : "random";
   endfunction

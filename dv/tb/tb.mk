@@ -10,9 +10,9 @@ include dv/sw/sw.mk
 endif
 
 TB_DIR          := dv/tb
-TB_BUILD        := build/tb
+TB_BUILD        ?= build/tb
 TB_VERILATOR    ?= verilator
-TB_JOBS         ?= 4
+TB_JOBS         ?= 2
 TB_RTL_FILELIST ?= rtl/mln_core.f
 TB_RTL_DEPS     := $(TB_RTL_FILELIST) $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(TB_RTL_FILELIST) 2>/dev/null) \
                    $(wildcard rtl/common/*.svh)
@@ -25,8 +25,9 @@ TB_SELFTEST     := $(TB_BUILD)/selftest/Vmln_tb_axi_selftest
 tb_build_index_large := 0
 tb_build_index_small := 1
 
-# Only the policy off is built so far; the others join this list when speculation control lands
-TB_POLICIES := off
+# Speculation policies of each build; the small build has no simultaneous policy
+TB_POLICIES_large := off exclusive simultaneous
+TB_POLICIES_small := off exclusive
 
 NAME       ?= smoke
 SEED       ?= 1
@@ -65,9 +66,8 @@ TB_RUN_CASE = tb_run_case() { \
 
 tb-run: $(TB_BUILD)/$(CORE)/Vmln_tb_top $(TB_PROGRAMS)/$(NAME).hex $(TB_PROGRAMS)/$(NAME).commits
 	@mkdir -p $(TB_BUILD)/runs
-	@echo "policies built: $(TB_POLICIES)"
 	@$(TB_RUN_CASE); failed=0; \
-	for policy in $(TB_POLICIES); do \
+	for policy in $(or $(POLICY),$(TB_POLICIES_$(CORE))); do \
 	  tb_run_case $(NAME).$(CORE).$$policy.$(LATENCY).s$(SEED) $(CORE) $(NAME) $(SEED) $(LATENCY) $(SNOOP_RATE) \
 	    $$policy $(TB_ARGS) || failed=1; \
 	done; \
@@ -81,15 +81,15 @@ TB_REGRESS_RESET_CASES ?= smoke io_uncached ldst_forward lrsc_amo
 tb-regress: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top \
             $(TB_REGRESS_CASES:%=$(TB_PROGRAMS)/%.hex) $(TB_REGRESS_CASES:%=$(TB_PROGRAMS)/%.commits)
 	@mkdir -p $(TB_BUILD)/runs
-	@echo "policies built: $(TB_POLICIES)"
 	@$(TB_RUN_CASE); passed=0; failed=0; \
 	count() { if "$$@"; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; }; \
-	for policy in $(TB_POLICIES); do \
+	for policy in $(TB_POLICIES_large); do \
 	  for name in $(TB_REGRESS_CASES); do \
 	    count tb_run_case $$name.large.$$policy.fixed.s1 large $$name 1 fixed 0 $$policy; \
 	    count tb_run_case $$name.large.$$policy.random.s2 large $$name 2 random 0 $$policy; \
 	    count tb_run_case $$name.large.$$policy.snoop.s3 large $$name 3 random 20 $$policy; \
-	    count tb_run_case $$name.small.$$policy.fixed.s1 small $$name 1 fixed 0 $$policy; \
+	    case " $(TB_POLICIES_small) " in *" $$policy "*) \
+	      count tb_run_case $$name.small.$$policy.fixed.s1 small $$name 1 fixed 0 $$policy;; esac; \
 	  done; \
 	  for name in $(TB_REGRESS_RESET_CASES); do \
 	    count tb_run_case $$name.large.$$policy.reset.s4 large $$name 4 random 20 $$policy +reset_at=700; \
