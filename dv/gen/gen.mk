@@ -5,7 +5,7 @@ GEN_BUILD ?= build/gen
 GEN_TOOL  := $(GEN_BUILD)/obj/mln_gen_top
 GEN_SOURCES := $(GEN_DIR)/mln_gen_pkg.sv $(GEN_DIR)/mln_gen_top.sv
 
-GEN_PROFILES := alu mem branch amo vm priv mix
+GEN_PROFILES := alu mem branch amo vm priv mix defer serial
 GEN_SEEDS    := 1 2 3 4 5
 GEN_NAMES    := $(foreach profile,$(GEN_PROFILES),$(foreach seed,$(GEN_SEEDS),$(profile)_$(seed)))
 
@@ -19,7 +19,7 @@ gen-tool: $(GEN_TOOL)
 
 $(GEN_TOOL): $(GEN_SOURCES)
 	mkdir -p $(GEN_BUILD)
-	verilator --binary -j 4 --quiet -Wno-WIDTH --top-module mln_gen_top \
+	verilator --binary -j 2 --quiet -Wno-WIDTH --top-module mln_gen_top \
 	  -Mdir $(GEN_BUILD)/obj -o mln_gen_top $(GEN_SOURCES)
 
 # build/gen/PROFILE_SEED.S

@@ -15,10 +15,15 @@ package mln_gen_pkg;
     CatTrap,
     CatVm,
     CatPhase,
-    CatIrq
+    CatIrq,
+    CatMissChain,
+    CatMissBranch,
+    CatStoreAlias,
+    CatMissSerial
   } category_e;
 
-  localparam int unsigned NumCategories = 13;
+  localparam int unsigned NumCategories = 17;
+  localparam int unsigned NumBaseCategories = 13;
 
   typedef enum int unsigned {
     ProfileAlu,
@@ -27,7 +32,9 @@ package mln_gen_pkg;
     ProfileAmo,
     ProfileVm,
     ProfilePriv,
-    ProfileMix
+    ProfileMix,
+    ProfileDefer,
+    ProfileSerial
   } profile_e;
 
   typedef enum int unsigned {
@@ -162,13 +169,15 @@ package mln_gen_pkg;
       ProfileAmo: return "amo";
       ProfileVm: return "vm";
       ProfilePriv: return "priv";
+      ProfileDefer: return "defer";
+      ProfileSerial: return "serial";
       default: return "mix";
     endcase
   endfunction
 
   function automatic bit parse_profile(string name, output profile_e profile);
     profile = ProfileMix;
-    for (int index = 0; index <= int'(ProfileMix); index++) begin
+    for (int index = 0; index <= int'(ProfileSerial); index++) begin
       if (profile_name(profile_e'(index)) == name) begin
         profile = profile_e'(index);
         return 1'b1;
@@ -305,7 +314,7 @@ package mln_gen_pkg;
   class mln_gen_knobs;
     profile_e profile;
 
-    rand int unsigned weight[NumCategories];
+    rand int unsigned weight[NumBaseCategories];
     rand int unsigned target_instructions;
     rand int unsigned miss_footprint_kib;
     rand int unsigned miss_stride;
@@ -442,6 +451,84 @@ package mln_gen_pkg;
         allow_u == 1'b0;
       }
     }
+
+    // Weights of the categories that only the deferred-execution profiles use
+    virtual function int unsigned weight_of(category_e category);
+      return (category < NumBaseCategories) ? weight[category] : 0;
+    endfunction
+  endclass
+
+  // Knobs of the deferred-execution profiles. They replace both constraint blocks, so the programs of the
+  // other profiles stay as they were.
+  class mln_gen_deferred_knobs extends mln_gen_knobs;
+    rand int unsigned deferred_weight[NumCategories - NumBaseCategories];
+
+    constraint sizes_c {
+      if (profile == ProfileDefer) target_instructions inside {[2400 : 3600]};
+      else target_instructions inside {[900 : 2200]};
+      miss_footprint_kib inside {64, 128, 256, 512};
+      miss_stride inside {64, 128, 192, 576, 4096, 8192};
+      miss_loads_per_iteration inside {[1 : 4]};
+      mispredict_percent inside {[50 : 95]};
+      alias_percent inside {[10 : 70]};
+      pte_edit_percent inside {[10 : 40]};
+      function_count inside {[3 : 8]};
+      asid inside {[0 : 255]};
+      foreach (weight[index]) weight[index] <= 60;
+      foreach (deferred_weight[index]) deferred_weight[index] <= 60;
+    }
+
+    constraint profile_c {
+      weight[CatCall] == 0;
+      weight[CatCsr] == 0;
+      weight[CatTrap] == 0;
+      weight[CatIrq] == 0;
+      weight[CatBranch] == 0;
+      use_delegation == 1'b0;
+      allow_u == 1'b0;
+
+      // Misses that the rest of the block depends on, over more lines than the L1D holds
+      if (profile == ProfileDefer) {
+        weight[CatMiss] inside {[10 : 20]};
+        deferred_weight[CatMissChain - NumBaseCategories] inside {[20 : 40]};
+        deferred_weight[CatMissBranch - NumBaseCategories] inside {[20 : 40]};
+        deferred_weight[CatStoreAlias - NumBaseCategories] inside {[20 : 40]};
+        deferred_weight[CatMissSerial - NumBaseCategories] == 0;
+        weight[CatLocal] inside {[5 : 10]};
+        weight[CatAlu] inside {[0 : 10]};
+        weight[CatChain] inside {[0 : 5]};
+        weight[CatPair] inside {[0 : 5]};
+        weight[CatAmo] == 0;
+        weight[CatVm] == 0;
+        weight[CatPhase] == 0;
+        miss_footprint_kib >= 128;
+        miss_stride inside {64, 128, 192};
+        use_vm == 1'b0;
+        allow_s == 1'b0;
+      }
+
+      // Misses followed by CSR writes, AMOs, fences and page-table edits, in M-mode and S-mode
+      if (profile == ProfileSerial) {
+        deferred_weight[CatMissSerial - NumBaseCategories] inside {[30 : 50]};
+        deferred_weight[CatMissChain - NumBaseCategories] inside {[10 : 20]};
+        deferred_weight[CatStoreAlias - NumBaseCategories] inside {[5 : 15]};
+        deferred_weight[CatMissBranch - NumBaseCategories] == 0;
+        weight[CatAmo] inside {[5 : 15]};
+        weight[CatVm] inside {[10 : 20]};
+        weight[CatMiss] inside {[5 : 10]};
+        weight[CatPhase] inside {[2 : 5]};
+        weight[CatAlu] inside {[0 : 5]};
+        weight[CatChain] == 0;
+        weight[CatPair] == 0;
+        weight[CatLocal] == 0;
+        use_vm == 1'b1;
+        allow_s == 1'b1;
+      }
+    }
+
+    virtual function int unsigned weight_of(category_e category);
+      return (category < NumBaseCategories) ? weight[category] : deferred_weight[category - NumBaseCategories];
+    endfunction
   endclass
 
   // State shared by the category generators while one program is built
@@ -1367,6 +1454,188 @@ package mln_gen_pkg;
     endfunction
   endclass
 
+  // One load at the miss pointer, which then moves on by the miss stride. The pointer starts again at the
+  // bottom of the region when the next count loads would run past its end.
+  class mln_gen_missing_load;
+    static function void guard(mln_gen_context state, int unsigned count);
+      string fits = state.new_label();
+      int unsigned footprint = state.knobs.miss_footprint_kib * 1024;
+      int unsigned consumed = count * state.knobs.miss_stride;
+      if (consumed >= footprint) consumed = footprint - state.knobs.miss_stride;
+      state.la(RegScratch0, $sformatf("gen_miss + %0d", footprint - consumed));
+      state.branch("bleu", RegMissPointer, RegScratch0, fits);
+      state.la(RegMissPointer, "gen_miss");
+      state.label(fits);
+    endfunction
+
+    static function void emit(mln_gen_context state, int unsigned rd);
+      int unsigned offset = state.random.below(8) * 8;
+      state.load("ld", rd, RegMissPointer, offset);
+      state.li(RegScratch2, state.knobs.miss_stride);
+      state.r("add", RegMissPointer, RegMissPointer, RegScratch2);
+    endfunction
+  endclass
+
+  // A chain that starts at a missing load, so every step defers behind it
+  class mln_gen_miss_chain_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      int unsigned count = state.random.range(3, 12);
+      int unsigned previous = state.pool();
+      state.comment("chain on a missing load");
+      mln_gen_missing_load::guard(state, 1);
+      mln_gen_missing_load::emit(state, previous);
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned next = state.pool_except(previous);
+        case (state.random.below(8))
+          // load whose address comes from the chain
+          0, 1: begin
+            state.i("andi", RegScratch0, previous, LocalBytes - 8);
+            state.r("add", RegScratch0, RegScratch0, RegLocalBase);
+            state.load("ld", next, RegScratch0, 0);
+          end
+          2: state.r(state.random.chance(50) ? "mul" : "mulw", next, previous, state.pool());
+          3: state.r(state.random.chance(50) ? "divu" : "remw", next, state.pool(), previous);
+          // independent work between the links
+          4: mln_gen_alu_sequence::random_op(state, state.pool_except(previous), state.pool(), state.pool());
+          default: begin
+            if (state.random.chance(50)) mln_gen_alu_sequence::random_op(state, next, previous, state.pool());
+            else mln_gen_alu_sequence::random_op(state, next, state.pool(), previous);
+          end
+        endcase
+        if (state.random.chance(20)) begin
+          state.i("andi", RegScratch0, previous, (LocalBytes / 2) - 8);
+          state.r("add", RegScratch0, RegScratch0, RegLocalBase);
+          state.store("sd", next, RegScratch0, 0);
+        end
+        previous = next;
+      end
+    endfunction
+  endclass
+
+  // A loop of branches on a missing load mixed with the shuffled register, so they resolve only at replay
+  // and go either way at random
+  class mln_gen_miss_branch_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      string name = state.new_label();
+      int unsigned iterations = state.random.range(6, 24);
+      int unsigned branches = state.random.range(1, 3);
+      state.comment("branches on missing loads");
+      mln_gen_missing_load::guard(state, iterations);
+      state.loop_begin(name, iterations);
+      mln_gen_branch_sequence::shuffle(state);
+      for (int unsigned index = 0; index < branches; index++) begin
+        string skip = state.new_label();
+        int unsigned loaded = state.pool();
+        mln_gen_missing_load::emit(state, loaded);
+        state.r("xor", RegScratch1, loaded, RegShuffle);
+        if (state.random.chance(state.knobs.mispredict_percent)) begin
+          state.i("srli", RegScratch1, RegScratch1, state.random.range(3, 60));
+          state.i("andi", RegScratch1, RegScratch1, 1);
+          state.branch(state.random.chance(50) ? "beq" : "bne", RegScratch1, RegZero, skip);
+        end else begin
+          state.branch(state.random.chance(50) ? "blt" : "bgeu", RegScratch1, state.pool(), skip);
+        end
+        for (int unsigned op = state.random.range(1, 4); op > 0; op--) begin
+          mln_gen_alu_sequence::random_op(state, state.pool_except(loaded), state.pool(), state.pool());
+        end
+        if (state.random.chance(30)) state.r("add", state.pool(), loaded, state.pool());
+        state.label(skip);
+      end
+      state.loop_end(name);
+    endfunction
+  endclass
+
+  // A store whose address or data waits for a missing load, then younger loads and stores to the same bytes
+  class mln_gen_store_alias_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      static string sizes[4] = '{"sd", "sw", "sh", "sb"};
+      int unsigned loaded = state.pool();
+      int unsigned offset = state.random.below(LocalBytes / 16) * 8;
+      int unsigned count = state.random.range(2, 6);
+      state.comment("stores aliasing a deferred store");
+      mln_gen_missing_load::guard(state, 1);
+      mln_gen_missing_load::emit(state, loaded);
+
+      // Mostly the mask is zero, so the address is known to alias once the load returns
+      state.i("andi", RegScratch0, loaded, state.random.chance(70) ? 0 : (LocalBytes / 2) - 8);
+      state.r("add", RegScratch0, RegScratch0, RegLocalBase);
+      if (state.random.chance(50)) begin
+        state.store("sd", state.pool(), RegScratch0, offset);
+      end else begin
+        int unsigned value = state.pool_except(loaded);
+        state.r("add", value, loaded, state.pool());
+        state.store("sd", value, RegLocalBase, offset);
+      end
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned kind = state.random.below(4);
+        int unsigned size = 8 >> kind;
+        int unsigned inner = offset + state.random.below(8 / size) * size;
+        case (state.random.below(3))
+          0: state.store(sizes[kind], state.pool_except(loaded), RegLocalBase, inner);
+          1: state.load(mln_gen_local_sequence::load_op(size, state.random.chance(50)), state.pool_except(loaded),
+                        RegLocalBase, inner);
+          default: state.load("ld", state.pool_except(loaded), RegLocalBase, offset);
+        endcase
+      end
+    endfunction
+  endclass
+
+  // A missing load, a little independent work, then an instruction that must wait until nothing is
+  // speculative: a CSR write, an AMO, an LR/SC pair, a fence or a page-table edit
+  class mln_gen_miss_serial_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return state.mode != ModeU;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      int unsigned loaded = state.pool();
+      bit machine = state.mode == ModeM;
+      state.comment("serializing instruction behind a missing load");
+      mln_gen_missing_load::guard(state, 1);
+      mln_gen_missing_load::emit(state, loaded);
+      for (int unsigned op = state.random.range(0, 3); op > 0; op--) begin
+        mln_gen_alu_sequence::random_op(state, state.pool_except(loaded), state.pool(), state.pool());
+      end
+      case (state.random.below(7))
+        0, 1: state.csr(state.random.chance(50) ? "csrrw" : "csrrs", state.pool_except(loaded),
+                        machine ? "mscratch" : "sscratch", state.pool());
+        2: begin
+          state.li(RegScratch0, 64'd1 << 19);
+          state.csr(state.random.chance(50) ? "csrrs" : "csrrc", state.pool_except(loaded),
+                    machine ? "mstatus" : "sstatus", RegScratch0);
+        end
+        3: begin
+          state.i("addi", RegScratch0, RegAmoBase, state.random.below(AmoBytes / 8) * 8);
+          state.amo("amoadd.d", state.pool_except(loaded), loaded, RegScratch0);
+        end
+        4: begin
+          int unsigned status = state.pool_except(loaded);
+          state.i("addi", RegScratch0, RegAmoBase, state.random.below(AmoBytes / 8) * 8);
+          state.lr("lr.d", state.pool_except(status), RegScratch0);
+          state.amo("sc.d", status, loaded, RegScratch0);
+        end
+        5: state.bare(state.random.chance(50) ? "fence" : "fence.i");
+        default: begin
+          if (state.knobs.use_vm) mln_gen_vm_sequence::edit(state);
+          else state.bare("fence");
+        end
+      endcase
+      if (state.random.chance(50)) state.r("add", state.pool(), loaded, state.pool());
+    endfunction
+  endclass
+
   // One program: knobs, set-up, weighted blocks and the final checks
   class mln_gen_program;
     profile_e profile;
@@ -1393,6 +1662,10 @@ package mln_gen_pkg;
       mln_gen_vm_sequence vm = new();
       mln_gen_phase_sequence phase = new();
       mln_gen_irq_sequence irq = new();
+      mln_gen_miss_chain_sequence miss_chain = new();
+      mln_gen_miss_branch_sequence miss_branch = new();
+      mln_gen_store_alias_sequence store_alias = new();
+      mln_gen_miss_serial_sequence miss_serial = new();
       this.profile = profile;
       this.seed = seed;
       sequences[CatAlu] = alu;
@@ -1408,10 +1681,19 @@ package mln_gen_pkg;
       sequences[CatVm] = vm;
       sequences[CatPhase] = phase;
       sequences[CatIrq] = irq;
+      sequences[CatMissChain] = miss_chain;
+      sequences[CatMissBranch] = miss_branch;
+      sequences[CatStoreAlias] = store_alias;
+      sequences[CatMissSerial] = miss_serial;
     endfunction
 
     function bit build();
-      knobs = new();
+      if (profile == ProfileDefer || profile == ProfileSerial) begin
+        mln_gen_deferred_knobs deferred = new();
+        knobs = deferred;
+      end else begin
+        knobs = new();
+      end
       knobs.profile = profile;
       knobs.srandom(seed * 7 + int'(profile));
       if (knobs.randomize() == 0) return 1'b0;
@@ -1434,14 +1716,14 @@ package mln_gen_pkg;
       int unsigned total = 0;
       int unsigned draw;
       for (int index = 0; index < NumCategories; index++) begin
-        if (sequences[index].allowed(state)) total += knobs.weight[index];
+        if (sequences[index].allowed(state)) total += knobs.weight_of(category_e'(index));
       end
       if (total == 0) return CatAlu;
       draw = random.below(total);
       for (int index = 0; index < NumCategories; index++) begin
         if (!sequences[index].allowed(state)) continue;
-        if (draw < knobs.weight[index]) return category_e'(index);
-        draw -= knobs.weight[index];
+        if (draw < knobs.weight_of(category_e'(index))) return category_e'(index);
+        draw -= knobs.weight_of(category_e'(index));
       end
       return CatAlu;
     endfunction
