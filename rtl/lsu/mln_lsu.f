@@ -1,10 +1,12 @@
 rtl/lsu/mln_lsu_pkg.sv
 rtl/lsu/mln_lsu_dcache.sv
+rtl/lsu/mln_lsu_marks.sv
 rtl/lsu/mln_lsu_sq.sv
 rtl/lsu/mln_lsu_mshr.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_uncached.sv
 rtl/lsu/mln_lsu_pipe.sv
+rtl/lsu/mln_lsu_park.sv
 rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_ptw.sv
 rtl/lsu/mln_lsu.sv

@@ -2,10 +2,13 @@
 
 `include "mln_assert.svh"
 
-// The pipeline, the store queue drain and the walker port share the L1D
-// arrays through one arbiter, and every line movement (fills, synonym probes,
-// snoops) runs in the line sequencer. Misses of any of them go to the MSHRs,
-// which fetch the line and hand it to the sequencer for allocation.
+// The pipeline, the parked load, the store queue drain and the walker port
+// share the L1D arrays through one arbiter, and every line movement (fills,
+// synonym probes, snoops) runs in the line sequencer. Misses of any of them go
+// to the MSHRs, which fetch the line and hand it to the sequencer for
+// allocation. Speculative loads mark the lines they read per epoch; losing a
+// marked line, or a deferred store landing on one a younger load has read,
+// fails the epoch through spec_fail_o.
 module mln_lsu #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -19,10 +22,17 @@ module mln_lsu #(
     output logic              lsu_stall_o,
     output mln_pkg::lsu_rsp_t lsu_rsp_o,
     input  logic              lsu_oldest_i,
-    input  logic              store_commit_i,
     input  logic              flush_i,
     output logic              lsu_irrevocable_o,
     input  mln_pkg::csr_ctx_t csr_ctx_i,
+
+    // Speculation
+    input  mln_pkg::spec_ctl_t                  spec_ctl_i,
+    output mln_pkg::spec_fail_req_t             spec_fail_o,
+    input  mln_pkg::sq_retire_t                 sq_retire_i,
+    output logic                [mln_pkg::MaxMshrs-1:0] mshr_pending_o,
+    output mln_pkg::lsu_park_t                  park_o,
+    input  logic                                park_release_i,
 
     // MMU
     output logic               dtlb_req_valid_o,
@@ -63,6 +73,8 @@ module mln_lsu #(
   import mln_pkg::*;
   import mln_lsu_pkg::*;
 
+  localparam int unsigned NumGuards = 4;
+
   // Array port
   logic                             seq_high_req;
   logic                             seq_low_req;
@@ -79,6 +91,9 @@ module mln_lsu #(
   logic                             e2_req;
   word_access_t                     e2_access;
   logic                             e2_grant;
+  logic                             park_req;
+  word_access_t                     park_access;
+  logic                             park_grant;
   logic                             e3_req;
   logic                             e3_lock;
   word_access_t                     e3_access;
@@ -101,12 +116,24 @@ module mln_lsu #(
   logic                             sq_full;
   logic                             sq_empty;
   logic                             sq_urgent;
+  sq_pointer_t                      sq_tail;
+  logic                             sq_update;
+  sq_index_t                        sq_update_index;
+  sq_update_t                       sq_update_data;
+  logic                             sq_update_addr_known;
+  word_addr_t                       pipe_search_word;
+  byte_mask_t                       pipe_search_mask;
+  sq_pointer_t                      pipe_search_limit;
+  word_addr_t                       park_search_word;
+  byte_mask_t                       park_search_mask;
+  sq_pointer_t                      park_search_limit;
   word_addr_t                       sq_search_word;
   byte_mask_t                       sq_search_mask;
+  sq_pointer_t                      sq_search_limit;
   logic                             sq_bypass_valid;
-  word_addr_t                       sq_bypass_word;
-  byte_mask_t                       sq_bypass_mask;
   sq_forward_t                      sq_search;
+  sq_index_t                        pipe_forward_index;
+  sq_index_t                        park_forward_index;
   sq_index_t                        sq_forward_index;
   word_t                            sq_forward_data;
   logic          [MaxSqEntries-1:0] sq_entry_valid;
@@ -116,17 +143,23 @@ module mln_lsu #(
   logic                             sq_pop;
   logic                             pipe_sq_wanted;
   logic                             ptw_sq_wanted;
+  logic                             park_sq_wanted;
 
   // MSHRs
   mshr_alloc_t                      pipe_alloc;
   mshr_alloc_t                      drain_alloc;
   mshr_alloc_t                      ptw_alloc;
+  mshr_alloc_t                      park_alloc;
   mshr_alloc_t                      mshr_alloc;
+  mshr_join_t                       pipe_join;
+  mshr_join_t                       park_join;
+  mshr_join_t                       mshr_join;
   logic                             mshr_free;
   mshr_index_t                      mshr_alloc_index;
   line_addr_t                       pipe_lookup_line;
   line_addr_t                       drain_lookup_line;
   line_addr_t                       ptw_lookup_line;
+  line_addr_t                       park_lookup_line;
   line_addr_t                       lookup_line;
   logic                             mshr_match;
   mshr_index_t                      mshr_match_index;
@@ -143,6 +176,7 @@ module mln_lsu #(
   mshr_index_t                      full_index;
   line_addr_t                       full_line;
   set_t                             full_set;
+  logic                             full_prefetch;
   logic                             alloc_done;
   mshr_index_t                      alloc_done_index;
   logic                             buffer_read;
@@ -153,8 +187,26 @@ module mln_lsu #(
   logic          [MshrIndexWidth:0] mshr_busy_count;
   logic                             mshr_miss;
 
+  // Parked load, marks and fails
+  park_entry_t                      park_enter;
+  logic                             park_stalled;
+  logic                             park_probe_valid;
+  line_addr_t                       park_probe_line;
+  mark_req_t                        pipe_mark;
+  mark_req_t                        park_mark;
+  mark_req_t                        mark;
+  set_t                             alias_probe_set;
+  epoch_mask_t                      alias_probe_epochs;
+  logic                             alias_probe;
+  set_marks_t                       seq_marks;
+  spec_fail_req_t                   pipe_fail;
+  spec_fail_req_t                   park_fail;
+  spec_fail_req_t                   seq_fail;
+  spec_fail_req_t                   fail_merged;
+  spec_fail_req_t                   fail_q;
+
   // Lines that must stay
-  line_guard_t   [             2:0] guards;
+  line_guard_t   [NumGuards-1:0]    guards;
   logic                             reservation_hold;
   line_addr_t                       reservation_line;
   logic                             line_removed;
@@ -184,6 +236,7 @@ module mln_lsu #(
       .irrevocable_o         (pipe_irrevocable),
       .pmp_i                 (csr_ctx_i.pmp),
       .data_priv_i           (csr_ctx_i.data_priv),
+      .spec_ctl_i            (spec_ctl_i),
       .dtlb_req_valid_o      (dtlb_req_valid_o),
       .dtlb_req_vaddr_o      (dtlb_req_vaddr_o),
       .dtlb_req_access_o     (dtlb_req_access_o),
@@ -209,22 +262,35 @@ module mln_lsu #(
       .sq_write_virtual_bit_o(sq_write_virtual_bit),
       .sq_full_i             (sq_full),
       .sq_empty_i            (sq_empty),
-      .sq_search_word_o      (sq_search_word),
-      .sq_search_mask_o      (sq_search_mask),
+      .sq_tail_i             (sq_tail),
+      .sq_update_o           (sq_update),
+      .sq_update_index_o     (sq_update_index),
+      .sq_update_data_o      (sq_update_data),
+      .sq_update_addr_known_i(sq_update_addr_known),
+      .sq_search_word_o      (pipe_search_word),
+      .sq_search_mask_o      (pipe_search_mask),
+      .sq_search_limit_o     (pipe_search_limit),
       .sq_bypass_valid_o     (sq_bypass_valid),
-      .sq_bypass_word_o      (sq_bypass_word),
-      .sq_bypass_mask_o      (sq_bypass_mask),
       .sq_search_i           (sq_search),
-      .sq_forward_index_o    (sq_forward_index),
+      .sq_forward_index_o    (pipe_forward_index),
       .sq_forward_data_i     (sq_forward_data),
-      .sq_entry_valid_i      (sq_entry_valid),
       .sq_wanted_o           (pipe_sq_wanted),
       .mshr_alloc_o          (pipe_alloc),
+      .mshr_join_o           (pipe_join),
       .mshr_free_i           (mshr_free),
       .mshr_alloc_index_i    (mshr_alloc_index),
       .mshr_match_i          (mshr_match),
       .mshr_match_index_i    (mshr_match_index),
       .mshr_done_i           (mshr_done),
+      .park_enter_o          (park_enter),
+      .park_stalled_i        (park_stalled),
+      .park_probe_valid_i    (park_probe_valid),
+      .park_probe_line_i     (park_probe_line),
+      .mark_o                (pipe_mark),
+      .alias_probe_set_o     (alias_probe_set),
+      .alias_probe_epochs_o  (alias_probe_epochs),
+      .alias_probe_i         (alias_probe),
+      .fail_o                (pipe_fail),
       .guard_o               (guards[0]),
       .reservation_hold_o    (reservation_hold),
       .reservation_line_o    (reservation_line),
@@ -245,13 +311,22 @@ module mln_lsu #(
       .full_o             (sq_full),
       .empty_o            (sq_empty),
       .urgent_o           (sq_urgent),
-      .commit_i           (store_commit_i),
+      .tail_o             (sq_tail),
+      .update_i           (sq_update),
+      .update_index_i     (sq_update_index),
+      .update_data_i      (sq_update_data),
+      .query_index_i      (sq_update_index),
+      .query_addr_known_o (sq_update_addr_known),
+      .retire_i           (sq_retire_i),
+      .commit_i           (spec_ctl_i.commit),
+      .commit_epoch_i     (spec_ctl_i.commit_epoch),
+      .fail_i             (spec_ctl_i.fail),
+      .fail_epochs_i      (spec_ctl_i.fail_epochs),
       .flush_i            (flush_i),
       .search_word_i      (sq_search_word),
       .search_mask_i      (sq_search_mask),
-      .bypass_valid_i     (sq_bypass_valid),
-      .bypass_word_i      (sq_bypass_word),
-      .bypass_mask_i      (sq_bypass_mask),
+      .search_limit_i     (sq_search_limit),
+      .bypass_valid_i     (sq_bypass_valid && !park_grant),
       .search_o           (sq_search),
       .forward_index_i    (sq_forward_index),
       .forward_data_o     (sq_forward_data),
@@ -260,6 +335,76 @@ module mln_lsu #(
       .head_o             (sq_head),
       .head_virtual_bit_o (sq_head_virtual_bit),
       .pop_i              (sq_pop)
+  );
+
+  // The parked load searches in the cycle it is granted the arrays, which no
+  // pipeline stage is then
+  assign sq_search_word = park_grant ? park_search_word : pipe_search_word;
+  assign sq_search_mask = park_grant ? park_search_mask : pipe_search_mask;
+  assign sq_search_limit = park_grant ? park_search_limit : pipe_search_limit;
+  assign sq_forward_index = (lookup.client == ClientPark) ? park_forward_index : pipe_forward_index;
+
+  mln_lsu_park u_park (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enter_i           (park_enter),
+      .release_i         (park_release_i),
+      .flush_i           (flush_i),
+      .spec_ctl_i        (spec_ctl_i),
+      .park_o            (park_o),
+      .stalled_o         (park_stalled),
+      .req_o             (park_req),
+      .access_o          (park_access),
+      .grant_i           (park_grant),
+      .lookup_i          (lookup),
+      .lookup_line_o     (park_lookup_line),
+      .search_word_o     (park_search_word),
+      .search_mask_o     (park_search_mask),
+      .search_limit_o    (park_search_limit),
+      .search_i          (sq_search),
+      .forward_index_o   (park_forward_index),
+      .forward_data_i    (sq_forward_data),
+      .sq_entry_valid_i  (sq_entry_valid),
+      .sq_wanted_o       (park_sq_wanted),
+      .mshr_alloc_o      (park_alloc),
+      .mshr_join_o       (park_join),
+      .mshr_free_i       (mshr_free),
+      .mshr_alloc_index_i(mshr_alloc_index),
+      .mshr_match_i      (mshr_match),
+      .mshr_match_index_i(mshr_match_index),
+      .mshr_done_i       (mshr_done),
+      .guard_o           (guards[3]),
+      .mark_o            (park_mark),
+      .fail_o            (park_fail),
+      .probe_valid_o     (park_probe_valid),
+      .probe_line_o      (park_probe_line)
+  );
+
+  // Only the lookup owner marks, so the two never meet
+  assign mark = park_mark.valid ? park_mark : pipe_mark;
+
+  mln_lsu_marks #(
+      .Cfg(Cfg)
+  ) u_marks (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mark_i        (mark.valid),
+      .mark_set_i    (mark.set),
+      .mark_way_i    (mark.way),
+      .mark_epoch_i  (mark.epoch),
+      .mark_alias_i  (mark.aliased),
+      .clear_line_i  (seq_update.set_valid || seq_update.clear_valid),
+      .clear_set_i   (seq_update.set),
+      .clear_way_i   (seq_update.way),
+      .commit_i      (spec_ctl_i.commit),
+      .commit_epoch_i(spec_ctl_i.commit_epoch),
+      .fail_i        (spec_ctl_i.fail),
+      .fail_epochs_i (spec_ctl_i.fail_epochs),
+      .seq_set_i     (seq_set),
+      .seq_marks_o   (seq_marks),
+      .probe_set_i   (alias_probe_set),
+      .probe_epochs_i(alias_probe_epochs),
+      .probe_alias_o (alias_probe)
   );
 
   mln_lsu_drain #(
@@ -271,7 +416,7 @@ module mln_lsu #(
       .head_i            (sq_head),
       .head_virtual_bit_i(sq_head_virtual_bit),
       .pop_o             (sq_pop),
-      .urgent_i          (sq_urgent || pipe_sq_wanted || ptw_sq_wanted),
+      .urgent_i          (sq_urgent || pipe_sq_wanted || ptw_sq_wanted || park_sq_wanted),
       .req_o             (drain_req),
       .lock_o            (drain_lock),
       .urgent_o          (drain_urgent),
@@ -324,6 +469,7 @@ module mln_lsu #(
     unique case (lookup.client)
       ClientDrain: lookup_line = drain_lookup_line;
       ClientPtw: lookup_line = ptw_lookup_line;
+      ClientPark: lookup_line = park_lookup_line;
       default: lookup_line = pipe_lookup_line;
     endcase
   end
@@ -336,8 +482,12 @@ module mln_lsu #(
       mshr_alloc = drain_alloc;
     end else if (ptw_alloc.valid) begin
       mshr_alloc = ptw_alloc;
+    end else if (park_alloc.valid) begin
+      mshr_alloc = park_alloc;
     end
   end
+
+  assign mshr_join = park_join.valid ? park_join : pipe_join;
 
   mln_lsu_mshr #(
       .Cfg(Cfg)
@@ -350,6 +500,11 @@ module mln_lsu #(
       .lookup_line_i       (lookup_line),
       .lookup_match_o      (mshr_match),
       .lookup_match_index_o(mshr_match_index),
+      .join_i              (mshr_join.valid),
+      .join_index_i        (mshr_join.index),
+      .join_speculative_i  (mshr_join.speculative),
+      .spec_ctl_i          (spec_ctl_i),
+      .pending_o           (mshr_pending_o),
       .snoop_line_i        (snoop_query_line),
       .snoop_no_data_o     (snoop_no_data),
       .snoop_busy_o        (snoop_busy),
@@ -370,6 +525,7 @@ module mln_lsu #(
       .full_index_o        (full_index),
       .full_line_o         (full_line),
       .full_set_o          (full_set),
+      .full_prefetch_o     (full_prefetch),
       .alloc_done_i        (alloc_done),
       .alloc_done_index_i  (alloc_done_index),
       .buffer_read_i       (buffer_read),
@@ -382,7 +538,8 @@ module mln_lsu #(
   );
 
   mln_lsu_seq #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .NumGuards(NumGuards)
   ) u_seq (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -408,6 +565,7 @@ module mln_lsu #(
       .full_index_i       (full_index),
       .full_line_i        (full_line),
       .full_set_i         (full_set),
+      .full_prefetch_i    (full_prefetch),
       .alloc_done_o       (alloc_done),
       .alloc_done_index_o (alloc_done_index),
       .buffer_read_o      (buffer_read),
@@ -417,6 +575,9 @@ module mln_lsu #(
       .snoop_query_line_o (snoop_query_line),
       .snoop_no_data_i    (snoop_no_data),
       .snoop_busy_i       (snoop_busy),
+      .marks_i            (seq_marks),
+      .oldest_epoch_i     (spec_ctl_i.oldest_epoch),
+      .fail_o             (seq_fail),
       .guards_i           (guards),
       .reservation_hold_i (reservation_hold),
       .reservation_line_i (reservation_line),
@@ -457,6 +618,9 @@ module mln_lsu #(
       .drain_lock_i  (drain_lock),
       .drain_access_i(drain_access),
       .drain_grant_o (drain_grant),
+      .park_req_i    (park_req),
+      .park_access_i (park_access),
+      .park_grant_o  (park_grant),
       .e2_req_i      (e2_req),
       .e2_access_i   (e2_access),
       .e2_grant_o    (e2_grant),
@@ -475,6 +639,31 @@ module mln_lsu #(
   assign unused_context = ^{csr_ctx_i.priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
                             csr_ctx_i.policy, csr_ctx_i.debug_mode};
+
+  // Memory-side fails, registered. Of two in one cycle we keep the one that
+  // names the older epoch, which fails the other one too.
+  function automatic spec_fail_req_t older_fail(spec_fail_req_t first, spec_fail_req_t second,
+                                                epoch_t oldest);
+    if (!first.valid || (second.valid && (second.epoch == oldest) && (first.epoch != oldest))) begin
+      return second;
+    end
+    return first;
+  endfunction
+
+  assign fail_merged = older_fail(older_fail(seq_fail, pipe_fail, spec_ctl_i.oldest_epoch),
+                                  park_fail, spec_ctl_i.oldest_epoch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q <= '0;
+    end else begin
+      fail_q <= fail_merged;
+      fail_q.valid <= fail_merged.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
+          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_merged.epoch]);
+    end
+  end
+
+  assign spec_fail_o = fail_q;
 
   // Outputs
   assign lsu_irrevocable_o = pipe_irrevocable || ptw_irrevocable;
@@ -499,14 +688,17 @@ module mln_lsu #(
   end
 
   // Assertions
-  `MLN_ASSERT_ONEHOT0(single_miss, {pipe_alloc.valid, drain_alloc.valid, ptw_alloc.valid}, clk_i,
-                      rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_miss, {pipe_alloc.valid, drain_alloc.valid, ptw_alloc.valid,
+                                    park_alloc.valid}, clk_i, rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_join, {pipe_join.valid, park_join.valid}, clk_i, rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid}, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_drain_record, {sq_drain.valid, pipe_drain.valid, ptw_drain.valid},
                       clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(snoop_request, snoop_valid_i, snoop_ready_o, snoop_line_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(outputs_known, {lsu_stall_o, fill_req_valid_o, writeback_valid_o,
                                     uncached_req_valid_o, snoop_ready_o, snoop_done_o,
-                                    ptw_rsp_valid_o}, clk_i, rst_ni)
+                                    ptw_rsp_valid_o, spec_fail_o.valid, mshr_pending_o}, clk_i,
+                    rst_ni)
 
 endmodule

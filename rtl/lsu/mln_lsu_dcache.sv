@@ -35,6 +35,9 @@ module mln_lsu_dcache #(
     input  logic                      drain_lock_i,
     input  mln_lsu_pkg::word_access_t drain_access_i,
     output logic                      drain_grant_o,
+    input  logic                      park_req_i,
+    input  mln_lsu_pkg::word_access_t park_access_i,
+    output logic                      park_grant_o,
     input  logic                      e2_req_i,
     input  mln_lsu_pkg::word_access_t e2_access_i,
     output logic                      e2_grant_o,
@@ -64,13 +67,17 @@ module mln_lsu_dcache #(
   logic    grant_e3;
   logic    grant_ptw;
   logic    grant_drain;
+  logic    grant_park;
   logic    grant_e2;
 
+  // The parked load goes ahead of E2, because a held W stops E2 from moving
+  // while it keeps asking
   always_comb begin
     grant_seq   = 1'b0;
     grant_e3    = 1'b0;
     grant_ptw   = 1'b0;
     grant_drain = 1'b0;
+    grant_park  = 1'b0;
     grant_e2    = 1'b0;
     if (lock_client_q == ClientSequencer && (seq_high_req_i || seq_low_req_i)) begin
       grant_seq = 1'b1;
@@ -90,6 +97,8 @@ module mln_lsu_dcache #(
       grant_ptw = 1'b1;
     end else if (drain_req_i && drain_urgent_i) begin
       grant_drain = 1'b1;
+    end else if (park_req_i) begin
+      grant_park = 1'b1;
     end else if (e2_req_i) begin
       grant_e2 = 1'b1;
     end else if (drain_req_i) begin
@@ -101,6 +110,7 @@ module mln_lsu_dcache #(
   assign e3_grant_o    = grant_e3;
   assign ptw_grant_o   = grant_ptw;
   assign drain_grant_o = grant_drain;
+  assign park_grant_o  = grant_park;
   assign e2_grant_o    = grant_e2;
 
   client_e      word_client;
@@ -118,6 +128,9 @@ module mln_lsu_dcache #(
     end else if (grant_drain) begin
       word_client = ClientDrain;
       word_access = drain_access_i;
+    end else if (grant_park) begin
+      word_client = ClientPark;
+      word_access = park_access_i;
     end else if (grant_e2) begin
       word_client = ClientE2;
       word_access = e2_access_i;
@@ -303,8 +316,10 @@ module mln_lsu_dcache #(
   end
 
   // Assertions
-  `MLN_ASSERT_ONEHOT0(grant_onehot, {grant_seq, grant_e3, grant_ptw, grant_drain, grant_e2}, clk_i,
-                      rst_ni)
+  `MLN_ASSERT_ONEHOT0(grant_onehot, {grant_seq, grant_e3, grant_ptw, grant_drain, grant_park,
+                                     grant_e2}, clk_i, rst_ni)
+  `MLN_ASSERT(park_reads_only, park_req_i |-> (park_access_i.read && !park_access_i.write), clk_i,
+              rst_ni)
   `MLN_ASSERT_ONEHOT0(lookup_single_hit, lookup_hits & {NumWays{lookup_valid_q}}, clk_i, rst_ni)
   `MLN_ASSERT(word_access_single_kind, !(word_access.read && word_access.write), clk_i, rst_ni)
   `MLN_ASSERT(lock_owner_returns,

@@ -6,7 +6,9 @@
 // build the line may sit in the other candidate set, so a new MSHR first has
 // the sequencer probe that set, then sends its fill, collects the four beats
 // into the fill buffer and asks the sequencer to allocate. A fill that saw an
-// error beat completes without allocating.
+// error beat completes without allocating. A fill asked for by scout, or by
+// an epoch that has since failed, is a prefetch: it allocates only where a
+// victim without speculative-read bits is free, and is dropped otherwise.
 module mln_lsu_mshr #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -18,10 +20,17 @@ module mln_lsu_mshr #(
     output logic                     free_available_o,
     output mln_pkg::mshr_index_t     alloc_index_o,
 
-    // Line of the current lookup
+    // Line of the current lookup, and a demand access that joins an MSHR
     input  mln_pkg::line_addr_t  lookup_line_i,
     output logic                 lookup_match_o,
     output mln_pkg::mshr_index_t lookup_match_index_o,
+    input  logic                 join_i,
+    input  mln_pkg::mshr_index_t join_index_i,
+    input  logic                 join_speculative_i,
+
+    // Commit and fail
+    input mln_pkg::spec_ctl_t spec_ctl_i,
+    output logic [mln_pkg::MaxMshrs-1:0] pending_o,
 
     // Line of the pending snoop
     input  mln_pkg::line_addr_t snoop_line_i,
@@ -50,6 +59,7 @@ module mln_lsu_mshr #(
     output mln_pkg::mshr_index_t    full_index_o,
     output mln_pkg::line_addr_t     full_line_o,
     output mln_lsu_pkg::set_t       full_set_o,
+    output logic                    full_prefetch_o,
     input  logic                    alloc_done_i,
     input  mln_pkg::mshr_index_t    alloc_done_index_i,
     input  logic                    buffer_read_i,
@@ -80,6 +90,22 @@ module mln_lsu_mshr #(
   set_t        [NumMshrs-1:0] set_q;
   logic        [NumMshrs-1:0] data_seen_q;
   logic        [NumMshrs-1:0] error_q;
+  logic        [NumMshrs-1:0] prefetch_q;
+  logic        [NumMshrs-1:0] speculative_q;
+  epoch_t      [NumMshrs-1:0] epoch_q;
+
+  logic unused_spec_ctl;
+
+  assign unused_spec_ctl = ^{spec_ctl_i.mode, spec_ctl_i.oldest_epoch, spec_ctl_i.current_epoch};
+
+  // Still waiting for the fill data
+  always_comb begin
+    pending_o = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      pending_o[i] = (state_q[i] == MshrProbe) || (state_q[i] == MshrSend) ||
+          (state_q[i] == MshrWait);
+    end
+  end
 
   // Free entry for a new miss
   logic        [NumMshrs-1:0] free;
@@ -154,6 +180,7 @@ module mln_lsu_mshr #(
   assign full_valid_o = |full_clean;
   assign full_line_o = line_q[SlotWidth'(full_index_o)];
   assign full_set_o = set_q[SlotWidth'(full_index_o)];
+  assign full_prefetch_o = prefetch_q[SlotWidth'(full_index_o)];
 
   // Completion: allocations first, failed fills when the port is free
   logic error_complete;
@@ -178,6 +205,7 @@ module mln_lsu_mshr #(
   mshr_index_t                send_pick;
   logic                       request_held_q;
   mshr_index_t                request_index_q;
+  logic                       request_prefetch_q;
   mshr_index_t                request_index;
 
   always_comb begin
@@ -201,7 +229,7 @@ module mln_lsu_mshr #(
     fill_req_o.line = line_q[SlotWidth'(request_index)];
     fill_req_o.tag = FillTagWidth'(request_index);
     fill_req_o.unique_copy = 1'b1;
-    fill_req_o.prefetch = 1'b0;
+    fill_req_o.prefetch = request_held_q ? request_prefetch_q : prefetch_q[SlotWidth'(send_pick)];
   end
 
   // Fill buffer: even beats hold banks 0 and 1, odd beats banks 2 and 3
@@ -253,8 +281,12 @@ module mln_lsu_mshr #(
       set_q <= '0;
       data_seen_q <= '0;
       error_q <= '0;
+      prefetch_q <= '0;
+      speculative_q <= '0;
+      epoch_q <= '0;
       request_held_q <= 1'b0;
       request_index_q <= '0;
+      request_prefetch_q <= 1'b0;
     end else begin
       if (alloc_i.valid) begin
         state_q[SlotWidth'(alloc_index_o)] <= HasSynonyms ? MshrProbe : MshrSend;
@@ -262,6 +294,30 @@ module mln_lsu_mshr #(
         set_q[SlotWidth'(alloc_index_o)] <= alloc_i.set;
         data_seen_q[SlotWidth'(alloc_index_o)] <= 1'b0;
         error_q[SlotWidth'(alloc_index_o)] <= 1'b0;
+        prefetch_q[SlotWidth'(alloc_index_o)] <= alloc_i.prefetch;
+        speculative_q[SlotWidth'(alloc_index_o)] <= alloc_i.speculative;
+        epoch_q[SlotWidth'(alloc_index_o)] <= alloc_i.epoch;
+      end
+
+      // A demand access that waits on the fill makes it a demand fill again
+      if (join_i) begin
+        prefetch_q[SlotWidth'(join_index_i)] <= 1'b0;
+        if (!join_speculative_i) begin
+          speculative_q[SlotWidth'(join_index_i)] <= 1'b0;
+        end
+      end
+
+      // Fills of a committed epoch are plain fills, those of a failed one
+      // complete as prefetches
+      for (int i = 0; i < NumMshrs; i++) begin
+        if (spec_ctl_i.commit && speculative_q[i] && (epoch_q[i] == spec_ctl_i.commit_epoch)) begin
+          speculative_q[i] <= 1'b0;
+        end
+        if (spec_ctl_i.fail && speculative_q[i] && spec_ctl_i.fail_epochs[epoch_q[i]] &&
+            !(join_i && (join_index_i == mshr_index_t'(i)))) begin
+          prefetch_q[i] <= 1'b1;
+          speculative_q[i] <= 1'b0;
+        end
       end
 
       for (int i = 0; i < NumMshrs; i++) begin
@@ -273,6 +329,7 @@ module mln_lsu_mshr #(
       request_held_q <= fill_req_valid_o && !fill_req_ready_i;
       if (fill_req_valid_o) begin
         request_index_q <= request_index;
+        request_prefetch_q <= fill_req_o.prefetch;
       end
       if (fill_req_valid_o && fill_req_ready_i) begin
         state_q[SlotWidth'(request_index)] <= MshrWait;
@@ -321,6 +378,8 @@ module mln_lsu_mshr #(
       alloc_done_matches,
       alloc_done_i |-> ((state_q[SlotWidth'(alloc_done_index_i)] == MshrFull) && !error_q[SlotWidth'(alloc_done_index_i)]),
       clk_i, rst_ni)
+  `MLN_ASSERT(join_busy_entry, join_i |-> (state_q[SlotWidth'(join_index_i)] != MshrFree), clk_i,
+              rst_ni)
   `MLN_ASSERT(no_alloc_on_completion,
               !(alloc_i.valid && done_o.valid && (alloc_index_o == done_o.index)), clk_i, rst_ni)
 

@@ -3,11 +3,13 @@
 `include "mln_assert.svh"
 
 // E1 adds base and offset and sends the DTLB lookup. E2 reads the L1D for
-// loads and searches the store queue. E3 finishes a hit, a forward or a store
-// in its first cycle; anything else (translation misses, misses, serializing
-// and I/O work) stays in E3 and stalls the pipeline while E3 retries on its
-// own: it repeats the lookup, waits for an MSHR or the store queue, or runs
-// the uncached access.
+// loads and stores, searches the store queue and checks PMP on the DTLB
+// answer. E3 finishes a hit, a forward or a store in its first cycle; a load
+// that cannot finish (miss, line filling, no free MSHR, partial overlap)
+// leaves anyway as the parked load. Everything else that stays in E3
+// (translation misses, serializing and I/O work, a full store queue) stalls
+// the pipeline, and that stall is worked out from E3 registers only, never
+// from this cycle's tag compare, DTLB answer or PMP result.
 module mln_lsu_pipe #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -25,6 +27,7 @@ module mln_lsu_pipe #(
     output logic                irrevocable_o,
     input  mln_pkg::pmp_state_t pmp_i,
     input  mln_pkg::priv_e      data_priv_i,
+    input  mln_pkg::spec_ctl_t  spec_ctl_i,
 
     // DTLB
     output logic               dtlb_req_valid_o,
@@ -58,24 +61,39 @@ module mln_lsu_pipe #(
     output logic                                                 sq_write_virtual_bit_o,
     input  logic                                                 sq_full_i,
     input  logic                                                 sq_empty_i,
+    input  mln_pkg::sq_pointer_t                                 sq_tail_i,
+    output logic                                                 sq_update_o,
+    output mln_pkg::sq_index_t                                   sq_update_index_o,
+    output mln_lsu_pkg::sq_update_t                              sq_update_data_o,
+    input  logic                                                 sq_update_addr_known_i,
     output mln_lsu_pkg::word_addr_t                              sq_search_word_o,
     output mln_lsu_pkg::byte_mask_t                              sq_search_mask_o,
+    output mln_pkg::sq_pointer_t                                 sq_search_limit_o,
     output logic                                                 sq_bypass_valid_o,
-    output mln_lsu_pkg::word_addr_t                              sq_bypass_word_o,
-    output mln_lsu_pkg::byte_mask_t                              sq_bypass_mask_o,
     input  mln_lsu_pkg::sq_forward_t                             sq_search_i,
     output mln_pkg::sq_index_t                                   sq_forward_index_o,
     input  mln_lsu_pkg::word_t                                   sq_forward_data_i,
-    input  logic                     [mln_pkg::MaxSqEntries-1:0] sq_entry_valid_i,
     output logic                                                 sq_wanted_o,
 
     // MSHRs
     output mln_lsu_pkg::mshr_alloc_t mshr_alloc_o,
+    output mln_lsu_pkg::mshr_join_t  mshr_join_o,
     input  logic                     mshr_free_i,
     input  mln_pkg::mshr_index_t     mshr_alloc_index_i,
     input  logic                     mshr_match_i,
     input  mln_pkg::mshr_index_t     mshr_match_index_i,
     input  mln_lsu_pkg::mshr_done_t  mshr_done_i,
+
+    // Parked load and speculative marks
+    output mln_lsu_pkg::park_entry_t park_enter_o,
+    input  logic                     park_stalled_i,
+    input  logic                     park_probe_valid_i,
+    input  mln_pkg::line_addr_t      park_probe_line_i,
+    output mln_lsu_pkg::mark_req_t   mark_o,
+    output mln_lsu_pkg::set_t        alias_probe_set_o,
+    output mln_pkg::epoch_mask_t     alias_probe_epochs_o,
+    input  logic                     alias_probe_i,
+    output mln_pkg::spec_fail_req_t  fail_o,
 
     // Guarded and reserved lines
     output mln_lsu_pkg::line_guard_t guard_o,
@@ -108,9 +126,18 @@ module mln_lsu_pipe #(
     return set_t'(index);
   endfunction
 
-  logic     hold;
-  logic     advance;
-  logic     stall;
+  // An op of an uncommitted epoch that a fail of these epochs drops
+  function automatic logic failed(logic uncommitted, epoch_t epoch, logic fail,
+                                  epoch_mask_t fail_epochs);
+    return fail && uncommitted && fail_epochs[epoch];
+  endfunction
+
+  logic hold;
+  logic advance;
+  logic stall;
+  logic unused_spec_ctl;
+
+  assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch};
 
   // ---------------------------------------------------------------------------
   // E1: address generation
@@ -122,15 +149,13 @@ module mln_lsu_pipe #(
   logic     e1_has_address;
   logic     e1_misaligned;
   logic     e1_translate;
+  lsu_op_t  e1_op;
+  logic     e1_kill;
 
   assign e1_vaddr = e1_q.base + {{(XLen - 32) {e1_q.offset[31]}}, e1_q.offset};
-  assign e1_has_address = has_address(e1_q.op);
+  assign e1_has_address = has_address(e1_q.op) && !e1_q.base_na;
   assign e1_misaligned = e1_has_address && is_misaligned(e1_q.size, e1_vaddr[2:0]);
   assign e1_translate = e1_has_address && !e1_misaligned;
-
-  // Every AMO, LR and SC is performed alone and in order, which covers aq and rl
-  lsu_op_t e1_op;
-  logic    unused_request;
 
   assign e1_op = '{
           op: e1_q.op,
@@ -138,12 +163,26 @@ module mln_lsu_pipe #(
           size: e1_q.size,
           mem_unsigned: e1_q.mem_unsigned,
           store_data: e1_q.store_data,
-          epoch: e1_q.epoch
+          epoch: e1_q.epoch,
+          speculative: e1_q.speculative,
+          behind: e1_q.behind,
+          scout: e1_q.scout,
+          base_na: e1_q.base_na,
+          data_na: e1_q.data_na,
+          sq_index: e1_q.sq_index,
+          sq_age: e1_q.sq_age
       };
+
+  assign e1_kill = failed(e1_q.speculative || e1_q.behind || e1_q.scout, e1_q.epoch, spec_ctl_i.fail,
+                           spec_ctl_i.fail_epochs);
+
+  // Every AMO, LR and SC is performed alone and in order, which covers aq and rl
+  logic unused_request;
+
   assign unused_request = ^{e1_q.valid, e1_q.aq, e1_q.rl, e1_q.rs1_zero, e1_q.rs2_zero, e1_q.seq};
 
   // ---------------------------------------------------------------------------
-  // E2: translation, load read and store queue search
+  // E2: translation, PMP, array read and store queue search
   // ---------------------------------------------------------------------------
 
   logic      e2_valid_q;
@@ -153,14 +192,17 @@ module mln_lsu_pipe #(
   logic      e2_tlb_live_q;
   dtlb_rsp_t e2_tlb_saved_q;
   dtlb_rsp_t e2_tlb;
+  logic      e2_kill;
 
   // The DTLB answer belongs to E2 until E3 repeats a lookup
   assign e2_tlb = e2_tlb_live_q ? dtlb_rsp_i : e2_tlb_saved_q;
+  assign e2_kill = failed(e2_q.speculative || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
+                           spec_ctl_i.fail_epochs);
 
   // Stores read too, so that a miss starts its write-allocate fill from E3.
   // A stalled E2 does not ask, which would starve the drain below it.
   assign e2_req_o = e2_valid_q && ((e2_q.op == LsuLoad) || (e2_q.op == LsuStore)) &&
-      !e2_misaligned_q && !stall;
+      !e2_q.base_na && !e2_misaligned_q && !stall;
 
   always_comb begin
     e2_access_o = '0;
@@ -179,16 +221,18 @@ module mln_lsu_pipe #(
   xlen_t              e3_vaddr_q;
   logic               e3_misaligned_q;
   dtlb_rsp_t          e3_tlb_q;
+  logic               e3_pmp_allow_q;
   e3_state_e          e3_state_q;
   sq_forward_t        e3_forward_q;
   mshr_index_t        e3_mshr_q;
-  sq_index_t          e3_store_wait_q;
   logic               e3_guard_q;
   logic               e3_started_q;
   logic               e3_store_pending_q;
+  logic               e3_update_pending_q;
   way_t               e3_way_q;
   word_t              e3_old_word_q;
   lsu_rsp_t           e3_result_q;
+  park_entry_t        e3_park_q;
   logic               retry_seen_q;
   logic               e3_tlb_own_q;
 
@@ -198,28 +242,65 @@ module mln_lsu_pipe #(
   reservation_count_t reservation_count_q;
 
   // ---------------------------------------------------------------------------
-  // E3 decode
+  // PMP on the DTLB answer, registered into E3
   // ---------------------------------------------------------------------------
 
-  paddr_t             e3_paddr;
-  line_addr_t         e3_line;
-  word_offset_t       e3_offset;
-  byte_mask_t         e3_mask;
-  word_t              e3_store_lanes;
-  logic               e3_is_read;
-  logic               e3_is_fence;
-  logic               e3_io;
-  logic               e3_pmp_allow;
-  logic               e3_needs_order;
-  exc_cause_e         cause_misaligned;
-  exc_cause_e         cause_page;
-  exc_cause_e         cause_access;
-  e3_route_e          route;
-  exc_cause_e         route_cause;
-  logic               reservation_match;
+  // E3 repeats a lookup only while E2 stands still, so one checker serves both
+  paddr_t    pmp_addr;
+  mem_size_e pmp_size;
+  access_e   pmp_access;
+  logic      pmp_allow;
+
+  always_comb begin
+    if (e3_valid_q && (e3_state_q == E3TlbWait)) begin
+      pmp_addr   = dtlb_rsp_i.paddr;
+      pmp_size   = e3_q.size;
+      pmp_access = access_of(e3_q.op);
+    end else begin
+      pmp_addr   = e2_tlb.paddr;
+      pmp_size   = e2_q.size;
+      pmp_access = access_of(e2_q.op);
+    end
+  end
+
+  mln_pmp u_pmp (
+      .pmp_i       (pmp_i),
+      .addr_i      (pmp_addr),
+      .size_bytes_i(5'd1 << pmp_size),
+      .access_i    (pmp_access),
+      .priv_i      (data_priv_i),
+      .allow_o     (pmp_allow)
+  );
+
+  // ---------------------------------------------------------------------------
+  // E3 decode, from E3 registers only
+  // ---------------------------------------------------------------------------
+
+  paddr_t     e3_paddr;
+  line_addr_t e3_line;
+  set_t       e3_set;
+  word_offset_t e3_offset;
+  byte_mask_t e3_mask;
+  word_t      e3_store_lanes;
+  logic       e3_is_read;
+  logic       e3_is_fence;
+  logic       e3_io;
+  logic       e3_needs_order;
+  logic       e3_uncommitted;
+  logic       e3_speculative;
+  logic       e3_new_entry;
+  logic       e3_store_blocked;
+  logic       e3_kill;
+  exc_cause_e cause_misaligned;
+  exc_cause_e cause_page;
+  exc_cause_e cause_access;
+  e3_route_e  route;
+  exc_cause_e route_cause;
+  logic       reservation_match;
 
   assign e3_paddr = e3_tlb_q.paddr;
   assign e3_line = e3_paddr[PaWidth-1:LineOffsetWidth];
+  assign e3_set = set_of(e3_vaddr_q[SetTopBit:LineOffsetWidth]);
   assign e3_offset = e3_vaddr_q[WordOffsetWidth-1:0];
   assign e3_mask = size_mask(e3_q.size) << e3_offset;
   assign e3_store_lanes = e3_q.store_data << {e3_offset, 3'b000};
@@ -230,23 +311,26 @@ module mln_lsu_pipe #(
   assign cause_page = e3_is_read ? ExcLoadPageFault : ExcStorePageFault;
   assign cause_access = e3_is_read ? ExcLoadAccessFault : ExcStoreAccessFault;
   assign reservation_match = reservation_valid_q && (reservation_line_q == e3_line);
+  assign e3_kill = e3_valid_q && failed(e3_uncommitted, e3_q.epoch, spec_ctl_i.fail,
+                                        spec_ctl_i.fail_epochs);
+
+  // Ops of an uncommitted epoch are never performed outside the L1D and SQ
+  assign e3_speculative = e3_q.speculative || e3_q.behind;
+  assign e3_uncommitted = e3_speculative || e3_q.scout;
+
+  // A store takes a new entry unless it is scout or a replay of its own entry
+  assign e3_new_entry = (e3_q.op == LsuStore) && !e3_q.scout && !e3_q.behind;
+  assign e3_store_blocked = e3_new_entry && sq_full_i && !e3_uncommitted;
 
   // Serializing ops wait until they are oldest and every older store is in the L1D
   assign e3_needs_order = (e3_q.op == LsuLr) || (e3_q.op == LsuSc) || (e3_q.op == LsuAmo) ||
       e3_is_fence;
 
-  mln_pmp u_pmp (
-      .pmp_i       (pmp_i),
-      .addr_i      (e3_paddr),
-      .size_bytes_i(5'd1 << e3_q.size),
-      .access_i    (access_of(e3_q.op)),
-      .priv_i      (data_priv_i),
-      .allow_o     (e3_pmp_allow)
-  );
-
   always_comb begin
     route_cause = cause_access;
-    if (e3_misaligned_q) begin
+    if (e3_q.base_na) begin
+      route = RouteUnknown;
+    end else if (e3_misaligned_q) begin
       route = RouteFault;
       route_cause = cause_misaligned;
     end else if (e3_is_fence) begin
@@ -259,17 +343,44 @@ module mln_lsu_pipe #(
     end else if (!e3_tlb_q.hit) begin
       route = RouteTlbMiss;
     end else if (e3_tlb_q.ad_needed) begin
-      route = RouteUpdate;
-    end else if (!e3_pmp_allow) begin
+      route = e3_uncommitted ? RoutePoison : RouteUpdate;
+    end else if (!e3_pmp_allow_q) begin
       route = RouteFault;
     end else if (e3_io && (e3_q.op != LsuLoad) && (e3_q.op != LsuStore)) begin
       route = RouteFault;
     end else if (e3_io) begin
-      route = RouteIo;
+      route = e3_uncommitted ? RoutePoison : RouteIo;
     end else begin
       route = RouteCache;
     end
   end
+
+  // The op leaves E3 this cycle unless the pipeline holds it
+  logic e3_free;
+
+  always_comb begin
+    e3_free = 1'b0;
+    unique case (e3_state_q)
+      E3Done, E3Write: e3_free = 1'b1;
+      E3Check, E3Lookup: begin
+        unique case (route)
+          RouteFault, RoutePoison: e3_free = 1'b1;
+          RouteUnknown: e3_free = (e3_q.op == LsuStore) ? !e3_store_blocked : 1'b1;
+          RouteCache: begin
+            if (e3_q.op == LsuStore) begin
+              e3_free = !e3_store_blocked;
+            end else begin
+              e3_free = (e3_state_q == E3Lookup) && (e3_q.op == LsuLoad);
+            end
+          end
+          default: e3_free = 1'b0;
+        endcase
+      end
+      default: e3_free = 1'b0;
+    endcase
+  end
+
+  assign stall = e3_valid_q && !e3_free && !e3_kill;
 
   // ---------------------------------------------------------------------------
   // E3 control
@@ -279,7 +390,10 @@ module mln_lsu_pipe #(
   logic          finish_now;
   logic          to_done;
   lsu_rsp_t      result;
+  park_entry_t   park_next;
+  park_entry_t   park_result;
   logic          store_accept;
+  logic          store_update;
   logic          tlb_request;
   logic          uncached_start;
   logic          guard_set;
@@ -289,7 +403,8 @@ module mln_lsu_pipe #(
   logic          capture_old;
   logic          started;
   logic          amo_write;
-  sq_index_t     store_wait_d;
+  logic          load_mark;
+  logic          partial_fail;
   mshr_index_t   mshr_d;
   xlen_t         amo_old;
   xlen_t         amo_operand;
@@ -301,11 +416,19 @@ module mln_lsu_pipe #(
   logic          uncached_done;
   logic          uncached_idle;
   uncached_req_t uncached_start_req;
+  logic          forward_ready;
+  logic          match_done_now;
 
   assign lookup_mine = lookup_i.valid &&
       ((lookup_i.client == ClientE3) || (lookup_i.client == ClientE2));
   assign mshr_done_mine = mshr_done_i.valid && (mshr_done_i.index == e3_mshr_q);
   assign order_ready = lsu_oldest_i && sq_empty_i;
+  assign match_done_now = mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i);
+
+  // A forward past a store whose address is unknown needs the line, where the
+  // alias bit goes; without it the load is treated as a miss.
+  assign forward_ready = e3_forward_q.overlap && e3_forward_q.covered &&
+      e3_forward_q.data_known && !(e3_forward_q.unknown_older && e3_speculative && !lookup_i.hit);
 
   // AMO arithmetic on the word read in the previous step
   assign amo_old = load_extract(e3_old_word_q, e3_offset, e3_q.size, 1'b0);
@@ -322,12 +445,30 @@ module mln_lsu_pipe #(
   assign write_word = merge_bytes(e3_old_word_q, amo_new << {e3_offset, 3'b000}, e3_mask);
 
   always_comb begin
+    park_next = '0;
+    park_next.state = ParkLookup;
+    park_next.vaddr = e3_vaddr_q;
+    park_next.paddr = e3_paddr;
+    park_next.set = e3_set;
+    park_next.size = e3_q.size;
+    park_next.mem_unsigned = e3_q.mem_unsigned;
+    park_next.speculative = e3_speculative;
+    park_next.behind = e3_q.behind;
+    park_next.epoch = e3_q.epoch;
+    park_next.sq_age = e3_q.behind ? e3_q.sq_age : sq_tail_i;
+    park_next.store = e3_forward_q.index;
+    park_next.mshr = mshr_match_index_i;
+  end
+
+  always_comb begin
     e3_state_d = e3_state_q;
     finish_now = 1'b0;
     to_done = 1'b0;
     result = '0;
     result.vaddr = e3_vaddr_q;
+    park_result = park_next;
     store_accept = 1'b0;
+    store_update = 1'b0;
     tlb_request = 1'b0;
     uncached_start = 1'b0;
     guard_set = 1'b0;
@@ -337,21 +478,28 @@ module mln_lsu_pipe #(
     capture_old = 1'b0;
     started = 1'b0;
     amo_write = 1'b0;
-    store_wait_d = e3_store_wait_q;
+    load_mark = 1'b0;
+    partial_fail = 1'b0;
     mshr_d = e3_mshr_q;
     e3_req_o = 1'b0;
     e3_lock_o = 1'b0;
     e3_access_o = '0;
-    e3_access_o.set = set_of(e3_vaddr_q[SetTopBit:LineOffsetWidth]);
+    e3_access_o.set = e3_set;
     e3_access_o.tag = e3_paddr[PaWidth-1:PageOffsetWidth];
     e3_access_o.word = e3_vaddr_q[LineOffsetWidth-1:WordOffsetWidth];
     e3_access_o.way = e3_way_q;
     e3_access_o.wdata = write_word;
     mshr_alloc_o = '0;
     mshr_alloc_o.line = e3_line;
-    mshr_alloc_o.set = set_of(e3_vaddr_q[SetTopBit:LineOffsetWidth]);
+    mshr_alloc_o.set = e3_set;
+    mshr_alloc_o.prefetch = e3_q.scout || (e3_q.op == LsuStore);
+    mshr_alloc_o.speculative = e3_speculative;
+    mshr_alloc_o.epoch = e3_q.epoch;
+    mshr_join_o = '0;
+    mshr_join_o.index = mshr_match_index_i;
+    mshr_join_o.speculative = e3_speculative;
 
-    if (e3_valid_q) begin
+    if (e3_valid_q && !e3_kill) begin
       unique case (e3_state_q)
         E3Check, E3Lookup: begin
           e3_state_d = E3Check;
@@ -360,6 +508,22 @@ module mln_lsu_pipe #(
             result.exception.valid = 1'b1;
             result.exception.cause = route_cause;
             result.exception.tval = e3_vaddr_q;
+          end else if (route == RoutePoison) begin
+            finish_now = 1'b1;
+            result.poisoned = 1'b1;
+          end else if (route == RouteUnknown) begin
+            // Base not known yet: a load only records its age, a store books
+            // its place in the queue
+            if (e3_q.op == LsuStore) begin
+              if (!e3_store_blocked) begin
+                finish_now = 1'b1;
+                store_accept = e3_new_entry && !sq_full_i;
+                result.sq_full = e3_new_entry && sq_full_i;
+              end
+            end else begin
+              finish_now = 1'b1;
+              result.deferred = 1'b1;
+            end
           end else if (route == RouteFence) begin
             if (order_ready) begin
               to_done = 1'b1;
@@ -385,57 +549,92 @@ module mln_lsu_pipe #(
               e3_state_d = E3Uncached;
             end
           end else if (e3_q.op == LsuStore) begin
-            if (!sq_full_i) begin
+            if (!e3_store_blocked) begin
               finish_now = 1'b1;
-              store_accept = 1'b1;
-              result.mem_write = 1'b1;
+              store_accept = e3_new_entry && !sq_full_i;
+              store_update = e3_q.behind;
+              result.sq_full = e3_new_entry && sq_full_i;
+              result.mem_write = !e3_q.scout && !result.sq_full;
               result.mem_wdata = size_truncate(e3_q.store_data, e3_q.size);
             end
             // The drain takes one store at a time, so a store that misses
-            // fetches its line now rather than when it reaches the head.
+            // fetches its line now rather than when it reaches the head
             if ((e3_state_q == E3Lookup) && lookup_mine && !lookup_i.hit && !mshr_match_i &&
                 mshr_free_i) begin
               mshr_alloc_o.valid = 1'b1;
             end
-          end else if ((e3_state_q == E3Lookup) && lookup_mine) begin
-            // Lookup result of a cacheable access
-            guard_clear = 1'b1;
-            if ((e3_q.op == LsuLoad) && e3_forward_q.overlap) begin
-              if (e3_forward_q.covered) begin
-                finish_now = 1'b1;
-                result.data =
-                    load_extract(sq_forward_data_i, e3_offset, e3_q.size, e3_q.mem_unsigned);
+          end else if ((e3_state_q == E3Lookup) && lookup_mine && (e3_q.op == LsuLoad)) begin
+            // Load lookup: a hit or forward finishes, anything else parks
+            finish_now = 1'b1;
+            if (forward_ready) begin
+              result.data = load_extract(sq_forward_data_i, e3_offset, e3_q.size,
+                                         e3_q.mem_unsigned);
+              load_mark = lookup_i.hit && e3_forward_q.unknown_older;
+            end else if (e3_forward_q.overlap && e3_forward_q.covered &&
+                         !e3_forward_q.data_known) begin
+              result.deferred = 1'b1;
+              park_result.state = ParkHeld;
+            end else if (e3_forward_q.overlap && !e3_forward_q.covered) begin
+              result.deferred = 1'b1;
+              if (e3_speculative && !e3_q.scout && !e3_forward_q.committed) begin
+                partial_fail = 1'b1;
+                park_result.state = ParkHeld;
               end else begin
-                store_wait_d = e3_forward_q.index;
-                e3_state_d   = E3WaitStore;
+                park_result.state = ParkWaitStore;
               end
             end else if (lookup_i.hit) begin
-              unique case (e3_q.op)
-                LsuLoad, LsuLr: begin
-                  finish_now = 1'b1;
-                  result.data = load_extract(lookup_i.word, e3_offset, e3_q.size, e3_q.mem_unsigned);
-                  reservation_set = e3_q.op == LsuLr;
+              result.data = load_extract(lookup_i.word, e3_offset, e3_q.size, e3_q.mem_unsigned);
+              load_mark = 1'b1;
+            end else begin
+              result.deferred = 1'b1;
+              if (mshr_match_i) begin
+                if (match_done_now) begin
+                  park_result.state = ParkLookup;
+                end else begin
+                  mshr_join_o.valid = !e3_q.scout;
+                  result.mshr_wait = 1'b1;
+                  result.mshr_index = mshr_match_index_i;
+                  park_result.state = ParkWaitMshr;
+                  park_result.mshr = mshr_match_index_i;
                 end
-                default: begin
-                  capture_old = 1'b1;
-                  e3_req_o = 1'b1;
-                  e3_lock_o = 1'b1;
-                  e3_state_d = E3Write;
-                end
-              endcase
+              end else if (mshr_free_i) begin
+                mshr_alloc_o.valid = 1'b1;
+                result.mshr_wait = 1'b1;
+                result.mshr_index = mshr_alloc_index_i;
+                park_result.state = ParkWaitMshr;
+                park_result.mshr = mshr_alloc_index_i;
+              end else begin
+                park_result.state = ParkWaitFree;
+              end
+            end
+            park_result.valid = result.deferred && !e3_q.scout;
+          end else if ((e3_state_q == E3Lookup) && lookup_mine) begin
+            // Lookup result of an LR, SC or AMO, all non-speculative
+            guard_clear = 1'b1;
+            if (lookup_i.hit) begin
+              if (e3_q.op == LsuLr) begin
+                to_done = 1'b1;
+                result.data = load_extract(lookup_i.word, e3_offset, e3_q.size, 1'b0);
+                reservation_set = 1'b1;
+              end else begin
+                capture_old = 1'b1;
+                e3_req_o = 1'b1;
+                e3_lock_o = 1'b1;
+                e3_state_d = E3Write;
+              end
             end else if (e3_q.op == LsuSc) begin
               to_done = 1'b1;
               result.data = XLen'(1);
               reservation_clear = 1'b1;
             end else if (mshr_match_i) begin
-              if (mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i)) begin
-                e3_state_d = E3Check;
-              end else begin
+              if (!match_done_now) begin
+                mshr_join_o.valid = 1'b1;
                 mshr_d = mshr_match_index_i;
                 e3_state_d = E3WaitMshr;
               end
             end else if (mshr_free_i) begin
               mshr_alloc_o.valid = 1'b1;
+              mshr_alloc_o.prefetch = 1'b0;
               mshr_d = mshr_alloc_index_i;
               e3_state_d = E3WaitMshr;
             end else begin
@@ -454,12 +653,8 @@ module mln_lsu_pipe #(
               if (e3_grant_i) begin
                 started = e3_q.op != LsuLoad;
                 e3_state_d = E3Lookup;
-              end else begin
-                e3_state_d = E3Check;
               end
             end
-          end else begin
-            e3_state_d = E3Check;
           end
         end
 
@@ -501,12 +696,6 @@ module mln_lsu_pipe #(
           end
         end
 
-        E3WaitStore: begin
-          if (!sq_entry_valid_i[e3_store_wait_q]) begin
-            e3_state_d = E3Check;
-          end
-        end
-
         E3Uncached: begin
           if (uncached_done) begin
             to_done = 1'b1;
@@ -533,22 +722,33 @@ module mln_lsu_pipe #(
     end
   end
 
-  assign stall = e3_valid_q && (e3_state_q != E3Done) && !finish_now;
   assign lsu_stall_o = stall;
   assign hold = exec_hold_i || stall;
   assign advance = !hold;
 
+  // Queue positions are read at the output, because only E3 moves the tail
   always_comb begin
     lsu_rsp_o = (e3_state_q == E3Done) ? e3_result_q : result;
-    lsu_rsp_o.valid = e3_valid_q && ((e3_state_q == E3Done) || finish_now);
+    lsu_rsp_o.valid = e3_valid_q && !e3_kill && ((e3_state_q == E3Done) || finish_now);
+    lsu_rsp_o.sq_age = e3_q.behind ? e3_q.sq_age : sq_tail_i;
+    lsu_rsp_o.sq_index = e3_q.behind ? e3_q.sq_index : sq_tail_i[SqIndexWidth-1:0];
   end
 
   // The E3 op leaves at the end of this cycle
-  logic e3_leave;
-  logic e3_store_leave;
+  logic        e3_leave;
+  logic        e3_store_leave;
+  logic        e3_update_leave;
+  park_entry_t e3_park;
 
-  assign e3_leave = e3_valid_q && !stall && !exec_hold_i && !flush_i;
+  assign e3_leave = e3_valid_q && !stall && !exec_hold_i && !flush_i && !e3_kill;
   assign e3_store_leave = (e3_state_q == E3Done) ? e3_store_pending_q : store_accept;
+  assign e3_update_leave = (e3_state_q == E3Done) ? e3_update_pending_q : store_update;
+  assign e3_park = (e3_state_q == E3Done) ? e3_park_q : park_result;
+
+  always_comb begin
+    park_enter_o = e3_park;
+    park_enter_o.valid = e3_leave && e3_park.valid;
+  end
 
   // ---------------------------------------------------------------------------
   // Store queue
@@ -560,8 +760,8 @@ module mln_lsu_pipe #(
     sq_write_entry_o = '0;
     sq_write_entry_o.state = SqSpeculative;
     sq_write_entry_o.epoch = e3_q.epoch;
-    sq_write_entry_o.addr_known = 1'b1;
-    sq_write_entry_o.data_known = 1'b1;
+    sq_write_entry_o.addr_known = !e3_q.base_na;
+    sq_write_entry_o.data_known = !e3_q.data_na;
     sq_write_entry_o.io = 1'b0;
     sq_write_entry_o.paddr = e3_paddr;
     sq_write_entry_o.byte_mask = e3_mask;
@@ -570,31 +770,95 @@ module mln_lsu_pipe #(
 
   assign sq_write_virtual_bit_o = e3_vaddr_q[PageOffsetWidth];
 
-  // E3 searches for its own lookups, E2 otherwise
+  // A replayed store fills in its own entry
+  assign sq_update_o = e3_leave && e3_update_leave;
+  assign sq_update_index_o = e3_q.sq_index;
+  assign sq_update_data_o = '{
+          paddr: e3_paddr,
+          byte_mask: e3_mask,
+          data: e3_store_lanes,
+          virtual_bit: e3_vaddr_q[PageOffsetWidth]
+      };
+
+  // E3 searches for its own lookups, E2 otherwise. A replayed load sees only
+  // the entries older than its age mark, and never the store leaving E3.
   logic e3_search;
 
   assign e3_search = e3_req_o && e3_access_o.read;
 
   always_comb begin
     if (e3_search) begin
-      sq_search_word_o = e3_paddr[PaWidth-1:WordOffsetWidth];
-      sq_search_mask_o = e3_mask;
+      sq_search_word_o  = e3_paddr[PaWidth-1:WordOffsetWidth];
+      sq_search_mask_o  = e3_mask;
+      sq_search_limit_o = e3_q.behind ? e3_q.sq_age : sq_tail_i;
     end else begin
-      sq_search_word_o = e2_tlb.paddr[PaWidth-1:WordOffsetWidth];
-      sq_search_mask_o = size_mask(e2_q.size) << e2_vaddr_q[WordOffsetWidth-1:0];
+      sq_search_word_o  = e2_tlb.paddr[PaWidth-1:WordOffsetWidth];
+      sq_search_mask_o  = size_mask(e2_q.size) << e2_vaddr_q[WordOffsetWidth-1:0];
+      sq_search_limit_o = e2_q.behind ? e2_q.sq_age : sq_tail_i;
     end
   end
 
-  assign sq_bypass_valid_o = !e3_search && e3_valid_q && e3_store_leave && !stall;
-  assign sq_bypass_word_o = e3_paddr[PaWidth-1:WordOffsetWidth];
-  assign sq_bypass_mask_o = e3_mask;
+  assign sq_bypass_valid_o = sq_write_o && !e3_search && !e2_q.behind;
   assign sq_forward_index_o = e3_forward_q.index;
 
-  assign sq_wanted_o = e3_valid_q && (((e3_state_q == E3Check) && !sq_empty_i &&
+  assign sq_wanted_o = e3_valid_q && (e3_state_q == E3Check) && !sq_empty_i &&
       (e3_needs_order || ((route == RouteIo) && (e3_q.op == LsuStore)) ||
-      ((route == RouteCache) && (e3_q.op == LsuStore)))) || (e3_state_q == E3WaitStore));
+      ((route == RouteCache) && (e3_q.op == LsuStore)));
 
   assign lookup_line_o = e3_line;
+
+  // ---------------------------------------------------------------------------
+  // Speculative marks and memory-side fails
+  // ---------------------------------------------------------------------------
+
+  logic marks_live;
+
+  assign marks_live = spec_ctl_i.mode != ModeNonSpeculative;
+
+  always_comb begin
+    mark_o = '0;
+    mark_o.valid = load_mark && e3_speculative && !e3_q.scout && marks_live;
+    mark_o.set = e3_set;
+    mark_o.way = lookup_i.way;
+    mark_o.epoch = e3_q.epoch;
+    mark_o.aliased = e3_forward_q.unknown_older && !e3_q.behind;
+  end
+
+  // A replayed store that resolves its address checks the alias bits of its
+  // epoch and the younger one, and every ahead-thread load that has searched
+  // the queue but not yet set its bit (E2 and the parked load's lookup)
+  epoch_mask_t store_epochs;
+  logic        e2_ahead_load_match;
+  logic        alias_fail;
+
+  always_comb begin
+    store_epochs = '0;
+    store_epochs[e3_q.epoch] = 1'b1;
+    if (e3_q.epoch == spec_ctl_i.oldest_epoch) begin
+      store_epochs = '1;
+    end
+  end
+
+  assign alias_probe_set_o = e3_set;
+  assign alias_probe_epochs_o = store_epochs;
+  assign e2_ahead_load_match = e2_valid_q && (e2_q.op == LsuLoad) && e2_q.speculative &&
+      !e2_q.behind && !e2_q.base_na && e2_tlb.hit &&
+      (e2_tlb.paddr[PaWidth-1:LineOffsetWidth] == e3_line);
+  assign alias_fail = sq_update_o && !sq_update_addr_known_i &&
+      (alias_probe_i || e2_ahead_load_match || (park_probe_valid_i && (park_probe_line_i == e3_line)));
+
+  always_comb begin
+    fail_o = '0;
+    if (alias_fail) begin
+      fail_o.valid = 1'b1;
+      fail_o.cause = FailAlias;
+      fail_o.epoch = e3_q.epoch;
+    end else if (partial_fail) begin
+      fail_o.valid = 1'b1;
+      fail_o.cause = FailPartialOverlap;
+      fail_o.epoch = spec_ctl_i.oldest_epoch;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // DTLB port
@@ -602,11 +866,11 @@ module mln_lsu_pipe #(
 
   logic e1_request;
 
-  assign e1_request = e1_valid_q && e1_translate && advance && !kill_e1_i && !flush_i;
+  assign e1_request = e1_valid_q && e1_translate && advance && !kill_e1_i && !flush_i && !e1_kill;
   assign dtlb_req_valid_o = e1_request || tlb_request;
   assign dtlb_req_vaddr_o = tlb_request ? e3_vaddr_q : e1_vaddr;
   assign dtlb_req_access_o = tlb_request ? access_of(e3_q.op) : access_of(e1_q.op);
-  assign dtlb_req_ad_allowed_o = tlb_request && lsu_oldest_i;
+  assign dtlb_req_ad_allowed_o = tlb_request && lsu_oldest_i && !e3_uncommitted;
 
   // ---------------------------------------------------------------------------
   // Uncached port
@@ -665,9 +929,27 @@ module mln_lsu_pipe #(
     end
   end
 
+  // The reservation hold runs down only while the LR/SC sequence waits on
+  // the memory system, so a loop that never stalls keeps its line to the SC
+  logic sequence_stalled;
+
+  assign sequence_stalled = stall || park_stalled_i;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
+
+  // A captured park that waits on an MSHR must not miss its completion while
+  // the pipeline holds the load in E3
+  park_entry_t park_captured;
+
+  always_comb begin
+    park_captured = e3_park_q;
+    if (mshr_done_i.valid && (((e3_park_q.state == ParkWaitMshr) &&
+        (mshr_done_i.index == e3_park_q.mshr)) || (e3_park_q.state == ParkWaitFree))) begin
+      park_captured.state = ParkLookup;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -684,16 +966,18 @@ module mln_lsu_pipe #(
       e3_vaddr_q <= '0;
       e3_misaligned_q <= 1'b0;
       e3_tlb_q <= '0;
+      e3_pmp_allow_q <= 1'b0;
       e3_state_q <= E3Check;
       e3_forward_q <= '0;
       e3_mshr_q <= '0;
-      e3_store_wait_q <= '0;
       e3_guard_q <= 1'b0;
       e3_started_q <= 1'b0;
       e3_store_pending_q <= 1'b0;
+      e3_update_pending_q <= 1'b0;
       e3_way_q <= '0;
       e3_old_word_q <= '0;
       e3_result_q <= '0;
+      e3_park_q <= '0;
       retry_seen_q <= 1'b0;
       e3_tlb_own_q <= 1'b0;
       reservation_valid_q <= 1'b0;
@@ -706,7 +990,7 @@ module mln_lsu_pipe #(
       end else if (advance) begin
         e1_valid_q <= lsu_req_i.valid;
         e1_q <= lsu_req_i;
-      end else if (kill_e1_i) begin
+      end else if (kill_e1_i || e1_kill) begin
         e1_valid_q <= 1'b0;
       end
 
@@ -718,39 +1002,48 @@ module mln_lsu_pipe #(
       if (flush_i) begin
         e2_valid_q <= 1'b0;
       end else if (advance) begin
-        e2_valid_q <= e1_valid_q && !kill_e1_i;
+        e2_valid_q <= e1_valid_q && !kill_e1_i && !e1_kill;
         e2_q <= e1_op;
         e2_vaddr_q <= e1_vaddr;
         e2_misaligned_q <= e1_misaligned;
         e2_tlb_live_q <= e1_request;
+      end else if (e2_kill) begin
+        e2_valid_q <= 1'b0;
       end
 
       // E3 entry, state and results
-      if (flush_i) begin
+      if (flush_i || (e3_kill && !advance)) begin
         e3_valid_q <= 1'b0;
         e3_state_q <= E3Check;
         e3_guard_q <= 1'b0;
         e3_started_q <= 1'b0;
         e3_store_pending_q <= 1'b0;
+        e3_update_pending_q <= 1'b0;
+        e3_park_q <= '0;
       end else if (advance) begin
-        e3_valid_q <= e2_valid_q;
+        e3_valid_q <= e2_valid_q && !e2_kill;
         e3_q <= e2_q;
         e3_vaddr_q <= e2_vaddr_q;
         e3_misaligned_q <= e2_misaligned_q;
         e3_tlb_q <= e2_tlb;
+        e3_pmp_allow_q <= pmp_allow;
         e3_tlb_own_q <= 1'b0;
         e3_state_q <= (e2_req_o && e2_grant_i) ? E3Lookup : E3Check;
         e3_forward_q <= sq_search_i;
         e3_guard_q <= 1'b0;
         e3_started_q <= 1'b0;
         e3_store_pending_q <= 1'b0;
+        e3_update_pending_q <= 1'b0;
+        e3_park_q <= '0;
       end else begin
         e3_state_q <= e3_state_d;
+        e3_park_q <= park_captured;
         if (e3_req_o && e3_grant_i && e3_access_o.read) begin
           e3_forward_q <= sq_search_i;
         end
         if (e3_state_q == E3TlbWait) begin
           e3_tlb_q <= dtlb_rsp_i;
+          e3_pmp_allow_q <= pmp_allow;
           e3_tlb_own_q <= 1'b1;
         end
         if (guard_set) begin
@@ -763,12 +1056,13 @@ module mln_lsu_pipe #(
         end
         if (finish_now || to_done) begin
           e3_result_q <= result;
+          e3_park_q <= park_result;
           e3_store_pending_q <= store_accept;
+          e3_update_pending_q <= store_update;
           e3_guard_q <= 1'b0;
         end
       end
       e3_mshr_q <= mshr_d;
-      e3_store_wait_q <= store_wait_d;
       if (capture_old) begin
         e3_old_word_q <= lookup_i.word;
         e3_way_q <= lookup_i.way;
@@ -784,7 +1078,7 @@ module mln_lsu_pipe #(
       end
 
       // Reservation
-      if (reservation_count_q != '0) begin
+      if ((reservation_count_q != '0) && sequence_stalled) begin
         reservation_count_q <= reservation_count_q - 1'b1;
       end
       if (reservation_set) begin
@@ -797,7 +1091,6 @@ module mln_lsu_pipe #(
         reservation_valid_q <= 1'b0;
         reservation_count_q <= '0;
       end
-
     end
   end
 
@@ -812,14 +1105,23 @@ module mln_lsu_pipe #(
               rst_ni)
   `MLN_ASSERT(lookup_result_present, (e3_valid_q && (e3_state_q == E3Lookup)) |-> lookup_mine,
               clk_i, rst_ni)
-  `MLN_ASSERT(
-      forward_from_live_entry,
-      (e3_valid_q && (e3_state_q == E3Lookup) && (e3_q.op == LsuLoad) && (route == RouteCache) && e3_forward_q.covered) |-> sq_entry_valid_i[e3_forward_q.index],
-      clk_i, rst_ni)
   `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_q && started) |-> lsu_oldest_i, clk_i, rst_ni)
+  `MLN_ASSERT(serializing_never_speculative,
+              (e3_valid_q && (e3_needs_order || (route == RouteIo) || (route == RouteUpdate)))
+              |-> !e3_uncommitted, clk_i, rst_ni)
   `MLN_ASSERT(uncached_result_for_e3, uncached_done |-> (e3_valid_q && (e3_state_q == E3Uncached)),
               clk_i, rst_ni)
   `MLN_ASSERT(response_when_finished, lsu_rsp_o.valid |-> !lsu_stall_o, clk_i, rst_ni)
+  `MLN_ASSERT(stall_matches_finish,
+              (e3_valid_q && !e3_kill && (e3_state_q != E3Done)) |-> (finish_now == e3_free),
+              clk_i, rst_ni)
+  `MLN_ASSERT(park_only_for_loads, park_enter_o.valid |-> (e3_q.op == LsuLoad), clk_i, rst_ni)
+  `MLN_ASSERT(replayed_store_has_no_new_entry, sq_write_o |-> !e3_q.behind, clk_i, rst_ni)
+  `MLN_ASSERT(replayed_load_sees_known_stores,
+              (e3_valid_q && e3_q.behind && (e3_state_q == E3Lookup) && (e3_q.op == LsuLoad))
+              |-> (!e3_forward_q.unknown_older && !(e3_forward_q.overlap &&
+              !e3_forward_q.data_known)), clk_i, rst_ni)
+  `MLN_ASSERT(scout_never_writes_queue, sq_write_o |-> !e3_q.scout, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(stall_known, lsu_stall_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(dtlb_request_known, dtlb_req_valid_o, clk_i, rst_ni)
 

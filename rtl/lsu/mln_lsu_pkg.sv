@@ -54,7 +54,8 @@ package mln_lsu_pkg;
     ClientE3,
     ClientPtw,
     ClientDrain,
-    ClientE2
+    ClientE2,
+    ClientPark
   } client_e;
 
   // Word access of the pipeline, walker and drain: a read returns the tag row
@@ -92,12 +93,19 @@ package mln_lsu_pkg;
 
   // Memory operation as it moves through E2 and E3
   typedef struct packed {
-    lsu_op_e   op;
-    amo_op_e   amo_op;
-    mem_size_e size;
-    logic      mem_unsigned;
-    xlen_t     store_data;
-    epoch_t    epoch;
+    lsu_op_e     op;
+    amo_op_e     amo_op;
+    mem_size_e   size;
+    logic        mem_unsigned;
+    xlen_t       store_data;
+    epoch_t      epoch;
+    logic        speculative;
+    logic        behind;
+    logic        scout;
+    logic        base_na;
+    logic        data_na;
+    sq_index_t   sq_index;
+    sq_pointer_t sq_age;
   } lsu_op_t;
 
   // Result of the word read granted in the previous cycle
@@ -127,11 +135,15 @@ package mln_lsu_pkg;
     logic        error;
   } mshr_done_t;
 
-  // Miss of the current lookup owner
+  // Miss of the current lookup owner. A speculative miss names its epoch so
+  // that a fail can turn its fill into a prefetch.
   typedef struct packed {
     logic       valid;
     line_addr_t line;
     set_t       set;
+    logic       prefetch;
+    logic       speculative;
+    epoch_t     epoch;
   } mshr_alloc_t;
 
   // Line that must not be evicted or invalidated yet
@@ -144,11 +156,32 @@ package mln_lsu_pkg;
   // Store queue search
   // ---------------------------------------------------------------------------
 
+  // Youngest older entry that overlaps the load, and whether any older entry
+  // still has an unknown address
   typedef struct packed {
     logic      overlap;
     logic      covered;
+    logic      data_known;
+    logic      committed;
+    logic      unknown_older;
     sq_index_t index;
   } sq_forward_t;
+
+  // Address and data of a replayed store for its entry
+  typedef struct packed {
+    paddr_t     paddr;
+    byte_mask_t byte_mask;
+    word_t      data;
+    logic       virtual_bit;
+  } sq_update_t;
+
+  // Speculative-read and deferred-alias marks of one L1D line
+  typedef struct packed {
+    epoch_mask_t read;
+    epoch_mask_t aliased;
+  } line_marks_t;
+
+  typedef line_marks_t [NumWays-1:0] set_marks_t;
 
   // ---------------------------------------------------------------------------
   // Control states
@@ -161,7 +194,6 @@ package mln_lsu_pkg;
     E3Write,
     E3WaitMshr,
     E3WaitFree,
-    E3WaitStore,
     E3Uncached,
     E3Done
   } e3_state_e;
@@ -173,8 +205,55 @@ package mln_lsu_pkg;
     RouteTlbMiss,
     RouteUpdate,
     RouteIo,
-    RouteCache
+    RouteCache,
+    RouteUnknown,
+    RoutePoison
   } e3_route_e;
+
+  // The load parked at W
+  typedef enum logic [2:0] {
+    ParkIdle,
+    ParkLookup,
+    ParkResult,
+    ParkWaitMshr,
+    ParkWaitFree,
+    ParkWaitStore,
+    ParkHeld,
+    ParkDone
+  } park_state_e;
+
+  // A load entering the park from E3, with what it waits for
+  typedef struct packed {
+    logic        valid;
+    park_state_e state;
+    mshr_index_t mshr;
+    sq_index_t   store;
+    xlen_t       vaddr;
+    paddr_t      paddr;
+    set_t        set;
+    mem_size_e   size;
+    logic        mem_unsigned;
+    logic        speculative;
+    logic        behind;
+    epoch_t      epoch;
+    sq_pointer_t sq_age;
+  } park_entry_t;
+
+  // Speculative-read or alias mark set by a load
+  typedef struct packed {
+    logic   valid;
+    set_t   set;
+    way_t   way;
+    epoch_t epoch;
+    logic   aliased;
+  } mark_req_t;
+
+  // A demand access that waits on an MSHR
+  typedef struct packed {
+    logic        valid;
+    mshr_index_t index;
+    logic        speculative;
+  } mshr_join_t;
 
   typedef enum logic [1:0] {
     UncachedIdle,

@@ -8,8 +8,13 @@
 // twice and rewrites the row with only the victim's tag replaced. A probe
 // looks for one line in one set and evicts it. A snoop probes both candidate
 // sets and acknowledges once any dirty data has left through write-back.
+// Victim choice passes over lines that an epoch has read speculatively. When
+// every way of the set is marked, a prefetch fill is dropped and a demand
+// fill evicts one anyway; that, and any snoop or probe that takes a marked
+// line away, fails the oldest epoch that read it.
 module mln_lsu_seq #(
-    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge,
+    parameter int unsigned NumGuards = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,6 +44,7 @@ module mln_lsu_seq #(
     input  mln_pkg::mshr_index_t    full_index_i,
     input  mln_pkg::line_addr_t     full_line_i,
     input  mln_lsu_pkg::set_t       full_set_i,
+    input  logic                    full_prefetch_i,
     output logic                    alloc_done_o,
     output mln_pkg::mshr_index_t    alloc_done_index_o,
     output logic                    buffer_read_o,
@@ -49,8 +55,13 @@ module mln_lsu_seq #(
     input  logic                    snoop_no_data_i,
     input  logic                    snoop_busy_i,
 
+    // Speculative marks of the set in hand
+    input  mln_lsu_pkg::set_marks_t marks_i,
+    input  mln_pkg::epoch_t         oldest_epoch_i,
+    output mln_pkg::spec_fail_req_t fail_o,
+
     // Lines that must stay
-    input  mln_lsu_pkg::line_guard_t [2:0] guards_i,
+    input  mln_lsu_pkg::line_guard_t [NumGuards-1:0] guards_i,
     input  logic                           reservation_hold_i,
     input  mln_pkg::line_addr_t            reservation_line_i,
     output logic                           line_removed_o,
@@ -89,6 +100,7 @@ module mln_lsu_seq #(
   endfunction
 
   logic                         alive_q;
+  logic                         prefetch_q;
   seq_kind_e                    kind_q;
   seq_step_e                    step_q;
   set_t                         set_q;
@@ -105,11 +117,11 @@ module mln_lsu_seq #(
   line_addr_t                   snoop_line_q;
 
   // Lines held by a waiting access or by LR
-  function automatic logic line_blocked(line_addr_t line, line_guard_t [2:0] guards, logic hold,
-                                        line_addr_t reserved);
+  function automatic logic line_blocked(line_addr_t line, line_guard_t [NumGuards-1:0] guards,
+                                        logic hold, line_addr_t reserved);
     logic result;
     result = hold && (reserved == line);
-    for (int g = 0; g < 3; g++) begin
+    for (int g = 0; g < NumGuards; g++) begin
       result = result || (guards[g].valid && (guards[g].line == line));
     end
     return result;
@@ -152,11 +164,14 @@ module mln_lsu_seq #(
   // Decision on the tag row read in the previous cycle
   way_mask_t hits;
   way_mask_t blocked_ways;
+  way_mask_t marked_ways;
+  way_mask_t unmarked_candidates;
   way_mask_t candidates;
   way_mask_t invalid_candidates;
   way_t      hit_way;
   way_t      victim;
   logic      victim_found;
+  logic      prefetch_drop;
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -167,10 +182,13 @@ module mln_lsu_seq #(
         reservation_hold_i,
         reservation_line_i
       );
+      marked_ways[w] = valid_i[w] && (marks_i[w].read != '0);
     end
-    candidates = ~blocked_ways;
+    unmarked_candidates = ~blocked_ways & ~marked_ways;
+    candidates = (|unmarked_candidates) ? unmarked_candidates : ~blocked_ways;
     invalid_candidates = candidates & ~valid_i;
     hit_way = way_encode(hits);
+    prefetch_drop = prefetch_q && !(|unmarked_candidates);
     victim_found = |candidates;
     if (|invalid_candidates) begin
       victim = way_encode(invalid_candidates);
@@ -180,6 +198,11 @@ module mln_lsu_seq #(
       victim = way_encode(candidates);
     end
   end
+
+  // Oldest epoch that read a line
+  function automatic epoch_t oldest_reader(epoch_mask_t read, epoch_t oldest);
+    return read[oldest] ? oldest : epoch_t'(!oldest);
+  endfunction
 
   // Sequence control
   seq_kind_e   kind_d;
@@ -194,6 +217,7 @@ module mln_lsu_seq #(
   logic        capture_high;
   logic        finish_snoop;
   logic        abort_snoop;
+  spec_fail_req_t fail_d;
 
   always_comb begin
     kind_d = kind_q;
@@ -216,6 +240,9 @@ module mln_lsu_seq #(
     abort_snoop = 1'b0;
     line_removed_o = 1'b0;
     line_removed_line_o = '0;
+    fail_d = '0;
+    fail_d.cause = (kind_q == SeqSnoop) ? FailSnoop : FailEviction;
+    fail_d.epoch = oldest_reader(marks_i[hit_way].read, oldest_epoch_i);
 
     unique case (step_q)
       StepIdle: begin
@@ -246,9 +273,17 @@ module mln_lsu_seq #(
 
       StepDecide: begin
         if (kind_q == SeqFill) begin
-          if (!victim_found) begin
+          if (prefetch_drop) begin
+            alloc_done_o = 1'b1;
+            step_d = StepIdle;
+          end else if (!victim_found) begin
             step_d = StepIdle;
           end else begin
+            if (marked_ways[victim]) begin
+              fail_d.valid = 1'b1;
+              fail_d.cause = FailEviction;
+              fail_d.epoch = oldest_reader(marks_i[victim].read, oldest_epoch_i);
+            end
             way_d = victim;
             dirty_d = valid_i[victim] && dirty_i[victim];
             line_removed_o = valid_i[victim];
@@ -273,10 +308,12 @@ module mln_lsu_seq #(
             line_removed_o = 1'b0;
           end else if (dirty_i[hit_way]) begin
             step_d = StepRead;
+            fail_d.valid = marked_ways[hit_way];
             cmd_o.set = set_q;
             cmd_o.data_half = 1'b0;
             cmd_o.data_req[hit_way] = '1;
           end else begin
+            fail_d.valid = marked_ways[hit_way];
             update_o.clear_valid = 1'b1;
             update_o.set = set_q;
             update_o.way = hit_way;
@@ -359,6 +396,7 @@ module mln_lsu_seq #(
   end
 
   assign lock_o = step_d != StepIdle;
+  assign fail_o = fail_d;
   assign probe_done_index_o = mshr_q;
   assign alloc_done_index_o = mshr_q;
   assign buffer_index_o = mshr_q;
@@ -410,6 +448,7 @@ module mln_lsu_seq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alive_q <= 1'b0;
+      prefetch_q <= 1'b0;
       kind_q <= SeqFill;
       step_q <= StepIdle;
       set_q <= '0;
@@ -425,6 +464,9 @@ module mln_lsu_seq #(
       snoop_line_q <= '0;
     end else begin
       alive_q <= 1'b1;
+      if (start) begin
+        prefetch_q <= full_prefetch_i && (start_kind == SeqFill);
+      end
       kind_q <= kind_d;
       step_q <= step_d;
       set_q <= set_d;
@@ -468,6 +510,12 @@ module mln_lsu_seq #(
   `MLN_ASSERT(locked_steps_granted, (step_q != StepIdle) |-> grant_i, clk_i, rst_ni)
   `MLN_ASSERT(fill_finds_victim, ((step_q == StepDecide) && (kind_q == SeqFill)) |-> victim_found,
               clk_i, rst_ni)
+  `MLN_ASSERT(demand_fill_never_dropped,
+              ((step_q == StepDecide) && (kind_q == SeqFill) && alloc_done_o) |-> prefetch_q, clk_i,
+              rst_ni)
+  `MLN_ASSERT(marked_victim_fails,
+              ((step_q == StepDecide) && (kind_q == SeqFill) && !prefetch_drop && marked_ways[victim])
+              |-> fail_o.valid, clk_i, rst_ni)
   `MLN_ASSERT(fill_line_absent, ((step_q == StepDecide) && (kind_q == SeqFill)) |-> (hits == '0),
               clk_i, rst_ni)
   `MLN_ASSERT(eviction_buffer_free, capture_high |-> !evict_valid_q, clk_i, rst_ni)

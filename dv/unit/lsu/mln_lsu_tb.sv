@@ -3,7 +3,7 @@
 `include "mln_assert.svh"
 
 // The testbench plays the pipeline (E1 to W with holds, kills, traps and
-// interrupts), the MMU (identity translation, a synonym window, faulting
+// interrupts, and a W that waits for the parked load), the MMU (identity translation, a synonym window, faulting
 // pages, TLB misses and A/D updates through the walker port), the bus (fills
 // reordered across tags with random latency, error lines, a write-back sink,
 // an uncached device) and the L2 snoop port. Loads are checked at retire
@@ -93,7 +93,12 @@ module mln_lsu_tb;
   logic            lsu_stall;
   lsu_rsp_t        lsu_rsp;
   logic            lsu_oldest;
-  logic            store_commit;
+  spec_ctl_t       spec_ctl;
+  spec_fail_req_t  spec_fail;
+  sq_retire_t      sq_retire;
+  logic [MaxMshrs-1:0] mshr_pending;
+  lsu_park_t       park;
+  logic            park_release;
   logic            flush;
   logic            irrevocable;
   csr_ctx_t        csr_ctx;
@@ -140,10 +145,15 @@ module mln_lsu_tb;
       .lsu_stall_o          (lsu_stall),
       .lsu_rsp_o            (lsu_rsp),
       .lsu_oldest_i         (lsu_oldest),
-      .store_commit_i       (store_commit),
       .flush_i              (flush),
       .lsu_irrevocable_o    (irrevocable),
       .csr_ctx_i            (csr_ctx),
+      .spec_ctl_i           (spec_ctl),
+      .spec_fail_o          (spec_fail),
+      .sq_retire_i          (sq_retire),
+      .mshr_pending_o       (mshr_pending),
+      .park_o               (park),
+      .park_release_i       (park_release),
       .dtlb_req_valid_o     (dtlb_req_valid),
       .dtlb_req_vaddr_o     (dtlb_req_vaddr),
       .dtlb_req_access_o    (dtlb_req_access),
@@ -510,6 +520,9 @@ module mln_lsu_tb;
   bit issuing = 1'b0;
   bit random_hold_q = 1'b0;
   bit w_hold_q = 1'b0;
+  bit w_parked_q = 1'b0;
+  bit w_from_park_q = 1'b0;
+  int parked_loads = 0;
   bit kill_q = 1'b0;
   bit interrupt_q = 1'b0;
   bit younger_trap_q = 1'b0;
@@ -538,17 +551,20 @@ module mln_lsu_tb;
   device_access_t device_log[$];
 
   logic hold;
+  logic w_stop;
   logic trap_now;
   logic younger_trap_now;
   logic interrupt_now;
   logic commit_kind;
 
   assign hold = exec_hold || lsu_stall;
-  assign exec_hold = random_hold_q || (w.valid && w_hold_q);
+  // A load parked at W holds W until the LSU hands over its data
+  assign w_stop = w_hold_q || w_parked_q;
+  assign exec_hold = random_hold_q || (w.valid && w_stop);
   assign lsu_oldest = e3.valid && !w.valid;
-  assign trap_now = w.valid && !w_hold_q && w_rsp.exception.valid;
+  assign trap_now = w.valid && !w_stop && w_rsp.exception.valid;
   // The W op retires and the instruction paired behind it traps
-  assign younger_trap_now = younger_trap_q && w.valid && !w_hold_q && !w_rsp.exception.valid;
+  assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid;
   // An op that performed its access before it left E3 is never cancelled in W
   logic w_performed_q;
   logic w_performed_next;
@@ -558,16 +574,26 @@ module mln_lsu_tb;
   assign flush = trap_now || younger_trap_now || interrupt_now;
   assign kill_e1 = kill_q && e1.valid && !hold && !flush;
 
+  // Only a store that took a queue entry is marked at W; I/O stores went out
+  // uncached from E3
   always_comb begin
     commit_kind = 1'b0;
     if (w.valid) begin
-      commit_kind = (ops[w.index].kind inside {OpStore, OpAmo}) ||
-          ((ops[w.index].kind == OpSc) && (w_rsp.data == 64'd0));
+      commit_kind = (ops[w.index].kind == OpStore) && !is_device(translate(ops[w.index].vaddr));
     end
   end
 
-  assign store_commit = w.valid && !w_hold_q && !w_rsp.exception.valid && commit_kind &&
-      !interrupt_now;
+  always_comb begin
+    sq_retire = '0;
+    sq_retire.valid = w.valid && !w_stop && !w_rsp.exception.valid && commit_kind && !interrupt_now;
+  end
+
+  assign park_release = w.valid && w_from_park_q && !w_stop && rst_n;
+
+  always_comb begin
+    spec_ctl = '0;
+    spec_ctl.mode = ModeNonSpeculative;
+  end
 
   op_t next_op;
 
@@ -672,10 +698,11 @@ module mln_lsu_tb;
         expected = value_at(old_word, offset, op.size, op.kind == OpLoad ? op.zero_extend : 1'b0);
         if (rsp.data != expected) begin
           fail($sformatf(
-               "op %0d load %h size %0d: got %h, expected %h",
+               "op %0d load %h size %0d (parked %0d): got %h, expected %h",
                slot.index,
                op.vaddr,
                op.size,
+               w_from_park_q,
                rsp.data,
                expected
                ));
@@ -743,13 +770,31 @@ module mln_lsu_tb;
       e3 <= '{0, 0};
       w  <= '{0, 0};
       w_performed_q <= 1'b0;
+      w_parked_q <= 1'b0;
+      w_from_park_q <= 1'b0;
     end else begin
       automatic slot_t e1_next = e1;
       automatic slot_t e2_next = e2;
       automatic slot_t e3_next = e3;
       automatic slot_t w_next = w;
       automatic lsu_rsp_t w_rsp_next = w_rsp;
+      automatic bit w_parked_next = w_parked_q;
+      automatic bit w_from_park_next = w_from_park_q;
       w_performed_next = w_performed_q;
+
+      if (lsu_rsp.valid && lsu_rsp.deferred && !(ops[e3.index].kind == OpLoad)) begin
+        fail("deferred response of an op that is not a load");
+      end
+      if (spec_fail.valid) begin
+        fail("memory-side fail without speculation");
+      end
+
+      // The parked load hands over its data or its access fault
+      if (w.valid && w_parked_q && park.done) begin
+        w_rsp_next.data = park.data;
+        w_rsp_next.exception = park.exception;
+        w_parked_next = 1'b0;
+      end
 
       if (lsu_rsp.valid && !e3.valid) begin
         fail("response without an op in E3");
@@ -770,12 +815,15 @@ module mln_lsu_tb;
         e2_next  = '{0, 0};
         e3_next  = '{0, 0};
         w_next   = '{0, 0};
+        w_parked_next = 1'b0;
+        w_from_park_next = 1'b0;
       end else begin
-        if (w.valid && !w_hold_q) begin
+        if (w.valid && !w_stop) begin
           retire(w, w_rsp);
           retired++;
           last_retire_cycle = cycle;
           w_next = '{0, 0};
+          w_from_park_next = 1'b0;
         end
         if (!hold) begin
           if (e3.valid) begin
@@ -785,6 +833,9 @@ module mln_lsu_tb;
             w_next = e3;
             w_rsp_next = lsu_rsp;
             w_performed_next = irrevocable;
+            w_parked_next = lsu_rsp.deferred;
+            w_from_park_next = lsu_rsp.deferred;
+            parked_loads += lsu_rsp.deferred ? 1 : 0;
           end
           e3_next = e2;
           e2_next = kill_e1 ? '{0, 0} : e1;
@@ -806,6 +857,8 @@ module mln_lsu_tb;
       w <= w_next;
       w_rsp <= w_rsp_next;
       w_performed_q <= w_performed_next;
+      w_parked_q <= w_parked_next;
+      w_from_park_q <= w_from_park_next;
     end
 
     // Random pipeline behaviour for the next cycle
@@ -1341,8 +1394,9 @@ module mln_lsu_tb;
              sc_success, sc_fail);
     $display("  %0d traps, %0d interrupts, %0d kills, %0d fills (%0d erred), %0d write-backs,",
              traps, interrupts, kills, fills_done, fill_errors, writebacks_done);
-    $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d cycles", snoops_done,
-             swaps_done, pte_reads_done, resets, cycle);
+    $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d parked loads,",
+             snoops_done, swaps_done, pte_reads_done, resets, parked_loads);
+    $display("  %0d cycles", cycle);
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);
     end

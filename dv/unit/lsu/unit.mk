@@ -1,7 +1,8 @@
 # LSU smoke test, run from the repository root
 
-LSU_BUILD := build/lsu
-LSU_VERILATOR := verilator --binary --assert --timing -j 4 -Irtl/common rtl/lint/verilator.vlt \
+LSU_BUILD ?= build/lsu
+LSU_JOBS ?= 2
+LSU_VERILATOR := verilator --binary --assert --timing -j $(LSU_JOBS) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/lsu/mln_lsu_tb.vlt
 LSU_SEED ?= 1
 
