@@ -3,6 +3,7 @@ rtl/pkg/mln_pkg.sv
 rtl/decode/mln_isa_pkg.sv
 rtl/fetch/mln_fetch_pkg.sv
 rtl/issue/mln_pipe_pkg.sv
+rtl/spec/mln_spec_pkg.sv
 rtl/lsu/mln_lsu_pkg.sv
 rtl/mmu/mln_mmu_pkg.sv
 rtl/priv/mln_priv_pkg.sv
@@ -41,12 +42,17 @@ rtl/issue/mln_issue_pairing.sv
 rtl/issue/mln_issue_retire.sv
 rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_trace.sv
+rtl/regstate/mln_regstate.sv
 rtl/regstate/mln_regstate_int.sv
+rtl/spec/mln_spec_dq.sv
+rtl/spec/mln_spec.sv
 rtl/lsu/mln_lsu.sv
 rtl/lsu/mln_lsu_dcache.sv
+rtl/lsu/mln_lsu_marks.sv
 rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_mshr.sv
 rtl/lsu/mln_lsu_pipe.sv
+rtl/lsu/mln_lsu_park.sv
 rtl/lsu/mln_lsu_ptw.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_sq.sv

@@ -4,7 +4,7 @@
 
 // The core instantiates its units and the reset synchronizer and nothing else.
 // Performance-event increments of every unit are summed here for the counters
-// in the privilege unit.
+// in the privilege unit, and the retire trace is registered at the boundary.
 module mln_core #(
     parameter mln_pkg::build_e Build = mln_pkg::BuildLarge
 ) (
@@ -78,12 +78,64 @@ module mln_core #(
   mln_fetch_pkg::ic_rsp_t ic_rsp;
   logic fetch_idle;
 
-  // Register file
+  // Register state
+  logic rf_read_behind;
   reg_index_t [NumReadPorts-1:0] rf_read_addr;
   xlen_t [NumReadPorts-1:0] rf_read_data;
+  logic [NumReadPorts-1:0] rf_read_na;
   logic [NumWritePorts-1:0] rf_write_valid;
   reg_index_t [NumWritePorts-1:0] rf_write_addr;
   xlen_t [NumWritePorts-1:0] rf_write_data;
+  logic [NumWritePorts-1:0] rf_write_na;
+  na_tag_t [NumWritePorts-1:0] rf_write_tag;
+  logic [NumWritePorts-1:0] rf_merge_valid;
+  reg_index_t [NumWritePorts-1:0] rf_merge_addr;
+  xlen_t [NumWritePorts-1:0] rf_merge_data;
+  na_tag_t [NumWritePorts-1:0] rf_merge_tag;
+  logic [NumWritePorts-1:0] rf_take_include;
+  logic [31:0] wrf_na;
+  na_tag_t [31:0] wrf_tag;
+  logic [31:0] cpf_na;
+  na_tag_t [31:0] cpf_tag;
+
+  // Speculation control
+  spec_ctl_t spec_ctl;
+  logic spec_allowed;
+  logic ahead_stop;
+  logic cpf_free;
+  logic [1:0] dq_room;
+  logic dq_half;
+  logic dq_three_quarter;
+  epoch_t new_epoch;
+  na_tag_t [1:0] append_tag;
+  logic fail_external;
+  logic spec_fail;
+  redirect_t fail_redirect;
+  seq_t restart_seq;
+  logic replay_valid;
+  dq_entry_t replay_entry;
+  na_tag_t replay_tag;
+  logic replay_take;
+  logic take_arf;
+  logic take_cpf;
+  mln_spec_pkg::epoch_start_t epoch_start;
+  logic [1:0] append_valid;
+  logic [1:0] append_new;
+  dq_entry_t [1:0] append_entry;
+  logic scout;
+  logic [1:0] ahead_retire;
+  logic [1:0] behind_retire;
+  logic [1:0] record_valid;
+  seq_t [1:0] record_seq;
+  logic inflight_na;
+  mln_spec_pkg::branch_fail_t branch_fail;
+  mln_spec_pkg::branch_resolve_t branch_resolve;
+  logic replay_fault;
+  logic restore_arf;
+  logic restore_cpf;
+  logic commit_copy;
+  mln_priv_pkg::instret_t commit_instret;
+  trace_event_t spec_event;
 
   // Execution units
   logic exu_hold;
@@ -94,6 +146,7 @@ module mln_core #(
   xlen_t exu_e1_result[NumSlots];
   logic exu_e1_mispredict[NumSlots];
   pc_t exu_e1_next_pc[NumSlots];
+  logic exu_e1_train[NumSlots];
   alu_op_e exu_late_op;
   logic exu_late_word;
   xlen_t exu_late_operand_a;
@@ -117,8 +170,13 @@ module mln_core #(
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
   logic store_commit;
+  sq_retire_t sq_retire;
   logic lsu_flush;
   logic lsu_irrevocable;
+  lsu_park_t lsu_park;
+  logic park_release;
+  logic [MaxMshrs-1:0] mshr_pending;
+  spec_fail_req_t lsu_spec_fail;
 
   // Privilege
   csr_ctx_t csr_ctx;
@@ -199,7 +257,9 @@ module mln_core #(
   hpm_increments_t issue_hpm;
   hpm_increments_t lsu_hpm;
   hpm_increments_t mmu_hpm;
+  hpm_increments_t spec_hpm;
   hpm_increments_t hpm_sum;
+  trace_t trace_d;
 
   // ---------------------------------------------------------------------------
   // Front end
@@ -281,11 +341,52 @@ module mln_core #(
       .issue_take_o        (issue_take),
       .decode_flush_o      (decode_flush),
       .redirect_o          (redirect),
+      .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),
+      .rf_read_na_i        (rf_read_na),
       .rf_write_valid_o    (rf_write_valid),
       .rf_write_addr_o     (rf_write_addr),
       .rf_write_data_o     (rf_write_data),
+      .rf_write_na_o       (rf_write_na),
+      .rf_write_tag_o      (rf_write_tag),
+      .rf_merge_valid_o    (rf_merge_valid),
+      .rf_merge_addr_o     (rf_merge_addr),
+      .rf_merge_data_o     (rf_merge_data),
+      .rf_merge_tag_o      (rf_merge_tag),
+      .rf_take_include_o   (rf_take_include),
+      .spec_ctl_i          (spec_ctl),
+      .spec_allowed_i      (spec_allowed),
+      .ahead_stop_i        (ahead_stop),
+      .cpf_free_i          (cpf_free),
+      .dq_room_i           (dq_room),
+      .dq_half_i           (dq_half),
+      .dq_three_quarter_i  (dq_three_quarter),
+      .new_epoch_i         (new_epoch),
+      .append_tag_i        (append_tag),
+      .fail_external_i     (fail_external),
+      .fail_i              (spec_fail),
+      .fail_redirect_i     (fail_redirect),
+      .restart_seq_i       (restart_seq),
+      .replay_valid_i      (replay_valid),
+      .replay_entry_i      (replay_entry),
+      .replay_tag_i        (replay_tag),
+      .replay_take_o       (replay_take),
+      .take_arf_o          (take_arf),
+      .take_cpf_o          (take_cpf),
+      .start_o             (epoch_start),
+      .append_valid_o      (append_valid),
+      .append_new_o        (append_new),
+      .append_entry_o      (append_entry),
+      .scout_o             (scout),
+      .ahead_retire_o      (ahead_retire),
+      .behind_retire_o     (behind_retire),
+      .record_valid_o      (record_valid),
+      .record_seq_o        (record_seq),
+      .inflight_na_o       (inflight_na),
+      .branch_fail_o       (branch_fail),
+      .branch_resolve_o    (branch_resolve),
+      .replay_fault_o      (replay_fault),
       .exu_hold_o          (exu_hold),
       .exu_e1_entry_o      (exu_e1_entry),
       .exu_e1_operand_a_o  (exu_e1_operand_a),
@@ -294,6 +395,7 @@ module mln_core #(
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
+      .exu_e1_train_o      (exu_e1_train),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
       .exu_late_operand_a_o(exu_late_operand_a),
@@ -315,8 +417,11 @@ module mln_core #(
       .lsu_rsp_i           (lsu_rsp),
       .lsu_oldest_o        (lsu_oldest),
       .store_commit_o      (store_commit),
+      .sq_retire_o         (sq_retire),
       .lsu_flush_o         (lsu_flush),
       .lsu_irrevocable_i   (lsu_irrevocable),
+      .park_i              (lsu_park),
+      .park_release_o      (park_release),
       .csr_ctx_i           (csr_ctx),
       .csr_req_o           (csr_req),
       .csr_rdata_i         (csr_rdata),
@@ -340,15 +445,90 @@ module mln_core #(
       .hpm_o               (issue_hpm)
   );
 
-  mln_regstate_int u_regstate_int (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .read_addr_i  (rf_read_addr),
-      .read_data_o  (rf_read_data),
-      .write_valid_i(rf_write_valid),
-      .write_addr_i (rf_write_addr),
-      .write_data_i (rf_write_data)
+  mln_regstate_int #(
+      .Cfg(Cfg)
+  ) u_regstate_int (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .read_behind_i (rf_read_behind),
+      .read_addr_i   (rf_read_addr),
+      .read_data_o   (rf_read_data),
+      .read_na_o     (rf_read_na),
+      .write_valid_i (rf_write_valid),
+      .write_addr_i  (rf_write_addr),
+      .write_data_i  (rf_write_data),
+      .write_na_i    (rf_write_na),
+      .write_tag_i   (rf_write_tag),
+      .merge_valid_i (rf_merge_valid),
+      .merge_addr_i  (rf_merge_addr),
+      .merge_data_i  (rf_merge_data),
+      .merge_tag_i   (rf_merge_tag),
+      .take_arf_i    (take_arf),
+      .take_cpf_i    (take_cpf),
+      .take_include_i(rf_take_include),
+      .commit_i      (commit_copy),
+      .restore_arf_i (restore_arf),
+      .restore_cpf_i (restore_cpf),
+      .wrf_na_o      (wrf_na),
+      .wrf_tag_o     (wrf_tag),
+      .cpf_na_o      (cpf_na),
+      .cpf_tag_o     (cpf_tag)
   );
+
+  mln_spec #(
+      .Cfg(Cfg)
+  ) u_spec (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .policy_i          (csr_ctx.policy),
+      .spec_ctl_o        (spec_ctl),
+      .spec_allowed_o    (spec_allowed),
+      .ahead_stop_o      (ahead_stop),
+      .cpf_free_o        (cpf_free),
+      .dq_room_o         (dq_room),
+      .dq_half_o         (dq_half),
+      .dq_three_quarter_o(dq_three_quarter),
+      .take_arf_i        (take_arf),
+      .take_cpf_i        (take_cpf),
+      .start_i           (epoch_start),
+      .append_valid_i    (append_valid),
+      .append_new_i      (append_new),
+      .append_entry_i    (append_entry),
+      .append_tag_o      (append_tag),
+      .scout_i           (scout),
+      .ahead_retire_i    (ahead_retire),
+      .behind_retire_i   (behind_retire),
+      .record_valid_i    (record_valid),
+      .record_seq_i      (record_seq),
+      .inflight_na_i     (inflight_na),
+      .replay_valid_o    (replay_valid),
+      .replay_entry_o    (replay_entry),
+      .replay_tag_o      (replay_tag),
+      .replay_take_i     (replay_take),
+      .mshr_pending_i    (mshr_pending),
+      .branch_fail_i     (branch_fail),
+      .branch_resolve_i  (branch_resolve),
+      .replay_fault_i    (replay_fault),
+      .lsu_fail_i        (lsu_spec_fail),
+      .irq_pending_i     (irq_pending),
+      .restore_arf_o     (restore_arf),
+      .restore_cpf_o     (restore_cpf),
+      .commit_copy_o     (commit_copy),
+      .fail_external_o   (fail_external),
+      .fail_o            (spec_fail),
+      .new_epoch_o       (new_epoch),
+      .fail_redirect_o   (fail_redirect),
+      .restart_seq_o     (restart_seq),
+      .commit_instret_o  (commit_instret),
+      .trace_event_o     (spec_event),
+      .hpm_o             (spec_hpm)
+  );
+
+  // Register-state invariants: a register is NA exactly while its producer
+  // waits in a DQ, so thread sync finds no NA bit
+  `MLN_ASSERT(no_na_without_speculation,
+              spec_ctl.mode == ModeNonSpeculative && !$past(take_arf) |-> wrf_na == '0 && cpf_na == '0,
+              clk_i, rst_n)
 
   mln_exu u_exu (
       .clk_i           (clk_i),
@@ -362,6 +542,7 @@ module mln_core #(
       .e1_mispredict_o (exu_e1_mispredict),
       .e1_next_pc_o    (exu_e1_next_pc),
       .bp_update_o     (bp_update),
+      .e1_train_i      (exu_e1_train),
       .late_op_i       (exu_late_op),
       .late_word_i     (exu_late_word),
       .late_operand_a_i(exu_late_operand_a),
@@ -393,7 +574,12 @@ module mln_core #(
       .lsu_stall_o          (lsu_stall),
       .lsu_rsp_o            (lsu_rsp),
       .lsu_oldest_i         (lsu_oldest),
-      .store_commit_i       (store_commit),
+      .spec_ctl_i           (spec_ctl),
+      .spec_fail_o          (lsu_spec_fail),
+      .sq_retire_i          (sq_retire),
+      .mshr_pending_o       (mshr_pending),
+      .park_o               (lsu_park),
+      .park_release_i       (park_release),
       .flush_i              (lsu_flush),
       .lsu_irrevocable_o    (lsu_irrevocable),
       .csr_ctx_i            (csr_ctx),
@@ -501,11 +687,13 @@ module mln_core #(
     for (int event_index = 0; event_index < NumHpmEvents; event_index++) begin
       hpm_sum[event_index] = fetch_hpm[event_index] + icache_hpm[event_index]
                            + issue_hpm[event_index] + lsu_hpm[event_index]
-                           + mmu_hpm[event_index];
+                           + mmu_hpm[event_index] + spec_hpm[event_index];
     end
-    // Speculation is not built, so every cycle is non-speculative
-    hpm_sum[HpmCyclesNonSpec] = HpmIncrementWidth'(1);
   end
+
+  mln_priv_pkg::instret_t instret;
+
+  assign instret = mln_priv_pkg::instret_t'(retire_count) + commit_instret;
 
   mln_priv #(
       .Cfg(Cfg)
@@ -530,7 +718,7 @@ module mln_core #(
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
-      .retire_count_i (retire_count),
+      .instret_i      (instret),
       .hpm_i          (hpm_sum),
       .bus_error_i    ({write_error, fill_store_error})
   );
@@ -540,10 +728,19 @@ module mln_core #(
   // ---------------------------------------------------------------------------
 
   always_comb begin
-    trace_o = '0;
-    trace_o.retire = trace_retire;
-    trace_o.late = trace_late;
-    trace_o.drain = trace_drain;
+    trace_d = '0;
+    trace_d.retire = trace_retire;
+    trace_d.late = trace_late;
+    trace_d.drain = trace_drain;
+    trace_d.spec_event = spec_event;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_o <= '0;
+    end else begin
+      trace_o <= trace_d;
+    end
   end
 
 endmodule

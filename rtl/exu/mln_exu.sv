@@ -21,6 +21,7 @@ module mln_exu (
     output logic                      e1_mispredict_o[mln_pipe_pkg::NumSlots],
     output mln_pkg::pc_t              e1_next_pc_o   [mln_pipe_pkg::NumSlots],
     output mln_pkg::bp_update_t       bp_update_o,
+    input  logic                      e1_train_i     [mln_pipe_pkg::NumSlots],
 
     // E2 late ALU
     input  mln_pkg::alu_op_e late_op_i,
@@ -141,8 +142,9 @@ module mln_exu (
   end
 
   // A branch in slot 1 behind a mispredicted slot 0 is on the wrong path
+  // A replayed branch, or one whose operands are NA, does not train fetch
   assign branch_update_valid = (is_branch[0] || is_branch[1]) && e1_advance_i &&
-      !(branch_slot && e1_mispredict_o[0]);
+      !(branch_slot && e1_mispredict_o[0]) && e1_train_i[branch_slot];
 
   always_comb begin
     bp_update_o = '0;

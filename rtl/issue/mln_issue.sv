@@ -2,12 +2,13 @@
 
 `include "mln_assert.svh"
 
-// Issues up to two uops a cycle from the decode slots into E1 and carries them
-// through E2, E3 and W. Operands come from the register file or through the
-// bypass from any later stage, and an operand that is not ready at issue is
-// picked up from the W or E3 registers while its consumer is in E1 or E2. E1..E3
-// hold on an LSU stall while W drains, a mispredict in E1 kills the younger
-// work, and a trap or refetch at W flushes everything behind it.
+// Issues up to two uops a cycle from the decode slots, or one replay from the
+// DQ head, into E1 and carries them through E2, E3 and W. Operands come from the
+// register file or through the bypass from any later stage of the same thread,
+// each with its NA flag, and an operand that is not ready at issue is picked up
+// from the W or E3 registers while its consumer is in E1 or E2. E1..E3 hold on
+// an LSU stall or a W hold, a mispredict in E1 kills the younger work, and a
+// trap, refetch or speculation fail at W flushes everything behind it.
 module mln_issue (
     input logic clk_i,
     input logic rst_ni,
@@ -22,12 +23,55 @@ module mln_issue (
     // Fetch
     output mln_pkg::redirect_t redirect_o,
 
-    // Register file
+    // Register state
+    output logic                                                  rf_read_behind_o,
     output mln_pkg::reg_index_t [ mln_pipe_pkg::NumReadPorts-1:0] rf_read_addr_o,
     input  mln_pkg::xlen_t      [ mln_pipe_pkg::NumReadPorts-1:0] rf_read_data_i,
+    input  logic                [ mln_pipe_pkg::NumReadPorts-1:0] rf_read_na_i,
     output logic                [mln_pipe_pkg::NumWritePorts-1:0] rf_write_valid_o,
     output mln_pkg::reg_index_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_addr_o,
     output mln_pkg::xlen_t      [mln_pipe_pkg::NumWritePorts-1:0] rf_write_data_o,
+    output logic                [mln_pipe_pkg::NumWritePorts-1:0] rf_write_na_o,
+    output mln_pkg::na_tag_t    [mln_pipe_pkg::NumWritePorts-1:0] rf_write_tag_o,
+    output logic                [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_valid_o,
+    output mln_pkg::reg_index_t [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_addr_o,
+    output mln_pkg::xlen_t      [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_data_o,
+    output mln_pkg::na_tag_t    [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_tag_o,
+    output logic                [mln_pipe_pkg::NumWritePorts-1:0] rf_take_include_o,
+
+    // Speculation control
+    input  mln_pkg::spec_ctl_t                spec_ctl_i,
+    input  logic                              spec_allowed_i,
+    input  logic                              ahead_stop_i,
+    input  logic                              cpf_free_i,
+    input  logic                        [1:0] dq_room_i,
+    input  logic                              dq_half_i,
+    input  logic                              dq_three_quarter_i,
+    input  mln_pkg::epoch_t                   new_epoch_i,
+    input  mln_pkg::na_tag_t            [1:0] append_tag_i,
+    input  logic                              fail_external_i,
+    input  logic                              fail_i,
+    input  mln_pkg::redirect_t                fail_redirect_i,
+    input  mln_pkg::seq_t                     restart_seq_i,
+    input  logic                              replay_valid_i,
+    input  mln_pkg::dq_entry_t                replay_entry_i,
+    input  mln_pkg::na_tag_t                  replay_tag_i,
+    output logic                              replay_take_o,
+    output logic                              take_arf_o,
+    output logic                              take_cpf_o,
+    output mln_spec_pkg::epoch_start_t        start_o,
+    output logic                        [1:0] append_valid_o,
+    output logic                        [1:0] append_new_o,
+    output mln_pkg::dq_entry_t          [1:0] append_entry_o,
+    output logic                              scout_o,
+    output logic                        [1:0] ahead_retire_o,
+    output logic                        [1:0] behind_retire_o,
+    output logic                        [1:0] record_valid_o,
+    output mln_pkg::seq_t               [1:0] record_seq_o,
+    output logic                              inflight_na_o,
+    output mln_spec_pkg::branch_fail_t        branch_fail_o,
+    output mln_spec_pkg::branch_resolve_t     branch_resolve_o,
+    output logic                              replay_fault_o,
 
     // Execution units
     output logic                      exu_hold_o,
@@ -38,6 +82,7 @@ module mln_issue (
     input  mln_pkg::xlen_t            exu_e1_result_i     [mln_pipe_pkg::NumSlots],
     input  logic                      exu_e1_mispredict_i [mln_pipe_pkg::NumSlots],
     input  mln_pkg::pc_t              exu_e1_next_pc_i    [mln_pipe_pkg::NumSlots],
+    output logic                      exu_e1_train_o      [mln_pipe_pkg::NumSlots],
     output mln_pkg::alu_op_e          exu_late_op_o,
     output logic                      exu_late_word_o,
     output mln_pkg::xlen_t            exu_late_operand_a_o,
@@ -59,10 +104,13 @@ module mln_issue (
     output logic              kill_e1_o,
     input  logic              lsu_stall_i,
     input  mln_pkg::lsu_rsp_t lsu_rsp_i,
-    output logic              lsu_oldest_o,
-    output logic              store_commit_o,
-    output logic              lsu_flush_o,
-    input  logic              lsu_irrevocable_i,
+    output logic                lsu_oldest_o,
+    output logic                store_commit_o,
+    output mln_pkg::sq_retire_t sq_retire_o,
+    output logic                lsu_flush_o,
+    input  logic                lsu_irrevocable_i,
+    input  mln_pkg::lsu_park_t  park_i,
+    output logic                park_release_o,
 
     // Privilege unit
     input  mln_pkg::csr_ctx_t        csr_ctx_i,
@@ -105,16 +153,10 @@ module mln_issue (
   entry_t e3_d[NumSlots];
   entry_t w_d[NumSlots];
 
-  // Decode slots
-  mln_pkg::uop_t issue_uop[NumSlots];
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot
-    assign issue_uop[slot] = issue_uop_i[slot];
-  end
-
   // Pipeline control
   logic advance;
   logic flush;
+  logic retire_flush;
   logic w_hold;
   logic mispredict;
   logic mispredict_slot;
@@ -122,8 +164,11 @@ module mln_issue (
   logic pipe_busy;
   logic barrier_in_flight;
   logic stop;
+  logic speculative;
 
-  assign advance = !lsu_stall_i;
+  assign advance = !lsu_stall_i && !w_hold;
+  assign flush = retire_flush || fail_i;
+  assign speculative = spec_ctl_i.mode != mln_pkg::ModeNonSpeculative;
 
   always_comb begin
     pipe_busy = 1'b0;
@@ -137,19 +182,10 @@ module mln_issue (
     end
   end
 
-  // E1 mispredict, oldest slot first
-  logic [NumSlots-1:0] e1_mismatch;
+  // ---------------------------------------------------------------------------
+  // Operand pickup in E1 and E2, with NA flags
+  // ---------------------------------------------------------------------------
 
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_mismatch
-    assign e1_mismatch[slot] = e1_q[slot].valid && exu_e1_mispredict_i[slot];
-  end
-
-  assign mispredict = (|e1_mismatch) && advance && !flush;
-  assign mispredict_slot = !e1_mismatch[0];
-  assign kill_e1_slot1 = mispredict && !mispredict_slot;
-  assign stop = !advance || flush || mispredict || barrier_in_flight;
-
-  // Operand pickup in E1 and E2
   function automatic mln_pkg::xlen_t pick_in_e1(mln_pipe_pkg::operand_src_e source,
                                                 mln_pkg::xlen_t operand, mln_pkg::xlen_t w_slot0,
                                                 mln_pkg::xlen_t w_slot1);
@@ -178,10 +214,52 @@ module mln_issue (
     return value;
   endfunction
 
+  function automatic logic pick_na_in_e1(mln_pipe_pkg::operand_src_e source, logic na,
+                                         logic w_slot0, logic w_slot1);
+    logic value;
+    unique case (source)
+      mln_pipe_pkg::OperandE1FromW0: value = w_slot0;
+      mln_pipe_pkg::OperandE1FromW1: value = w_slot1;
+      default: value = na;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic pick_na_in_e2(mln_pipe_pkg::operand_src_e source, logic na,
+                                         logic cascade, logic e3_slot0, logic e3_slot1,
+                                         logic w_slot0, logic w_slot1);
+    logic value;
+    unique case (source)
+      mln_pipe_pkg::OperandE2Cascade: value = cascade;
+      mln_pipe_pkg::OperandE2FromE3Slot0: value = e3_slot0;
+      mln_pipe_pkg::OperandE2FromE3Slot1: value = e3_slot1;
+      mln_pipe_pkg::OperandE2FromW0: value = w_slot0;
+      mln_pipe_pkg::OperandE2FromW1: value = w_slot1;
+      default: value = na;
+    endcase
+    return value;
+  endfunction
+
   mln_pkg::xlen_t e1_operand_a[NumSlots];
   mln_pkg::xlen_t e1_operand_b[NumSlots];
   mln_pkg::xlen_t e2_operand_a[NumSlots];
   mln_pkg::xlen_t e2_operand_b[NumSlots];
+  logic e1_na_a[NumSlots];
+  logic e1_na_b[NumSlots];
+  logic e2_na_a[NumSlots];
+  logic e2_na_b[NumSlots];
+  logic e1_na[NumSlots];
+  logic e2_na[NumSlots];
+  logic w_na[NumSlots];
+  logic e3_na[NumSlots];
+  logic cascade_na;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_na
+    assign w_na[slot]  = mln_pipe_pkg::result_na(w_q[slot]);
+    assign e3_na[slot] = mln_pipe_pkg::result_na(e3_q[slot]);
+  end
+
+  assign cascade_na = mln_pipe_pkg::result_na(e2_q[0]);
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_pickup
     assign e1_operand_a[slot] = pick_in_e1(
@@ -208,6 +286,43 @@ module mln_issue (
         w_q[0].result,
         w_q[1].result
     );
+    assign e1_na_a[slot] = pick_na_in_e1(e1_q[slot].src_a, e1_q[slot].na_a, w_na[0], w_na[1]);
+    assign e1_na_b[slot] = pick_na_in_e1(e1_q[slot].src_b, e1_q[slot].na_b, w_na[0], w_na[1]);
+    assign e2_na_a[slot] = pick_na_in_e2(
+        e2_q[slot].src_a, e2_q[slot].na_a, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
+    );
+    assign e2_na_b[slot] = pick_na_in_e2(
+        e2_q[slot].src_b, e2_q[slot].na_b, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
+    );
+    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot];
+    assign e2_na[slot] = e2_na_a[slot] || e2_na_b[slot];
+  end
+
+  // E1 mispredict, oldest slot first. An ahead branch with an NA operand
+  // follows its prediction and defers, and a replayed branch that mispredicts
+  // fails speculation from W instead of redirecting here.
+  logic [NumSlots-1:0] e1_mismatch;
+  logic [NumSlots-1:0] e1_behind_mismatch;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_mismatch
+    logic is_branch;
+
+    assign is_branch = e1_q[slot].uop.unit == mln_pkg::UnitBranch;
+    assign e1_mismatch[slot] = e1_q[slot].valid && !e1_q[slot].behind && exu_e1_mispredict_i[slot] &&
+        !(is_branch && e1_na[slot]);
+    assign e1_behind_mismatch[slot] = e1_q[slot].valid && e1_q[slot].behind && is_branch &&
+        exu_e1_mispredict_i[slot];
+    assign exu_e1_train_o[slot] = !e1_q[slot].behind && !e1_na[slot];
+  end
+
+  assign mispredict = (|e1_mismatch) && advance && !flush;
+  assign mispredict_slot = !e1_mismatch[0];
+  assign kill_e1_slot1 = mispredict && !mispredict_slot;
+
+  always_comb begin
+    branch_resolve_o = '0;
+    branch_resolve_o.valid = (|e1_behind_mismatch) && advance && !flush;
+    branch_resolve_o.seq = e1_q[!e1_behind_mismatch[0]].seq;
   end
 
   // Execution unit hookup
@@ -227,19 +342,93 @@ module mln_issue (
     assign exu_e1_operand_b_o[slot] = e1_operand_b[slot];
   end
 
+  // ---------------------------------------------------------------------------
+  // Thread select and the issuing pair
+  // ---------------------------------------------------------------------------
+
+  // A replayed load waits while a replayed store is in E3, because the store's
+  // address is only in the store queue once it leaves E3.
+  logic replay_is_load;
+  logic replay_store_in_e3;
+  logic issue_behind;
+  logic ahead_blocked;
+
+  assign replay_is_load = replay_entry_i.uop.unit == mln_pkg::UnitLsu &&
+      replay_entry_i.uop.lsu_op == mln_pkg::LsuLoad;
+  assign replay_store_in_e3 = (e3_q[0].valid && e3_q[0].behind &&
+                               e3_q[0].uop.unit == mln_pkg::UnitLsu &&
+                               e3_q[0].uop.lsu_op == mln_pkg::LsuStore) ||
+      (e3_q[1].valid && e3_q[1].behind && e3_q[1].uop.unit == mln_pkg::UnitLsu &&
+       e3_q[1].uop.lsu_op == mln_pkg::LsuStore);
+
+  // The behind thread goes first whenever its head is ready
+  assign issue_behind = replay_valid_i;
+  assign ahead_blocked = issue_behind || ahead_stop_i;
+
+  mln_pkg::uop_t issue_uop[NumSlots];
+  mln_pkg::uop_t replay_uop;
+
+  always_comb begin
+    replay_uop = replay_entry_i.uop;
+    replay_uop.valid = 1'b1;
+    replay_uop.rs1_read = replay_entry_i.uop.rs1_read && replay_entry_i.rs1_na;
+    replay_uop.rs2_read = replay_entry_i.uop.rs2_read && replay_entry_i.rs2_na;
+  end
+
+  always_comb begin
+    issue_uop[0] = issue_uop_i[0];
+    issue_uop[1] = issue_uop_i[1];
+    if (issue_behind) begin
+      issue_uop[0] = replay_uop;
+      issue_uop[1] = '0;
+    end else if (ahead_stop_i) begin
+      issue_uop[0].valid = 1'b0;
+      issue_uop[1].valid = 1'b0;
+    end
+  end
+
+  assign stop = !advance || flush || mispredict || barrier_in_flight ||
+      (issue_behind && replay_is_load && replay_store_in_e3);
+
+  // Sequence numbers, given in program order before issue
+  mln_pkg::seq_t seq_q;
+  mln_pkg::seq_t seq_d;
+  mln_pkg::seq_t flush_seq;
+  mln_pkg::seq_t slot_seq[NumSlots];
+
+  assign slot_seq[0] = issue_behind ? replay_entry_i.seq : seq_q;
+  assign slot_seq[1] = seq_q + mln_pkg::seq_t'(1);
+
   // Register read and bypass select
   logic div_outstanding;
+  logic div_retired;
   mln_pkg::reg_index_t div_rd;
   logic div_rd_write;
+  logic div_behind;
+  mln_pkg::na_tag_t div_tag;
+  mln_pkg::seq_t div_seq;
   logic div_completing;
   logic [NumSlots-1:0] take;
+  mln_pkg::xlen_t bypass_value[NumSlots][2];
+  logic bypass_na[NumSlots][2];
+  mln_pipe_pkg::operand_src_e bypass_source[NumSlots][2];
   mln_pkg::xlen_t operand_value[NumSlots][2];
+  logic operand_na[NumSlots][2];
   mln_pipe_pkg::operand_src_e operand_source[NumSlots][2];
   logic slot_now[NumSlots];
   logic slot_e1[NumSlots];
   logic slot_e2[NumSlots];
   logic slot1_cascade;
   logic slot0_memory_wait;
+  logic e1_na_result[NumSlots];
+  logic e2_na_result[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_in_flight_na
+    assign e1_na_result[slot] = e1_na[slot];
+    assign e2_na_result[slot] = e2_na[slot];
+  end
+
+  assign rf_read_behind_o = issue_behind;
 
   mln_issue_operands u_operands (
       .clk_i            (clk_i),
@@ -251,21 +440,51 @@ module mln_issue (
       .w_i              (w_q),
       .e1_result_i      (exu_e1_result_i),
       .late_result_i    (exu_late_result_i),
+      .behind_i         (issue_behind),
+      .e1_na_i          (e1_na_result),
+      .e2_na_i          (e2_na_result),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
       .div_rd_write_i   (div_rd_write),
       .div_completing_i (div_completing),
       .div_result_i     (exu_div_result_i),
+      .div_behind_i     (div_behind),
       .rf_read_addr_o   (rf_read_addr_o),
       .rf_read_data_i   (rf_read_data_i),
-      .value_o          (operand_value),
-      .source_o         (operand_source),
+      .rf_read_na_i     (rf_read_na_i),
+      .value_o          (bypass_value),
+      .na_o             (bypass_na),
+      .source_o         (bypass_source),
       .ready_now_o      (slot_now),
       .ready_e1_o       (slot_e1),
       .ready_e2_o       (slot_e2),
       .cascade_o        (slot1_cascade),
       .memory_wait_o    (slot0_memory_wait)
   );
+
+  // A replay takes the operands that were ready when it deferred from its
+  // entry, and only the NA ones from the BRF
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      for (int unsigned operand = 0; operand < 2; operand++) begin
+        operand_value[slot][operand]  = bypass_value[slot][operand];
+        operand_na[slot][operand]     = bypass_na[slot][operand];
+        operand_source[slot][operand] = bypass_source[slot][operand];
+      end
+    end
+    if (issue_behind) begin
+      if (!replay_entry_i.rs1_na) begin
+        operand_value[0][0]  = replay_entry_i.rs1_value;
+        operand_source[0][0] = mln_pipe_pkg::OperandReady;
+      end
+      if (!replay_entry_i.rs2_na) begin
+        operand_value[0][1]  = replay_entry_i.rs2_value;
+        operand_source[0][1] = mln_pipe_pkg::OperandReady;
+      end
+      operand_na[0][0] = 1'b0;
+      operand_na[0][1] = 1'b0;
+    end
+  end
 
   // Issue decision
   logic slot_late[NumSlots];
@@ -283,6 +502,7 @@ module mln_issue (
       .memory_wait_i    (slot0_memory_wait),
       .stop_i           (stop),
       .pipe_busy_i      (pipe_busy),
+      .serial_ok_i      (!speculative),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
       .div_rd_write_i   (div_rd_write),
@@ -294,7 +514,28 @@ module mln_issue (
       .load_use_bubble_o(load_use_bubble)
   );
 
-  assign issue_take_o = take;
+  assign issue_take_o = ahead_blocked ? '0 : take;
+  assign replay_take_o = issue_behind && take[0];
+
+  // Next sequence number to give
+  always_comb begin
+    seq_d = seq_q;
+    if (flush) begin
+      seq_d = flush_seq;
+    end else if (mispredict) begin
+      seq_d = e1_q[mispredict_slot].seq + mln_pkg::seq_t'(1);
+    end else if (!issue_behind) begin
+      seq_d = seq_q + mln_pkg::seq_t'(take[0]) + mln_pkg::seq_t'(take[1]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else begin
+      seq_q <= seq_d;
+    end
+  end
 
   // New E1 entries
   entry_t issued[NumSlots];
@@ -315,6 +556,11 @@ module mln_issue (
       issued[slot].src_a = operand_source[slot][0];
       issued[slot].operand_b = operand_value[slot][1];
       issued[slot].src_b = operand_source[slot][1];
+      issued[slot].na_a = operand_na[slot][0];
+      issued[slot].na_b = operand_na[slot][1];
+      issued[slot].behind = issue_behind;
+      issued[slot].seq = slot_seq[slot];
+      issued[slot].tag = replay_tag_i;
 
       // ALU operand select
       if (issue_uop[slot].unit == mln_pkg::UnitAlu) begin
@@ -322,10 +568,12 @@ module mln_issue (
           mln_pkg::OpaPc: begin
             issued[slot].operand_a = issue_uop[slot].pc;
             issued[slot].src_a     = mln_pipe_pkg::OperandReady;
+            issued[slot].na_a      = 1'b0;
           end
           mln_pkg::OpaZero: begin
             issued[slot].operand_a = '0;
             issued[slot].src_a     = mln_pipe_pkg::OperandReady;
+            issued[slot].na_a      = 1'b0;
           end
           default: ;
         endcase
@@ -333,11 +581,13 @@ module mln_issue (
           mln_pkg::OpbImm: begin
             issued[slot].operand_b = mln_pkg::xlen_t'($signed(issue_uop[slot].imm));
             issued[slot].src_b     = mln_pipe_pkg::OperandReady;
+            issued[slot].na_b      = 1'b0;
           end
           mln_pkg::OpbInstrLength: begin
             issued[slot].operand_b = issue_uop[slot].compressed ? mln_pkg::xlen_t'(2) :
                 mln_pkg::xlen_t'(4);
             issued[slot].src_b = mln_pipe_pkg::OperandReady;
+            issued[slot].na_b  = 1'b0;
           end
           default: ;
         endcase
@@ -367,60 +617,133 @@ module mln_issue (
     lsu_req_o.store_data = operand_value[lsu_slot][1];
     lsu_req_o.rs1_zero = issue_uop[lsu_slot].rs1 == '0;
     lsu_req_o.rs2_zero = issue_uop[lsu_slot].rs2 == '0;
+    lsu_req_o.seq = slot_seq[lsu_slot];
+    lsu_req_o.epoch = issue_behind ? spec_ctl_i.oldest_epoch : spec_ctl_i.current_epoch;
+    lsu_req_o.speculative = issue_behind || speculative;
+    lsu_req_o.behind = issue_behind;
+    lsu_req_o.scout = !issue_behind && spec_ctl_i.mode == mln_pkg::ModeScout;
+    lsu_req_o.base_na = operand_na[lsu_slot][0];
+    lsu_req_o.data_na = operand_na[lsu_slot][1];
+    lsu_req_o.sq_index = replay_entry_i.sq_index;
+    lsu_req_o.sq_age = replay_entry_i.sq_age;
   end
 
   assign exec_hold_o = !advance;
   assign kill_e1_o = kill_e1_slot1 && e1_q[1].valid && mln_pipe_pkg::is_memory(
       e1_q[1].uop.unit, e1_q[1].uop.exception.valid
   );
-  assign lsu_oldest_o = !w_q[0].valid;
-  assign pipeline_empty_o = !issue_uop[0].valid && !pipe_busy;
+  assign lsu_oldest_o = !w_q[0].valid && !w_q[1].valid && !speculative;
+  assign pipeline_empty_o = !issue_uop_i[0].valid && !pipe_busy;
 
+  // ---------------------------------------------------------------------------
   // Retire
+  // ---------------------------------------------------------------------------
+
   logic [NumSlots-1:0] retire;
   logic [NumSlots-1:0] rd_write;
+  logic [NumSlots-1:0] rd_na;
+  mln_pkg::na_tag_t [NumSlots-1:0] rd_tag;
+  logic [NumSlots-1:0] merge;
   mln_pkg::xlen_t [NumSlots-1:0] rd_value;
+  logic [NumSlots-1:0] record;
+  logic [NumSlots-1:0] record_speculative;
+  mln_pkg::epoch_t [NumSlots-1:0] record_epoch;
+  mln_pkg::seq_t trap_seq;
   mln_pipe_pkg::trap_info_t trap_info;
   logic trap_slot;
   logic e3_performed;
   mln_pkg::redirect_t w_redirect;
+  logic [NumSlots-1:0] w_keep;
+  logic [NumSlots-1:0] w_park_done;
+  logic [1:0] take_include;
+  logic div_older_pending;
+  logic [NumSlots-1:0] w_div;
 
   assign e3_performed = (e3_q[0].valid && e3_q[0].performed) ||
       (e3_q[1].valid && e3_q[1].performed);
 
+  // A checkpoint waits for an older divide still to write its result
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_w_div
+    assign w_div[slot] = w_q[slot].valid && !w_q[slot].behind &&
+        w_q[slot].uop.unit == mln_pkg::UnitDiv && !w_q[slot].uop.exception.valid;
+  end
+
+  // The flag leaves out a divide completing now, which would close a loop
+  // through the write-port choice; the take then waits one cycle longer.
+  assign div_older_pending = div_outstanding && !div_behind && (div_retired || w_div[0]);
+
   mln_issue_retire u_retire (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .boot_pc_i        (boot_pc_i),
-      .w_i              (w_q),
-      .csr_ctx_i        (csr_ctx_i),
-      .csr_req_o        (csr_req_o),
-      .csr_rdata_i      (csr_rdata_i),
-      .csr_illegal_i    (csr_illegal_i),
-      .csr_tlb_flush_i  (csr_tlb_flush_i),
-      .trap_req_o       (trap_req_o),
-      .trap_pc_i        (trap_pc_i),
-      .mret_o           (mret_o),
-      .sret_o           (sret_o),
-      .xret_pc_i        (xret_pc_i),
-      .irq_pending_i    (irq_pending_i),
-      .irq_cause_i      (irq_cause_i),
-      .wfi_wake_i       (wfi_wake_i),
-      .lsu_irrevocable_i(lsu_irrevocable_i),
-      .e3_performed_i   (e3_performed),
-      .retire_o         (retire),
-      .rd_write_o       (rd_write),
-      .rd_value_o       (rd_value),
-      .store_commit_o   (store_commit_o),
-      .retire_count_o   (retire_count_o),
-      .trap_o           (trap_info),
-      .trap_slot_o      (trap_slot),
-      .hold_o           (w_hold),
-      .flush_o          (flush),
-      .redirect_o       (w_redirect),
-      .ic_flush_all_o   (ic_flush_all_o),
-      .tlb_flush_valid_o(tlb_flush_valid_o),
-      .tlb_flush_o      (tlb_flush_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .boot_pc_i           (boot_pc_i),
+      .w_i                 (w_q),
+      .csr_ctx_i           (csr_ctx_i),
+      .csr_req_o           (csr_req_o),
+      .csr_rdata_i         (csr_rdata_i),
+      .csr_illegal_i       (csr_illegal_i),
+      .csr_tlb_flush_i     (csr_tlb_flush_i),
+      .trap_req_o          (trap_req_o),
+      .trap_pc_i           (trap_pc_i),
+      .mret_o              (mret_o),
+      .sret_o              (sret_o),
+      .xret_pc_i           (xret_pc_i),
+      .irq_pending_i       (irq_pending_i),
+      .irq_cause_i         (irq_cause_i),
+      .wfi_wake_i          (wfi_wake_i),
+      .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .e3_performed_i      (e3_performed),
+      .park_i              (park_i),
+      .park_release_o      (park_release_o),
+      .div_older_pending_i (div_older_pending),
+      .spec_ctl_i          (spec_ctl_i),
+      .spec_allowed_i      (spec_allowed_i),
+      .cpf_free_i          (cpf_free_i),
+      .dq_room_i           (dq_room_i),
+      .dq_half_i           (dq_half_i),
+      .dq_three_quarter_i  (dq_three_quarter_i),
+      .replay_valid_i      (replay_valid_i),
+      .new_epoch_i         (new_epoch_i),
+      .append_tag_i        (append_tag_i),
+      .fail_external_i     (fail_external_i),
+      .fail_i              (fail_i),
+      .restart_pc_i        (fail_redirect_i.pc),
+      .restart_seq_i       (restart_seq_i),
+      .take_arf_o          (take_arf_o),
+      .take_cpf_o          (take_cpf_o),
+      .take_include_o      (take_include),
+      .start_o             (start_o),
+      .append_valid_o      (append_valid_o),
+      .append_new_o        (append_new_o),
+      .append_entry_o      (append_entry_o),
+      .scout_o             (scout_o),
+      .ahead_retire_o      (ahead_retire_o),
+      .behind_retire_o     (behind_retire_o),
+      .branch_fail_o       (branch_fail_o),
+      .replay_fault_o      (replay_fault_o),
+      .sq_retire_o         (sq_retire_o),
+      .rd_write_o          (rd_write),
+      .rd_value_o          (rd_value),
+      .rd_na_o             (rd_na),
+      .rd_tag_o            (rd_tag),
+      .merge_o             (merge),
+      .retire_o            (retire),
+      .record_o            (record),
+      .record_speculative_o(record_speculative),
+      .record_epoch_o      (record_epoch),
+      .trap_seq_o          (trap_seq),
+      .store_commit_o      (store_commit_o),
+      .retire_count_o      (retire_count_o),
+      .trap_o              (trap_info),
+      .trap_slot_o         (trap_slot),
+      .hold_o              (w_hold),
+      .keep_o              (w_keep),
+      .park_done_o         (w_park_done),
+      .flush_o             (retire_flush),
+      .flush_seq_o         (flush_seq),
+      .redirect_o          (w_redirect),
+      .ic_flush_all_o      (ic_flush_all_o),
+      .tlb_flush_valid_o   (tlb_flush_valid_o),
+      .tlb_flush_o         (tlb_flush_o)
   );
 
   assign lsu_flush_o = flush;
@@ -428,7 +751,9 @@ module mln_issue (
 
   always_comb begin
     redirect_o = w_redirect;
-    if (!w_redirect.valid && mispredict) begin
+    if (fail_i) begin
+      redirect_o = fail_redirect_i;
+    end else if (!w_redirect.valid && mispredict) begin
       redirect_o = '{
           valid: 1'b1,
           pc: exu_e1_next_pc_i[mispredict_slot],
@@ -438,76 +763,137 @@ module mln_issue (
     end
   end
 
+  // Records that end a block after a fail, and in-flight NA readers that hold
+  // a commit back
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_spec_records
+    assign record_valid_o[slot] = (record[slot] && !record_speculative[slot]) ||
+        (trap_info.valid && 1'(slot) == trap_slot);
+    assign record_seq_o[slot] = (trap_info.valid && 1'(slot) == trap_slot) ? trap_seq :
+        w_q[slot].seq;
+  end
+
+  always_comb begin
+    inflight_na_o = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      inflight_na_o = inflight_na_o ||
+          (take[slot] && !issue_behind && (operand_na[slot][0] || operand_na[slot][1])) ||
+          (e1_q[slot].valid && !e1_q[slot].behind && e1_na[slot]) ||
+          (e2_q[slot].valid && !e2_q[slot].behind && e2_na[slot]) ||
+          (e3_q[slot].valid && !e3_q[slot].behind && e3_na[slot]) ||
+          (w_q[slot].valid && !w_q[slot].behind && w_na[slot]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Divide tracking and completion
+  // ---------------------------------------------------------------------------
+
   logic [NumSlots-1:0] div_issue;
   logic [NumSlots-1:0] div_retire;
+  logic [NumSlots-1:0] div_drop;
   logic div_write_valid;
   logic div_write_port;
   logic [NumSlots-1:0] e1_div;
+  logic div_retire_slot;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_div
     assign div_issue[slot] = take[slot] && issue_uop[slot].unit == mln_pkg::UnitDiv &&
         !issue_uop[slot].exception.valid;
     assign div_retire[slot] = retire[slot] && w_q[slot].uop.unit == mln_pkg::UnitDiv;
+    assign div_drop[slot] = w_div[slot] && w_na[slot] && !retire[slot] && !w_keep[slot] && !flush;
     assign e1_div[slot] = e1_q[slot].valid && e1_q[slot].uop.unit == mln_pkg::UnitDiv &&
-        !e1_q[slot].uop.exception.valid;
+        !e1_q[slot].uop.exception.valid && !e1_na[slot];
   end
 
+  assign div_retire_slot = !div_retire[0];
   assign exu_div_send_o = advance && !flush && (e1_div[0] || (e1_div[1] && !kill_e1_slot1));
 
   mln_issue_scoreboard u_scoreboard (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .div_issue_i     (|div_issue),
-      .issue_rd_i      (issue_uop[div_issue[1]].rd),
-      .issue_rd_write_i(issue_uop[div_issue[1]].rd_write),
-      .kill_e1_i       (kill_e1_slot1 && e1_div[1]),
-      .flush_i         (flush),
-      .div_retire_i    (|div_retire),
-      .rsp_valid_i     (exu_div_rsp_valid_i),
-      .rsp_ready_o     (exu_div_rsp_ready_o),
-      .port_busy_i     (rd_write),
-      .write_valid_o   (div_write_valid),
-      .write_port_o    (div_write_port),
-      .outstanding_o   (div_outstanding),
-      .rd_o            (div_rd),
-      .rd_write_o      (div_rd_write),
-      .completing_o    (div_completing),
-      .divider_flush_o (exu_div_flush_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .div_issue_i         (|div_issue),
+      .issue_rd_i          (issue_uop[div_issue[1]].rd),
+      .issue_rd_write_i    (issue_uop[div_issue[1]].rd_write),
+      .issue_behind_i      (issue_behind),
+      .issue_tag_i         (replay_tag_i),
+      .kill_e1_i           (kill_e1_slot1 && e1_q[1].valid && e1_q[1].uop.unit == mln_pkg::UnitDiv),
+      .flush_i             (flush),
+      .drop_i              (|div_drop),
+      .div_retire_i        (|div_retire),
+      .retire_speculative_i(record_speculative[div_retire_slot]),
+      .retire_epoch_i      (record_epoch[div_retire_slot]),
+      .retire_seq_i        (w_q[div_retire_slot].seq),
+      .fail_i              (fail_i),
+      .fail_epochs_i       (spec_ctl_i.fail_epochs),
+      .rsp_valid_i         (exu_div_rsp_valid_i),
+      .rsp_ready_o         (exu_div_rsp_ready_o),
+      .port_busy_i         (rd_write | merge),
+      .write_valid_o       (div_write_valid),
+      .write_port_o        (div_write_port),
+      .outstanding_o       (div_outstanding),
+      .retired_o           (div_retired),
+      .rd_o                (div_rd),
+      .rd_write_o          (div_rd_write),
+      .behind_o            (div_behind),
+      .tag_o               (div_tag),
+      .seq_o               (div_seq),
+      .completing_o        (div_completing),
+      .divider_flush_o     (exu_div_flush_o)
   );
 
-  // Register file writes
+  // Register state writes: the ahead thread into the WRF, replays as merges
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      rf_write_valid_o[slot] = rd_write[slot];
-      rf_write_addr_o[slot]  = w_q[slot].uop.rd;
-      rf_write_data_o[slot]  = rd_value[slot];
+      rf_write_valid_o[slot]  = rd_write[slot];
+      rf_write_addr_o[slot]   = w_q[slot].uop.rd;
+      rf_write_data_o[slot]   = rd_value[slot];
+      rf_write_na_o[slot]     = rd_na[slot];
+      rf_write_tag_o[slot]    = rd_tag[slot];
+      rf_merge_valid_o[slot]  = merge[slot];
+      rf_merge_addr_o[slot]   = w_q[slot].uop.rd;
+      rf_merge_data_o[slot]   = rd_value[slot];
+      rf_merge_tag_o[slot]    = w_q[slot].tag;
+      rf_take_include_o[slot] = take_include[slot];
     end
-    if (div_write_valid) begin
-      rf_write_valid_o[div_write_port] = 1'b1;
-      rf_write_addr_o[div_write_port]  = div_rd;
-      rf_write_data_o[div_write_port]  = exu_div_result_i;
+    if (div_write_valid && !div_behind) begin
+      rf_write_valid_o[div_write_port]  = 1'b1;
+      rf_write_addr_o[div_write_port]   = div_rd;
+      rf_write_data_o[div_write_port]   = exu_div_result_i;
+      rf_write_na_o[div_write_port]     = 1'b0;
+      rf_take_include_o[div_write_port] = 1'b1;
+    end
+    if (div_write_valid && div_behind) begin
+      rf_merge_valid_o[div_write_port] = 1'b1;
+      rf_merge_addr_o[div_write_port]  = div_rd;
+      rf_merge_data_o[div_write_port]  = exu_div_result_i;
+      rf_merge_tag_o[div_write_port]   = div_tag;
     end
   end
 
-  // Trace
+  // ---------------------------------------------------------------------------
+  // Trace and events
+  // ---------------------------------------------------------------------------
+
   mln_issue_trace u_trace (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .w_entry_i     (w_q),
-      .retire_i      (retire),
+      .record_i      (record),
+      .speculative_i (record_speculative),
+      .epoch_i       (record_epoch),
       .rd_value_i    (rd_value),
       .trap_i        (trap_info),
       .trap_slot_i   (trap_slot),
+      .trap_seq_i    (trap_seq),
       .priv_i        (csr_ctx_i.priv),
       .div_complete_i(div_write_valid),
       .div_rd_i      (div_rd),
       .div_value_i   (exu_div_result_i),
+      .div_seq_i     (div_seq),
       .trace_retire_o(trace_retire_o),
       .trace_late_o  (trace_late_o)
   );
 
-  // Performance events
   always_comb begin
     hpm_o = '0;
     hpm_o[mln_pkg::HpmDualIssue] = mln_pkg::HpmIncrementWidth'(&take);
@@ -516,7 +902,12 @@ module mln_issue (
     hpm_o[mln_pkg::HpmBranchMispredict] = mln_pkg::HpmIncrementWidth'(mispredict);
   end
 
+  // ---------------------------------------------------------------------------
   // Stage registers
+  // ---------------------------------------------------------------------------
+
+  // While W holds, its registers are not final, so a held consumer keeps
+  // waiting for its W operand instead of taking it now
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       // E1
@@ -525,9 +916,11 @@ module mln_issue (
         e1_d[slot].valid = 1'b0;
       end else if (advance) begin
         e1_d[slot] = issued[slot];
-      end else begin
+      end else if (!w_hold) begin
         e1_d[slot].operand_a = e1_operand_a[slot];
         e1_d[slot].operand_b = e1_operand_b[slot];
+        e1_d[slot].na_a = e1_na_a[slot];
+        e1_d[slot].na_b = e1_na_b[slot];
         if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_a)) begin
           e1_d[slot].src_a = mln_pipe_pkg::OperandReady;
         end
@@ -545,6 +938,8 @@ module mln_issue (
         e2_d[slot].valid = e1_q[slot].valid && !(slot == 1 && kill_e1_slot1);
         e2_d[slot].operand_a = e1_operand_a[slot];
         e2_d[slot].operand_b = e1_operand_b[slot];
+        e2_d[slot].na_a = e1_na_a[slot];
+        e2_d[slot].na_b = e1_na_b[slot];
         if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_a)) begin
           e2_d[slot].src_a = mln_pipe_pkg::OperandReady;
         end
@@ -553,9 +948,12 @@ module mln_issue (
         end
         e2_d[slot].result  = exu_e1_result_i[slot];
         e2_d[slot].next_pc = exu_e1_next_pc_i[slot];
-      end else begin
+        e2_d[slot].mispredicted = e1_behind_mismatch[slot];
+      end else if (!w_hold) begin
         e2_d[slot].operand_a = e2_operand_a[slot];
         e2_d[slot].operand_b = e2_operand_b[slot];
+        e2_d[slot].na_a      = e2_na_a[slot];
+        e2_d[slot].na_b      = e2_na_b[slot];
         e2_d[slot].src_a     = mln_pipe_pkg::OperandReady;
         e2_d[slot].src_b     = mln_pipe_pkg::OperandReady;
       end
@@ -568,6 +966,8 @@ module mln_issue (
         e3_d[slot] = e2_q[slot];
         e3_d[slot].operand_a = e2_operand_a[slot];
         e3_d[slot].operand_b = e2_operand_b[slot];
+        e3_d[slot].na_a = e2_na_a[slot];
+        e3_d[slot].na_b = e2_na_b[slot];
         e3_d[slot].src_a = mln_pipe_pkg::OperandReady;
         e3_d[slot].src_b = mln_pipe_pkg::OperandReady;
         e3_d[slot].performed = 1'b0;
@@ -580,11 +980,19 @@ module mln_issue (
         e3_d[slot].performed = e3_q[slot].performed || lsu_irrevocable_i;
       end
 
-      // W
+      // W: a slot that has to wait stays, a slot that finished is cleared
+      // but keeps its payload for operands still to be picked up from it
       w_d[slot] = w_q[slot];
-      if (w_hold) begin
-        w_d[slot] = w_q[slot];
-      end else if (flush || !advance) begin
+      if (flush) begin
+        w_d[slot].valid = 1'b0;
+      end else if (w_hold) begin
+        w_d[slot].valid = w_keep[slot];
+        if (w_park_done[slot]) begin
+          w_d[slot].result = park_i.data;
+          w_d[slot].mem_exception = park_i.exception;
+          w_d[slot].deferred = 1'b0;
+        end
+      end else if (!advance) begin
         w_d[slot].valid = 1'b0;
       end else begin
         w_d[slot] = e3_q[slot];
@@ -596,6 +1004,13 @@ module mln_issue (
           w_d[slot].mem_wdata = lsu_rsp_i.mem_wdata;
           w_d[slot].performed     = e3_q[slot].performed || lsu_irrevocable_i ||
               e3_q[slot].uop.lsu_op inside {mln_pkg::LsuAmo, mln_pkg::LsuLr, mln_pkg::LsuSc};
+          w_d[slot].deferred = lsu_rsp_i.deferred;
+          w_d[slot].mshr_wait = lsu_rsp_i.mshr_wait;
+          w_d[slot].mshr_index = lsu_rsp_i.mshr_index;
+          w_d[slot].poisoned = lsu_rsp_i.poisoned;
+          w_d[slot].sq_full = lsu_rsp_i.sq_full;
+          w_d[slot].sq_index = lsu_rsp_i.sq_index;
+          w_d[slot].sq_age = lsu_rsp_i.sq_age;
         end else if (e3_q[slot].uop.unit == mln_pkg::UnitMul) begin
           w_d[slot].result = exu_mul_result_i;
         end
@@ -653,16 +1068,19 @@ module mln_issue (
   `MLN_ASSERT(slot1_behind_slot0_e3, e3_valid_q[1] |-> e3_valid_q[0], clk_i, rst_ni)
   `MLN_ASSERT(one_late_op, !(e2_q[0].valid && e2_q[0].late && e2_q[1].valid && e2_q[1].late),
               clk_i, rst_ni)
-  `MLN_ASSERT(hold_with_empty_pipe, w_hold |-> !(|e1_valid_q) && !(|e2_valid_q) && !(|e3_valid_q),
-              clk_i, rst_ni)
-  `MLN_ASSERT(take_legal, issue_take_o != 2'b10, clk_i, rst_ni)
+  `MLN_ASSERT(take_legal, take != 2'b10, clk_i, rst_ni)
   `MLN_ASSERT(take_valid,
-              (!issue_take_o[0] || issue_uop[0].valid) && (!issue_take_o[1] || issue_uop[1].valid),
+              (!take[0] || issue_uop[0].valid) && (!take[1] || issue_uop[1].valid),
               clk_i, rst_ni)
+  `MLN_ASSERT(replay_alone, replay_take_o |-> !take[1], clk_i, rst_ni)
+  `MLN_ASSERT(one_thread_per_stage, e1_valid_q[1] |-> e1_q[0].behind == e1_q[1].behind, clk_i,
+              rst_ni)
   `MLN_ASSERT(one_memory_op, !(mln_pipe_pkg::is_memory(
               issue_uop[0].unit, issue_uop[0].exception.valid) && mln_pipe_pkg::is_memory(
               issue_uop[1].unit, issue_uop[1].exception.valid) && take[1]), clk_i, rst_ni)
   `MLN_ASSERT(lsu_response_expected, lsu_rsp_i.valid |-> !lsu_stall_i, clk_i, rst_ni)
+  `MLN_ASSERT(no_na_without_speculation, !speculative && !take_arf_o |->
+              !(w_q[0].valid && !w_q[0].behind && w_na[0] && !w_q[0].deferred), clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_check
     `MLN_ASSERT(lsu_response_present,
                 e3_q[slot].valid && mln_pipe_pkg::is_memory(
@@ -674,9 +1092,11 @@ module mln_issue (
                 e3_q[slot].uop.unit == mln_pkg::UnitMul |-> exu_mul_valid_i,
                 clk_i, rst_ni)
     `MLN_ASSERT(div_waits_for_rd,
-                issue_take_o[slot] && div_outstanding && !div_completing &&
+                take[slot] && div_outstanding && !div_completing &&
                 issue_uop[slot].rd_write |-> issue_uop[slot].rd != div_rd,
                 clk_i, rst_ni)
+    `MLN_ASSERT(behind_never_na, w_q[slot].valid && w_q[slot].behind |->
+                !w_q[slot].na_a && !w_q[slot].na_b, clk_i, rst_ni)
   end
   `MLN_ASSERT(div_tag_matches,
               exu_div_rsp_valid_i && exu_div_rsp_ready_o |-> exu_div_tag_i == div_rd, clk_i, rst_ni)

@@ -2,8 +2,9 @@
 
 `include "mln_assert.svh"
 
-// Finds the youngest in-flight producer of the register and says whether its
-// value can be taken now, picked up later in E1 or E2, or not in time.
+// Finds the youngest in-flight producer of the register in the consumer's own
+// thread and says whether its value can be taken now, picked up later in E1 or
+// E2, or not in time. The value comes with its NA flag.
 module mln_issue_bypass (
     input logic clk_i,
     input logic rst_ni,
@@ -13,8 +14,11 @@ module mln_issue_bypass (
     input mln_pipe_pkg::producer_t producers_i[mln_pipe_pkg::NumProducers],
     input mln_pkg::xlen_t          values_i   [mln_pipe_pkg::NumProducers],
     input mln_pkg::xlen_t          rf_value_i,
+    input logic                    rf_na_i,
+    input logic                    behind_i,
 
     output mln_pkg::xlen_t             value_o,
+    output logic                       na_o,
     output mln_pipe_pkg::operand_src_e source_o,
     output logic                       ready_now_o,
     output logic                       ready_e1_o,
@@ -30,7 +34,7 @@ module mln_issue_bypass (
 
   for (genvar index = 0; index < mln_pipe_pkg::NumProducers; index++) begin : gen_match
     assign match[index] = rs_read_i && rs_i != '0 && producers_i[index].write &&
-        producers_i[index].rd == rs_i;
+        producers_i[index].rd == rs_i && producers_i[index].behind == behind_i;
   end
 
   // Youngest match
@@ -47,6 +51,7 @@ module mln_issue_bypass (
 
   always_comb begin
     value_o       = rf_value_i;
+    na_o          = rs_read_i && rs_i != '0 && rf_na_i;
     source_o      = mln_pipe_pkg::OperandReady;
     ready_now_o   = 1'b1;
     ready_e1_o    = 1'b1;
@@ -54,6 +59,7 @@ module mln_issue_bypass (
     memory_wait_o = 1'b0;
     if (found) begin
       value_o = values_i[selected];
+      na_o    = producers_i[selected].na;
       if (!producers_i[selected].ready) begin
         source_o      = producers_i[selected].source;
         ready_now_o   = 1'b0;

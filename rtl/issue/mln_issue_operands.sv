@@ -19,16 +19,25 @@ module mln_issue_operands (
     input mln_pkg::xlen_t e1_result_i  [mln_pipe_pkg::NumSlots],
     input mln_pkg::xlen_t late_result_i,
 
+    // Thread of the issuing pair, and the NA flags of the E1 and E2 results
+    // after their own operand pickup
+    input logic behind_i,
+    input logic e1_na_i[mln_pipe_pkg::NumSlots],
+    input logic e2_na_i[mln_pipe_pkg::NumSlots],
+
     input logic                div_outstanding_i,
     input mln_pkg::reg_index_t div_rd_i,
     input logic                div_rd_write_i,
     input logic                div_completing_i,
     input mln_pkg::xlen_t      div_result_i,
+    input logic                div_behind_i,
 
     output mln_pkg::reg_index_t [mln_pipe_pkg::NumReadPorts-1:0] rf_read_addr_o,
     input  mln_pkg::xlen_t      [mln_pipe_pkg::NumReadPorts-1:0] rf_read_data_i,
+    input  logic                [mln_pipe_pkg::NumReadPorts-1:0] rf_read_na_i,
 
     output mln_pkg::xlen_t             value_o      [mln_pipe_pkg::NumSlots][2],
+    output logic                       na_o         [mln_pipe_pkg::NumSlots][2],
     output mln_pipe_pkg::operand_src_e source_o     [mln_pipe_pkg::NumSlots][2],
     output logic                       ready_now_o  [mln_pipe_pkg::NumSlots],
     output logic                       ready_e1_o   [mln_pipe_pkg::NumSlots],
@@ -49,6 +58,7 @@ module mln_issue_operands (
   mln_pipe_pkg::pipe_entry_t in_flight[NumInFlight];
   mln_pkg::xlen_t in_flight_value[NumInFlight];
   logic in_flight_ready[NumInFlight];
+  logic in_flight_na[NumInFlight];
   mln_pipe_pkg::operand_src_e in_flight_source[NumInFlight];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_in_flight
@@ -63,6 +73,7 @@ module mln_issue_operands (
     // E1 holds early results, and a late consumer takes a late result from E3
     assign in_flight[slot] = e1_i[Index];
     assign in_flight_value[slot] = e1_result_i[Index];
+    assign in_flight_na[slot] = e1_na_i[Index];
     assign in_flight_ready[slot] = e1_i[Index].kind == mln_pipe_pkg::ResultEarly;
     assign in_flight_source[slot] =
         (e1_i[Index].kind == mln_pipe_pkg::ResultLate) ? FromE3 : mln_pipe_pkg::OperandReady;
@@ -70,6 +81,7 @@ module mln_issue_operands (
     // E2 results, load and multiply only for a late consumer from W
     assign in_flight[NumSlots+slot] = e2_i[Index];
     assign in_flight_value[NumSlots+slot] = e2_i[Index].late ? late_result_i : e2_i[Index].result;
+    assign in_flight_na[NumSlots+slot] = e2_na_i[Index];
     assign in_flight_ready[NumSlots+slot] =
         e2_i[Index].kind inside {mln_pipe_pkg::ResultEarly, mln_pipe_pkg::ResultLate};
     assign in_flight_source[NumSlots+slot] =
@@ -78,6 +90,7 @@ module mln_issue_operands (
     // E3 results, load and multiply picked up from W in E1
     assign in_flight[2*NumSlots+slot] = e3_i[Index];
     assign in_flight_value[2*NumSlots+slot] = e3_i[Index].result;
+    assign in_flight_na[2*NumSlots+slot] = mln_pipe_pkg::result_na(e3_i[Index]);
     assign in_flight_ready[2*NumSlots+slot] =
         e3_i[Index].kind inside {mln_pipe_pkg::ResultEarly, mln_pipe_pkg::ResultLate};
     assign in_flight_source[2*NumSlots+slot] =
@@ -86,6 +99,7 @@ module mln_issue_operands (
     // W results except CSR reads
     assign in_flight[3*NumSlots+slot] = w_i[Index];
     assign in_flight_value[3*NumSlots+slot] = w_i[Index].result;
+    assign in_flight_na[3*NumSlots+slot] = mln_pipe_pkg::result_na(w_i[Index]);
     assign in_flight_ready[3*NumSlots+slot] = w_i[Index].kind != mln_pipe_pkg::ResultNone;
     assign in_flight_source[3*NumSlots+slot] = mln_pipe_pkg::OperandReady;
   end
@@ -103,7 +117,9 @@ module mln_issue_operands (
         mln_pipe_pkg::OperandE2Cascade
         :
         mln_pipe_pkg::OperandReady,
-        memory: mln_pipe_pkg::is_memory(uop_i[0].unit, uop_i[0].exception.valid)
+        memory: mln_pipe_pkg::is_memory(uop_i[0].unit, uop_i[0].exception.valid),
+        behind: behind_i,
+        na: 1'b0
     };
     producer_values[mln_pipe_pkg::ProducerIssue] = '0;
 
@@ -128,7 +144,9 @@ module mln_issue_operands (
           mln_pipe_pkg::is_memory
           (
             in_flight[position].uop.unit, in_flight[position].uop.exception.valid
-          )
+          ),
+          behind: in_flight[position].behind,
+          na: in_flight_na[position]
       };
       producer_values[mln_pipe_pkg::ProducerInFlight+position] = in_flight_value[position];
     end
@@ -139,7 +157,9 @@ module mln_issue_operands (
         rd: div_rd_i,
         ready: div_completing_i,
         source: mln_pipe_pkg::OperandReady,
-        memory: 1'b0
+        memory: 1'b0,
+        behind: div_behind_i,
+        na: 1'b0
     };
     producer_values[mln_pipe_pkg::ProducerDivide] = div_result_i;
   end
@@ -171,7 +191,10 @@ module mln_issue_operands (
           .producers_i  (slot_producers[slot]),
           .values_i     (producer_values),
           .rf_value_i   (rf_read_data_i[2*slot+operand]),
+          .rf_na_i      (rf_read_na_i[2*slot+operand]),
+          .behind_i     (behind_i),
           .value_o      (value_o[slot][operand]),
+          .na_o         (na_o[slot][operand]),
           .source_o     (source_o[slot][operand]),
           .ready_now_o  (operand_now[slot][operand]),
           .ready_e1_o   (operand_e1[slot][operand]),

@@ -21,6 +21,7 @@ module mln_issue_pairing (
 
     input logic stop_i,
     input logic pipe_busy_i,
+    input logic serial_ok_i,
 
     // Divide in flight, from issue until its result is written
     input logic                div_outstanding_i,
@@ -63,7 +64,7 @@ module mln_issue_pairing (
 
     always_comb begin
       if (serializing[slot]) begin
-        operands_ok[slot] = ready_now_i[slot] && !pipe_busy_i;
+        operands_ok[slot] = ready_now_i[slot] && !pipe_busy_i && serial_ok_i;
       end else if (is_memory[slot]) begin
         operands_ok[slot] = ready_now_i[slot];
       end else if (is_alu[slot]) begin

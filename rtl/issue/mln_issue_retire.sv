@@ -1,11 +1,14 @@
-// W stage retire, traps, interrupts and system operations
+// W stage retire, defer, traps, interrupts and system operations
 
 `include "mln_assert.svh"
 
-// Retires the two W slots in order. The first exception or an interrupt turns
-// into one trap request to mln_priv and flushes everything younger. CSR
-// accesses and system ops are performed here, and every one that changes
-// state the front end depends on ends in a refetch of the next instruction.
+// Works through the two W slots in program order. Without speculation an
+// instruction retires or traps, and the first exception or an interrupt turns
+// into one trap request to mln_priv. With speculation an ahead-thread
+// instruction that read an NA operand, or a load still waiting for its miss,
+// defers into the DQ instead, and a replayed instruction merges its result.
+// Every decision here is made from the W registers, the parked-load state of
+// the LSU and the speculation control flops.
 module mln_issue_retire (
     input logic clk_i,
     input logic rst_ni,
@@ -32,41 +35,100 @@ module mln_issue_retire (
     input logic lsu_irrevocable_i,
     input logic e3_performed_i,
 
-    // Retire results
-    output logic                     [mln_pipe_pkg::NumSlots-1:0] retire_o,
+    // Parked load and older divides
+    input  mln_pkg::lsu_park_t park_i,
+    output logic               park_release_o,
+    input  logic               div_older_pending_i,
+
+    // Speculation control
+    input  mln_pkg::spec_ctl_t                 spec_ctl_i,
+    input  logic                               spec_allowed_i,
+    input  logic                               cpf_free_i,
+    input  logic                         [1:0] dq_room_i,
+    input  logic                               dq_half_i,
+    input  logic                               dq_three_quarter_i,
+    input  logic                               replay_valid_i,
+    input  mln_pkg::epoch_t                    new_epoch_i,
+    input  mln_pkg::na_tag_t             [1:0] append_tag_i,
+    input  logic                               fail_external_i,
+    input  logic                               fail_i,
+    input  mln_pkg::pc_t                       restart_pc_i,
+    input  mln_pkg::seq_t                      restart_seq_i,
+    output logic                               take_arf_o,
+    output logic                               take_cpf_o,
+    output logic                         [1:0] take_include_o,
+    output mln_spec_pkg::epoch_start_t         start_o,
+    output logic                         [1:0] append_valid_o,
+    output logic                         [1:0] append_new_o,
+    output mln_pkg::dq_entry_t           [1:0] append_entry_o,
+    output logic                               scout_o,
+    output logic                         [1:0] ahead_retire_o,
+    output logic                         [1:0] behind_retire_o,
+    output mln_spec_pkg::branch_fail_t         branch_fail_o,
+    output logic                               replay_fault_o,
+    output mln_pkg::sq_retire_t                sq_retire_o,
+
+    // Register writes: ahead thread into the WRF, replays as merges
     output logic                     [mln_pipe_pkg::NumSlots-1:0] rd_write_o,
     output mln_pkg::xlen_t           [mln_pipe_pkg::NumSlots-1:0] rd_value_o,
+    output logic                     [mln_pipe_pkg::NumSlots-1:0] rd_na_o,
+    output mln_pkg::na_tag_t         [mln_pipe_pkg::NumSlots-1:0] rd_tag_o,
+    output logic                     [mln_pipe_pkg::NumSlots-1:0] merge_o,
+
+    // Retire results
+    output logic                     [mln_pipe_pkg::NumSlots-1:0] retire_o,
+    output logic                     [mln_pipe_pkg::NumSlots-1:0] record_o,
+    output logic                     [mln_pipe_pkg::NumSlots-1:0] record_speculative_o,
+    output mln_pkg::epoch_t          [mln_pipe_pkg::NumSlots-1:0] record_epoch_o,
+    output mln_pkg::seq_t                                         trap_seq_o,
     output logic                                                  store_commit_o,
     output logic                     [                       1:0] retire_count_o,
     output mln_pipe_pkg::trap_info_t                              trap_o,
     output logic                                                  trap_slot_o,
-    output logic                                                  hold_o,
+
+    // W stage control: hold, keep a waiting slot, finish a parked load
+    output logic                                hold_o,
+    output logic [mln_pipe_pkg::NumSlots-1:0]   keep_o,
+    output logic [mln_pipe_pkg::NumSlots-1:0]   park_done_o,
 
     // Flush and redirect
     output logic                flush_o,
+    output mln_pkg::seq_t       flush_seq_o,
     output mln_pkg::redirect_t  redirect_o,
     output logic                ic_flush_all_o,
     output logic                tlb_flush_valid_o,
     output mln_pkg::tlb_flush_t tlb_flush_o
 );
 
+  import mln_pkg::*;
+
+  localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
   localparam int unsigned CsrUimmLsb = 15;
   localparam int unsigned CsrUimmWidth = 5;
 
-  mln_pkg::priv_e priv;
+  priv_e priv;
   logic unused_csr_ctx;
 
   assign priv = csr_ctx_i.priv;
   assign unused_csr_ctx = ^{csr_ctx_i.data_priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.fs, csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.pmp};
 
-  // Next PC to retire
+  // Next PC and sequence number of the ahead thread at W
   logic started_q;
-  mln_pkg::pc_t next_pc_q;
-  mln_pkg::pc_t next_pc_d;
-  mln_pkg::pc_t next_retire_pc;
+  pc_t next_pc_q;
+  pc_t next_pc_d;
+  pc_t next_retire_pc;
+  seq_t next_seq_q;
+  seq_t next_seq_d;
 
   assign next_retire_pc = started_q ? next_pc_q : boot_pc_i;
+
+  // Mode
+  logic speculative;
+  logic scout;
+
+  assign speculative = spec_ctl_i.mode != ModeNonSpeculative;
+  assign scout = spec_ctl_i.mode == ModeScout;
 
   // Slot classes
   logic w0_csr;
@@ -79,29 +141,58 @@ module mln_issue_retire (
   logic w0_sfence;
   logic w0_csr_write;
 
-  assign w0_csr = w_i[0].valid && !w_i[0].uop.exception.valid && w_i[0].uop.unit == mln_pkg::UnitCsr;
-  assign w0_sys = w_i[0].valid && !w_i[0].uop.exception.valid &&
-      w_i[0].uop.unit == mln_pkg::UnitSys;
+  assign w0_csr = w_i[0].valid && !w_i[0].uop.exception.valid && w_i[0].uop.unit == UnitCsr;
+  assign w0_sys = w_i[0].valid && !w_i[0].uop.exception.valid && w_i[0].uop.unit == UnitSys;
   assign w0_memory = w_i[0].valid && mln_pipe_pkg::is_memory(
       w_i[0].uop.unit, w_i[0].uop.exception.valid
   );
-  assign w0_mret = w0_sys && w_i[0].uop.sys_op == mln_pkg::SysMret;
-  assign w0_sret = w0_sys && w_i[0].uop.sys_op == mln_pkg::SysSret;
-  assign w0_wfi = w0_sys && w_i[0].uop.sys_op == mln_pkg::SysWfi;
-  assign w0_fence_i = w0_memory && w_i[0].uop.lsu_op == mln_pkg::LsuFenceI;
-  assign w0_sfence = w0_memory && w_i[0].uop.lsu_op == mln_pkg::LsuSfenceVma;
-  assign w0_csr_write = w_i[0].uop.csr_op == mln_pkg::CsrWrite ||
+  assign w0_mret = w0_sys && w_i[0].uop.sys_op == SysMret;
+  assign w0_sret = w0_sys && w_i[0].uop.sys_op == SysSret;
+  assign w0_wfi = w0_sys && w_i[0].uop.sys_op == SysWfi;
+  assign w0_fence_i = w0_memory && w_i[0].uop.lsu_op == LsuFenceI;
+  assign w0_sfence = w0_memory && w_i[0].uop.lsu_op == LsuSfenceVma;
+  assign w0_csr_write = w_i[0].uop.csr_op == CsrWrite ||
       w_i[0].uop.insn[CsrUimmLsb+:CsrUimmWidth] != '0;
 
-  // Interrupt
-  // Nothing that already performed an irrevocable access is cancelled, and a
-  // wfi retires first so that the trap returns behind it.
+  logic [NumSlots-1:0] valid;
+  logic [NumSlots-1:0] behind;
+  logic [NumSlots-1:0] memory;
+  logic [NumSlots-1:0] parked;
+  logic [NumSlots-1:0] mshr_held;
+  logic [NumSlots-1:0] na_read;
+  logic [NumSlots-1:0] is_store;
+  logic [NumSlots-1:0] is_branch;
+  mshr_index_t mshr_index[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_class
+    assign valid[slot] = w_i[slot].valid;
+    assign behind[slot] = w_i[slot].behind;
+    assign memory[slot] = mln_pipe_pkg::is_memory(w_i[slot].uop.unit, w_i[slot].uop.exception.valid);
+    // A load with an NA base, or a scout load, reports deferred but never parks
+    assign parked[slot] = memory[slot] && w_i[slot].deferred && !w_i[slot].na_a &&
+        !(scout && !behind[slot]);
+    assign mshr_held[slot] = w_i[slot].mshr_wait || park_i.mshr_held;
+    assign mshr_index[slot] = w_i[slot].mshr_wait ? w_i[slot].mshr_index : park_i.mshr_index;
+    assign na_read[slot] = w_i[slot].na_a || w_i[slot].na_b;
+    assign is_store[slot] = memory[slot] && w_i[slot].uop.lsu_op == LsuStore;
+    assign is_branch[slot] = w_i[slot].uop.unit == UnitBranch &&
+        (w_i[slot].uop.branch_op != BrJal);
+  end
+
+  // Interrupt, without speculation only. Nothing that already performed an
+  // irrevocable access is cancelled, and a wfi retires first so that the trap
+  // returns behind it.
   logic w_performed;
+  logic any_valid;
+  logic first_slot;
   logic take_irq;
 
-  assign w_performed = (w_i[0].valid && w_i[0].performed) || (w_i[1].valid && w_i[1].performed);
-  assign take_irq = irq_pending_i && (w_i[0].valid ? !w_performed && !w0_wfi :
-                                                 !lsu_irrevocable_i && !e3_performed_i);
+  assign any_valid = |valid;
+  assign first_slot = !valid[0];
+  assign w_performed = (valid[0] && w_i[0].performed) || (valid[1] && w_i[1].performed);
+  assign take_irq = irq_pending_i && !speculative &&
+      (any_valid ? !w_performed && !(valid[0] && w0_wfi) && !behind[first_slot] :
+                   !lsu_irrevocable_i && !e3_performed_i);
 
   // CSR access
   always_comb begin
@@ -110,53 +201,218 @@ module mln_issue_retire (
     csr_req_o.op = w_i[0].uop.csr_op;
     csr_req_o.addr = w_i[0].uop.csr_addr;
     csr_req_o.wdata = w_i[0].uop.csr_imm ?
-        mln_pkg::xlen_t'(w_i[0].uop.insn[CsrUimmLsb+:CsrUimmWidth]) : w_i[0].operand_a;
-    csr_req_o.read = w_i[0].uop.csr_op != mln_pkg::CsrWrite || w_i[0].uop.rd_write;
+        xlen_t'(w_i[0].uop.insn[CsrUimmLsb+:CsrUimmWidth]) : w_i[0].operand_a;
+    csr_req_o.read = w_i[0].uop.csr_op != CsrWrite || w_i[0].uop.rd_write;
     csr_req_o.write = w0_csr_write;
   end
 
   // Exceptions
-  mln_pkg::exception_t exception[mln_pipe_pkg::NumSlots];
+  exception_t exception[NumSlots];
 
-  for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_exception
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_exception
     logic illegal;
 
     always_comb begin
       illegal = 1'b0;
-      if (w_i[slot].uop.unit == mln_pkg::UnitSys) begin
+      if (w_i[slot].uop.unit == UnitSys) begin
         unique case (w_i[slot].uop.sys_op)
-          mln_pkg::SysMret: illegal = priv != mln_pkg::PrivM;
-          mln_pkg::SysSret:
-          illegal = priv == mln_pkg::PrivU || (priv == mln_pkg::PrivS && csr_ctx_i.tsr);
-          mln_pkg::SysWfi:
-          illegal = priv == mln_pkg::PrivU || (priv != mln_pkg::PrivM && csr_ctx_i.tw);
+          SysMret: illegal = priv != PrivM;
+          SysSret: illegal = priv == PrivU || (priv == PrivS && csr_ctx_i.tsr);
+          SysWfi:  illegal = priv == PrivU || (priv != PrivM && csr_ctx_i.tw);
           default: illegal = 1'b0;
         endcase
-      end else if (w_i[slot].uop.unit == mln_pkg::UnitLsu &&
-                   w_i[slot].uop.lsu_op == mln_pkg::LsuSfenceVma) begin
-        illegal = priv == mln_pkg::PrivU || (priv == mln_pkg::PrivS && csr_ctx_i.tvm);
-      end else if (w_i[slot].uop.unit == mln_pkg::UnitCsr) begin
+      end else if (w_i[slot].uop.unit == UnitLsu && w_i[slot].uop.lsu_op == LsuSfenceVma) begin
+        illegal = priv == PrivU || (priv == PrivS && csr_ctx_i.tvm);
+      end else if (w_i[slot].uop.unit == UnitCsr) begin
         illegal = (slot == 0) && csr_illegal_i;
       end
 
       exception[slot] = '0;
       if (w_i[slot].uop.exception.valid) begin
         exception[slot] = w_i[slot].uop.exception;
-      end else if (w_i[slot].uop.unit == mln_pkg::UnitLsu && w_i[slot].mem_exception.valid) begin
+      end else if (w_i[slot].uop.unit == UnitLsu && w_i[slot].mem_exception.valid) begin
         exception[slot] = w_i[slot].mem_exception;
       end else if (illegal) begin
         exception[slot].valid = 1'b1;
-        exception[slot].cause = mln_pkg::ExcIllegalInstr;
-        exception[slot].tval  = mln_pkg::xlen_t'(w_i[slot].uop.insn);
-      end else if (w_i[slot].uop.unit == mln_pkg::UnitSys &&
-                   w_i[slot].uop.sys_op == mln_pkg::SysEcall) begin
+        exception[slot].cause = ExcIllegalInstr;
+        exception[slot].tval  = xlen_t'(w_i[slot].uop.insn);
+      end else if (w_i[slot].uop.unit == UnitSys && w_i[slot].uop.sys_op == SysEcall) begin
         exception[slot].valid = 1'b1;
-        exception[slot].cause = mln_pkg::exc_cause_e'(5'(mln_pkg::ExcEcallU) + 5'(priv));
-      end else if (w_i[slot].uop.unit == mln_pkg::UnitSys &&
-                   w_i[slot].uop.sys_op == mln_pkg::SysEbreak) begin
+        exception[slot].cause = exc_cause_e'(5'(ExcEcallU) + 5'(priv));
+      end else if (w_i[slot].uop.unit == UnitSys && w_i[slot].uop.sys_op == SysEbreak) begin
         exception[slot].valid = 1'b1;
-        exception[slot].cause = mln_pkg::ExcBreakpoint;
+        exception[slot].cause = ExcBreakpoint;
         exception[slot].tval  = w_i[slot].uop.pc;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-slot decision, oldest first
+  // ---------------------------------------------------------------------------
+
+  logic wfi_wait;
+
+  assign wfi_wait = w0_wfi && !exception[0].valid && !wfi_wake_i;
+
+  logic [NumSlots-1:0] act_retire;
+  logic [NumSlots-1:0] act_defer;
+  logic [NumSlots-1:0] act_drop;
+  logic [NumSlots-1:0] act_trap;
+  logic [NumSlots-1:0] act_wait;
+  logic [NumSlots-1:0] act_squash;
+  logic [NumSlots-1:0] slot_speculative;
+  logic [NumSlots-1:0] slot_new_epoch;
+  logic [NumSlots-1:0] slot_silent;
+  logic take_arf;
+  logic take_cpf;
+  logic take_slot;
+  logic take_after;
+  logic scout_now;
+  logic branch_fail;
+  logic branch_fail_slot;
+  logic fault_fail;
+
+  always_comb begin
+    logic stopped;
+    logic spec_here;
+    logic new_here;
+    logic scout_here;
+    logic [1:0] appended_current;
+    logic poisoned_here;
+
+    act_retire = '0;
+    act_defer = '0;
+    act_drop = '0;
+    act_trap = '0;
+    act_wait = '0;
+    act_squash = '0;
+    slot_speculative = '0;
+    slot_new_epoch = '0;
+    slot_silent = '0;
+    take_arf = 1'b0;
+    take_cpf = 1'b0;
+    take_slot = 1'b0;
+    take_after = 1'b0;
+    scout_now = 1'b0;
+    branch_fail = 1'b0;
+    branch_fail_slot = 1'b0;
+    fault_fail = 1'b0;
+    appended_current = '0;
+
+    stopped = take_irq;
+    spec_here = speculative;
+    new_here = 1'b0;
+    scout_here = scout;
+
+    // The second checkpoint at three-quarters full goes in front of the pair
+    if (!stopped && !fail_external_i && cpf_free_i && dq_three_quarter_i && any_valid &&
+        !behind[first_slot] && !div_older_pending_i) begin
+      take_cpf = 1'b1;
+      take_slot = first_slot;
+      new_here = 1'b1;
+    end
+
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      poisoned_here = w_i[slot].poisoned || (memory[slot] && exception[slot].valid);
+      if (valid[slot] && !stopped && (behind[slot] || !fail_external_i)) begin
+        if (behind[slot]) begin
+          // Replay: a load that missed again waits for its fill, a fault fails
+          // every epoch, and a mispredicted branch retires and then fails
+          slot_speculative[slot] = 1'b1;
+          if (parked[slot]) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
+          end else if (w_i[slot].poisoned || exception[slot].valid) begin
+            fault_fail = 1'b1;
+            stopped = 1'b1;
+          end else begin
+            act_retire[slot] = 1'b1;
+            if (w_i[slot].mispredicted) begin
+              branch_fail = 1'b1;
+              branch_fail_slot = 1'(slot);
+              stopped = 1'b1;
+            end
+          end
+        end else if (!spec_here) begin
+          // Without speculation
+          if (parked[slot] && park_i.done) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
+          end else if (parked[slot]) begin
+            if (spec_allowed_i && mshr_held[slot] && !div_older_pending_i) begin
+              take_arf = 1'b1;
+              take_slot = 1'(slot);
+              spec_here = 1'b1;
+              new_here = 1'b1;
+              slot_speculative[slot] = 1'b1;
+              slot_new_epoch[slot] = 1'b1;
+              act_defer[slot] = 1'b1;
+            end else begin
+              act_wait[slot] = 1'b1;
+              stopped = 1'b1;
+            end
+          end else if (exception[slot].valid) begin
+            act_trap[slot] = 1'b1;
+            stopped = 1'b1;
+          end else if (slot == 0 && wfi_wait) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
+          end else begin
+            act_retire[slot] = 1'b1;
+          end
+        end else begin
+          // Ahead thread with speculation
+          slot_speculative[slot] = 1'b1;
+          slot_new_epoch[slot] = new_here;
+          slot_silent[slot] = scout_here;
+          if (scout_here && (na_read[slot] || w_i[slot].deferred || poisoned_here)) begin
+            act_drop[slot] = 1'b1;
+          end else if (parked[slot] && park_i.done) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
+          end else if (parked[slot] && !mshr_held[slot]) begin
+            // Every deferred miss must already be on the bus, so the load
+            // waits for an MSHR, unless replay can start first
+            if (replay_valid_i) begin
+              act_squash[slot] = 1'b1;
+            end else begin
+              act_wait[slot] = 1'b1;
+            end
+            stopped = 1'b1;
+          end else if (na_read[slot] || parked[slot] || poisoned_here) begin
+            if (scout_here) begin
+              act_drop[slot] = 1'b1;
+            end else if (!new_here && !dq_room_i[appended_current[0]]) begin
+              scout_now = 1'b1;
+              scout_here = 1'b1;
+              slot_silent[slot] = 1'b1;
+              act_drop[slot] = 1'b1;
+            end else begin
+              act_defer[slot] = 1'b1;
+              if (!new_here) begin
+                appended_current = {appended_current[0], 1'b1};
+              end
+              // The free checkpoint goes just after a deferred branch of low
+              // confidence, or any deferred branch once the DQ is half full
+              if (is_branch[slot] && cpf_free_i && !take_cpf && !take_arf &&
+                  !div_older_pending_i &&
+                  (w_i[slot].uop.pred.low_confidence || dq_half_i)) begin
+                take_cpf = 1'b1;
+                take_slot = 1'(slot);
+                take_after = 1'b1;
+                new_here = 1'b1;
+              end
+            end
+          end else if (is_store[slot] && w_i[slot].sq_full) begin
+            scout_now = 1'b1;
+            scout_here = 1'b1;
+            slot_silent[slot] = 1'b1;
+            act_drop[slot] = 1'b1;
+          end else begin
+            act_retire[slot] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -164,53 +420,193 @@ module mln_issue_retire (
   // Retire decision
   logic trap0;
   logic trap1;
-  logic wfi_wait;
   logic refetch;
   logic xret;
+  logic squash;
+  logic squash_slot;
 
-  assign wfi_wait = w0_wfi && !exception[0].valid && !wfi_wake_i;
-  assign trap0 = w_i[0].valid && !take_irq && exception[0].valid;
-  assign retire_o[0] = w_i[0].valid && !take_irq && !exception[0].valid && !wfi_wait;
-  assign trap1 = w_i[1].valid && retire_o[0] && exception[1].valid;
-  assign retire_o[1] = w_i[1].valid && retire_o[0] && !exception[1].valid;
-  assign hold_o = w_i[0].valid && !take_irq && wfi_wait;
+  assign trap0 = act_trap[0];
+  assign trap1 = act_trap[1];
+  assign retire_o = act_retire;
+  assign squash = |act_squash;
+  assign squash_slot = !act_squash[0];
 
-  assign xret = retire_o[0] && (w0_mret || w0_sret);
-  assign refetch = retire_o[0] && ((w0_csr && w0_csr_write) || w0_wfi || w0_fence_i || w0_sfence);
-  assign flush_o = take_irq || trap0 || trap1 || xret || refetch;
+  assign xret = act_retire[0] && (w0_mret || w0_sret);
+  assign refetch = act_retire[0] && ((w0_csr && w0_csr_write) || w0_wfi || w0_fence_i || w0_sfence);
+  assign flush_o = take_irq || trap0 || trap1 || xret || refetch || squash;
 
-  assign mret_o = retire_o[0] && w0_mret;
-  assign sret_o = retire_o[0] && w0_sret;
-  assign ic_flush_all_o = retire_o[0] && w0_fence_i;
+  assign mret_o = act_retire[0] && w0_mret;
+  assign sret_o = act_retire[0] && w0_sret;
+  assign ic_flush_all_o = act_retire[0] && w0_fence_i;
 
-  // Register writes, except divides
-  for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_write
-    assign rd_write_o[slot] = retire_o[slot] && w_i[slot].uop.rd_write &&
-        w_i[slot].uop.rd != '0 && w_i[slot].uop.unit != mln_pkg::UnitDiv;
+  // W control: a waiting slot stays, an older one that finished leaves
+  assign hold_o = |act_wait;
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_keep
+    assign keep_o[slot] = act_wait[slot];
+    assign park_done_o[slot] = act_wait[slot] && parked[slot] && park_i.done;
+  end
+
+  // Parked load leaves W: deferred, retired with its data, or flushed
+  logic [NumSlots-1:0] parked_leaves;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_park_release
+    assign parked_leaves[slot] = valid[slot] && parked[slot] && !act_wait[slot];
+  end
+
+  assign park_release_o = |parked_leaves;
+
+  // Register writes. A deferred jalr writes its link at once; every other
+  // deferred or dropped instruction marks its destination NA.
+  logic [NumSlots-1:0] writes_rd;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_write
+    logic link_now;
+
+    assign writes_rd[slot] = w_i[slot].uop.rd_write && w_i[slot].uop.rd != '0 &&
+        w_i[slot].uop.unit != UnitDiv;
+    assign link_now = act_defer[slot] && w_i[slot].uop.unit == UnitBranch && !parked[slot];
+    assign rd_write_o[slot] = writes_rd[slot] && !behind[slot] &&
+        (act_retire[slot] || act_defer[slot] || act_drop[slot]);
+    assign rd_na_o[slot] = (act_defer[slot] || act_drop[slot]) && !link_now;
+    assign rd_tag_o[slot] = append_tag_i[slot];
+    assign merge_o[slot] = writes_rd[slot] && behind[slot] && act_retire[slot];
   end
 
   assign rd_value_o[0] = w0_csr ? csr_rdata_i : w_i[0].result;
   assign rd_value_o[1] = w_i[1].result;
 
-  // Stores, SC and AMOs that wrote the store queue
-  assign store_commit_o = (retire_o[0] && mln_pipe_pkg::is_memory(
-      w_i[0].uop.unit, w_i[0].uop.exception.valid
-  ) && w_i[0].mem_write) || (retire_o[1] && mln_pipe_pkg::is_memory(
-      w_i[1].uop.unit, w_i[1].uop.exception.valid
-  ) && w_i[1].mem_write);
-  assign retire_count_o = {1'b0, retire_o[0]} + {1'b0, retire_o[1]};
+  // Checkpoints
+  logic [NumSlots-1:0] older_than_take;
+
+  assign older_than_take[0] = take_slot || take_after;
+  assign older_than_take[1] = take_slot && take_after;
+
+  assign take_arf_o = take_arf;
+  assign take_cpf_o = take_cpf;
+  assign take_include_o = older_than_take;
+
+  always_comb begin
+    pipe_entry_start(w_i[take_slot], take_after, start_o);
+  end
+
+  function automatic void pipe_entry_start(input mln_pipe_pkg::pipe_entry_t entry, input logic after,
+                                           output mln_spec_pkg::epoch_start_t start);
+    logic conditional;
+    pc_t predicted;
+    conditional = entry.uop.branch_op != BrJal && entry.uop.branch_op != BrJalr;
+    predicted = entry.uop.pred.taken ? entry.uop.pred.target :
+        mln_pipe_pkg::fallthrough(entry.uop.pc, entry.uop.compressed);
+    start = '0;
+    if (after) begin
+      start.pc = predicted;
+      start.seq = entry.seq + seq_t'(1);
+      start.history = conditional ?
+          {entry.uop.pred.history[GhistWidth-2:0], entry.uop.pred.taken} : entry.uop.pred.history;
+      start.ras_pointer = entry.uop.pred.ras_pointer;
+      start.after_branch = 1'b1;
+      start.branch_seq = entry.seq;
+    end else begin
+      start.pc = entry.uop.pc;
+      start.seq = entry.seq;
+      start.history = entry.uop.pred.history;
+      start.ras_pointer = entry.uop.pred.ras_pointer;
+    end
+  endfunction
+
+  // Deferred-queue entries
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_append
+    always_comb begin
+      append_entry_o[slot] = '0;
+      append_entry_o[slot].uop = w_i[slot].uop;
+      append_entry_o[slot].rs1_value = w_i[slot].operand_a;
+      append_entry_o[slot].rs2_value = w_i[slot].operand_b;
+      append_entry_o[slot].rs1_na = w_i[slot].na_a;
+      append_entry_o[slot].rs2_na = w_i[slot].na_b;
+      append_entry_o[slot].sq_index = w_i[slot].sq_index;
+      append_entry_o[slot].sq_age = w_i[slot].sq_age;
+      append_entry_o[slot].poisoned = w_i[slot].poisoned || (memory[slot] && exception[slot].valid);
+      append_entry_o[slot].poison_cause = exception[slot].cause;
+      append_entry_o[slot].seq = w_i[slot].seq;
+      append_entry_o[slot].mshr_wait = parked[slot] && mshr_held[slot];
+      append_entry_o[slot].mshr_index = mshr_index[slot];
+    end
+  end
+
+  // A slot with a lone defer is packed by speculation control
+  assign append_valid_o = act_defer;
+  assign append_new_o = slot_new_epoch;
+  assign scout_o = scout_now;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_count
+    assign ahead_retire_o[slot] = act_retire[slot] && !behind[slot] && slot_speculative[slot];
+    assign behind_retire_o[slot] = act_retire[slot] && behind[slot];
+  end
+
+  // Replayed branch fail
+  mln_pipe_pkg::pipe_entry_t fail_entry;
+  logic fail_taken;
+  logic fail_conditional;
+
+  assign fail_entry = w_i[branch_fail_slot];
+  assign fail_conditional = fail_entry.uop.branch_op != BrJal && fail_entry.uop.branch_op != BrJalr;
+  assign fail_taken = fail_entry.next_pc !=
+      mln_pipe_pkg::fallthrough(fail_entry.uop.pc, fail_entry.uop.compressed);
+
+  always_comb begin
+    branch_fail_o = '0;
+    branch_fail_o.valid = branch_fail;
+    branch_fail_o.seq = fail_entry.seq;
+    branch_fail_o.target = fail_entry.next_pc;
+    branch_fail_o.history = fail_conditional ?
+        {fail_entry.uop.pred.history[GhistWidth-2:0], fail_taken} : fail_entry.uop.pred.history;
+    branch_fail_o.ras_pointer = fail_entry.uop.pred.ras_pointer;
+  end
+
+  assign replay_fault_o = fault_fail;
+
+  // Records
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_record
+    assign record_o[slot] = (act_retire[slot] && !slot_silent[slot]) || act_trap[slot];
+    assign record_speculative_o[slot] = slot_speculative[slot];
+    assign record_epoch_o[slot] = behind[slot] ? spec_ctl_i.oldest_epoch :
+        !slot_speculative[slot] ? epoch_t'(0) :
+        slot_new_epoch[slot] ? new_epoch_i : spec_ctl_i.current_epoch;
+  end
+
+  // Stores at W are committed at once, or tagged with their epoch
+  logic store_slot;
+  logic [NumSlots-1:0] store_leaves;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_store
+    assign store_leaves[slot] = valid[slot] && !behind[slot] && is_store[slot] &&
+        (act_retire[slot] || act_defer[slot]) && !w_i[slot].poisoned && !exception[slot].valid &&
+        !w_i[slot].sq_full;
+  end
+
+  assign store_slot = !store_leaves[0];
+
+  always_comb begin
+    sq_retire_o = '0;
+    sq_retire_o.valid = |store_leaves;
+    sq_retire_o.speculative = slot_speculative[store_slot];
+    sq_retire_o.epoch = record_epoch_o[store_slot];
+  end
+
+  assign store_commit_o = sq_retire_o.valid && !sq_retire_o.speculative;
+  assign retire_count_o = 2'(act_retire[0] && !slot_speculative[0]) +
+      2'(act_retire[1] && !slot_speculative[1]);
 
   // TLB flush
   always_comb begin
     tlb_flush_valid_o = 1'b0;
     tlb_flush_o       = '0;
-    if (retire_o[0] && w0_sfence) begin
+    if (act_retire[0] && w0_sfence) begin
       tlb_flush_valid_o         = 1'b1;
       tlb_flush_o.all_addresses = w_i[0].uop.rs1 == '0;
       tlb_flush_o.all_asids     = w_i[0].uop.rs2 == '0;
-      tlb_flush_o.vpn           = w_i[0].operand_a[mln_pkg::PageOffsetWidth+:mln_pkg::VpnWidth];
-      tlb_flush_o.asid          = w_i[0].operand_b[mln_pkg::AsidWidth-1:0];
-    end else if (retire_o[0] && w0_csr && w0_csr_write && csr_tlb_flush_i) begin
+      tlb_flush_o.vpn           = w_i[0].operand_a[PageOffsetWidth+:VpnWidth];
+      tlb_flush_o.asid          = w_i[0].operand_b[AsidWidth-1:0];
+    end else if (act_retire[0] && w0_csr && w0_csr_write && csr_tlb_flush_i) begin
       tlb_flush_valid_o         = 1'b1;
       tlb_flush_o.all_addresses = 1'b1;
       tlb_flush_o.all_asids     = 1'b1;
@@ -221,6 +617,7 @@ module mln_issue_retire (
   always_comb begin
     trap_o      = '0;
     trap_slot_o = 1'b0;
+    trap_seq_o  = next_seq_q;
     if (take_irq) begin
       trap_o.valid        = 1'b1;
       trap_o.is_interrupt = 1'b1;
@@ -231,11 +628,13 @@ module mln_issue_retire (
       trap_o.cause = exception[0].cause;
       trap_o.tval  = exception[0].tval;
       trap_o.epc   = w_i[0].uop.pc;
+      trap_seq_o   = w_i[0].seq;
     end else if (trap1) begin
       trap_o.valid = 1'b1;
       trap_o.cause = exception[1].cause;
       trap_o.tval  = exception[1].tval;
       trap_o.epc   = w_i[1].uop.pc;
+      trap_seq_o   = w_i[1].seq;
       trap_slot_o  = 1'b1;
     end
   end
@@ -252,45 +651,95 @@ module mln_issue_retire (
   always_comb begin
     redirect_o = '0;
     if (trap_o.valid) begin
-      redirect_o = '{valid: 1'b1, pc: trap_pc_i, cause: mln_pkg::RedirectTrap, default: '0};
+      redirect_o = '{valid: 1'b1, pc: trap_pc_i, cause: RedirectTrap, default: '0};
     end else if (xret) begin
-      redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: mln_pkg::RedirectReturn, default: '0};
+      redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: RedirectReturn, default: '0};
     end else if (refetch) begin
-      redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: mln_pkg::RedirectRefetch, default: '0};
+      redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: RedirectRefetch, default: '0};
+    end else if (squash) begin
+      redirect_o = '{
+          valid: 1'b1,
+          pc: w_i[squash_slot].uop.pc,
+          cause: RedirectRefetch,
+          repair: 1'b1,
+          history: w_i[squash_slot].uop.pred.history,
+          ras_pointer: w_i[squash_slot].uop.pred.ras_pointer
+      };
     end
+  end
+
+  // Next PC and sequence number of the ahead thread. A deferred branch has no
+  // resolved next PC, so its prediction stands in.
+  logic [NumSlots-1:0] moves_on;
+  pc_t ahead_next_pc[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_moves
+    assign moves_on[slot] = !behind[slot] && (act_retire[slot] || act_defer[slot] || act_drop[slot]);
+    assign ahead_next_pc[slot] = (w_i[slot].uop.unit == UnitBranch && na_read[slot]) ?
+        (w_i[slot].uop.pred.taken ? w_i[slot].uop.pred.target :
+                                    mln_pipe_pkg::fallthrough(w_i[slot].uop.pc, w_i[slot].uop.compressed)) :
+        w_i[slot].next_pc;
   end
 
   always_comb begin
-    next_pc_d = next_retire_pc;
-    if (trap_o.valid) begin
-      next_pc_d = trap_pc_i;
-    end else if (retire_o[1]) begin
-      next_pc_d = w_i[1].next_pc;
+    next_pc_d  = next_retire_pc;
+    next_seq_d = next_seq_q;
+    if (fail_i) begin
+      next_pc_d  = restart_pc_i;
+      next_seq_d = restart_seq_i;
+    end else if (take_irq) begin
+      next_pc_d  = trap_pc_i;
+      next_seq_d = next_seq_q + seq_t'(1);
+    end else if (trap_o.valid) begin
+      next_pc_d  = trap_pc_i;
+      next_seq_d = trap_seq_o + seq_t'(1);
+    end else if (squash) begin
+      next_pc_d  = w_i[squash_slot].uop.pc;
+      next_seq_d = w_i[squash_slot].seq;
+    end else if (moves_on[1]) begin
+      next_pc_d  = ahead_next_pc[1];
+      next_seq_d = w_i[1].seq + seq_t'(1);
     end else if (xret) begin
-      next_pc_d = xret_pc_i;
-    end else if (retire_o[0]) begin
-      next_pc_d = w_i[0].next_pc;
+      next_pc_d  = xret_pc_i;
+      next_seq_d = w_i[0].seq + seq_t'(1);
+    end else if (moves_on[0]) begin
+      next_pc_d  = ahead_next_pc[0];
+      next_seq_d = w_i[0].seq + seq_t'(1);
     end
   end
+
+  assign flush_seq_o = next_seq_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q <= 1'b0;
-      next_pc_q <= '0;
+      started_q  <= 1'b0;
+      next_pc_q  <= '0;
+      next_seq_q <= '0;
     end else begin
-      started_q <= 1'b1;
-      next_pc_q <= next_pc_d;
+      started_q  <= 1'b1;
+      next_pc_q  <= next_pc_d;
+      next_seq_q <= next_seq_d;
     end
   end
 
-  `MLN_ASSERT(slot1_behind_slot0, w_i[1].valid |-> w_i[0].valid, clk_i, rst_ni)
-  `MLN_ASSERT(retire_in_program_order, w_i[0].valid |-> w_i[0].uop.pc == next_retire_pc, clk_i,
-              rst_ni)
+  logic unused_park;
+  assign unused_park = ^park_i.data;
+
   `MLN_ASSERT(serializing_in_slot0, w_i[1].valid |-> !mln_pipe_pkg::is_serializing(
                                     w_i[1].uop.exec_class, w_i[1].uop.exception.valid), clk_i,
               rst_ni)
   `MLN_ASSERT(one_trap, !(trap0 && trap1), clk_i, rst_ni)
-  `MLN_ASSERT(hold_alone, hold_o |-> !w_i[1].valid, clk_i, rst_ni)
+  `MLN_ASSERT(no_na_without_speculation,
+              !speculative && !take_arf |-> !(valid[0] && !behind[0] && na_read[0]), clk_i, rst_ni)
+  `MLN_ASSERT(no_trap_while_speculative, speculative |-> !trap_o.valid, clk_i, rst_ni)
+  `MLN_ASSERT(one_thread_at_w, valid[0] && valid[1] |-> behind[0] == behind[1], clk_i, rst_ni)
+  `MLN_ASSERT(one_take, !(take_arf && take_cpf), clk_i, rst_ni)
+  `MLN_ASSERT(hold_not_with_flush, hold_o |-> !flush_o, clk_i, rst_ni)
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_order_check
+    `MLN_ASSERT(retire_in_program_order,
+                valid[slot] && !behind[slot] && (slot == 0 || !valid[0]) |->
+                w_i[slot].uop.pc == next_retire_pc, clk_i, rst_ni)
+  end
   `MLN_ASSERT_KNOWN(flush_known, flush_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(trap_known, trap_req_o.valid, clk_i, rst_ni)
 

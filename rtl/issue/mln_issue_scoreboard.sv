@@ -5,7 +5,10 @@
 // One divide is in flight at a time. Its rd stays busy from issue until the
 // divider result is written, which happens only after the divide has retired
 // and only on a cycle when W leaves a register file write port free. A flush
-// drops the divide only while it has not retired.
+// drops the divide only while it has not retired, and a divide that read an
+// NA operand is never sent and is dropped when it defers at W. A retired
+// divide whose epoch fails still takes its result from the divider but does
+// not write it.
 module mln_issue_scoreboard (
     input logic clk_i,
     input logic rst_ni,
@@ -13,9 +16,17 @@ module mln_issue_scoreboard (
     input logic                div_issue_i,
     input mln_pkg::reg_index_t issue_rd_i,
     input logic                issue_rd_write_i,
+    input logic                issue_behind_i,
+    input mln_pkg::na_tag_t    issue_tag_i,
     input logic                kill_e1_i,
     input logic                flush_i,
+    input logic                drop_i,
     input logic                div_retire_i,
+    input logic                retire_speculative_i,
+    input mln_pkg::epoch_t     retire_epoch_i,
+    input mln_pkg::seq_t       retire_seq_i,
+    input logic                fail_i,
+    input mln_pkg::epoch_mask_t fail_epochs_i,
 
     // Divider response and the W write ports it may borrow
     input  logic                                   rsp_valid_i,
@@ -25,21 +36,36 @@ module mln_issue_scoreboard (
     output logic                                   write_port_o,
 
     output logic                outstanding_o,
+    output logic                retired_o,
     output mln_pkg::reg_index_t rd_o,
     output logic                rd_write_o,
+    output logic                behind_o,
+    output mln_pkg::na_tag_t    tag_o,
+    output mln_pkg::seq_t       seq_o,
     output logic                completing_o,
     output logic                divider_flush_o
 );
 
   logic outstanding_q;
   logic retired_q;
+  logic discard_q;
   mln_pkg::reg_index_t rd_q;
   logic rd_write_q;
+  logic behind_q;
+  mln_pkg::na_tag_t tag_q;
+  mln_pkg::seq_t seq_q;
+  logic speculative_q;
+  mln_pkg::epoch_t epoch_q;
   logic dropped;
+  logic discard;
 
   assign outstanding_o = outstanding_q;
+  assign retired_o = retired_q;
   assign rd_o = rd_q;
-  assign rd_write_o = rd_write_q && rd_q != '0;
+  assign rd_write_o = rd_write_q && rd_q != '0 && !discard_q;
+  assign behind_o = behind_q;
+  assign tag_o = tag_q;
+  assign seq_o = seq_q;
 
   // Completion
   assign rsp_ready_o = outstanding_q && retired_q && (!rd_write_o || !(&port_busy_i));
@@ -48,26 +74,45 @@ module mln_issue_scoreboard (
   assign write_port_o = !port_busy_i[1];
 
   // A retired divide always completes
-  assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i);
+  assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
   assign divider_flush_o = dropped && flush_i;
+  assign discard = fail_i && speculative_q && retired_q && fail_epochs_i[epoch_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q <= 1'b0;
       retired_q     <= 1'b0;
+      discard_q     <= 1'b0;
       rd_q          <= '0;
       rd_write_q    <= 1'b0;
+      behind_q      <= 1'b0;
+      tag_q         <= '0;
+      seq_q         <= '0;
+      speculative_q <= 1'b0;
+      epoch_q       <= '0;
     end else begin
       if (div_issue_i) begin
         outstanding_q <= 1'b1;
         retired_q     <= 1'b0;
+        discard_q     <= 1'b0;
         rd_q          <= issue_rd_i;
         rd_write_q    <= issue_rd_write_i;
+        behind_q      <= issue_behind_i;
+        tag_q         <= issue_tag_i;
       end else if (completing_o || dropped) begin
         outstanding_q <= 1'b0;
         retired_q     <= 1'b0;
-      end else if (div_retire_i) begin
-        retired_q <= 1'b1;
+        discard_q     <= 1'b0;
+      end else begin
+        if (div_retire_i) begin
+          retired_q     <= 1'b1;
+          speculative_q <= retire_speculative_i;
+          epoch_q       <= retire_epoch_i;
+          seq_q         <= retire_seq_i;
+        end
+        if (discard) begin
+          discard_q <= 1'b1;
+        end
       end
     end
   end
@@ -76,5 +121,6 @@ module mln_issue_scoreboard (
   `MLN_ASSERT(retire_outstanding, div_retire_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
   `MLN_ASSERT(response_expected, rsp_valid_i && retired_q |-> outstanding_q, clk_i, rst_ni)
   `MLN_ASSERT(no_flush_after_retire, divider_flush_o |-> !retired_q, clk_i, rst_ni)
+  `MLN_ASSERT(drop_before_retire, drop_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
 
 endmodule

@@ -1,4 +1,6 @@
 rtl/issue/mln_pipe_pkg.sv
+rtl/spec/mln_spec_pkg.sv
+rtl/regstate/mln_regstate.sv
 rtl/regstate/mln_regstate_int.sv
 rtl/exu/mln_exu.sv
 rtl/issue/mln_issue_bypass.sv

@@ -53,6 +53,24 @@ package mln_pipe_pkg;
     logic                mem_write;
     mln_pkg::xlen_t      mem_vaddr;
     mln_pkg::xlen_t      mem_wdata;
+
+    // Speculation: thread, program order, the DQ position of a replay, NA
+    // operands, and a replayed branch found mispredicted in E1
+    logic                behind;
+    mln_pkg::seq_t       seq;
+    mln_pkg::na_tag_t    tag;
+    logic                na_a;
+    logic                na_b;
+    logic                mispredicted;
+
+    // Load-store result registered into W
+    logic                 deferred;
+    logic                 mshr_wait;
+    mln_pkg::mshr_index_t mshr_index;
+    logic                 poisoned;
+    logic                 sq_full;
+    mln_pkg::sq_index_t   sq_index;
+    mln_pkg::sq_pointer_t sq_age;
   } pipe_entry_t;
 
   // An in-flight instruction as seen by the bypass select of one operand
@@ -62,6 +80,8 @@ package mln_pipe_pkg;
     logic                ready;
     operand_src_e        source;
     logic                memory;
+    logic                behind;
+    logic                na;
   } producer_t;
 
   // Outcome of the W stage for the trace
@@ -111,6 +131,12 @@ package mln_pipe_pkg;
       endcase
     end
     return kind;
+  endfunction
+
+  // The result of an in-flight entry is NA: an operand it read was NA, or it
+  // is a load that deferred
+  function automatic logic result_na(pipe_entry_t entry);
+    return entry.na_a || entry.na_b || entry.deferred;
   endfunction
 
   function automatic mln_pkg::pc_t fallthrough(mln_pkg::pc_t pc, logic compressed);

@@ -31,7 +31,7 @@ module mln_priv #(
     output logic                           irq_pending_o,
     output logic                     [4:0] irq_cause_o,
     output logic                           wfi_wake_o,
-    input  logic                     [1:0] retire_count_i,
+    input  mln_priv_pkg::instret_t         instret_i,
     input  mln_pkg::hpm_increments_t       hpm_i,
     input  logic                     [1:0] bus_error_i
 );
@@ -180,7 +180,7 @@ module mln_priv #(
       .priv_i        (priv),
       .mcounteren_i  (mcounteren),
       .scounteren_i  (scounteren),
-      .retire_count_i(retire_count_i),
+      .instret_i     (instret_i),
       .hpm_i         (hpm_i)
   );
 

@@ -2,10 +2,12 @@
 
 `include "mln_assert.svh"
 
-// mcycle counts every cycle, minstret the instructions retired, and each of
+// mcycle counts every cycle, minstret the committed instructions, and each of
 // mhpmcounter3..10 the increment of the event its mhpmevent selects. Counters
 // 11..31 and their events read zero. A CSR write to a counter replaces that
 // cycle's increment, and mcountinhibit stops a counter without blocking writes.
+// The event increments are registered first, because they come from every
+// unit of the core, so an hpm counter runs one cycle behind its event.
 module mln_priv_counters (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -19,7 +21,7 @@ module mln_priv_counters (
     input  mln_pkg::priv_e                      priv_i,
     input  mln_priv_pkg::counter_vector_t       mcounteren_i,
     input  mln_priv_pkg::counter_vector_t       scounteren_i,
-    input  logic                          [1:0] retire_count_i,
+    input  mln_priv_pkg::instret_t              instret_i,
     input  mln_pkg::hpm_increments_t            hpm_i
 );
 
@@ -117,10 +119,20 @@ module mln_priv_counters (
   // Event selection; HpmNone counts nothing whatever its increment slot holds
   logic [LastHpmCounter:FirstHpmCounter][HpmIncrementWidth-1:0] hpm_increment;
 
+  hpm_increments_t hpm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpm_q <= '0;
+    end else begin
+      hpm_q <= hpm_i;
+    end
+  end
+
   always_comb begin
     for (int i = FirstHpmCounter; i <= LastHpmCounter; i++) begin
       hpm_increment[i] = (hpm_event_q[i] == HpmNone) ? '0 :
-          hpm_i[hpm_event_q[i][HpmEventWidth-1:0]];
+          hpm_q[hpm_event_q[i][HpmEventWidth-1:0]];
     end
   end
 
@@ -139,7 +151,7 @@ module mln_priv_counters (
     if (write_counter && (index == CounterInstret)) begin
       minstret_d = csr_new;
     end else if (!inhibit_q[CounterInstret]) begin
-      minstret_d = minstret_q + XLen'(retire_count_i);
+      minstret_d = minstret_q + XLen'(instret_i);
     end else begin
       minstret_d = minstret_q;
     end
@@ -178,7 +190,6 @@ module mln_priv_counters (
   end
 
   // Invariants
-  `MLN_ASSERT(retire_count_legal, retire_count_i <= 2'd2, clk_i, rst_ni)
   `MLN_ASSERT(inhibit_legal, (inhibit_q & ~CountersImplemented) == '0, clk_i, rst_ni)
   `MLN_ASSERT(cycle_inhibited, inhibit_q[CounterCycle] && !write_counter |=> $stable(mcycle_q),
               clk_i, rst_ni)

@@ -5,6 +5,10 @@ package mln_priv_pkg;
   typedef logic [11:0] csr_addr_t;
 
   // Address fields: lowest privilege allowed, and read-only when both access bits are set
+  // Instructions added to minstret in one cycle: a whole epoch at its commit
+  localparam int unsigned InstretWidth = 20;
+  typedef logic [InstretWidth-1:0] instret_t;
+
   localparam int unsigned CsrPrivField = 8;
   localparam int unsigned CsrAccessField = 10;
   localparam logic [1:0] CsrAccessReadOnly = 2'b11;

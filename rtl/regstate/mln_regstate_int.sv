@@ -2,57 +2,80 @@
 
 `include "mln_assert.svh"
 
-// The integer working register file, built from flops so that the checkpoint
-// copies can later be taken in one cycle. x0 reads zero. When two write ports
-// hit one register in the same cycle, the higher-numbered port wins, because
-// W slot 1 is the younger instruction.
+// The integer side of the register state: 31 registers and x0, which reads
+// zero and is never NA. It is a module of its own so that it places and routes
+// apart from the FP side.
 module mln_regstate_int #(
-    parameter int unsigned NumReadPorts  = mln_pipe_pkg::NumReadPorts,
-    parameter int unsigned NumWritePorts = mln_pipe_pkg::NumWritePorts
+    parameter mln_pkg::cfg_t Cfg           = mln_pkg::CfgLarge,
+    parameter int unsigned   NumReadPorts  = mln_pipe_pkg::NumReadPorts,
+    parameter int unsigned   NumWritePorts = mln_pipe_pkg::NumWritePorts
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input  mln_pkg::reg_index_t [NumReadPorts-1:0] read_addr_i,
-    output mln_pkg::xlen_t      [NumReadPorts-1:0] read_data_o,
+    input  logic                                    read_behind_i,
+    input  mln_pkg::reg_index_t [ NumReadPorts-1:0] read_addr_i,
+    output mln_pkg::xlen_t      [ NumReadPorts-1:0] read_data_o,
+    output logic                [ NumReadPorts-1:0] read_na_o,
 
     input logic                [NumWritePorts-1:0] write_valid_i,
     input mln_pkg::reg_index_t [NumWritePorts-1:0] write_addr_i,
-    input mln_pkg::xlen_t      [NumWritePorts-1:0] write_data_i
+    input mln_pkg::xlen_t      [NumWritePorts-1:0] write_data_i,
+    input logic                [NumWritePorts-1:0] write_na_i,
+    input mln_pkg::na_tag_t    [NumWritePorts-1:0] write_tag_i,
+
+    input logic                [NumWritePorts-1:0] merge_valid_i,
+    input mln_pkg::reg_index_t [NumWritePorts-1:0] merge_addr_i,
+    input mln_pkg::xlen_t      [NumWritePorts-1:0] merge_data_i,
+    input mln_pkg::na_tag_t    [NumWritePorts-1:0] merge_tag_i,
+
+    input logic                     take_arf_i,
+    input logic                     take_cpf_i,
+    input logic [NumWritePorts-1:0] take_include_i,
+    input logic                     commit_i,
+    input logic                     restore_arf_i,
+    input logic                     restore_cpf_i,
+
+    output logic             [31:0] wrf_na_o,
+    output mln_pkg::na_tag_t [31:0] wrf_tag_o,
+    output logic             [31:0] cpf_na_o,
+    output mln_pkg::na_tag_t [31:0] cpf_tag_o
 );
 
-  localparam int unsigned NumRegisters = 32;
+  mln_regstate #(
+      .NumCheckpoints(Cfg.num_checkpoints),
+      .HasZero       (1'b1),
+      .NumReadPorts  (NumReadPorts),
+      .NumWritePorts (NumWritePorts),
+      .Width         (mln_pkg::XLen)
+  ) u_regstate (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_behind_i (read_behind_i),
+      .read_addr_i   (read_addr_i),
+      .read_data_o   (read_data_o),
+      .read_na_o     (read_na_o),
+      .write_valid_i (write_valid_i),
+      .write_addr_i  (write_addr_i),
+      .write_data_i  (write_data_i),
+      .write_na_i    (write_na_i),
+      .write_tag_i   (write_tag_i),
+      .merge_valid_i (merge_valid_i),
+      .merge_addr_i  (merge_addr_i),
+      .merge_data_i  (merge_data_i),
+      .merge_tag_i   (merge_tag_i),
+      .take_arf_i    (take_arf_i),
+      .take_cpf_i    (take_cpf_i),
+      .take_include_i(take_include_i),
+      .commit_i      (commit_i),
+      .restore_arf_i (restore_arf_i),
+      .restore_cpf_i (restore_cpf_i),
+      .wrf_na_o      (wrf_na_o),
+      .wrf_tag_o     (wrf_tag_o),
+      .cpf_na_o      (cpf_na_o),
+      .cpf_tag_o     (cpf_tag_o)
+  );
 
-  mln_pkg::xlen_t registers_q[1:NumRegisters-1];
-  mln_pkg::xlen_t [NumRegisters-1:0] read_table;
-
-  // Write ports
-  for (genvar index = 1; index < NumRegisters; index++) begin : gen_register
-    always_ff @(posedge clk_i) begin
-      for (int unsigned port = 0; port < NumWritePorts; port++) begin
-        if (write_valid_i[port] && write_addr_i[port] == mln_pkg::reg_index_t'(index)) begin
-          registers_q[index] <= write_data_i[port];
-        end
-      end
-    end
-  end
-
-  // Read ports
-  always_comb begin
-    read_table[0] = '0;
-    for (int unsigned index = 1; index < NumRegisters; index++) begin
-      read_table[index] = registers_q[index];
-    end
-  end
-
-  for (genvar port = 0; port < NumReadPorts; port++) begin : gen_read
-    assign read_data_o[port] = read_table[read_addr_i[port]];
-  end
-
-  `MLN_ASSERT_KNOWN(write_valid_known, write_valid_i, clk_i, rst_ni)
-  for (genvar port = 0; port < NumWritePorts; port++) begin : gen_write_check
-    `MLN_ASSERT(write_addr_known, write_valid_i[port] |-> !$isunknown(write_addr_i[port]), clk_i,
-                rst_ni)
-  end
+  `MLN_ASSERT(x0_never_na, !wrf_na_o[0] && !cpf_na_o[0], clk_i, rst_ni)
 
 endmodule

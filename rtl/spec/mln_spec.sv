@@ -60,10 +60,12 @@ module mln_spec #(
     output logic commit_copy_o,
 
     // Fail outcome for issue and fetch
+    output logic                        fail_external_o,
     output logic                        fail_o,
+    output mln_pkg::epoch_t             new_epoch_o,
     output mln_pkg::redirect_t          fail_redirect_o,
     output mln_pkg::seq_t               restart_seq_o,
-    output mln_spec_pkg::instret_t      commit_instret_o,
+    output mln_priv_pkg::instret_t      commit_instret_o,
     output mln_pkg::trace_event_t       trace_event_o,
     output mln_pkg::hpm_increments_t    hpm_o
 );
@@ -90,7 +92,7 @@ module mln_spec #(
   epoch_t oldest_q, oldest_d;
   epoch_t current_q, current_d;
   epoch_start_t start_q[NumEpochs];
-  instret_t instret_q[NumEpochs];
+  mln_priv_pkg::instret_t instret_q[NumEpochs];
   logic replaying_q, replaying_d;
   logic scout_q, scout_d;
   logic block_q, block_d;
@@ -131,6 +133,7 @@ module mln_spec #(
   epoch_t append_epoch[2];
 
   assign new_epoch = speculative ? ~current_q : oldest_q;
+  assign new_epoch_o = new_epoch;
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_append_epoch
     assign append_epoch[slot] = append_new_i[slot] ? new_epoch : current_q;
@@ -227,7 +230,7 @@ module mln_spec #(
   assign head_ready = head_present && !(head.mshr_wait && mshr_pending_i[head.mshr_index]);
   assign scout_oldest = scout_q && open_q[oldest_q] && !committable_q[oldest_q];
 
-  assign replay_valid_o = head_ready && !head.poisoned && !scout_oldest && !fail_o;
+  assign replay_valid_o = head_ready && !head.poisoned && !scout_oldest;
   assign replay_entry_o = head;
   assign replay_tag_o = '{dq: oldest_q, entry: dq_index_t'(dq_replay[oldest_q][IndexWidth-1:0])};
 
@@ -271,28 +274,55 @@ module mln_spec #(
       start_q[younger].after_branch && start_q[younger].branch_seq == branch_fail_i.seq;
   assign lsu_fail_epoch = lsu_fail_q.epoch;
 
+  // Fails found outside W come first, because a fail at W is decided from
+  // the slots that these stop
+  logic external_all;
+  logic external_young;
+  logic lsu_fail_taken;
+  fail_cause_e external_cause;
+
+  always_comb begin
+    external_all = 1'b0;
+    external_young = 1'b0;
+    external_cause = FailNone;
+    lsu_fail_taken = 1'b0;
+    if (speculative) begin
+      if (head_present && head.poisoned) begin
+        external_all   = 1'b1;
+        external_cause = FailPoison;
+      end else if (lsu_fail_q.valid && open_q[lsu_fail_epoch]) begin
+        external_young = two_open && lsu_fail_epoch == younger;
+        external_all   = !external_young;
+        external_cause = lsu_fail_q.cause;
+        lsu_fail_taken = 1'b1;
+      end else if (irq_q) begin
+        external_all   = 1'b1;
+        external_cause = FailInterrupt;
+      end else if (scout_oldest && (dq_replay_empty[oldest_q] || head_ready)) begin
+        external_all   = 1'b1;
+        external_cause = FailScout;
+      end
+    end
+  end
+
+  assign fail_external_o = external_all || external_young;
+
   always_comb begin
     fail_young = 1'b0;
     fail_all = 1'b0;
-    fail_cause = FailNone;
+    fail_cause = external_cause;
     if (speculative) begin
-      if (replay_fault_i || (head_present && head.poisoned)) begin
+      if (replay_fault_i) begin
         fail_all   = 1'b1;
         fail_cause = FailPoison;
+      end else if (external_all) begin
+        fail_all = 1'b1;
       end else if (branch_fail_i.valid) begin
         fail_young = branch_young_only;
         fail_all   = !branch_young_only;
         fail_cause = branch_young_only ? FailMispredictYoung : FailMispredictAll;
-      end else if (lsu_fail_q.valid && open_q[lsu_fail_epoch]) begin
-        fail_young = two_open && lsu_fail_epoch == younger;
-        fail_all   = !fail_young;
-        fail_cause = lsu_fail_q.cause;
-      end else if (irq_q) begin
-        fail_all   = 1'b1;
-        fail_cause = FailInterrupt;
-      end else if (scout_oldest && (dq_replay_empty[oldest_q] || head_ready)) begin
-        fail_all   = 1'b1;
-        fail_cause = FailScout;
+      end else begin
+        fail_young = external_young;
       end
     end
   end
@@ -398,18 +428,18 @@ module mln_spec #(
   end
 
   // Instructions retired per epoch, added to minstret at commit
-  instret_t instret_next[NumEpochs];
-  instret_t commit_instret_q;
+  mln_priv_pkg::instret_t instret_next[NumEpochs];
+  mln_priv_pkg::instret_t commit_instret_q;
 
   for (genvar epoch = 0; epoch < NumEpochs; epoch++) begin : gen_instret
     always_comb begin
       instret_next[epoch] = instret_q[epoch];
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (ahead_retire_i[slot] && append_epoch[slot] == epoch_t'(epoch)) begin
-          instret_next[epoch] = instret_next[epoch] + instret_t'(1);
+          instret_next[epoch] = instret_next[epoch] + mln_priv_pkg::instret_t'(1);
         end
         if (behind_retire_i[slot] && oldest_q == epoch_t'(epoch)) begin
-          instret_next[epoch] = instret_next[epoch] + instret_t'(1);
+          instret_next[epoch] = instret_next[epoch] + mln_priv_pkg::instret_t'(1);
         end
       end
     end
@@ -420,12 +450,11 @@ module mln_spec #(
   spec_fail_req_t lsu_fail_d;
 
   always_comb begin
-    lsu_fail_d = lsu_fail_q;
-    if (lsu_fail_i.valid && (!lsu_fail_q.valid || lsu_fail_i.epoch == oldest_q)) begin
+    lsu_fail_d = lsu_fail_taken ? '0 : lsu_fail_q;
+    if (lsu_fail_i.valid && (!lsu_fail_d.valid || lsu_fail_i.epoch == oldest_q)) begin
       lsu_fail_d = lsu_fail_i;
     end
-    if (fail_all || (fail_young && lsu_fail_d.epoch == younger) ||
-        (lsu_fail_q.valid && fail_cause == lsu_fail_q.cause && !lsu_fail_i.valid)) begin
+    if (fail_all || (fail_young && lsu_fail_d.epoch == younger)) begin
       lsu_fail_d = '0;
     end
   end

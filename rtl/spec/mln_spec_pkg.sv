@@ -29,7 +29,5 @@ package mln_spec_pkg;
     mln_pkg::seq_t seq;
   } branch_resolve_t;
 
-  localparam int unsigned InstretWidth = 20;
-  typedef logic [InstretWidth-1:0] instret_t;
 
 endpackage

@@ -1,4 +1,6 @@
-// Integer pipeline as mln_core wires it: issue, execution units, register file
+// Integer pipeline as mln_core wires it: issue, execution units, register
+// state. Speculation control is held non-speculative and the LSU never parks a
+// load, so the harness runs the pipeline with speculation off.
 
 module mln_pipe_harness (
     input logic clk_i,
@@ -50,11 +52,23 @@ module mln_pipe_harness (
 
   localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
 
+  logic rf_read_behind;
   mln_pkg::reg_index_t [mln_pipe_pkg::NumReadPorts-1:0] rf_read_addr;
   mln_pkg::xlen_t [mln_pipe_pkg::NumReadPorts-1:0] rf_read_data;
+  logic [mln_pipe_pkg::NumReadPorts-1:0] rf_read_na;
   logic [mln_pipe_pkg::NumWritePorts-1:0] rf_write_valid;
   mln_pkg::reg_index_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_addr;
   mln_pkg::xlen_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_data;
+  logic [mln_pipe_pkg::NumWritePorts-1:0] rf_write_na;
+  mln_pkg::na_tag_t [mln_pipe_pkg::NumWritePorts-1:0] rf_write_tag;
+  logic [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_valid;
+  mln_pkg::reg_index_t [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_addr;
+  mln_pkg::xlen_t [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_data;
+  mln_pkg::na_tag_t [mln_pipe_pkg::NumWritePorts-1:0] rf_merge_tag;
+  logic [mln_pipe_pkg::NumWritePorts-1:0] rf_take_include;
+  logic take_arf;
+  logic take_cpf;
+  logic exu_e1_train[NumSlots];
 
   logic exu_hold;
   mln_pipe_pkg::pipe_entry_t exu_e1_entry[NumSlots];
@@ -87,11 +101,52 @@ module mln_pipe_harness (
       .issue_take_o        (issue_take_o),
       .decode_flush_o      (decode_flush_o),
       .redirect_o          (redirect_o),
+      .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),
+      .rf_read_na_i        (rf_read_na),
       .rf_write_valid_o    (rf_write_valid),
       .rf_write_addr_o     (rf_write_addr),
       .rf_write_data_o     (rf_write_data),
+      .rf_write_na_o       (rf_write_na),
+      .rf_write_tag_o      (rf_write_tag),
+      .rf_merge_valid_o    (rf_merge_valid),
+      .rf_merge_addr_o     (rf_merge_addr),
+      .rf_merge_data_o     (rf_merge_data),
+      .rf_merge_tag_o      (rf_merge_tag),
+      .rf_take_include_o   (rf_take_include),
+      .spec_ctl_i          ('0),
+      .spec_allowed_i      (1'b0),
+      .ahead_stop_i        (1'b0),
+      .cpf_free_i          (1'b0),
+      .dq_room_i           (2'b00),
+      .dq_half_i           (1'b0),
+      .dq_three_quarter_i  (1'b0),
+      .new_epoch_i         ('0),
+      .append_tag_i        ('0),
+      .fail_external_i     (1'b0),
+      .fail_i              (1'b0),
+      .fail_redirect_i     ('0),
+      .restart_seq_i       ('0),
+      .replay_valid_i      (1'b0),
+      .replay_entry_i      ('0),
+      .replay_tag_i        ('0),
+      .replay_take_o       (),
+      .take_arf_o          (take_arf),
+      .take_cpf_o          (take_cpf),
+      .start_o             (),
+      .append_valid_o      (),
+      .append_new_o        (),
+      .append_entry_o      (),
+      .scout_o             (),
+      .ahead_retire_o      (),
+      .behind_retire_o     (),
+      .record_valid_o      (),
+      .record_seq_o        (),
+      .inflight_na_o       (),
+      .branch_fail_o       (),
+      .branch_resolve_o    (),
+      .replay_fault_o      (),
       .exu_hold_o          (exu_hold),
       .exu_e1_entry_o      (exu_e1_entry),
       .exu_e1_operand_a_o  (exu_e1_operand_a),
@@ -100,6 +155,7 @@ module mln_pipe_harness (
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
+      .exu_e1_train_o      (exu_e1_train),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
       .exu_late_operand_a_o(exu_late_operand_a),
@@ -121,8 +177,11 @@ module mln_pipe_harness (
       .lsu_rsp_i           (lsu_rsp_i),
       .lsu_oldest_o        (lsu_oldest_o),
       .store_commit_o      (store_commit_o),
+      .sq_retire_o         (),
       .lsu_flush_o         (lsu_flush_o),
       .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .park_i              ('0),
+      .park_release_o      (),
       .csr_ctx_i           (csr_ctx_i),
       .csr_req_o           (csr_req_o),
       .csr_rdata_i         (csr_rdata_i),
@@ -158,6 +217,7 @@ module mln_pipe_harness (
       .e1_mispredict_o (exu_e1_mispredict),
       .e1_next_pc_o    (exu_e1_next_pc),
       .bp_update_o     (bp_update_o),
+      .e1_train_i      (exu_e1_train),
       .late_op_i       (exu_late_op),
       .late_word_i     (exu_late_word),
       .late_operand_a_i(exu_late_operand_a),
@@ -175,13 +235,31 @@ module mln_pipe_harness (
   );
 
   mln_regstate_int u_regstate_int (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .read_addr_i  (rf_read_addr),
-      .read_data_o  (rf_read_data),
-      .write_valid_i(rf_write_valid),
-      .write_addr_i (rf_write_addr),
-      .write_data_i (rf_write_data)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .read_behind_i (rf_read_behind),
+      .read_addr_i   (rf_read_addr),
+      .read_data_o   (rf_read_data),
+      .read_na_o     (rf_read_na),
+      .write_valid_i (rf_write_valid),
+      .write_addr_i  (rf_write_addr),
+      .write_data_i  (rf_write_data),
+      .write_na_i    (rf_write_na),
+      .write_tag_i   (rf_write_tag),
+      .merge_valid_i (rf_merge_valid),
+      .merge_addr_i  (rf_merge_addr),
+      .merge_data_i  (rf_merge_data),
+      .merge_tag_i   (rf_merge_tag),
+      .take_arf_i    (take_arf),
+      .take_cpf_i    (take_cpf),
+      .take_include_i(rf_take_include),
+      .commit_i      (1'b0),
+      .restore_arf_i (1'b0),
+      .restore_cpf_i (1'b0),
+      .wrf_na_o      (),
+      .wrf_tag_o     (),
+      .cpf_na_o      (),
+      .cpf_tag_o     ()
   );
 
 endmodule

@@ -1068,7 +1068,7 @@ module mln_pipe_tb;
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
-      .retire_count_i (retire_count),
+      .instret_i      (mln_priv_pkg::instret_t'(retire_count)),
       .hpm_i          (hpm),
       .bus_error_i    (2'b00)
   );
