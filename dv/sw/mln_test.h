@@ -15,6 +15,11 @@
 // Unmapped in the testbench and in QEMU's virt machine, so both fault
 #define MLN_ERROR_ADDR      0x88000000
 
+// Speculation programs: the line that aimed snoops target (+snoop_line), and the UART line-status register,
+// whose uncached reads the testbench counts
+#define MLN_SNOOP_LINE      0x80710000
+#define MLN_UART_LSR        (MLN_UART_TX + 5)
+
 // Test finisher codes
 #define MLN_FINISH_PASS     0x5555
 #define MLN_FINISH_FAIL     0x3333
@@ -129,6 +134,24 @@
     li      a0, \code
     j       mln_fail_exit
 .Lmln_ok\@:
+.endm
+
+// One 8-byte value at the start of each of count 64-byte lines, drawn from a linear congruential sequence;
+// the lines are cold when the program starts
+.macro mln_cold_lines count, seed
+    .set .Lmln_value\@, \seed
+    .rept \count
+    .dword .Lmln_value\@
+    .skip 56
+    .set .Lmln_value\@, (.Lmln_value\@ * 1103515245 + 12345) & 0x7fffffff
+    .endr
+.endm
+
+// Spin for the count in reg, which ends at zero
+.macro mln_spin reg
+.Lmln_spin\@:
+    addi    \reg, \reg, -1
+    bnez    \reg, .Lmln_spin\@
 .endm
 
 .macro mln_putc char
