@@ -1,4 +1,5 @@
-// Four independent loads per iteration, each to a line never touched before (DRAM-bound kernel)
+// Four independent loads per iteration, each to a line never touched before (DRAM-bound kernel). Counter
+// values are read into s2 to s5 and s8 to s11, which nothing reads afterwards.
 #include "mln_test.h"
 
 #ifndef ITERATIONS
@@ -16,6 +17,14 @@ main:
     li      a5, 0
     li      a6, 0
     li      a7, 0
+
+    // MSHRs busy summed per cycle, and cycles with a miss outstanding (hpm events 17 and 18)
+    li      t0, 17
+    csrw    mhpmevent3, t0
+    li      t0, 18
+    csrw    mhpmevent4, t0
+    csrr    s2, mhpmcounter3
+    csrr    s3, mhpmcounter4
     csrr    s8, mcycle
     csrr    s9, minstret
 
@@ -35,6 +44,8 @@ main:
 
     csrr    s10, mcycle
     csrr    s11, minstret
+    csrr    s4, mhpmcounter3
+    csrr    s5, mhpmcounter4
 
     // RAM outside the image reads as zero
     or      a4, a4, a5

@@ -1,4 +1,5 @@
-// Branches on data from missing loads, taken at random (deferred-mispredict kernel)
+// Branches on data from missing loads, taken at random (deferred-mispredict kernel). Counter values are
+// read into a3 to a7, s5 to s11, which nothing reads afterwards.
 #include "mln_test.h"
 
 #define COUNT 1024
@@ -12,6 +13,21 @@ main:
     li      s2, 0
     li      s3, 0
     li      s4, 0
+
+    // Deferred-mispredict redirect latency and count, restarting at the checkpoint after the branch
+    // (hpm events 19 and 20) and at the committed PC (21 and 22)
+    li      t0, 19
+    csrw    mhpmevent3, t0
+    li      t0, 20
+    csrw    mhpmevent4, t0
+    li      t0, 21
+    csrw    mhpmevent5, t0
+    li      t0, 22
+    csrw    mhpmevent6, t0
+    csrr    a3, mhpmcounter3
+    csrr    a4, mhpmcounter4
+    csrr    a5, mhpmcounter5
+    csrr    a6, mhpmcounter6
     csrr    s8, mcycle
     csrr    s9, minstret
 
@@ -38,6 +54,10 @@ main:
 
     csrr    s10, mcycle
     csrr    s11, minstret
+    csrr    a7, mhpmcounter3
+    csrr    s5, mhpmcounter4
+    csrr    s6, mhpmcounter5
+    csrr    s7, mhpmcounter6
 
     add     a0, s2, s3
     mln_check a0, COUNT, 1
