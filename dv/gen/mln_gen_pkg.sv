@@ -555,6 +555,9 @@ package mln_gen_pkg;
 
     int unsigned function_cost[$];
 
+    // Loads at the miss pointer, each to a line not touched before
+    int unsigned missing_loads;
+
     function new(mln_gen_random random, mln_gen_knobs knobs);
       this.random = random;
       this.knobs = knobs;
@@ -911,6 +914,7 @@ package mln_gen_pkg;
           state.store(kind < 3 ? "sd" : "sb", state.pool(), RegMissPointer, kind < 3 ? offset & ~7 : offset);
         end else begin
           state.load(load_ops[kind], rd, RegMissPointer, offset);
+          state.missing_loads += iterations;
           if (state.random.chance(30)) state.r("add", state.pool_except(rd), rd, state.pool());
         end
         state.r("add", RegMissPointer, RegMissPointer, RegScratch2);
@@ -1471,6 +1475,7 @@ package mln_gen_pkg;
     static function void emit(mln_gen_context state, int unsigned rd);
       int unsigned offset = state.random.below(8) * 8;
       state.load("ld", rd, RegMissPointer, offset);
+      state.missing_loads += state.repeat_factor;
       state.li(RegScratch2, state.knobs.miss_stride);
       state.r("add", RegMissPointer, RegMissPointer, RegScratch2);
     endfunction
@@ -1704,12 +1709,17 @@ package mln_gen_pkg;
 
       build_functions();
       build_setup();
-      while (state.dynamic < knobs.target_instructions) begin
+      while (state.dynamic < knobs.target_instructions || state.missing_loads < minimum_missing_loads()) begin
         category_e category = pick_category();
         sequences[category].build(state);
       end
       build_finish();
       return 1'b1;
+    endfunction
+
+    // The defer profile touches more lines than the large L1D holds (512)
+    function int unsigned minimum_missing_loads();
+      return (profile == ProfileDefer) ? 640 : 0;
     endfunction
 
     function category_e pick_category();
@@ -1858,6 +1868,8 @@ package mln_gen_pkg;
       $fdisplay(file, "// Generated program, profile %s, seed %0d", profile_name(profile), seed);
       $fdisplay(file, "// about %0d instructions, %0d traps to M and %0d to S",
                 state.dynamic, state.machine_traps, state.supervisor_traps);
+      if (profile == ProfileDefer || profile == ProfileSerial)
+        $fdisplay(file, "// %0d loads at the miss pointer, which moves on by the miss stride after each", state.missing_loads);
       $fdisplay(file, "#include \"mln_test.h\"");
       $fdisplay(file, "");
       $fdisplay(file, "    .text");
