@@ -27,5 +27,5 @@ mutant-top-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_TOP_CASES:%=$(SW_BUILD)
 
 mutant-top: mutant-top-build
 	@for name in $(MUTANT_TOP_CASES); do \
-	  $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 || exit 1; \
+	  $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=off || exit 1; \
 	done

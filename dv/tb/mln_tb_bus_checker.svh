@@ -58,6 +58,7 @@ class mln_tb_bus_checker;
   int unsigned writebacks;
   int unsigned ad_updates;
   int unsigned snoops_acknowledged;
+  int unsigned uncached_reads[paddr_t];
   int unsigned io_matched;
 
   function new(mln_tb_options options);
@@ -84,6 +85,7 @@ class mln_tb_bus_checker;
     held.delete();
     invalidated.delete();
     snoops.delete();
+    uncached_reads.delete();
   endfunction
 
   local function void fail(string message);
@@ -161,6 +163,8 @@ class mln_tb_bus_checker;
         fail($sformatf("AR single beat of size %0d at unaligned or wide address %h", ar.size, ar.addr));
       if (ar.cache != 4'b0000) fail($sformatf("AR uncached read with cache %b", ar.cache));
       if (ar.user[0]) fail("AR uncached read asks for a unique copy");
+      if (uncached_reads.exists(ar.addr)) uncached_reads[ar.addr]++;
+      else uncached_reads[ar.addr] = 1;
     end else fail($sformatf("AR burst shape: len %0d at %h", ar.len, ar.addr));
     if (ar.lock) fail("AR with lock set");
     if (ar.prot[1:0] != 0) fail($sformatf("AR with prot %b", ar.prot));

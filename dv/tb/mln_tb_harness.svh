@@ -194,9 +194,18 @@ class mln_tb_harness;
     if (aim_random.chance(options.snoop_lr)) snoop.request(options.snoop_line);
   endfunction
 
+  // Snoops at +snoop_line on records of the ahead thread in an open epoch, or of replays, so that an epoch
+  // that read the line fails
+  function void aim_speculative_snoop(trace_retire_t record);
+    int unsigned rate = record.behind ? options.snoop_replay : options.snoop_speculative;
+    if (rate == 0 || !record.speculative) return;
+    if (aim_random.chance(rate)) snoop.request(options.snoop_line);
+  endfunction
+
   function void watch_trace(trace_t trace);
     for (int slot = 0; slot < 2; slot++) begin
       if (!trace.retire[slot].valid) continue;
+      aim_speculative_snoop(trace.retire[slot]);
       if (trace.retire[slot].trap && trace.retire[slot].is_interrupt) measure_interrupt(trace.retire[slot]);
       aim_store_snoop(trace.retire[slot]);
       aim_reservation_snoop(trace.retire[slot]);
@@ -342,6 +351,7 @@ class mln_tb_harness;
       mln_tb_report::error("scoreboard", $sformatf(
           "commit log not finished %0d cycles after the finisher write: %0d of %0d lines matched, %0d late writes due",
           LogWaitCycles, scoreboard.next_entry, log.entries.size(), scoreboard.lates.size()));
+    scoreboard.report();
     flush_and_compare();
   endtask
 
@@ -358,13 +368,24 @@ class mln_tb_harness;
       mln_tb_report::error("harness", $sformatf("snoops of the final flush not acknowledged after %0d cycles",
                                                 FlushWaitCycles));
     if (mln_tb_report::errors == 0) bus.final_check(ram);
+    if (mln_tb_report::errors == 0 && options.io_read_check) begin
+      int unsigned reads = bus.uncached_reads.exists(options.io_read_address)
+                         ? bus.uncached_reads[options.io_read_address] : 0;
+      if (reads != options.io_read_count)
+        mln_tb_report::error("bus", $sformatf("%0d uncached reads of %h where the program makes %0d", reads,
+                                              options.io_read_address, options.io_read_count));
+      else
+        mln_tb_report::note("bus", $sformatf("%0d uncached reads of %h, as the program makes", reads,
+                                             options.io_read_address));
+    end
   endtask
 
   function void verdict();
     string result = (mln_tb_report::errors == 0) ? "PASS" : "FAIL";
-    $display("mln_tb: %s %s build=%s policy=%s latency=%s seed=%0d cycles=%0d retired=%0d drains=%0d writebacks=%0d snoops=%0d resets=%0d errors=%0d",
+    $display("mln_tb: %s %s build=%s policy=%s latency=%s seed=%0d cycles=%0d retired=%0d commits=%0d fails=%0d drains=%0d writebacks=%0d snoops=%0d resets=%0d errors=%0d",
              result, options.name, options.build, options.policy, options.latency_name(), options.seed, cycle,
-             (scoreboard != null) ? scoreboard.records : 0, bus.drains, bus.writebacks, bus.snoops_acknowledged,
+             (scoreboard != null) ? scoreboard.records : 0, (scoreboard != null) ? scoreboard.commits : 0,
+             (scoreboard != null) ? scoreboard.fails : 0, bus.drains, bus.writebacks, bus.snoops_acknowledged,
              resets, mln_tb_report::errors);
     if (mln_tb_report::errors != 0) begin
       $display("mln_tb: first error: %s", mln_tb_report::first_error);

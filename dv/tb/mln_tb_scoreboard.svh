@@ -37,10 +37,10 @@ class mln_tb_scoreboard;
 
   // Records of open epochs, held until their commit
   trace_retire_t held[$];
-  epoch_t open_epochs[$];
-  bit speculating;
   longint unsigned commits;
   longint unsigned fails;
+  longint unsigned records_dropped;
+  int unsigned fail_causes[string];
 
   function new(mln_tb_options options, mln_tb_commit_log log, mln_tb_bus_checker bus);
     this.options = options;
@@ -58,8 +58,6 @@ class mln_tb_scoreboard;
     next_seq = '0;
     lates.delete();
     held.delete();
-    open_epochs.delete();
-    speculating = 0;
     snoop_seen = 0;
     retrying = 0;
     last_retire_cycle = mln_tb_report::cycle;
@@ -97,7 +95,7 @@ class mln_tb_scoreboard;
   endfunction
 
   function bit complete();
-    return stub_next >= stub_entries.size() && next_entry >= log.entries.size() && lates.size() == 0 && held.size() == 0;
+    return stub_next >= stub_entries.size() && next_entry >= log.entries.size() && lates.size() == 0;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -156,30 +154,32 @@ class mln_tb_scoreboard;
   function void observe(trace_t trace);
     for (int slot = 0; slot < 2; slot++) if (trace.retire[slot].valid) accept(trace.retire[slot]);
     if (trace.late.valid) accept_late(trace.late);
-    if (trace.spec_event.commit) commit_epoch(trace.spec_event.epoch);
-    if (trace.spec_event.fail) fail_epoch(trace.spec_event.epoch, trace.spec_event.fail_cause);
+    if (trace.spec_event.commit && !trace.spec_event.fail) commit_epoch(trace.spec_event.epoch);
+    if (trace.spec_event.commit && trace.spec_event.fail)
+      mln_tb_report::error("scoreboard", "commit and fail in one speculation event");
+    else if (trace.spec_event.fail)
+      fail_epoch(trace.spec_event.epoch, trace.spec_event.fail_epochs, trace.spec_event.fail_cause);
   endfunction
 
+  // A speculative record waits for the commit or fail of its epoch; any other record is final
   local function void accept(trace_retire_t record);
     last_retire_cycle = mln_tb_report::cycle;
-    if (options.policy == "off") begin
+    if (options.policy == "off" && (record.speculative || record.behind || record.epoch != 0)) begin
+      mismatch("speculative record with speculation off", record, "", next_entry + 1);
+      return;
+    end
+    if (!record.speculative) begin
       if (record.behind || record.epoch != 0)
-        mismatch("speculative record with speculation off", record, "", next_entry + 1);
+        mismatch("behind-thread or epoch field set on a non-speculative record", record, "", next_entry + 1);
+      else if (held.size() > 0)
+        mismatch($sformatf("non-speculative record while %0d records of open epochs are held", held.size()),
+                 record, "", next_entry + 1);
       check_seq(record);
       compare(record);
       return;
     end
-
-    // A gap in sequence numbers or a behind-thread record means a checkpoint was taken
-    if (!speculating && !record.behind && (!seq_known || record.seq == next_seq)) begin
-      check_seq(record);
-      compare(record);
-      return;
-    end
-    speculating = 1;
+    if (record.trap) mismatch("speculative trap record", record, "", next_entry + 1);
     held.push_back(record);
-    foreach (open_epochs[i]) if (open_epochs[i] == record.epoch) return;
-    open_epochs.push_back(record.epoch);
   endfunction
 
   local function void check_seq(trace_retire_t record);
@@ -293,7 +293,9 @@ class mln_tb_scoreboard;
       late.line_number = entry.line_number;
       lates.push_back(late);
     end
-    if (record.mem_write) bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 0);
+    // The bus is checked against the reference's store, which the record has just matched
+    if (entry.mem_valid)
+      bus.expect_store(entry.mem_vaddr, mem_size_e'($clog2(entry.mem_bytes)), entry.mem_value, records, 0);
     next_entry++;
   endfunction
 
@@ -323,6 +325,8 @@ class mln_tb_scoreboard;
   // Epochs
   // -------------------------------------------------------------------------
 
+  // The records of the epoch, in sequence order from the next expected number, are the committed
+  // instructions that follow the last compared record
   local function void commit_epoch(epoch_t epoch);
     trace_retire_t records_of_epoch[$];
     commits++;
@@ -330,69 +334,45 @@ class mln_tb_scoreboard;
       mln_tb_report::error("scoreboard", $sformatf("commit of epoch %0d with speculation off", epoch));
       return;
     end
-    if (open_epochs.size() > 0 && open_epochs[0] != epoch)
-      mln_tb_report::error("scoreboard", $sformatf("epoch %0d commits while epoch %0d is older", epoch, open_epochs[0]));
-
     for (int i = 0; i < held.size(); i++) begin
       if (held[i].epoch != epoch) continue;
       records_of_epoch.push_back(held[i]);
       held.delete(i);
       i--;
     end
-
-    // Program order is sequence order counted from the next expected number
-    for (int i = 1; i < records_of_epoch.size(); i++) begin
-      trace_retire_t record = records_of_epoch[i];
-      int j = i - 1;
-      while (j >= 0 && seq_t'(records_of_epoch[j].seq - next_seq) > seq_t'(record.seq - next_seq)) begin
-        records_of_epoch[j+1] = records_of_epoch[j];
-        j--;
-      end
-      records_of_epoch[j+1] = record;
-    end
+    records_of_epoch.sort() with (seq_t'(item.seq - next_seq));
     foreach (records_of_epoch[i]) begin
       check_seq(records_of_epoch[i]);
       compare(records_of_epoch[i]);
     end
-
-    foreach (open_epochs[i]) begin
-      if (open_epochs[i] == epoch) begin
-        open_epochs.delete(i);
-        break;
-      end
-    end
-    if (open_epochs.size() == 0) speculating = 0;
   endfunction
 
-  local function void fail_epoch(epoch_t epoch, fail_cause_e cause);
-    int first = -1;
+  local function void fail_epoch(epoch_t epoch, epoch_mask_t failed, fail_cause_e cause);
+    longint unsigned dropped = 0;
     fails++;
     if (options.policy == "off") begin
       mln_tb_report::error("scoreboard", $sformatf("fail of epoch %0d (%s) with speculation off", epoch, cause.name()));
       return;
     end
-    foreach (open_epochs[i]) begin
-      if (open_epochs[i] == epoch) begin
-        first = i;
-        break;
-      end
+    if (!failed[epoch])
+      mln_tb_report::error("scoreboard", $sformatf("fail names epoch %0d but its mask is %b", epoch, failed));
+    for (int i = 0; i < held.size(); i++) begin
+      if (!failed[held[i].epoch]) continue;
+      held.delete(i);
+      i--;
+      dropped++;
     end
+    fail_causes[cause.name()]++;
+    records_dropped += dropped;
+    bus.speculation_failed();
+  endfunction
 
-    // The epoch named and every younger one are dropped
-    if (first >= 0) begin
-      while (open_epochs.size() > first) begin
-        epoch_t dropped = open_epochs.pop_back();
-        for (int i = 0; i < held.size(); i++) begin
-          if (held[i].epoch == dropped) begin
-            held.delete(i);
-            i--;
-          end
-        end
-      end
-    end
-    if (open_epochs.size() == 0) begin
-      speculating = 0;
-      seq_known = 0;
-    end
+  // Commits and fails by cause, for the end of the log
+  function void report();
+    string text = "";
+    if (commits == 0 && fails == 0) return;
+    foreach (fail_causes[name]) text = {text, $sformatf(" %s %0d", name, fail_causes[name])};
+    mln_tb_report::note("scoreboard", $sformatf("%0d commits, %0d fails (%0d records dropped)%s", commits, fails,
+                                                records_dropped, text));
   endfunction
 endclass

@@ -78,8 +78,15 @@ class mln_tb_options;
   int unsigned snoop_fills = 0;
   int unsigned snoop_stores = 0;
   int unsigned snoop_lr = 0;
+  int unsigned snoop_speculative = 0;
+  int unsigned snoop_replay = 0;
   bit snoop_line_set = 0;
   line_key_t snoop_line;
+
+  // Exact number of uncached reads of one device address, checked at the end of a run
+  bit io_read_check = 0;
+  paddr_t io_read_address;
+  int unsigned io_read_count;
 
   // Write responses held back, so that a read overtaking a write sees the old data
   int unsigned write_delay = 0;
@@ -110,6 +117,8 @@ class mln_tb_options;
     void'($value$plusargs("snoop_fills=%d", snoop_fills));
     void'($value$plusargs("snoop_stores=%d", snoop_stores));
     void'($value$plusargs("snoop_lr=%d", snoop_lr));
+    void'($value$plusargs("snoop_speculative=%d", snoop_speculative));
+    void'($value$plusargs("snoop_replay=%d", snoop_replay));
     void'($value$plusargs("write_delay=%d", write_delay));
     void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
     void'($value$plusargs("bus_trace=%d", bus_trace));
@@ -137,6 +146,17 @@ class mln_tb_options;
     if (snoop_fills > 1000) snoop_fills = 1000;
     if (snoop_stores > 1000) snoop_stores = 1000;
     if (snoop_lr > 1000) snoop_lr = 1000;
+    if (snoop_speculative > 1000) snoop_speculative = 1000;
+    if (snoop_replay > 1000) snoop_replay = 1000;
+    if ((snoop_speculative != 0 || snoop_replay != 0 || snoop_lr != 0) && !snoop_line_set)
+      mln_tb_report::error("options", "aimed snoops at speculative records, replays or LRs need +snoop_line");
+    if ($value$plusargs("io_reads=%s", text)) begin
+      paddr_t address;
+      if ($sscanf(text, "%h:%d", address, io_read_count) == 2) begin
+        io_read_address = address;
+        io_read_check = 1;
+      end else mln_tb_report::error("options", $sformatf("device read count '%s' not understood", text));
+    end
     if (snoop_depth == 0) snoop_depth = 1;
   endfunction
 

@@ -1,6 +1,7 @@
-# Top-level suite of make test: programs on fixed seeds, aimed bus scenarios, self-checking runs and targets
+# Top-level suite of make test (fixed seeds, longest runs first) and the wider sweep of make tb-sweep
 
 TB_SUITE            := $(TB_BUILD)/suite
+TB_SWEEP            := $(TB_BUILD)/sweep
 TB_KNOWN_FAILURES   := $(TB_DIR)/known_failures.txt
 TB_SELFCHECK_DIR    := $(SW_CASES_DIR)/selfcheck
 TB_SELFCHECK_BUILD  := $(TB_BUILD)/selfcheck
@@ -10,156 +11,145 @@ TB_SELFCHECK_NAMES  := $(sort $(basename $(notdir $(wildcard $(TB_SELFCHECK_DIR)
 TB_SELFCHECK_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_SELFCHECK_BUILD) \
                     SW_CASES_DIR=$(TB_SELFCHECK_DIR)
 
-.PHONY: tb-suite target-ipc target-mlp target-redirect measure-fetch
+.PHONY: tb-suite tb-sweep target-ipc target-mlp target-redirect measure-fetch
 .SECONDARY: $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.elf) $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.hex)
 
 $(TB_SELFCHECK_BUILD)/%.hex: $(TB_SELFCHECK_DIR)/%.S $(SW_KIT)
 	$(TB_SELFCHECK_MAKE) $@
 
+# Runs known to take longest go first, so that make -j8 does not end on one of them
+TB_LONG_NAMES := mem_writeback_256k kernel_dram_loads c_checksum kernel_mispredict mem_forward \
+                 review_o3_alias_spacing review_o1_commit_inflight review_o2_cpf_merge \
+                 spec_branch_second_checkpoint pipe_alu_pairs
+TB_DIRECTED   := $(foreach name,$(TB_LONG_NAMES),$(filter $(name),$(SW_NAMES))) $(filter-out $(TB_LONG_NAMES),$(SW_NAMES))
+TB_GENERATED  := $(filter defer_% serial_%,$(GEN_NAMES)) $(filter-out defer_% serial_%,$(GEN_NAMES))
+
+# The line that aimed snoops target in the speculation programs
+TB_SNOOP_LINE := +snoop_line=80710000
+
 # -----------------------------------------------------------------------------
-# One run: label, core, program folder, name, seed, latency, snoops per 1000 cycles, plusargs.
-# The result file holds the one line the run prints. A folder of "selfcheck" runs without a log.
+# One run: set (suite or sweep), label, core, program folder, name, seed, latency, snoops per 1000 cycles,
+# policy, plusargs. The result file holds the one line the run prints. The folder of self-checking
+# programs runs without a log.
 # -----------------------------------------------------------------------------
 
-TB_SUITE_RUNS :=
-TB_SUITE_INPUTS :=
+TB_suite_RUNS :=
+TB_suite_INPUTS :=
+TB_sweep_RUNS :=
+TB_sweep_INPUTS :=
 
-tb_suite_commits = $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),none,$(1)/$(2).commits)
-tb_suite_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),,$(1)/$(2).commits)
+tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),none,$(1)/$(2).commits)
+tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),,$(1)/$(2).commits)
 
 # A program whose image or reference cannot be made fails its own runs only
-define tb_suite_run
-TB_SUITE_RUNS += $(1)
-TB_SUITE_INPUTS += $(call tb_suite_inputs,$(3),$(4))
-$(TB_SUITE)/$(1).result: $(TB_BUILD)/$(2)/Vmln_tb_top tb-suite-inputs
-	@mkdir -p $(TB_SUITE)
-	@log=$(TB_SUITE)/$(1).log; \
-	for input in $(call tb_suite_inputs,$(3),$(4)); do \
-	  test -f $$$$input || { echo "FAIL $(1): $$$$input could not be made, see $(TB_SUITE)/inputs.log" | tee $$@; exit 0; }; \
+define tb_run
+TB_$(1)_RUNS += $(2)
+TB_$(1)_INPUTS += $(call tb_run_inputs,$(4),$(5))
+$(TB_BUILD)/$(1)/$(2).result: $(TB_BUILD)/$(3)/Vmln_tb_top tb-$(1)-inputs
+	@mkdir -p $(TB_BUILD)/$(1)
+	@log=$(TB_BUILD)/$(1)/$(2).log; \
+	for input in $(call tb_run_inputs,$(4),$(5)); do \
+	  test -f $$$$input || { echo "FAIL $(2): $$$$input could not be made, see $(TB_BUILD)/$(1)/inputs.log" | tee $$@; exit 0; }; \
 	done; \
-	( ulimit -c 0; timeout 600 $(TB_BUILD)/$(2)/Vmln_tb_top +name=$(4) +image=$(3)/$(4).hex \
-	  +commits=$(call tb_suite_commits,$(3),$(4)) +seed=$(5) +latency=$(6) +snoop_rate=$(7) +policy=off \
-	  +verilator+seed+$(5) +verilator+rand+reset+2 $(8) ) > $$$$log 2>&1 || true; \
-	if grep -q '^mln_tb: PASS' $$$$log; then echo "PASS $(1)"; \
+	( ulimit -c 0; timeout 600 $(TB_BUILD)/$(3)/Vmln_tb_top +name=$(5) +image=$(4)/$(5).hex \
+	  +commits=$(call tb_run_commits,$(4),$(5)) +seed=$(6) +latency=$(7) +snoop_rate=$(8) +policy=$(9) \
+	  +verilator+seed+$(6) +verilator+rand+reset+2 $(10) ) > $$$$log 2>&1 || true; \
+	if grep -q '^mln_tb: PASS' $$$$log; then echo "PASS $(2)"; \
 	else reason=$$$$(grep -m1 -E '^mln_tb: first error|%Error' $$$$log | sed 's/^mln_tb: first error: //'); \
-	  echo "FAIL $(1): $$$${reason:-no verdict, see $$$$log}"; fi | tee $$@
+	  echo "FAIL $(2): $$$${reason:-no verdict, see $$$$log}"; fi | tee $$@
 endef
 
-# Directed programs: large build at fixed latency and at random latency with snoops, small build at fixed
-# latency
-$(foreach name,$(SW_NAMES),\
-  $(eval $(call tb_suite_run,$(name).large.fixed.s1,large,$(SW_BUILD),$(name),1,fixed,0,))\
-  $(eval $(call tb_suite_run,$(name).large.snoop.s3,large,$(SW_BUILD),$(name),3,random,20,))\
-  $(eval $(call tb_suite_run,$(name).small.fixed.s1,small,$(SW_BUILD),$(name),1,fixed,0,)))
-
-# Generated programs: every fixed seed on the large build, seed 1 of each profile on the small build
-$(foreach name,$(GEN_NAMES),\
-  $(eval $(call tb_suite_run,$(name).large.fixed.s1,large,$(GEN_BUILD),$(name),1,fixed,0,))\
-  $(eval $(call tb_suite_run,$(name).large.snoop.s3,large,$(GEN_BUILD),$(name),3,random,20,)))
-$(foreach profile,$(GEN_PROFILES),\
-  $(eval $(call tb_suite_run,$(profile)_1.small.snoop.s3,small,$(GEN_BUILD),$(profile)_1,3,random,20,)))
-
-# Reset in traffic, then the whole program again
-TB_SUITE_RESET_CASES := smoke io_uncached ldst_forward lrsc_amo irq_clint vm_sv39
-$(foreach name,$(TB_SUITE_RESET_CASES),\
-  $(eval $(call tb_suite_run,$(name).large.reset.s4,large,$(SW_BUILD),$(name),4,random,20,+reset_at=700))\
-  $(eval $(call tb_suite_run,$(name).small.reset.s5,small,$(SW_BUILD),$(name),5,fixed,0,+reset_at=400)))
-
-# Write responses held back 300 cycles, so a read that overtakes a write-back returns stale data
-$(foreach name,dcache_evict_reread dcache_synonym,\
-  $(eval $(call tb_suite_run,$(name).large.slow_writes.s6,large,$(SW_BUILD),$(name),6,fixed,0,+write_delay=300))\
-  $(eval $(call tb_suite_run,$(name).large.slow_writes.s7,large,$(SW_BUILD),$(name),7,random,0,+write_delay=300)))
-
-# Snoops aimed at fills that have no data yet, which the L2 then serves only after the acknowledge
-$(foreach name,dcache_set_conflict dcache_evict_reread ldst_forward,\
-  $(eval $(call tb_suite_run,$(name).large.snoop_fills.s8,large,$(SW_BUILD),$(name),8,random,0,+snoop_fills=500))\
-  $(eval $(call tb_suite_run,$(name).small.snoop_fills.s8,small,$(SW_BUILD),$(name),8,fixed,0,+snoop_fills=500)))
-
-# Snoops aimed at lines that retired stores are draining into
-$(foreach name,ldst_forward dcache_set_conflict lrsc_amo,\
-  $(eval $(call tb_suite_run,$(name).large.snoop_stores.s9,large,$(SW_BUILD),$(name),9,random,0,+snoop_stores=300))\
-  $(eval $(call tb_suite_run,$(name).small.snoop_stores.s9,small,$(SW_BUILD),$(name),9,fixed,0,+snoop_stores=300)))
-
-# Snoops to the reserved line after every LR, and at random
-$(eval $(call tb_suite_run,lrsc_snooped.large.snoop_lr.s10,large,$(SW_BUILD),lrsc_snooped,10,fixed,50,+snoop_line=80700000 +snoop_lr=1000))
-$(eval $(call tb_suite_run,lrsc_snooped.large.snoop_lr.s11,large,$(SW_BUILD),lrsc_snooped,11,random,50,+snoop_line=80700000 +snoop_lr=1000))
-$(eval $(call tb_suite_run,lrsc_snooped.small.snoop_lr.s10,small,$(SW_BUILD),lrsc_snooped,10,fixed,50,+snoop_line=80700000 +snoop_lr=1000))
-
-# Self-checking programs: interrupt latency and a store dropped after its fill erred
-$(foreach core,large small,\
-  $(eval $(call tb_suite_run,irq_latency.$(core).fixed.s1,$(core),$(TB_SELFCHECK_BUILD),irq_latency,1,fixed,0,))\
-  $(eval $(call tb_suite_run,irq_latency.$(core).random.s2,$(core),$(TB_SELFCHECK_BUILD),irq_latency,2,random,0,))\
-  $(eval $(call tb_suite_run,store_fill_error.$(core).fixed.s1,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,+bad_lines=80a00000))\
-  $(eval $(call tb_suite_run,store_fill_error.$(core).random.s2,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,+bad_lines=80a00000)))
+# set, core, folder, name, seed, latency, snoops, policy, mode label, plusargs
+tb_add = $(eval $(call tb_run,$(1),$(4).$(2).$(8).$(9).s$(5),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(10)))
 
 # -----------------------------------------------------------------------------
-# Targets, at fixed latency (20-cycle L2 hits, 200-cycle DRAM)
+# Targets, at fixed latency (20-cycle L2 hits, 200-cycle DRAM). Each reads the counter values that the
+# scoreboard prints for every counter read of the kernel.
 # -----------------------------------------------------------------------------
 
-# Counter values come from the trace: the register written by each csrr of mcycle (b00) and minstret (b02)
-TB_COUNTERS = tb_counter() { grep "counter: csr $$2 read" $$1 | sed -n "$$3p" | awk '{print $$6}'; }
+# Value of the nth read of one counter CSR in a log
+TB_COUNTERS = tb_counter() { grep "counter: csr $$2 read" $$1 | sed -n "$$3p" | awk '{print $$6}'; }; \
+	tb_delta() { local first second; first=$$(tb_counter $$1 $$2 1); second=$$(tb_counter $$1 $$2 2); \
+	  if [ -z "$$first" ] || [ -z "$$second" ]; then echo ""; else echo $$(( 16\#$$second - 16\#$$first )); fi; }
 
-TB_IPC_LOG := $(TB_SUITE)/target-ipc.log
+TB_TARGET_ARGS := +snoop_at_release=0
 
-$(TB_SUITE)/target-ipc.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
-	@mkdir -p $(TB_SUITE)
-	@$(TB_COUNTERS); log=$(TB_IPC_LOG); \
-	( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=kernel_dep_add +image=$(SW_BUILD)/kernel_dep_add.hex \
-	  +commits=$(SW_BUILD)/kernel_dep_add.commits +seed=1 +latency=fixed +snoop_rate=0 +snoop_at_release=0 \
-	  +policy=off +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
-	c0=$$(tb_counter $$log b00 1); i0=$$(tb_counter $$log b02 1); c1=$$(tb_counter $$log b00 2); \
-	i1=$$(tb_counter $$log b02 2); \
-	if ! grep -q '^mln_tb: PASS' $$log || [ -z "$$c0" ] || [ -z "$$i0" ] || [ -z "$$c1" ] || [ -z "$$i1" ]; then \
-	  echo "FAIL target-ipc: kernel_dep_add did not run to a pass with four counter reads, see $$log"; \
+$(call tb_add,suite,large,$(SW_BUILD),kernel_dram_loads,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+$(call tb_add,suite,large,$(SW_BUILD),kernel_dram_loads,1,fixed,0,exclusive,target,$(TB_TARGET_ARGS))
+$(call tb_add,suite,large,$(SW_BUILD),kernel_mispredict,1,fixed,0,exclusive,target,$(TB_TARGET_ARGS))
+$(call tb_add,suite,small,$(SW_BUILD),kernel_mispredict,1,fixed,0,exclusive,target,$(TB_TARGET_ARGS))
+$(call tb_add,suite,large,$(SW_BUILD),kernel_dep_add,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+
+TB_MLP_OFF := $(TB_SUITE)/kernel_dram_loads.large.off.target.s1
+TB_MLP_ON := $(TB_SUITE)/kernel_dram_loads.large.exclusive.target.s1
+
+$(TB_SUITE)/target-mlp.result: $(TB_MLP_OFF).result $(TB_MLP_ON).result
+	@$(TB_COUNTERS); requirement="requirement: cycles at most 0.6 of policy off, at least 6 MSHRs busy on average while misses are outstanding"; \
+	off=$$(tb_delta $(TB_MLP_OFF).log b00); on=$$(tb_delta $(TB_MLP_ON).log b00); \
+	busy=$$(tb_delta $(TB_MLP_ON).log b03); outstanding=$$(tb_delta $(TB_MLP_ON).log b04); \
+	if ! grep -q '^PASS' $(TB_MLP_OFF).result || ! grep -q '^PASS' $(TB_MLP_ON).result; then \
+	  echo "FAIL target-mlp: not measured, a kernel run failed (see $(TB_MLP_OFF).log and $(TB_MLP_ON).log), $$requirement"; \
+	elif [ -z "$$off" ] || [ -z "$$on" ] || [ -z "$$busy" ] || [ -z "$$outstanding" ]; then \
+	  echo "FAIL target-mlp: not measured, a counter read is missing from the logs, $$requirement"; \
+	elif [ "$$outstanding" -eq 0 ] || [ "$$off" -eq 0 ]; then \
+	  echo "FAIL target-mlp: not measured, no cycle with a miss outstanding was counted (hpm event 18), $$requirement"; \
 	else \
-	  cycles=$$(( 16#$$c1 - 16#$$c0 )); insns=$$(( 16#$$i1 - 16#$$i0 )); \
-	  ipc=$$(awk -v i=$$insns -v c=$$cycles 'BEGIN { printf "%.3f", i / c }'); \
-	  verdict=$$(awk -v i=$$insns -v c=$$cycles 'BEGIN { print (i >= 1.7 * c) ? "PASS" : "FAIL" }'); \
-	  echo "$$verdict target-ipc: IPC $$ipc ($$insns instructions in $$cycles cycles), requirement at least 1.7"; \
+	  awk -v off=$$off -v on=$$on -v busy=$$busy -v out=$$outstanding -v req="$$requirement" 'BEGIN { \
+	    ratio = on / off; mshrs = busy / out; verdict = (ratio <= 0.6 && mshrs >= 6) ? "PASS" : "FAIL"; \
+	    printf "%s target-mlp: cycle ratio %.3f (%d exclusive, %d off), %.2f MSHRs busy on average over %d miss-outstanding cycles, %s\n", \
+	      verdict, ratio, on, off, mshrs, out, req }'; \
 	fi | tee $@
 
-# Both need speculation control: the testbench refuses a policy the core has not built, and the target
-# fails with its reason
-TB_SPEC_TARGET = tb_spec_target() { \
-	  label=$$1; name=$$2; requirement=$$3; log=$(TB_SUITE)/$$label.log; \
-	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(SW_BUILD)/$$name.hex \
-	    +commits=$(SW_BUILD)/$$name.commits +seed=1 +latency=fixed +snoop_rate=0 +policy=exclusive \
-	    +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
-	  if grep -q '^mln_tb: PASS' $$log; then \
-	    echo "FAIL $$label: $$name ran under the exclusive policy but the hpm events are not read yet, $$requirement"; \
-	  else \
-	    echo "FAIL $$label: not measured, speculation control is not built ($$(grep -m1 '^mln_tb: first error' $$log | sed 's/^mln_tb: first error: //')), $$requirement"; \
-	  fi; }
+# Latency sum over count for each restart point; the small build has no second checkpoint, so only the
+# committed-PC case applies there
+TB_REDIRECT_LARGE := $(TB_SUITE)/kernel_mispredict.large.exclusive.target.s1
+TB_REDIRECT_SMALL := $(TB_SUITE)/kernel_mispredict.small.exclusive.target.s1
 
-$(TB_SUITE)/target-mlp.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
-	@mkdir -p $(TB_SUITE)
-	@$(TB_SPEC_TARGET); \
-	tb_spec_target target-mlp kernel_dram_loads \
-	  "requirement: cycles at most 0.6 of policy off, and at least 6 MSHRs busy on average while misses are outstanding" \
-	  | tee $@
+TB_REDIRECT = tb_redirect() { \
+	  log=$$1.log; cases=$$2; \
+	  if ! grep -q '^PASS' $$1.result; then echo "not measured, the kernel run failed (see $$log)"; return 1; fi; \
+	  ckpt_sum=$$(tb_delta $$log b03); ckpt_count=$$(tb_delta $$log b04); \
+	  committed_sum=$$(tb_delta $$log b05); committed_count=$$(tb_delta $$log b06); \
+	  if [ -z "$$ckpt_sum" ] || [ -z "$$ckpt_count" ] || [ -z "$$committed_sum" ] || [ -z "$$committed_count" ]; then \
+	    echo "not measured, a counter read is missing from $$log"; return 1; fi; \
+	  awk -v cs=$$ckpt_sum -v cc=$$ckpt_count -v ms=$$committed_sum -v mc=$$committed_count -v cases=$$cases 'BEGIN { \
+	    ok = 1; text = ""; \
+	    if (cases == 2) { if (cc == 0) { ok = 0; text = text "no redirect at the checkpoint counted (hpm event 20), "; } \
+	      else { text = text sprintf("%.2f cycles at the checkpoint (%d redirects), ", cs / cc, cc); if (cs > 10 * cc) ok = 0; } } \
+	    if (mc == 0) { ok = 0; text = text "no redirect at the committed PC counted (hpm event 22)"; } \
+	    else { text = text sprintf("%.2f cycles at the committed PC (%d redirects)", ms / mc, mc); if (ms > 10 * mc) ok = 0; } \
+	    print text; exit !ok }'; }
 
-$(TB_SUITE)/target-redirect.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
-	@mkdir -p $(TB_SUITE)
-	@$(TB_SPEC_TARGET); \
-	tb_spec_target target-redirect kernel_mispredict \
-	  "requirement: deferred mispredict to first correct-path fetch within 10 cycles" | tee $@
+$(TB_SUITE)/target-redirect.result: $(TB_REDIRECT_LARGE).result $(TB_REDIRECT_SMALL).result
+	@$(TB_COUNTERS); $(TB_REDIRECT); requirement="requirement: at most 10 cycles from resolving to the first correct-path fetch"; \
+	large=$$(tb_redirect $(TB_REDIRECT_LARGE) 2) && large_ok=1 || large_ok=0; \
+	small=$$(tb_redirect $(TB_REDIRECT_SMALL) 1) && small_ok=1 || small_ok=0; \
+	verdict=FAIL; if [ $$large_ok = 1 ] && [ $$small_ok = 1 ]; then verdict=PASS; fi; \
+	echo "$$verdict target-redirect: large build $$large; small build $$small; $$requirement" | tee $@
+
+TB_IPC_RUN := $(TB_SUITE)/kernel_dep_add.large.off.target.s1
+
+$(TB_SUITE)/target-ipc.result: $(TB_IPC_RUN).result
+	@$(TB_COUNTERS); cycles=$$(tb_delta $(TB_IPC_RUN).log b00); insns=$$(tb_delta $(TB_IPC_RUN).log b02); \
+	if ! grep -q '^PASS' $(TB_IPC_RUN).result || [ -z "$$cycles" ] || [ -z "$$insns" ] || [ "$$cycles" -eq 0 ]; then \
+	  echo "FAIL target-ipc: kernel_dep_add did not run to a pass with four counter reads, see $(TB_IPC_RUN).log"; \
+	else \
+	  awk -v i=$$insns -v c=$$cycles 'BEGIN { printf "%s target-ipc: IPC %.3f (%d instructions in %d cycles), requirement at least 1.7\n", \
+	    (i >= 1.7 * c) ? "PASS" : "FAIL", i / c, i, c }'; \
+	fi | tee $@
 
 # Front-end throughput on straight-line and loop code; the requirements set no figure
-TB_FETCH_IPC = tb_fetch_ipc() { \
-	  name=$$1; log=$(TB_SUITE)/measure-fetch.$$name.log; \
-	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(SW_BUILD)/$$name.hex \
-	    +commits=$(SW_BUILD)/$$name.commits +seed=1 +latency=fixed +snoop_rate=0 +snoop_at_release=0 \
-	    +policy=off +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
-	  c0=$$(tb_counter $$log b00 1); i0=$$(tb_counter $$log b02 1); c1=$$(tb_counter $$log b00 2); \
-	  i1=$$(tb_counter $$log b02 2); \
-	  if ! grep -q '^mln_tb: PASS' $$log || [ -z "$$c0" ] || [ -z "$$i0" ] || [ -z "$$c1" ] || [ -z "$$i1" ]; then \
-	    echo "$$name failed, see $$log"; return 1; \
-	  fi; \
-	  awk -v i=$$(( 0x$$i1 - 0x$$i0 )) -v c=$$(( 0x$$c1 - 0x$$c0 )) \
-	    'BEGIN { printf "%.3f (%d instructions in %d cycles)", i / c, i, c }'; }
+$(call tb_add,suite,large,$(SW_BUILD),fetch_straight,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+$(call tb_add,suite,large,$(SW_BUILD),fetch_loop,1,fixed,0,off,target,$(TB_TARGET_ARGS))
 
-$(TB_SUITE)/measure-fetch.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
-	@mkdir -p $(TB_SUITE)
+TB_FETCH_IPC = tb_fetch_ipc() { \
+	  run=$(TB_SUITE)/$$1.large.off.target.s1; cycles=$$(tb_delta $$run.log b00); insns=$$(tb_delta $$run.log b02); \
+	  if ! grep -q '^PASS' $$run.result || [ -z "$$cycles" ] || [ -z "$$insns" ] || [ "$$cycles" -eq 0 ]; then \
+	    echo "$$1 failed, see $$run.log"; return 1; fi; \
+	  awk -v i=$$insns -v c=$$cycles 'BEGIN { printf "%.3f (%d instructions in %d cycles)", i / c, i, c }'; }
+
+$(TB_SUITE)/measure-fetch.result: $(TB_SUITE)/fetch_straight.large.off.target.s1.result \
+                                  $(TB_SUITE)/fetch_loop.large.off.target.s1.result
 	@$(TB_COUNTERS); $(TB_FETCH_IPC); \
 	if straight=$$(tb_fetch_ipc fetch_straight) && loop=$$(tb_fetch_ipc fetch_loop); then \
 	  echo "PASS measure-fetch: IPC $$straight on straight-line code, $$loop on a loop, no figure required"; \
@@ -167,51 +157,176 @@ $(TB_SUITE)/measure-fetch.result: $(TB_BUILD)/large/Vmln_tb_top tb-suite-inputs
 	  echo "FAIL measure-fetch: $$straight $$loop"; \
 	fi | tee $@
 
-measure-fetch: $(TB_SUITE)/measure-fetch.result
-	@grep -q '^PASS' $<
-
-TB_SUITE_RUNS += measure-fetch
-TB_SUITE_INPUTS += $(foreach name,fetch_straight fetch_loop,$(SW_BUILD)/$(name).hex $(SW_BUILD)/$(name).commits)
-
-TB_SUITE_RUNS += target-ipc target-mlp target-redirect
-TB_SUITE_INPUTS += $(foreach name,kernel_dep_add kernel_dram_loads kernel_mispredict,$(SW_BUILD)/$(name).hex \
-                   $(SW_BUILD)/$(name).commits)
+TB_suite_RUNS := target-mlp target-redirect target-ipc measure-fetch $(TB_suite_RUNS)
 
 # Alone, a target fails on FAIL
-target-ipc target-mlp target-redirect: target-%: $(TB_SUITE)/target-%.result
+target-ipc target-mlp target-redirect measure-fetch: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
+
+# -----------------------------------------------------------------------------
+# Suite of make test
+# -----------------------------------------------------------------------------
+
+# Directed programs: large build under each policy, the simultaneous one at random latency with snoops,
+# and the small build under the exclusive policy. The two DRAM-bound kernels run at fixed latency for their
+# targets already.
+TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
+$(foreach name,$(TB_DIRECTED),\
+  $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
+    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,off,fixed)\
+    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed))\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop)\
+  $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
+    $(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed)))
+
+# Generated programs: every seed under the exclusive policy and under the simultaneous one with snoops,
+# seed 1 of each profile also with speculation off and on the small build
+$(foreach name,$(TB_GENERATED),\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed)\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop))
+$(foreach profile,$(GEN_PROFILES),\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(profile)_1,1,fixed,0,off,fixed)\
+  $(call tb_add,suite,small,$(GEN_BUILD),$(profile)_1,3,random,20,exclusive,snoop))
+
+# Speculation programs at fixed latency under the simultaneous policy, where the spacing they sweep matters
+$(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing,\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,fixed))
+
+# Forced fails: snoops aimed at the line each epoch reads, on its speculative records or on replays
+TB_FORCED_FAIL_CASES := review_o2_pair_take review_o2_jalr_link review_o2_cpf_merge review_o4_divide_pair \
+                        review_l1_amo review_l1_csr review_l1_clean_page
+$(foreach name,$(TB_FORCED_FAIL_CASES),\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200)\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200))
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300))
+$(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300)
+
+# Device reads counted on the bus: exactly one per round of each program
+$(foreach policy,off exclusive simultaneous,\
+  $(call tb_add,suite,large,$(SW_BUILD),review_l1_io_load,12,fixed,0,$(policy),io_count,$(TB_SNOOP_LINE) +snoop_speculative=200 +io_reads=10000005:24)\
+  $(call tb_add,suite,large,$(SW_BUILD),review_l2_io_pointer,12,fixed,0,$(policy),io_count,+io_reads=10000005:24))
+$(call tb_add,suite,small,$(SW_BUILD),review_l2_io_pointer,12,fixed,0,exclusive,io_count,+io_reads=10000005:24)
+
+# Reset in traffic, then the whole program again
+TB_RESET_CASES := smoke io_uncached ldst_forward lrsc_amo irq_clint vm_sv39
+$(foreach name,$(TB_RESET_CASES),\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),4,random,20,simultaneous,reset,+reset_at=700)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),5,fixed,0,exclusive,reset,+reset_at=400))
+
+# Write responses held back 300 cycles, so a read that overtakes a write-back returns stale data
+$(foreach name,dcache_evict_reread dcache_synonym,\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),6,fixed,0,exclusive,slow_writes,+write_delay=300)\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),7,random,0,simultaneous,slow_writes,+write_delay=300))
+
+# Snoops aimed at fills that have no data yet, which the L2 then serves only after the acknowledge
+$(foreach name,dcache_set_conflict dcache_evict_reread ldst_forward,\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),8,random,0,simultaneous,snoop_fills,+snoop_fills=500)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),8,fixed,0,exclusive,snoop_fills,+snoop_fills=500))
+
+# Snoops aimed at lines that retired stores are draining into
+$(foreach name,ldst_forward dcache_set_conflict lrsc_amo,\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),9,random,0,simultaneous,snoop_stores,+snoop_stores=300)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),9,fixed,0,exclusive,snoop_stores,+snoop_stores=300))
+
+# Snoops to the reserved line after every LR, and at random
+$(call tb_add,suite,large,$(SW_BUILD),lrsc_snooped,10,fixed,50,exclusive,snoop_lr,+snoop_line=80700000 +snoop_lr=1000)
+$(call tb_add,suite,large,$(SW_BUILD),lrsc_snooped,11,random,50,simultaneous,snoop_lr,+snoop_line=80700000 +snoop_lr=1000)
+$(call tb_add,suite,small,$(SW_BUILD),lrsc_snooped,10,fixed,50,exclusive,snoop_lr,+snoop_line=80700000 +snoop_lr=1000)
+
+# Self-checking programs: interrupt latency, interrupts during re-execution, and a store dropped after its
+# fill erred
+$(foreach name,irq_latency spec_irq_reexecute,\
+  $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),$(name),1,fixed,0,exclusive,fixed)\
+  $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),$(name),2,random,0,simultaneous,random)\
+  $(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),$(name),1,fixed,0,exclusive,fixed))
+$(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclusive,fixed,+bad_lines=80a00000)
+$(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,simultaneous,random,+bad_lines=80a00000)
+$(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclusive,fixed,+bad_lines=80a00000)
+
+# -----------------------------------------------------------------------------
+# Sweep of make tb-sweep, outside CI: every program under every policy of each build, at fixed latency,
+# random latency and random latency with snoops (small build: fixed and with snoops), and every bus mode
+# of the suite under every policy
+# -----------------------------------------------------------------------------
+
+tb_sweep_policies = $(foreach policy,$(TB_POLICIES_$(2)),$(call tb_add,sweep,$(2),$(3),$(4),$(5),$(6),$(7),$(policy),$(1),$(8)))
+
+$(foreach name,$(TB_DIRECTED),\
+  $(call tb_sweep_policies,fixed,large,$(SW_BUILD),$(name),1,fixed,0)\
+  $(call tb_sweep_policies,random,large,$(SW_BUILD),$(name),2,random,0)\
+  $(call tb_sweep_policies,snoop,large,$(SW_BUILD),$(name),3,random,20)\
+  $(call tb_sweep_policies,fixed,small,$(SW_BUILD),$(name),1,fixed,0)\
+  $(call tb_sweep_policies,snoop,small,$(SW_BUILD),$(name),3,random,20))
+$(foreach name,$(TB_GENERATED),\
+  $(call tb_sweep_policies,fixed,large,$(GEN_BUILD),$(name),1,fixed,0)\
+  $(call tb_sweep_policies,random,large,$(GEN_BUILD),$(name),2,random,0)\
+  $(call tb_sweep_policies,snoop,large,$(GEN_BUILD),$(name),3,random,20)\
+  $(call tb_sweep_policies,fixed,small,$(GEN_BUILD),$(name),1,fixed,0)\
+  $(call tb_sweep_policies,snoop,small,$(GEN_BUILD),$(name),3,random,20))
+$(foreach core,large small,\
+  $(foreach name,$(TB_FORCED_FAIL_CASES),\
+    $(call tb_sweep_policies,forced_fail,$(core),$(SW_BUILD),$(name),12,random,0,$(TB_SNOOP_LINE) +snoop_speculative=200))\
+  $(call tb_sweep_policies,snoop_replay,$(core),$(SW_BUILD),spec_snoop_replay,14,random,0,$(TB_SNOOP_LINE) +snoop_replay=300)\
+  $(call tb_sweep_policies,io_count,$(core),$(SW_BUILD),review_l1_io_load,12,random,0,$(TB_SNOOP_LINE) +snoop_speculative=200 +io_reads=10000005:24)\
+  $(call tb_sweep_policies,io_count,$(core),$(SW_BUILD),review_l2_io_pointer,12,random,0,+io_reads=10000005:24)\
+  $(foreach name,$(TB_RESET_CASES),\
+    $(call tb_sweep_policies,reset,$(core),$(SW_BUILD),$(name),4,random,20,+reset_at=700))\
+  $(foreach name,dcache_evict_reread dcache_synonym,\
+    $(call tb_sweep_policies,slow_writes,$(core),$(SW_BUILD),$(name),7,random,0,+write_delay=300))\
+  $(foreach name,dcache_set_conflict dcache_evict_reread ldst_forward,\
+    $(call tb_sweep_policies,snoop_fills,$(core),$(SW_BUILD),$(name),8,random,0,+snoop_fills=500))\
+  $(foreach name,ldst_forward dcache_set_conflict lrsc_amo,\
+    $(call tb_sweep_policies,snoop_stores,$(core),$(SW_BUILD),$(name),9,random,0,+snoop_stores=300))\
+  $(call tb_sweep_policies,snoop_lr,$(core),$(SW_BUILD),lrsc_snooped,11,random,50,+snoop_line=80700000 +snoop_lr=1000)\
+  $(foreach name,irq_latency spec_irq_reexecute,\
+    $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),$(name),2,random,0))\
+  $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,+bad_lines=80a00000))
 
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
 # -----------------------------------------------------------------------------
 
-TB_SUITE_RESULTS := $(TB_SUITE_RUNS:%=$(TB_SUITE)/%.result)
-
 # Results are always made again, so every make test runs every program
-.PHONY: tb-suite-inputs
-tb-suite-inputs:
-	@mkdir -p $(TB_SUITE)
-	@rm -f $(TB_SUITE)/*.result
-	@$(MAKE) --no-print-directory -k -s -f $(firstword $(MAKEFILE_LIST)) $(sort $(TB_SUITE_INPUTS)) \
-	  > $(TB_SUITE)/inputs.log 2>&1 || echo "some programs could not be made, see $(TB_SUITE)/inputs.log"
+define tb_set
+.PHONY: tb-$(1)-inputs
+tb-$(1)-inputs:
+	@mkdir -p $(TB_BUILD)/$(1)
+	@rm -f $(TB_BUILD)/$(1)/*.result
+	@$$(MAKE) --no-print-directory -k -s -f $$(firstword $$(MAKEFILE_LIST)) $$(sort $$(TB_$(1)_INPUTS)) \
+	  > $(TB_BUILD)/$(1)/inputs.log 2>&1 || echo "some programs could not be made, see $(TB_BUILD)/$(1)/inputs.log"
 
-tb-suite: $(TB_SUITE_RESULTS)
+tb-$(1): $$(TB_$(1)_RUNS:%=$(TB_BUILD)/$(1)/%.result)
 	@passed=0; failed=0; known=0; \
-	listed() { grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk '{print $$1}' | grep -qxF "$$1"; }; \
-	for run in $(TB_SUITE_RUNS); do \
-	  line=$$(cat $(TB_SUITE)/$$run.result); \
-	  case "$$line" in \
-	    PASS*) passed=$$((passed + 1)); \
-	      if listed $$run; then echo "PASS $$run is listed in $(TB_KNOWN_FAILURES) and can be removed"; fi ;; \
-	    *) if listed $$run; then known=$$((known + 1)); else failed=$$((failed + 1)); echo "UNEXPECTED $$line"; fi ;; \
+	listed() { grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
+	for run in $$(TB_$(1)_RUNS); do \
+	  line=$$$$(cat $(TB_BUILD)/$(1)/$$$$run.result); \
+	  case "$$$$line" in \
+	    PASS*) passed=$$$$((passed + 1)); \
+	      if listed $$$$run; then echo "PASS $$$$run is listed in $(TB_KNOWN_FAILURES) and can be removed"; fi ;; \
+	    *) if listed $$$$run; then known=$$$$((known + 1)); else failed=$$$$((failed + 1)); echo "UNEXPECTED $$$$line"; fi ;; \
 	  esac; \
 	done; \
-	for run in $$(grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk 'NF {print $$1}'); do \
-	  case " $(TB_SUITE_RUNS) " in *" $$run "*) ;; *) echo "listed run $$run is not in the suite";; esac; \
-	done; \
-	echo "known failures: $$known, listed with their reasons in $(TB_KNOWN_FAILURES)"; \
-	echo "tb-suite: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	echo "known failures: $$$$known, listed with their reasons in $(TB_KNOWN_FAILURES)"; \
+	echo "tb-$(1): $$$$passed passed, $$$$failed failed"; \
+	test $$$$failed -eq 0
+endef
+
+$(eval $(call tb_set,suite))
+$(eval $(call tb_set,sweep))
+
+# The target results are not made through the inputs rule, so they are removed with the runs
+$(TB_SUITE)/target-mlp.result $(TB_SUITE)/target-redirect.result $(TB_SUITE)/target-ipc.result \
+$(TB_SUITE)/measure-fetch.result: | tb-suite-inputs
+
+# A listed run that is not in the suite is reported
+tb-suite: tb-suite-listed
+.PHONY: tb-suite-listed
+tb-suite-listed:
+	@for run in $$(grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk 'NF {print $$1}'); do \
+	  case " $(TB_suite_RUNS) " in *" $$run "*) ;; *) echo "listed run $$run is not in the suite";; esac; \
+	done
 
 # Under make test the summary waits for the unit tests, so that its count is the last line printed
 ifneq ($(filter test ci all,$(or $(MAKECMDGOALS),all)),)
