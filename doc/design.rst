@@ -14,10 +14,9 @@ memory level parallelism with speculative execution" (T. Matsumura, 2013),
 sections 3 and 4, with the ISA, table sizes and policies
 changed for this core.
 
-The core built today runs with speculation off: a missing load stalls the
-pipeline at E3 until its line arrives. The speculation control unit, the FPU,
-debug mode and the trigger module are specified here so that the interfaces
-have room for them, and are listed in the known issues until they are built.
+The FPU, debug mode and the trigger module are specified here so that the
+interfaces have room for them, and are listed in the known issues until they
+are built.
 
 Units
 -----
@@ -51,8 +50,11 @@ Units
        64 x 64 multiplier, iterative divider.
    * - Integer register state
      - ``mln_regstate_int``
-     - Working register file in flops. The behind-thread, architectural and
-       checkpoint files with NA bits join it with speculation control.
+     - Working, behind-thread, architectural and checkpoint files in flops,
+       NA bits and producer tags.
+   * - Speculation control
+     - ``mln_spec``
+     - Deferred queues, epochs, the mode, commit and fail, hpm events.
    * - Load-store unit and L1D
      - ``mln_lsu``
      - Load/store pipe, 48-entry store queue, 32 KiB 4-way write-back L1D,
@@ -157,8 +159,9 @@ The divider is iterative: a divide retires at W with its destination still
 busy in the scoreboard, and the quotient or remainder is written later through
 a completion port that waits for a free register-file write port.
 
-A load that misses, or waits for a page-table walk, holds E1 to E3, I and D
-with speculation off, while W drains. Instructions with side effects that a
+A load that waits for a page-table walk holds E1 to E3, I and D while W
+drains. A load that misses leaves E3 and waits at W, which holds every stage
+behind it; with speculation on it defers there instead (see Speculation). Instructions with side effects that a
 checkpoint could not undo (CSR writes, AMOs, LR, SC, fences, A/D updates and
 I/O accesses) perform them only as the oldest instruction in the pipeline.
 After every CSR write, ``xret``, ``fence.i``, ``sfence.vma`` and ``wfi`` the
@@ -176,8 +179,12 @@ the 512-cycle limit of the specification.
 Register state
 --------------
 
-Each of the integer and FP sides will hold four files, all in flops so that a
-copy takes one cycle.
+``mln_regstate`` holds one register class: the working file (WRF), the
+behind-thread file (BRF), the architectural file (ARF) and, in the large build,
+the checkpoint file (CPF), all in flops so that a copy takes one cycle.
+``mln_regstate_int`` wraps it for the 32 integer registers with ``x0`` tied to
+zero. The FP side will wrap the same module without the zero register, and the
+two place and route as separate units.
 
 .. list-table::
    :header-rows: 1
@@ -191,95 +198,202 @@ copy takes one cycle.
      - issue, for the ahead thread
    * - BRF
      - every replay result
-     - issue, for NA operands of replayed instructions
+     - issue, for the NA operands of replays
    * - ARF
-     - a copy of the WRF when speculation starts; a copy of the CPF at the
-       commit of the older epoch
-     - restore after a fail
+     - the WRF when the first checkpoint is taken; the CPF when the older
+       epoch commits
+     - restore when every epoch fails
    * - CPF
-     - a copy of the WRF when the second checkpoint is taken (large build)
-     - restore of the younger epoch; commit
+     - the WRF when the second checkpoint is taken; replay results whose tag
+       matches
+     - restore when only the younger epoch fails; commit
 
-Each WRF and CPF register carries an NA bit and a producer tag (DQ and entry).
-A deferred instruction sets its destination NA with its own tag. A replayed
-result clears NA in the WRF and CPF only where the tag still matches, so a
-register is NA exactly while its producer waits unreplayed. Every one-cycle
-copy (take, restore, commit) loads the next-state value of its source, so a
-write or merge in the same cycle is never lost. Integer and FP register state
-are separate modules so that each is placed and routed alone. Only the integer
-WRF is built today.
+Each WRF and CPF register has an NA bit and a producer tag, the DQ number and
+entry of the instruction that will write it. An instruction that defers at W
+writes its destination NA with its own tag. A retirable write clears the NA
+bit. A replay result goes to the BRF and to the WRF and CPF wherever that
+register is still NA with the same tag, which is the thread-sync merge done one
+register at a time. A younger ahead write to the register has already replaced
+the tag, so the merge leaves it alone. A deferred ``jalr`` writes its link
+value at once and defers only the check of its target.
+
+Every copy loads the next-state value of its source. The take includes the
+writes and merges of the same cycle from W slots older than the instruction
+that takes the checkpoint, and the write of a divide that completes in that
+cycle. The commit (ARF from CPF) and the restore from the CPF include the
+merges of the same cycle. For example, when ``addi a0,a0,8`` in slot 0 pairs
+with a missing load in slot 1, the ARF takes a0 with the increment, and when a
+replayed load merges x7 in the cycle the younger epoch fails, the WRF comes
+back from the CPF with x7 already valid. A restore from the ARF clears every NA
+bit. The register port control is given by these inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Effect at the clock edge
+   * - ``write_*``
+     - Ahead-thread writes to the WRF, either a value or NA with a tag.
+   * - ``merge_*``
+     - Replay results: BRF always, WRF and CPF where NA with the same tag.
+   * - ``take_arf_i``, ``take_cpf_i``
+     - ARF or CPF (with NA bits and tags) from the WRF, including the write
+       ports set in ``take_include_i``.
+   * - ``commit_i``
+     - ARF from the CPF.
+   * - ``restore_arf_i``, ``restore_cpf_i``
+     - WRF from the ARF (NA cleared) or from the CPF with its NA bits.
 
 Speculation
 -----------
 
-The mode machine has four modes: non-speculative, speculative (ahead thread
-only), re-execute (behind thread replaying) and scout. The custom CSR
-``mlnspec`` selects the policy: off, exclusive (the ahead thread stops while
-the behind thread replays) or simultaneous (the issue stage picks one thread
-per cycle, the behind thread first). The small build has only off and
-exclusive.
+``mln_spec`` owns the deferred queues, the epochs and the mode. The policy
+comes from ``mlnspec``: off, exclusive or simultaneous, with simultaneous read
+as exclusive in the small build.
 
-An epoch is the run of instructions between two checkpoints. Epoch 0 starts at
-the committed checkpoint (the ARF). Epoch 1, in the large build only, starts
-at the CPF. Every in-flight instruction, DQ entry, store-queue entry, MSHR
-request and speculative-read bit carries its epoch.
+Deferred queues and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load that misses at W takes the committed checkpoint, enters DQ 0 and marks
-its destination NA. An instruction defers when it is a missing load (or hits a
-line still being filled, or matches an older store whose data is NA) or when
-any operand is NA. Everything else retires into the WRF. A load that misses
-while every MSHR is busy holds the ahead thread at E3 until one frees, so every
-deferred miss is already on the bus. The second checkpoint is taken just after
-the first low-confidence deferred branch of the epoch, else the first deferred
-branch, or when the current DQ is three-quarters full.
+Each DQ (``mln_spec_dq``) sits in two 1R1W RAM banks, even entries in one and
+odd ones in the other, so that W can append two entries in a cycle. It keeps
+three pointers: the tail, the replay pointer (next entry to issue) and the
+head (oldest entry whose replay has not retired). The entry at the replay
+pointer is read one cycle ahead. An entry appended in one cycle can therefore
+be replayed two cycles later at the earliest.
 
-The behind thread replays the oldest DQ once its head is ready, taking NA
-operands from the BRF. Epoch *e* commits when its DQ is empty, none of its
-replayed operations is in flight and no in-flight instruction of the epoch
-will still defer. At the commit its stores become committed, its speculative
-bits clear, and the ARF takes the CPF. Thread sync is the commit of the last
-epoch.
+An epoch is named by its DQ number, so the large build has epochs 0 and 1 and
+the small build only epoch 0. ``oldest_epoch`` says which one is older. The
+first checkpoint opens the epoch named by ``oldest_epoch``, and a second
+checkpoint opens the other one, so the two names take turns as epochs commit.
+For every open epoch we keep its start: PC, sequence number, global history
+and return-stack pointer of the first instruction, and for a checkpoint taken
+just after a branch, the sequence number of that branch.
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Meaning
+   * - non-speculative
+     - No epoch is open.
+   * - speculative
+     - At least one epoch is open and the behind thread has not started.
+   * - re-execute
+     - The behind thread has started replaying the oldest DQ.
+   * - scout
+     - The current epoch ran out of DQ or store-queue room and will fail.
+
+With speculation allowed (policy not off and no block after a fail), a load
+that reaches W without its data and already holds an MSHR takes the first
+checkpoint: ARF from WRF, the load enters the new DQ and its destination
+becomes NA. A load without an MSHR waits at W for one, and one whose data
+arrives first simply retires. With the policy off a missing load waits at W
+for its data. The checkpoint waits for an older divide to write its result,
+but not for younger ones, which belong to the new epoch.
+
+In speculative mode an ahead-thread instruction at W defers when it read an NA
+operand, when it is a load still waiting for its line, or when the LSU
+reports a fault or an access that needs non-speculative mode (the entry is
+poisoned). Up to two instructions defer per cycle, in program order, decided
+from the W registers only. Serializing instructions (CSR accesses, fences,
+AMOs, LR, SC, system instructions) and any instruction that carries an
+exception from fetch or decode wait at issue until the core is
+non-speculative and the pipeline is empty, which also halts the ahead thread
+behind a fetch fault, illegal instruction, ``ecall`` or ``ebreak``.
+
+The second checkpoint, when the CPF is free, is taken just after a deferred
+branch or indirect jump whose prediction was of low confidence (weak counter
+or no BTB hit). Once the current DQ is half full a deferred branch of high
+confidence takes it too, and at three-quarters full it is taken in front of
+the W pair whatever it holds. The CPF is free again once the older epoch has
+committed.
+
+Replay and thread select
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The behind thread replays the DQ of the oldest epoch one entry per cycle once
+the head is in the RAM output and the MSHR it waits on, if any, has its data.
+The replay goes into issue slot 0 alone. Operands that were ready when the
+instruction deferred come from the entry, and NA ones from the BRF or from an
+older replay still in flight, because the bypass matches producers of the
+same thread only. The behind thread does not issue a load while a replayed
+store is in E3. A replayed load that misses again waits at W for its fill and
+is never deferred again.
+
+Under the exclusive policy the ahead thread stops issuing from the cycle a
+replay can start until thread sync or a fail. Under the simultaneous policy
+the issue stage takes the behind thread whenever its head is ready and the
+ahead thread otherwise. A load of the ahead thread that waits at W for an MSHR
+when the DQ head becomes ready is squashed and fetched again, so replay is
+never stuck behind it.
+
+Commit and fail
+~~~~~~~~~~~~~~~
+
+The oldest epoch commits when its DQ is empty (every replay has retired), it
+is not a scout epoch, nothing defers into it in the same cycle, and, when it
+is also the current epoch, no ahead instruction between issue and W read an
+NA operand. At the commit the LSU makes the epoch's stores committed, the
+retired-instruction count of the epoch is added to ``minstret``, and if a
+younger epoch is open the ARF takes the CPF. The commit of the last epoch is
+thread sync.
 
 .. list-table:: Fail causes
    :header-rows: 1
-   :widths: 60 40
+   :widths: 55 45
 
    * - Cause
-     - Epochs failed
-   * - replayed branch mispredicted, with the second checkpoint just after it
-     - epoch 1 only; fetch goes to the correct target
+     - Epochs failed, restart
+   * - replayed branch mispredicted, with the CPF taken just after it
+     - younger only, at the branch's correct target
    * - replayed branch mispredicted, otherwise
-     - all; fetch goes to the committed PC
-   * - invalidation or eviction of a line read speculatively by epoch *e*
-     - *e* and younger
-   * - replayed store resolving to a line read by a younger load past it
-     - the store's epoch and younger
-   * - poisoned entry reaches replay
+     - all, at the committed PC
+   * - snoop or eviction of a line read by epoch *e*, alias, partial overlap
+       (from the LSU)
+     - *e* and younger, at the start of the oldest failed epoch
+   * - poisoned entry at the DQ head, or a replay that faults
      - all
-   * - interrupt or debug halt request
+   * - pending interrupt
      - all
-   * - load partly overlapping an uncommitted older store
-     - all
-   * - scout epoch becomes the oldest
+   * - scout epoch is the oldest and its head is ready
      - all
 
-A snoop that meets a fill waits only for an access that depends on no other
-fill: the oldest non-speculative access, the DQ head or the SQ head. If the
-oldest access waiting on the fill is a deferred load behind the DQ head, the
-fill allocates, the line is invalidated and acknowledged at once, and the load
-misses again when it replays. Otherwise two cores that defer loads of the same
-two lines in opposite orders would each hold the other's snoop forever.
+Fails of the LSU and interrupts are registered for one cycle in ``mln_spec``,
+and a fail that is pending blocks the commit. A replayed branch resolves in E1
+but fails from W, so that the replays older than it have retired and the only
+younger work in the pipeline belongs to the ahead thread. Fetch then restarts
+four cycles after the branch resolved (E1, E2, E3, W) when nothing stalls,
+inside the specification's limit of 10. The events 19 to 22 count these
+cycles.
 
-A fail restores the WRF with its NA bits from the ARF (or the CPF), together
-with the global history and the return stack, flushes the pipeline, clears the
-failed DQs, releases the failed store-queue entries and kills failed in-flight
-operations. Speculation stays off until the instruction that caused the fail
-has retired, so the oldest instruction always retires within one fill latency
-plus the pipeline depth. A fault seen by the ahead thread does not trap: the
-instruction enters the DQ poisoned. When replay reaches it, every epoch fails
-and the core re-executes without speculation, so the trap is precise. When the
-current DQ or the store queue is full, the ahead thread becomes a hardware
-scout that prefetches and ignores faults until its epoch is the oldest.
+A fail flushes the pipeline, restores the WRF, clears the failed DQs and sends
+the replay pointer of a surviving DQ back to its head, so replays killed in
+flight issue again. The redirect carries the history and return-stack pointer
+saved with the epoch, or, for the branch case, the branch's history updated
+with its real outcome. After a fail of every epoch, no new checkpoint is
+taken until the instruction that caused the fail has retired (the first
+instruction for an LSU, interrupt or scout fail). That instruction runs
+without speculation, so with a fill latency of *L* cycles it retires within
+2 *L* + 12 cycles: one instruction fill, one data fill, the eight stages, the
+redirect and the cycle W takes the parked data. ``mln_spec`` checks this with
+an assertion at 2048 cycles, a margin for the randomized latency of the
+testbench bus model.
+
+Scout
+~~~~~
+
+When an instruction should defer and the current DQ has no room, or a store
+finds the store queue full, the current epoch is marked not committable and
+the ahead thread becomes a scout. It keeps running: what it would defer is
+dropped with its destination marked NA, stores are dropped, misses go out as
+prefetches and faults are ignored. Scout gives no retire records. It ends with
+a fail once the scout epoch is the oldest and its DQ head is ready (or its DQ
+is empty), which in the small build is when the first miss returns.
 
 Memory ordering
 ---------------

@@ -169,7 +169,6 @@ module mln_core #(
   logic lsu_stall;
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
-  logic store_commit;
   sq_retire_t sq_retire;
   logic lsu_flush;
   logic lsu_irrevocable;
@@ -416,7 +415,6 @@ module mln_core #(
       .lsu_stall_i         (lsu_stall),
       .lsu_rsp_i           (lsu_rsp),
       .lsu_oldest_o        (lsu_oldest),
-      .store_commit_o      (store_commit),
       .sq_retire_o         (sq_retire),
       .lsu_flush_o         (lsu_flush),
       .lsu_irrevocable_i   (lsu_irrevocable),
@@ -511,6 +509,10 @@ module mln_core #(
       .replay_fault_i    (replay_fault),
       .lsu_fail_i        (lsu_spec_fail),
       .irq_pending_i     (irq_pending),
+      .wrf_na_i          (wrf_na),
+      .wrf_tag_i         (wrf_tag),
+      .cpf_na_i          (cpf_na),
+      .cpf_tag_i         (cpf_tag),
       .restore_arf_o     (restore_arf),
       .restore_cpf_o     (restore_cpf),
       .commit_copy_o     (commit_copy),
@@ -523,12 +525,6 @@ module mln_core #(
       .trace_event_o     (spec_event),
       .hpm_o             (spec_hpm)
   );
-
-  // Register-state invariants: a register is NA exactly while its producer
-  // waits in a DQ, so thread sync finds no NA bit
-  `MLN_ASSERT(no_na_without_speculation,
-              spec_ctl.mode == ModeNonSpeculative && !$past(take_arf) |-> wrf_na == '0 && cpf_na == '0,
-              clk_i, rst_n)
 
   mln_exu u_exu (
       .clk_i           (clk_i),

@@ -105,7 +105,6 @@ module mln_issue (
     input  logic              lsu_stall_i,
     input  mln_pkg::lsu_rsp_t lsu_rsp_i,
     output logic                lsu_oldest_o,
-    output logic                store_commit_o,
     output mln_pkg::sq_retire_t sq_retire_o,
     output logic                lsu_flush_o,
     input  logic                lsu_irrevocable_i,
@@ -255,11 +254,11 @@ module mln_issue (
   logic cascade_na;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_na
-    assign w_na[slot]  = mln_pipe_pkg::result_na(w_q[slot]);
-    assign e3_na[slot] = mln_pipe_pkg::result_na(e3_q[slot]);
+    assign w_na[slot]  = mln_pipe_pkg::result_na(w_q[slot].na_a, w_q[slot].na_b, w_q[slot].deferred);
+    assign e3_na[slot] = mln_pipe_pkg::result_na(e3_q[slot].na_a, e3_q[slot].na_b, e3_q[slot].deferred);
   end
 
-  assign cascade_na = mln_pipe_pkg::result_na(e2_q[0]);
+  assign cascade_na = mln_pipe_pkg::result_na(e2_q[0].na_a, e2_q[0].na_b, e2_q[0].deferred);
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_pickup
     assign e1_operand_a[slot] = pick_in_e1(
@@ -367,6 +366,11 @@ module mln_issue (
 
   mln_pkg::uop_t issue_uop[NumSlots];
   mln_pkg::uop_t replay_uop;
+
+  logic unused_replay_entry;
+  assign unused_replay_entry = ^{replay_entry_i.rs3_value, replay_entry_i.rs3_na,
+                                 replay_entry_i.poisoned, replay_entry_i.poison_cause,
+                                 replay_entry_i.mshr_wait, replay_entry_i.mshr_index};
 
   always_comb begin
     replay_uop = replay_entry_i.uop;
@@ -731,7 +735,6 @@ module mln_issue (
       .record_speculative_o(record_speculative),
       .record_epoch_o      (record_epoch),
       .trap_seq_o          (trap_seq),
-      .store_commit_o      (store_commit_o),
       .retire_count_o      (retire_count_o),
       .trap_o              (trap_info),
       .trap_slot_o         (trap_slot),

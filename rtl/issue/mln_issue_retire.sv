@@ -81,7 +81,6 @@ module mln_issue_retire (
     output logic                     [mln_pipe_pkg::NumSlots-1:0] record_speculative_o,
     output mln_pkg::epoch_t          [mln_pipe_pkg::NumSlots-1:0] record_epoch_o,
     output mln_pkg::seq_t                                         trap_seq_o,
-    output logic                                                  store_commit_o,
     output logic                     [                       1:0] retire_count_o,
     output mln_pipe_pkg::trap_info_t                              trap_o,
     output logic                                                  trap_slot_o,
@@ -278,7 +277,7 @@ module mln_issue_retire (
     logic spec_here;
     logic new_here;
     logic scout_here;
-    logic [1:0] appended_current;
+    logic appended_current;
     logic poisoned_here;
 
     act_retire = '0;
@@ -383,7 +382,7 @@ module mln_issue_retire (
           end else if (na_read[slot] || parked[slot] || poisoned_here) begin
             if (scout_here) begin
               act_drop[slot] = 1'b1;
-            end else if (!new_here && !dq_room_i[appended_current[0]]) begin
+            end else if (!new_here && !dq_room_i[appended_current]) begin
               scout_now = 1'b1;
               scout_here = 1'b1;
               slot_silent[slot] = 1'b1;
@@ -391,7 +390,7 @@ module mln_issue_retire (
             end else begin
               act_defer[slot] = 1'b1;
               if (!new_here) begin
-                appended_current = {appended_current[0], 1'b1};
+                appended_current = 1'b1;
               end
               // The free checkpoint goes just after a deferred branch of low
               // confidence, or any deferred branch once the DQ is half full
@@ -439,18 +438,21 @@ module mln_issue_retire (
   assign sret_o = act_retire[0] && w0_sret;
   assign ic_flush_all_o = act_retire[0] && w0_fence_i;
 
-  // W control: a waiting slot stays, an older one that finished leaves
+  // W control: a waiting slot and everything behind it stay, an older one
+  // that finished leaves
   assign hold_o = |act_wait;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_keep
-    assign keep_o[slot] = act_wait[slot];
+    assign keep_o[slot] = valid[slot] && !(act_retire[slot] || act_defer[slot] || act_drop[slot]);
     assign park_done_o[slot] = act_wait[slot] && parked[slot] && park_i.done;
   end
 
-  // Parked load leaves W: deferred, retired with its data, or flushed
+  // Parked load leaves W: deferred, flushed, or done, in which case W has
+  // taken its data and retires it in the next cycle
   logic [NumSlots-1:0] parked_leaves;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_park_release
-    assign parked_leaves[slot] = valid[slot] && parked[slot] && !act_wait[slot];
+    assign parked_leaves[slot] = valid[slot] && parked[slot] &&
+        (!act_wait[slot] || park_done_o[slot]);
   end
 
   assign park_release_o = |parked_leaves;
@@ -485,33 +487,40 @@ module mln_issue_retire (
   assign take_cpf_o = take_cpf;
   assign take_include_o = older_than_take;
 
-  always_comb begin
-    pipe_entry_start(w_i[take_slot], take_after, start_o);
-  end
+  // Where the new epoch starts: at the slot, or just after a branch
+  pc_t take_pc;
+  seq_t take_seq;
+  logic take_conditional;
+  logic take_predicted_taken;
+  pc_t take_predicted;
+  ghist_t take_history;
+  logic [RasPointerWidth-1:0] take_ras_pointer;
 
-  function automatic void pipe_entry_start(input mln_pipe_pkg::pipe_entry_t entry, input logic after,
-                                           output mln_spec_pkg::epoch_start_t start);
-    logic conditional;
-    pc_t predicted;
-    conditional = entry.uop.branch_op != BrJal && entry.uop.branch_op != BrJalr;
-    predicted = entry.uop.pred.taken ? entry.uop.pred.target :
-        mln_pipe_pkg::fallthrough(entry.uop.pc, entry.uop.compressed);
-    start = '0;
-    if (after) begin
-      start.pc = predicted;
-      start.seq = entry.seq + seq_t'(1);
-      start.history = conditional ?
-          {entry.uop.pred.history[GhistWidth-2:0], entry.uop.pred.taken} : entry.uop.pred.history;
-      start.ras_pointer = entry.uop.pred.ras_pointer;
-      start.after_branch = 1'b1;
-      start.branch_seq = entry.seq;
+  assign take_pc = w_i[take_slot].uop.pc;
+  assign take_seq = w_i[take_slot].seq;
+  assign take_conditional = !(w_i[take_slot].uop.branch_op inside {BrJal, BrJalr});
+  assign take_predicted_taken = w_i[take_slot].uop.pred.taken;
+  assign take_predicted = take_predicted_taken ? w_i[take_slot].uop.pred.target :
+      mln_pipe_pkg::fallthrough(take_pc, w_i[take_slot].uop.compressed);
+  assign take_history = w_i[take_slot].uop.pred.history;
+  assign take_ras_pointer = w_i[take_slot].uop.pred.ras_pointer;
+
+  always_comb begin
+    start_o = '0;
+    start_o.ras_pointer = take_ras_pointer;
+    if (take_after) begin
+      start_o.pc = take_predicted;
+      start_o.seq = take_seq + seq_t'(1);
+      start_o.history = take_conditional ?
+          {take_history[GhistWidth-2:0], take_predicted_taken} : take_history;
+      start_o.after_branch = 1'b1;
+      start_o.branch_seq = take_seq;
     end else begin
-      start.pc = entry.uop.pc;
-      start.seq = entry.seq;
-      start.history = entry.uop.pred.history;
-      start.ras_pointer = entry.uop.pred.ras_pointer;
+      start_o.pc = take_pc;
+      start_o.seq = take_seq;
+      start_o.history = take_history;
     end
-  endfunction
+  end
 
   // Deferred-queue entries
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_append
@@ -543,23 +552,27 @@ module mln_issue_retire (
   end
 
   // Replayed branch fail
-  mln_pipe_pkg::pipe_entry_t fail_entry;
+  pc_t fail_pc;
+  pc_t fail_next_pc;
   logic fail_taken;
   logic fail_conditional;
+  ghist_t fail_history;
 
-  assign fail_entry = w_i[branch_fail_slot];
-  assign fail_conditional = fail_entry.uop.branch_op != BrJal && fail_entry.uop.branch_op != BrJalr;
-  assign fail_taken = fail_entry.next_pc !=
-      mln_pipe_pkg::fallthrough(fail_entry.uop.pc, fail_entry.uop.compressed);
+  assign fail_pc = w_i[branch_fail_slot].uop.pc;
+  assign fail_next_pc = w_i[branch_fail_slot].next_pc;
+  assign fail_conditional = !(w_i[branch_fail_slot].uop.branch_op inside {BrJal, BrJalr});
+  assign fail_taken = fail_next_pc !=
+      mln_pipe_pkg::fallthrough(fail_pc, w_i[branch_fail_slot].uop.compressed);
+  assign fail_history = w_i[branch_fail_slot].uop.pred.history;
 
   always_comb begin
     branch_fail_o = '0;
     branch_fail_o.valid = branch_fail;
-    branch_fail_o.seq = fail_entry.seq;
-    branch_fail_o.target = fail_entry.next_pc;
+    branch_fail_o.seq = w_i[branch_fail_slot].seq;
+    branch_fail_o.target = fail_next_pc;
     branch_fail_o.history = fail_conditional ?
-        {fail_entry.uop.pred.history[GhistWidth-2:0], fail_taken} : fail_entry.uop.pred.history;
-    branch_fail_o.ras_pointer = fail_entry.uop.pred.ras_pointer;
+        {fail_history[GhistWidth-2:0], fail_taken} : fail_history;
+    branch_fail_o.ras_pointer = w_i[branch_fail_slot].uop.pred.ras_pointer;
   end
 
   assign replay_fault_o = fault_fail;
@@ -592,7 +605,6 @@ module mln_issue_retire (
     sq_retire_o.epoch = record_epoch_o[store_slot];
   end
 
-  assign store_commit_o = sq_retire_o.valid && !sq_retire_o.speculative;
   assign retire_count_o = 2'(act_retire[0] && !slot_speculative[0]) +
       2'(act_retire[1] && !slot_speculative[1]);
 
@@ -722,8 +734,9 @@ module mln_issue_retire (
     end
   end
 
-  logic unused_park;
-  assign unused_park = ^park_i.data;
+  logic unused_inputs;
+  assign unused_inputs = ^{park_i.data, park_i.exception, spec_ctl_i.commit,
+                           spec_ctl_i.commit_epoch, spec_ctl_i.fail, spec_ctl_i.fail_epochs};
 
   `MLN_ASSERT(serializing_in_slot0, w_i[1].valid |-> !mln_pipe_pkg::is_serializing(
                                     w_i[1].uop.exec_class, w_i[1].uop.exception.valid), clk_i,

@@ -135,8 +135,8 @@ package mln_pipe_pkg;
 
   // The result of an in-flight entry is NA: an operand it read was NA, or it
   // is a load that deferred
-  function automatic logic result_na(pipe_entry_t entry);
-    return entry.na_a || entry.na_b || entry.deferred;
+  function automatic logic result_na(logic na_a, logic na_b, logic deferred);
+    return na_a || na_b || deferred;
   endfunction
 
   function automatic mln_pkg::pc_t fallthrough(mln_pkg::pc_t pc, logic compressed);

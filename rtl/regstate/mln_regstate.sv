@@ -215,7 +215,12 @@ module mln_regstate #(
     end
 
     logic unused_cpf;
-    assign unused_cpf = take_cpf_i ^ restore_cpf_i;
+    always_comb begin
+      unused_cpf = take_cpf_i ^ restore_cpf_i;
+      for (int unsigned index = 0; index < NumRegisters; index++) begin
+        unused_cpf = unused_cpf ^ wrf_na_taken[index] ^ (^wrf_tag_taken[index]);
+      end
+    end
   end
 
   // Read ports

@@ -54,6 +54,12 @@ module mln_spec #(
     input mln_pkg::spec_fail_req_t    lsu_fail_i,
     input logic                       irq_pending_i,
 
+    // NA state of the register files, for the invariant checks only
+    input logic             [31:0] wrf_na_i,
+    input mln_pkg::na_tag_t [31:0] wrf_tag_i,
+    input logic             [31:0] cpf_na_i,
+    input mln_pkg::na_tag_t [31:0] cpf_tag_i,
+
     // Register state copies
     output logic restore_arf_o,
     output logic restore_cpf_o,
@@ -160,12 +166,12 @@ module mln_spec #(
 
   // Tags: entry index in its queue
   for (genvar slot = 0; slot < 2; slot++) begin : gen_tag
-    pointer_t position;
+    logic [IndexWidth-1:0] position;
     logic earlier;
 
     assign earlier = slot == 1 && append_valid_i[0] && append_epoch[0] == append_epoch[1];
-    assign position = dq_tail[append_epoch[slot]] + pointer_t'(earlier);
-    assign append_tag_o[slot] = '{dq: append_epoch[slot], entry: dq_index_t'(position[IndexWidth-1:0])};
+    assign position = dq_tail[append_epoch[slot]][IndexWidth-1:0] + IndexWidth'(earlier);
+    assign append_tag_o[slot] = '{dq: append_epoch[slot], entry: dq_index_t'(position)};
   end
 
   for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_dq
@@ -368,6 +374,9 @@ module mln_spec #(
   end
 
   assign restart_seq_o = restart.seq;
+
+  logic unused_restart;
+  assign unused_restart = ^{restart.after_branch, restart.branch_seq};
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -620,6 +629,48 @@ module mln_spec #(
   `MLN_ASSERT(fail_mask_open, fail_o |-> (fail_mask & ~open_q) == '0, clk_i, rst_ni)
   `MLN_ASSERT(fail_young_keeps_oldest, fail_young |-> two_open, clk_i, rst_ni)
   `MLN_ASSERT(no_spec_while_blocked, block_q |-> !take_arf_i, clk_i, rst_ni)
+  // A register is NA exactly while its producer waits unreplayed in a DQ: its
+  // tag names a live entry of an open epoch. Scout drops deferrable work with
+  // made-up tags, so the check rests while scouting.
+  function automatic logic entry_live(na_tag_t tag, logic [NumEpochs-1:0] open,
+                                      pointer_t heads[NumEpochs], pointer_t tails[NumEpochs]);
+    logic [IndexWidth-1:0] offset;
+    logic [IndexWidth-1:0] used;
+    offset = IndexWidth'(tag.entry) - heads[tag.dq][IndexWidth-1:0];
+    used = IndexWidth'(tails[tag.dq] - heads[tag.dq]);
+    return open[tag.dq] && ((tails[tag.dq] - heads[tag.dq]) == pointer_t'(Entries) || offset < used);
+  endfunction
+
+  for (genvar index = 0; index < 32; index++) begin : gen_na_check
+    `MLN_ASSERT(wrf_na_has_producer,
+                wrf_na_i[index] && !scout_q |-> entry_live(wrf_tag_i[index], open_q, dq_head, dq_tail),
+                clk_i, rst_ni)
+    `MLN_ASSERT(cpf_na_has_producer,
+                cpf_na_i[index] && !scout_q |-> entry_live(cpf_tag_i[index], open_q, dq_head, dq_tail),
+                clk_i, rst_ni)
+    `MLN_ASSERT(no_na_when_idle, !speculative |-> !wrf_na_i[index] && !cpf_na_i[index], clk_i,
+                rst_ni)
+  end
+
+  // After a fail of every epoch, the instruction that caused it (or the first
+  // one) retires without speculation within the recovery bound
+  localparam int unsigned RecoveryBound = 2048;
+  logic [11:0] recovery_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovery_cycles_q <= '0;
+    end else if (!block_q || block_release) begin
+      recovery_cycles_q <= '0;
+    end else begin
+      recovery_cycles_q <= recovery_cycles_q + 12'd1;
+    end
+  end
+
+  `MLN_ASSERT(recovery_bounded, 32'(recovery_cycles_q) < RecoveryBound, clk_i, rst_ni)
+  `MLN_ASSERT(commit_clears_queue, commit |-> dq_empty[oldest_q] && !(|append_valid_i), clk_i, rst_ni)
+  `MLN_ASSERT(fail_clears_queue, fail_all |=> dq_empty[0] && dq_empty[NumEpochs-1], clk_i, rst_ni)
+  `MLN_ASSERT(thread_sync_idle, thread_sync |=> !speculative, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(fail_known, fail_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(commit_known, commit, clk_i, rst_ni)
   `MLN_COVER(cover_commit_with_younger, commit && two_open, clk_i, rst_ni)

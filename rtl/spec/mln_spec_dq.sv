@@ -113,6 +113,9 @@ module mln_spec_dq #(
     assign read_position = (replay_d[0] == 1'(bank)) ? replay_d : replay_d + pointer_t'(1);
     assign bank_read_row[bank] = read_position[IndexWidth-1:1];
 
+    logic unused_read_position;
+    assign unused_read_position = ^{read_position[PointerWidth-1:IndexWidth], read_position[0]};
+
     mln_ram_1r1w #(
         .Depth(BankDepth),
         .Width(EntryWidth)

@@ -68,6 +68,9 @@ module mln_pipe_harness (
   logic [mln_pipe_pkg::NumWritePorts-1:0] rf_take_include;
   logic take_arf;
   logic take_cpf;
+  mln_pkg::sq_retire_t sq_retire;
+
+  assign store_commit_o = sq_retire.valid && !sq_retire.speculative;
   logic exu_e1_train[NumSlots];
 
   logic exu_hold;
@@ -176,8 +179,7 @@ module mln_pipe_harness (
       .lsu_stall_i         (lsu_stall_i),
       .lsu_rsp_i           (lsu_rsp_i),
       .lsu_oldest_o        (lsu_oldest_o),
-      .store_commit_o      (store_commit_o),
-      .sq_retire_o         (),
+      .sq_retire_o         (sq_retire),
       .lsu_flush_o         (lsu_flush_o),
       .lsu_irrevocable_i   (lsu_irrevocable_i),
       .park_i              ('0),

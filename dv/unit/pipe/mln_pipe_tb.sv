@@ -1323,9 +1323,16 @@ module mln_pipe_tb;
       // E3 finishes
       if (lsu_rsp.valid && !lsu_flush && !e3_exception.valid) begin
         // An I/O store is performed here; its entry only waits for the commit
+        // Stores wait in the queue for their commit; AMOs and SCs write at once
         if (lsu_rsp.mem_write) begin
           if (is_io(e3_address) && e3_address == DeviceBase) irq_timer <= 1'b0;
-          store_queue.push_back('{address: e3_address, size: e3_size, data: lsu_rsp.mem_wdata});
+          if (op.op == LsuStore) begin
+            store_queue.push_back('{address: e3_address, size: e3_size, data: lsu_rsp.mem_wdata});
+          end else begin
+            for (int unsigned i = 0; i < e3_size; i++) begin
+              dut_mem[e3_address+i] = 8'(lsu_rsp.mem_wdata >> (8 * i));
+            end
+          end
         end
         if (op.op == LsuLr) begin
           dut_reservation_valid <= 1'b1;
