@@ -659,7 +659,8 @@ module mln_lsu #(
     end else begin
       fail_q <= fail_merged;
       fail_q.valid <= fail_merged.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
-          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_merged.epoch]);
+          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_merged.epoch]) &&
+          !(spec_ctl_i.commit && (spec_ctl_i.commit_epoch == fail_merged.epoch));
     end
   end
 

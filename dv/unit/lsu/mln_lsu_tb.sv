@@ -3,7 +3,8 @@
 `include "mln_assert.svh"
 
 // The testbench plays the pipeline (E1 to W with holds, kills, traps and
-// interrupts, and a W that waits for the parked load), the MMU (identity translation, a synonym window, faulting
+// interrupts, and a W that waits for the parked load, plus windows of
+// speculative loads and stores in one or two epochs that commit or fail), the MMU (identity translation, a synonym window, faulting
 // pages, TLB misses and A/D updates through the walker port), the bus (fills
 // reordered across tags with random latency, error lines, a write-back sink,
 // an uncached device) and the L2 snoop port. Loads are checked at retire
@@ -53,7 +54,19 @@ module mln_lsu_tb;
     bit              zero_extend;
     longint unsigned vaddr;
     longint unsigned data;
+    bit              spec_ok;
   } op_t;
+
+  // A speculative load or store as it retired, checked and applied at commit
+  typedef struct {
+    bit              store;
+    int              index;
+    longint unsigned word;
+    int              offset;
+    mem_size_e       size;
+    bit              zero_extend;
+    longint unsigned value;
+  } spec_record_t;
 
   typedef struct {
     longint unsigned word;
@@ -425,6 +438,39 @@ module mln_lsu_tb;
     return mem_size_e'($urandom_range(0, 3));
   endfunction
 
+  // Speculative windows hold only cacheable loads and stores that cannot
+  // fault, many of them to recent words so that they forward and overlap
+  int window_left = 0;
+
+  function automatic longint unsigned safe_address(mem_size_e size);
+    int alignment = width_of(size) / 8;
+    int offset = $urandom_range(0, 63) & ~(alignment - 1);
+    int choice = $urandom_range(0, 9);
+    int slot = $urandom_range(0, 3);
+    longint unsigned address;
+    if (choice < 4) begin
+      address = (recent[slot] & ~64'(7)) + ($urandom_range(0, 7) & ~(alignment - 1));
+      if (in_safe_region(address)) begin
+        return address;
+      end
+    end
+    if (choice < 7) begin
+      address = hot_line() + offset;
+    end else if (choice < 9) begin
+      address = ((hot_line() - HotBase + AliasBase) ^ 64'h1000) + offset;
+    end else begin
+      address = WideBase + $urandom_range(0, 255) * 64 + offset;
+    end
+    recent[slot] = address;
+    return address;
+  endfunction
+
+  function automatic bit in_safe_region(longint unsigned vaddr);
+    return (vaddr >= HotBase && vaddr < HotBase + 64'h1_0000) ||
+        (vaddr >= WideBase && vaddr < WideBase + 64'h4000) ||
+        (vaddr >= AliasBase && vaddr < AliasBase + 64'h1_0000);
+  endfunction
+
   function automatic op_t new_op();
     op_t op;
     int  choice = $urandom_range(0, 99);
@@ -432,6 +478,18 @@ module mln_lsu_tb;
     op.zero_extend = $urandom_range(0, 1);
     op.data = {$urandom(), $urandom()};
     op.size = pick_size();
+    op.spec_ok = 1'b0;
+    if (window_left == 0 && sc_countdown == 0 && burst_left == 0 && !stress &&
+        $urandom_range(0, 29) == 0) begin
+      window_left = $urandom_range(12, 48);
+    end
+    if (window_left > 0) begin
+      window_left--;
+      op.spec_ok = 1'b1;
+      op.kind = $urandom_range(0, 1) ? OpLoad : OpStore;
+      op.vaddr = safe_address(op.size);
+      return op;
+    end
     if (sc_countdown > 0) begin
       sc_countdown--;
       if (sc_countdown == 0) begin
@@ -564,14 +622,15 @@ module mln_lsu_tb;
   assign lsu_oldest = e3.valid && !w.valid;
   assign trap_now = w.valid && !w_stop && w_rsp.exception.valid;
   // The W op retires and the instruction paired behind it traps
-  assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid;
+  assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid &&
+      !spec_on;
   // An op that performed its access before it left E3 is never cancelled in W
   logic w_performed_q;
   logic w_performed_next;
 
   assign interrupt_now = interrupt_q && !irrevocable && !(w.valid && w_performed_q) && !trap_now &&
-      !younger_trap_now && rst_n;
-  assign flush = trap_now || younger_trap_now || interrupt_now;
+      !younger_trap_now && rst_n && !spec_on;
+  assign flush = trap_now || younger_trap_now || interrupt_now || fail_now;
   assign kill_e1 = kill_q && e1.valid && !hold && !flush;
 
   // Only a store that took a queue entry is marked at W; I/O stores went out
@@ -585,15 +644,15 @@ module mln_lsu_tb;
 
   always_comb begin
     sq_retire = '0;
-    sq_retire.valid = w.valid && !w_stop && !w_rsp.exception.valid && commit_kind && !interrupt_now;
+    sq_retire.valid = w.valid && !w_stop && !w_rsp.exception.valid && commit_kind && !interrupt_now &&
+        !fail_now;
+    sq_retire.speculative = w.valid && op_speculative[w.index];
+    sq_retire.epoch = w.valid && op_epoch[w.index];
   end
 
-  assign park_release = w.valid && w_from_park_q && !w_stop && rst_n;
+  assign park_release = w.valid && w_from_park_q && !w_stop && !flush && rst_n;
 
-  always_comb begin
-    spec_ctl = '0;
-    spec_ctl.mode = ModeNonSpeculative;
-  end
+
 
   op_t next_op;
 
@@ -601,10 +660,110 @@ module mln_lsu_tb;
     next_op = ops[next_index];
   end
 
+  // Speculation as the testbench plays it: one window at a time, entered
+  // with the pipeline empty, with a second checkpoint in the large build
+  bit spec_on = 1'b0;
+  bit epoch_live[2] = '{0, 0};
+  int checkpoint[2] = '{0, 0};
+  bit oldest_q = 1'b0;
+  bit epoch_one_retired = 1'b0;
+  spec_record_t records[2][$];
+  bit op_speculative[int];
+  bit op_epoch[int];
+  bit pipeline_empty;
+  bit issue_blocked;
+  bit commit_now;
+  bit commit_epoch_now;
+  bit fail_now;
+  epoch_mask_t fail_mask_now;
+  bit random_fail_q = 1'b0;
+  bit random_commit_q = 1'b0;
+  int spec_windows = 0;
+  int spec_commits = 0;
+  int spec_fails[fail_cause_e];
+  int random_fails = 0;
+  int queue_full_fails = 0;
+  int agent_writes = 0;
+
+  function automatic bit epoch_of(int index);
+    return epoch_live[1] && (index >= checkpoint[1]);
+  endfunction
+
+  assign pipeline_empty = !e1.valid && !e2.valid && !e3.valid && !w.valid;
+
+  always_comb begin
+    issue_blocked = 1'b0;
+    if (next_index < ops.size()) begin
+      issue_blocked = spec_on ? !next_op.spec_ok : next_op.spec_ok;
+    end
+  end
+
+  // A memory-side fail names its epoch and every younger one; ours pick all
+  // epochs or the younger one alone
+  // A speculative store that finds the queue full would turn the thread into
+  // a scout, which always ends in a fail of every epoch; we fail at once.
+  bit store_queue_full_now;
+
+  assign store_queue_full_now = w.valid && !w_stop && op_speculative[w.index] && w_rsp.sq_full;
+
+  always_comb begin
+    fail_now = 1'b0;
+    fail_mask_now = '0;
+    if (spec_on && rst_n) begin
+      if (store_queue_full_now) begin
+        fail_now = 1'b1;
+        fail_mask_now[0] = epoch_live[0];
+        fail_mask_now[1] = epoch_live[1];
+      end else if (spec_fail.valid && epoch_live[spec_fail.epoch]) begin
+        fail_now = 1'b1;
+        fail_mask_now[spec_fail.epoch] = 1'b1;
+        if (spec_fail.epoch == oldest_q) begin
+          fail_mask_now[!oldest_q] = epoch_live[!oldest_q];
+        end
+      end else if (random_fail_q) begin
+        fail_now = 1'b1;
+        if (epoch_live[1] && epoch_live[0] && $urandom_range(0, 1)) begin
+          fail_mask_now[1] = 1'b1;
+        end else begin
+          fail_mask_now[0] = epoch_live[0];
+          fail_mask_now[1] = epoch_live[1];
+        end
+      end
+    end
+  end
+
+  // The older epoch commits once a younger op has retired, or when the window
+  // is over and the pipeline is empty
+  always_comb begin
+    commit_now = 1'b0;
+    commit_epoch_now = oldest_q;
+    if (spec_on && !fail_now && rst_n) begin
+      if (epoch_live[0] && epoch_live[1] && epoch_one_retired && random_commit_q) begin
+        commit_now = 1'b1;
+        commit_epoch_now = 1'b0;
+      end else if (pipeline_empty && (!issuing || next_index >= ops.size() || !next_op.spec_ok)) begin
+        commit_now = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    spec_ctl = '0;
+    spec_ctl.mode = spec_on ? ModeSpeculative : ModeNonSpeculative;
+    spec_ctl.oldest_epoch = oldest_q;
+    spec_ctl.current_epoch = epoch_live[1];
+    spec_ctl.commit = commit_now;
+    spec_ctl.commit_epoch = commit_epoch_now;
+    spec_ctl.fail = fail_now;
+    spec_ctl.fail_epochs = fail_mask_now;
+  end
+
   always_comb begin
     lsu_req = '0;
     if (issuing && next_index < ops.size()) begin
-      lsu_req.valid = !hold && !flush && !kill_e1;
+      lsu_req.valid = !hold && !flush && !kill_e1 && !issue_blocked;
+      lsu_req.speculative = spec_on;
+      lsu_req.epoch = epoch_of(next_index);
       lsu_req.op = op_code(next_op.kind);
       lsu_req.amo_op = next_op.amo;
       lsu_req.size = next_op.size;
@@ -624,6 +783,31 @@ module mln_lsu_tb;
     end
   endtask
 
+  // Apply or check the records of an epoch that commits, against memory as it
+  // is now: a committed epoch must look as if it ran at its commit
+  task automatic commit_records(bit epoch);
+    longint unsigned view[longint unsigned];
+    foreach (records[epoch][i]) begin
+      automatic spec_record_t r = records[epoch][i];
+      automatic longint unsigned old_word = view.exists(r.word) ? view[r.word] : read_ref(r.word);
+      automatic byte unsigned mask = bytes_of(r.size) << r.offset;
+      if (r.store) begin
+        view[r.word] = apply_bytes(old_word, r.value << (8 * r.offset), mask);
+        ref_mem[r.word] = view[r.word];
+        expected_writes.push_back('{r.word, mask, r.value << (8 * r.offset), 1'b0});
+        stores_retired++;
+      end else begin
+        automatic longint unsigned expected = value_at(old_word, r.offset, r.size, r.zero_extend);
+        if (expected != r.value) begin
+          fail($sformatf("op %0d speculative load of word %h committed %h, expected %h", r.index,
+                         r.word << 3, r.value, expected));
+        end
+        loads_checked++;
+      end
+    end
+    records[epoch].delete();
+  endtask
+
   // Retire the op in W, or take its trap
   task automatic retire(slot_t slot, lsu_rsp_t rsp);
     op_t op = ops[slot.index];
@@ -640,6 +824,22 @@ module mln_lsu_tb;
 
     if (rsp.vaddr != op.vaddr) begin
       fail($sformatf("op %0d vaddr %h, expected %h", slot.index, rsp.vaddr, op.vaddr));
+    end
+
+    if (op_speculative[slot.index]) begin
+      if (rsp.exception.valid || rsp.poisoned || !(op.kind inside {OpLoad, OpStore})) begin
+        fail($sformatf("speculative op %0d kind %0d: exception %0d poisoned %0d", slot.index,
+                       op.kind, rsp.exception.valid, rsp.poisoned));
+      end
+      if (op.kind == OpStore && !rsp.mem_write) begin
+        fail($sformatf("speculative store %0d took no entry", slot.index));
+      end
+      records[op_epoch[slot.index]].push_back('{op.kind == OpStore, slot.index, word, offset,
+                                                op.size, op.zero_extend,
+                                                (op.kind == OpStore) ? truncate(op.data, op.size) :
+                                                rsp.data});
+      epoch_one_retired |= op_epoch[slot.index];
+      return;
     end
 
     // Device accesses are logged once each, in ops order
@@ -785,9 +985,6 @@ module mln_lsu_tb;
       if (lsu_rsp.valid && lsu_rsp.deferred && !(ops[e3.index].kind == OpLoad)) begin
         fail("deferred response of an op that is not a load");
       end
-      if (spec_fail.valid) begin
-        fail("memory-side fail without speculation");
-      end
 
       // The parked load hands over its data or its access fault
       if (w.valid && w_parked_q && park.done) begin
@@ -800,7 +997,47 @@ module mln_lsu_tb;
         fail("response without an op in E3");
       end
 
-      if (flush) begin
+      if (fail_now) begin
+        // Everything in flight goes, and issue restarts at the oldest failed
+        // checkpoint or the oldest op dropped, whichever comes first
+        automatic int restart = fail_mask_now[oldest_q] ? checkpoint[oldest_q] : checkpoint[1];
+        foreach (fail_mask_now[e]) begin
+          if (fail_mask_now[e]) begin
+            records[e].delete();
+            epoch_live[e] = 1'b0;
+          end
+        end
+        if (store_queue_full_now) begin
+          queue_full_fails++;
+        end else if (spec_fail.valid) begin
+          spec_fails[spec_fail.cause] = spec_fails.exists(spec_fail.cause) ?
+              spec_fails[spec_fail.cause] + 1 : 1;
+        end else begin
+          random_fails++;
+        end
+        if (w.valid && w.index < restart) restart = w.index;
+        if (e3.valid && e3.index < restart) restart = e3.index;
+        if (e2.valid && e2.index < restart) restart = e2.index;
+        if (e1.valid && e1.index < restart) restart = e1.index;
+        next_index = restart;
+        if (!epoch_live[0] && !epoch_live[1]) begin
+          // Speculation stays off for the rest of the window
+          spec_on = 1'b0;
+          for (int i = restart; i < ops.size(); i++) begin
+            ops[i].spec_ok = 1'b0;
+          end
+          window_left = 0;
+        end else begin
+          oldest_q = epoch_live[1] && !epoch_live[0];
+          epoch_one_retired = 1'b0;
+        end
+        e1_next  = '{0, 0};
+        e2_next  = '{0, 0};
+        e3_next  = '{0, 0};
+        w_next   = '{0, 0};
+        w_parked_next = 1'b0;
+        w_from_park_next = 1'b0;
+      end else if (flush) begin
         if (trap_now || younger_trap_now) begin
           retire(w, w_rsp);
           retired += younger_trap_now ? 1 : 0;
@@ -846,6 +1083,8 @@ module mln_lsu_tb;
           end
           if (lsu_req.valid) begin
             e1_next = '{1, next_index};
+            op_speculative[next_index] = lsu_req.speculative;
+            op_epoch[next_index] = lsu_req.epoch;
             next_index++;
           end
         end
@@ -859,6 +1098,33 @@ module mln_lsu_tb;
       w_performed_q <= w_performed_next;
       w_parked_q <= w_parked_next;
       w_from_park_q <= w_from_park_next;
+
+      // Commit, entry into speculation and the second checkpoint
+      if (commit_now) begin
+        commit_records(commit_epoch_now);
+        epoch_live[commit_epoch_now] = 1'b0;
+        spec_commits++;
+        oldest_q = !commit_epoch_now;
+        epoch_one_retired = 1'b0;
+        if (!epoch_live[0] && !epoch_live[1]) begin
+          spec_on = 1'b0;
+          oldest_q = 1'b0;
+        end
+      end
+      if (!spec_on && !fail_now && issuing && pipeline_empty && next_index < ops.size() &&
+          ops[next_index].spec_ok) begin
+        spec_on = 1'b1;
+        epoch_live[0] = 1'b1;
+        checkpoint[0] = next_index;
+        oldest_q = 1'b0;
+        spec_windows++;
+      end else if (spec_on && !Small && epoch_live[0] && !epoch_live[1] && !oldest_q &&
+                   !fail_now && !commit_now && lsu_req.valid && $urandom_range(0, 7) == 0) begin
+        // Takes effect from the op issued next
+        epoch_live[1] = 1'b1;
+        checkpoint[1] = next_index;
+        epoch_one_retired = 1'b0;
+      end
     end
 
     // Random pipeline behaviour for the next cycle
@@ -866,6 +1132,8 @@ module mln_lsu_tb;
     w_hold_q <= $urandom_range(0, 7) == 0;
     kill_q <= issuing && ($urandom_range(0, 39) == 0);
     interrupt_q <= issuing && ($urandom_range(0, stress ? 39 : 299) == 0);
+    random_fail_q <= $urandom_range(0, 999) == 0;
+    random_commit_q <= $urandom_range(0, 3) == 0;
     younger_trap_q <= issuing && ($urandom_range(0, 99) == 0);
     offset_q <= $urandom_range(
         0, 3
@@ -1239,6 +1507,25 @@ module mln_lsu_tb;
             end
           end
           snoops_done++;
+          // Another agent writes the line, which any epoch that read it
+          // before the snoop must not survive
+          if (spec_on && !(line >= (PteBase >> 6) && line < ((PteBase >> 6) + 64))) begin
+            // Not in a commit cycle, whose stores this block may see or not
+            automatic bit pending = commit_now;
+            foreach (expected_writes[i]) begin
+              pending |= (expected_writes[i].word >> 3) == line;
+            end
+            if (!pending) begin
+              for (int i = 0; i < 8; i++) begin
+                automatic longint unsigned word = (line << 3) + i;
+                automatic longint unsigned value = {$urandom(), $urandom()};
+                bus_mem[word] = value;
+                written_mem[word] = value;
+                ref_mem[word] = value;
+              end
+              agent_writes++;
+            end
+          end
         end
       end
 
@@ -1319,6 +1606,10 @@ module mln_lsu_tb;
     repeat (3) @(posedge clk);
     ref_mem = bus_mem;
     written_mem = bus_mem;
+    spec_on = 1'b0;
+    epoch_live = '{0, 0};
+    records[0].delete();
+    records[1].delete();
     expected_writes.delete();
     seen_writes.delete();
     device_log.delete();
@@ -1344,6 +1635,8 @@ module mln_lsu_tb;
     snoop_random = 1'b0;
     repeat (20) @(posedge clk);
     wait (!e1.valid && !e2.valid && !e3.valid && !w.valid);
+    wait (!spec_on);
+    @(posedge clk);
 
     // Let the store queue drain, then snoop every line out
     begin
@@ -1396,6 +1689,12 @@ module mln_lsu_tb;
              traps, interrupts, kills, fills_done, fill_errors, writebacks_done);
     $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d parked loads,",
              snoops_done, swaps_done, pte_reads_done, resets, parked_loads);
+    $display("  %0d speculative windows, %0d commits, %0d random fails, %0d agent writes,",
+             spec_windows, spec_commits, random_fails, agent_writes);
+    $display("  %0d fails on a full store queue", queue_full_fails);
+    foreach (spec_fails[cause]) begin
+      $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
+    end
     $display("  %0d cycles", cycle);
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);
