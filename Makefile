@@ -65,8 +65,10 @@ include dv/gen/gen.mk
 include dv/tb/tb.mk
 include dv/tb/regress.mk
 include dv/mutants/mutants.mk
+include dv/mc/mc.mk
 
 test: $(UNIT_TESTS)
+test: mc-suite
 
 # ---------------------------------------------------------------------------
 # model: Murphi protocol models, outside CI
