@@ -352,6 +352,9 @@ class mln_tb_harness;
           "commit log not finished %0d cycles after the finisher write: %0d of %0d lines matched, %0d late writes due",
           LogWaitCycles, scoreboard.next_entry, log.entries.size(), scoreboard.lates.size()));
     scoreboard.report();
+    if (options.policy != "off" && scoreboard.fails < longint'(options.min_fails))
+      mln_tb_report::error("scoreboard", $sformatf("%0d fails where the run forces at least %0d", scoreboard.fails,
+                                                   options.min_fails));
     flush_and_compare();
   endtask
 

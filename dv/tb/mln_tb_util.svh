@@ -83,6 +83,9 @@ class mln_tb_options;
   bit snoop_line_set = 0;
   line_key_t snoop_line;
 
+  // Fewest fails a run under a speculative policy must show, for runs that force them
+  int unsigned min_fails = 0;
+
   // Exact number of uncached reads of one device address, checked at the end of a run
   bit io_read_check = 0;
   paddr_t io_read_address;
@@ -119,6 +122,7 @@ class mln_tb_options;
     void'($value$plusargs("snoop_lr=%d", snoop_lr));
     void'($value$plusargs("snoop_speculative=%d", snoop_speculative));
     void'($value$plusargs("snoop_replay=%d", snoop_replay));
+    void'($value$plusargs("min_fails=%d", min_fails));
     void'($value$plusargs("write_delay=%d", write_delay));
     void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
     void'($value$plusargs("bus_trace=%d", bus_trace));

@@ -196,12 +196,12 @@ $(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spa
 TB_FORCED_FAIL_CASES := review_o2_pair_take review_o2_jalr_link review_o2_cpf_merge review_o4_divide_pair \
                         review_l1_amo review_l1_csr review_l1_clean_page
 $(foreach name,$(TB_FORCED_FAIL_CASES),\
-  $(call tb_add,suite,large,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200)\
-  $(call tb_add,suite,large,$(SW_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200)\
-  $(call tb_add,suite,small,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200))
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1)\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1))
 $(foreach policy,exclusive simultaneous,\
-  $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300))
-$(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300)
+  $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1))
+$(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1)
 
 # Device reads counted on the bus: exactly one per round of each program
 $(foreach policy,off exclusive simultaneous,\
@@ -267,8 +267,8 @@ $(foreach name,$(TB_GENERATED),\
   $(call tb_sweep_policies,snoop,small,$(GEN_BUILD),$(name),3,random,20))
 $(foreach core,large small,\
   $(foreach name,$(TB_FORCED_FAIL_CASES),\
-    $(call tb_sweep_policies,forced_fail,$(core),$(SW_BUILD),$(name),12,random,0,$(TB_SNOOP_LINE) +snoop_speculative=200))\
-  $(call tb_sweep_policies,snoop_replay,$(core),$(SW_BUILD),spec_snoop_replay,14,random,0,$(TB_SNOOP_LINE) +snoop_replay=300)\
+    $(call tb_sweep_policies,forced_fail,$(core),$(SW_BUILD),$(name),12,random,0,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1))\
+  $(call tb_sweep_policies,snoop_replay,$(core),$(SW_BUILD),spec_snoop_replay,14,random,0,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1)\
   $(call tb_sweep_policies,io_count,$(core),$(SW_BUILD),review_l1_io_load,12,random,0,$(TB_SNOOP_LINE) +snoop_speculative=200 +io_reads=10000005:24)\
   $(call tb_sweep_policies,io_count,$(core),$(SW_BUILD),review_l2_io_pointer,12,random,0,+io_reads=10000005:24)\
   $(foreach name,$(TB_RESET_CASES),\
