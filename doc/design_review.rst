@@ -28,8 +28,9 @@ Ordinary operation
      - An epoch commits only when no in-flight instruction of that epoch will
        still defer.
      - Speculation model (``make model``) fails with the fix off and passes
-       with it. RTL not built yet (speculation control). Planned: directed
-       test of this sequence and the NA-bookkeeping proof.
+       with it. ``review_o1_commit_inflight`` sweeps the consumer's delay
+       under the simultaneous policy at fixed latency. The NA-bookkeeping
+       proof is not written yet.
    * - O2
      - ``addi a0,a0,8`` in slot 0 pairs with a missing ``ld`` in slot 1. The
        one-cycle ARF copy misses slot 0's write, so after a fail a0 is never
@@ -38,8 +39,9 @@ Ordinary operation
      - high
      - Every one-cycle copy loads its source's next-state value, including
        that cycle's older writes and merges.
-     - Speculation model, as for O1. RTL not built yet. Planned: three
-       directed tests, each followed by a snoop that fails the epoch.
+     - Speculation model, as for O1. ``review_o2_pair_take``,
+       ``review_o2_jalr_link`` and ``review_o2_cpf_merge``, each run with
+       snoops aimed at the line its epochs read (forced fail) on both builds.
    * - O3
      - Simultaneous policy: a replayed ``sd`` resolves its address while an
        ahead ``ld`` to the same address is between E2 and E3 and has not yet
@@ -47,9 +49,10 @@ Ordinary operation
      - high
      - A resolving store also compares against ahead-thread loads between E2
        and W and fails on a match.
-     - Speculation model, as for O1. RTL not built yet. Planned: random
-       aliasing-store mix under the simultaneous policy and a directed test
-       with the exact spacing.
+     - Speculation model, as for O1. The ``defer`` and ``serial`` generator
+       profiles (stores aliasing deferred stores) under the simultaneous
+       policy, and ``review_o3_alias_spacing``, which sweeps the load across
+       the cycles around the store's replay at fixed latency.
    * - O4
      - ``fld f0`` misses in slot 0 with a younger ``fmadd.d`` in slot 1. If
        the checkpoint waits for every long-latency op in flight, it waits for
@@ -58,8 +61,9 @@ Ordinary operation
      - medium
      - The checkpoint waits only for older long-latency ops; younger ones
        belong to the new epoch and write only the WRF.
-     - Not built yet. Planned: directed pairs with the cycle watchdog under
-       each policy.
+     - ``review_o4_divide_pair`` (younger and older ``divu``) under every
+       policy with the hang watchdog, and with forced fails. The FMA and FP
+       divide pairs wait for the FPU.
    * - O5
      - A committed ``sw`` drains as a read-modify-write. A snoop between the
        read and the write finds the line clean and invalidates it; the write
@@ -93,10 +97,11 @@ Limits, errors and mode changes
      - Side effects that a checkpoint cannot undo are performed only by the
        oldest instruction in non-speculative mode. These instructions issue
        alone with the pipeline empty; I/O accesses go out only when oldest.
-     - Serializing issue and the performed-access mark that keeps an
-       interrupt from repeating an AMO, SC or I/O access are built and run in
-       every program with such accesses. The speculative directed tests are
-       not built yet.
+     - ``review_l1_amo``, ``review_l1_csr``, ``review_l1_io_load`` and
+       ``review_l1_clean_page``, each with forced fails; the bus checker
+       counts the UART reads of ``review_l1_io_load``. The ``serial``
+       generator profile puts CSR writes, AMOs, fences and PTE edits behind
+       missing loads.
    * - L2
      - A missing load gives the base of a deferred ``lw``, which turns out at
        replay to address a device register. The read goes out in an
@@ -104,8 +109,9 @@ Limits, errors and mode changes
      - high
      - A replayed access that resolves to an I/O region fails every epoch and
        re-executes without speculation.
-     - Not built yet. Planned: directed test with a bus-side count of device
-       reads.
+     - ``review_l2_io_pointer`` under every policy, with a bus-side count of
+       the UART reads (``+io_reads``), which must equal the program's
+       rounds.
    * - L3
      - The committed store at the SQ head misses and its write-allocate fill
        returns SLVERR. The drain retries forever or the store vanishes
@@ -130,8 +136,9 @@ Limits, errors and mode changes
        the CPF. The WRF takes the old copy and x7 stays NA forever.
      - high
      - The restore takes the CPF's next-state value, as in O2.
-     - Speculation model, as for O1. RTL not built yet. Planned: directed
-       test and the NA assertion at thread sync.
+     - Speculation model, as for O1. ``review_l5_merge_restore`` under the
+       exclusive policy; a register left NA shows up as a hang or a wrong
+       value. The NA assertion at thread sync belongs to the RTL.
 
 Budgets
 -------
@@ -154,7 +161,8 @@ Budgets
      - The free checkpoint goes to the first low-confidence deferred branch
        and is free again when the older epoch commits. The latency is
        counted in two hpm event pairs, one per restart point.
-     - Not built yet. Planned: redirect-latency measurement in both builds.
+     - ``make target-redirect``: ``kernel_mispredict`` on both builds,
+       latency over count of each restart point from hpm events 19 to 22.
    * - B2
      - Four independent DRAM loads per iteration: misses beyond the eighth
        defer without a request and are fetched one at a time at replay, so
@@ -162,7 +170,8 @@ Budgets
      - high
      - A load that misses with every MSHR busy holds the ahead thread until
        one frees; replay takes the pipeline as soon as the DQ head is ready.
-     - Not built yet. Planned: the cycle-ratio and MSHR targets.
+     - ``make target-mlp``: ``kernel_dram_loads``, cycle ratio against
+       policy off and events 17 over 18.
    * - B3
      - One register-state unit of about 70K cells is too large to place and
        route on a 24 GB machine.

@@ -158,8 +158,9 @@ masks it, as listed here.
      - Programs set only the standard delegable and enable bits.
    * - The custom CSR ``mlnspec`` (0x7C0) does not exist and traps.
      - Selects the speculation policy.
-     - Programs never access it, so the testbench must set the policy another
-       way.
+     - Programs never access it. The testbench boots the core into a stub
+       that writes the policy (testbench document, section "Speculation
+       policy").
    * - ``tselect`` and ``tdata1`` exist (Sdtrig, type 2 triggers).
      - Four Sdtrig triggers.
      - Not used by the directed programs yet.

@@ -71,10 +71,22 @@ Programs and checks
      - reset in mid-traffic, random initial state, access in the first cycle
        after reset
      - every valid output low in reset
-   * - Speculation (planned)
-     - every program under the exclusive and simultaneous policies; the
-       corner cases of the requirements
-     - each mode; each fail cause; checkpoint take in each slot
+   * - Speculation policies
+     - every directed and generated program under speculation off, the
+       exclusive and the simultaneous policy (small build: off and exclusive),
+       set through the policy stub and compared with the same reference
+     - ``mlnspec`` read back as written in every run
+   * - Speculation
+     - the ``defer`` and ``serial`` generator profiles; the ``spec_`` programs
+       for the corner cases of the requirements; the ``review_`` programs for
+       the speculation rows of the design review, with forced fails
+     - each mode; each fail cause; checkpoint take in each slot; scout entry;
+       a snoop during replay; an interrupt during re-execution
+   * - Committed state only
+     - scoreboard holding records per epoch; bus checker matching every
+       drain and write-back with committed stores under every policy
+     - drain of a held store (must never happen); early drain at a fail
+       (must never happen)
 
 Design-review cases
 -------------------
@@ -88,14 +100,52 @@ The cases of the second reading are covered as follows:
 * a dirty line evicted and read again at once, and the same through a synonym
   mapping, with the AXI model delaying write responses by 300 cycles:
   ``dcache_evict_reread`` and ``dcache_synonym``;
-* two cores deferring loads in opposite orders: planned, it needs speculation
-  control and a two-core memory model;
+* two cores deferring loads in opposite orders: the multi-core testbench;
 * a snoop to a line whose new fill has received no data, with an L2 that
   serves the fill only after the acknowledge: the ``snoop_fills`` runs;
 * an LR/SC loop with a snoop after every LR: ``lrsc_snooped``; three cores in
-  a lock loop are planned and need a multi-core memory model;
+  a lock loop: the multi-core testbench;
 * an interrupt raised while a load walks three levels of cold page tables in
   DRAM, during cold misses, divides and ``wfi``: ``irq_latency``.
+
+Runs
+----
+
+``make test`` runs the fixed-seed suite of the testbench document (section
+"Suite"), and ``make tb-sweep`` the wider sweep outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Programs
+     - ``tb-suite``
+     - ``tb-sweep``
+     - Configurations in the sweep
+   * - 67 directed programs
+     - 265
+     - 871
+     - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
+   * - 45 generated programs (9 profiles, seeds 1 to 5)
+     - 108
+     - 585
+     - as for directed programs
+   * - Aimed snoops, device-read counts, reset, slow writes, bus modes
+     - 62
+     - 125
+     - every policy of both builds
+   * - Self-checking programs
+     - 9
+     - 15
+     - every policy of both builds
+   * - Kernel runs and target results
+     - 11
+     - 0
+     - the targets run in the suite only
+   * - Total
+     - 455
+     - 1,596
+     -
 
 Performance targets
 -------------------

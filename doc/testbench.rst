@@ -786,6 +786,13 @@ the random ones, and a read of a queued line waits for its acknowledge.
    * - ``+snoop_line=A``, ``+snoop_lr=N``
      - At line A after N in 1000 retired LRs, which lands between the LR and
        its SC. ``+snoop_line`` also aims every random snoop at A.
+   * - ``+snoop_line=A``, ``+snoop_speculative=N``
+     - At line A after N in 1000 speculative records of the ahead thread. A
+       program that reads A in every epoch then sees that epoch fail, which
+       is how the design-review programs force a fail.
+   * - ``+snoop_line=A``, ``+snoop_replay=N``
+     - At line A after N in 1000 records of the behind thread, so that the
+       snoop lands during replay.
 
 Scoreboard
 ~~~~~~~~~~
@@ -799,13 +806,28 @@ counter reads are not compared (section "Counter reads"). A record with
 the same sequence number arrives. Sequence numbers must increase by one from
 record to record.
 
-With the policy off, a record of the behind thread, a nonzero epoch or any
-commit or fail event is an error. Under the other policies the scoreboard holds
-records once a checkpoint shows up (a behind-thread record or a gap in sequence
-numbers), sorts an epoch's records by sequence number when it commits and
-compares them, and drops an epoch and the younger ones when it fails. Records
-after the last line of the log (the core keeps running past the finisher store)
-are not compared, but their stores must still drain.
+With the policy off, a speculative record, a record of the behind thread, a
+nonzero epoch or any commit or fail event is an error. Under the other
+policies the scoreboard follows the retire-trace rules of the interface
+specification. A non-speculative record is compared at once, and it is an error
+while records of an open epoch are still held. A speculative record is held
+until its epoch commits or fails. At a commit the held records of that epoch
+are sorted by sequence number, counted from the number after the last compared
+record, and compared one by one, so a missing or extra instruction shows up as
+a sequence-number mismatch. At a fail the held records of every epoch in
+``fail_epochs`` are dropped, and the next record must again carry the number
+after the last compared one. The events of a cycle are taken after its records.
+Late register writes are matched by sequence number with a held divide (which
+then takes the value) or with a compared one. The number of commits and of
+fails by cause is printed at the end of the log.
+
+The testbench also checks the stores of open epochs. A drain that matches no
+committed store but does match a store record held in an open epoch has left
+the core before its commit, and fails the run. A drain that arrives before its
+store retires is allowed only for a non-speculative access (an I/O store, an
+AMO or an SC), so if speculation fails while such a drain waits for its
+record, the run fails too. Otherwise the store would be matched later by its
+own re-execution.
 
 Two differences from the reference are legal and are let through. The
 interface specification lets a snoop that has waited 128 cycles clear an LR
@@ -855,6 +877,27 @@ out of reset, so it is checked 0.1 ns after ``rst_ni`` falls. From then on the
 check is made at every clock edge while reset is low and at the first two
 rising edges after it rises.
 
+Speculation policy
+~~~~~~~~~~~~~~~~~~
+
+QEMU has no ``mlnspec``, so programs never touch it, and the testbench sets the
+policy itself. ``boot_addr_i`` points at a stub of five instructions that the
+harness places at 0x87FF_FF00, in the top 2 MiB of RAM that programs leave
+alone:
+
+.. code-block:: text
+
+   csrrwi  zero, mlnspec, P     # P is 0 (off), 1 (exclusive) or 2 (simultaneous)
+   csrr    t0, mlnspec          # must read back P
+   li      t0, 1
+   slli    t0, t0, 31
+   jr      t0                   # to the program at 0x8000_0000
+
+The scoreboard compares the stub's records with lines it builds itself, before
+the first line of the commit log, so a wrong read-back of ``mlnspec`` fails the
+run. ``crt0.S`` clears t0 before it is used. The stub runs again after a reset
+in traffic. Every run goes through the stub, the policy off included.
+
 Running
 ~~~~~~~
 
@@ -872,8 +915,10 @@ Running
      - Latency mode of the AXI model.
    * - ``+snoop_rate=N``, ``+snoop_depth=N``
      - Snoops started per 1000 cycles, and how many may wait.
-   * - ``+policy=off``
-     - Speculation policy. Only ``off`` is built, and any other value fails.
+   * - ``+policy=off|exclusive|simultaneous``
+     - Speculation policy, written to ``mlnspec`` by the policy stub
+       (section "Speculation policy"). The small build refuses
+       ``simultaneous``.
    * - ``+reset_at=N``
      - Reset in traffic N cycles after the first release.
    * - ``+bad_lines=A,B``
@@ -884,8 +929,15 @@ Running
    * - ``+write_delay=N``
      - Extra cycles before every RAM write response.
    * - ``+snoop_fills=N``, ``+snoop_stores=N``, ``+snoop_line=A``,
-       ``+snoop_lr=N``
+       ``+snoop_lr=N``, ``+snoop_speculative=N``, ``+snoop_replay=N``
      - Aimed snoops (section "Snoops").
+   * - ``+io_reads=A:N``
+     - The run fails unless exactly N uncached reads of address A reach the
+       bus (hexadecimal address, decimal count).
+   * - ``+min_fails=N``
+     - Under the exclusive or simultaneous policy, the run fails unless at
+       least N epochs failed. The forced-fail runs use 1, so that a run in
+       which the aimed snoops never met an epoch does not pass unnoticed.
    * - ``+commits=none``
      - Self-checking program without a reference log.
    * - ``+irq_latency_max=N``
@@ -903,7 +955,8 @@ Running
      - Models of the large and small builds in ``build/tb/large`` and
        ``build/tb/small``.
    * - ``make tb-run NAME=smoke SEED=1``
-     - One program under every policy built, with ``CORE=large|small``,
+     - One program under every policy of the build (or ``POLICY``), with
+       ``CORE=large|small``,
        ``LATENCY``, ``SNOOP_RATE`` and extra plusargs in ``TB_ARGS``.
        ``TB_PROGRAMS=build/gen`` runs a generated program.
    * - ``make tb-regress``
@@ -916,6 +969,8 @@ Running
        20 s.
    * - ``make tb-suite``
      - The suite that ``make test`` runs (section "Suite").
+   * - ``make tb-sweep``
+     - The wider sweep outside CI (section "Suite").
    * - ``make target-ipc``, ``target-mlp``, ``target-redirect``
      - One target measurement, printed with its requirement and ``PASS`` or
        ``FAIL`` (section "Targets").
@@ -923,7 +978,7 @@ Running
 Each run leaves its log in ``build/tb/runs``. The last line of a log is the
 verdict, for example::
 
-   mln_tb: PASS smoke build=large policy=off latency=fixed seed=1 cycles=1296 retired=59 drains=3 writebacks=0 snoops=1 resets=1 errors=0
+   mln_tb: PASS smoke build=large policy=exclusive latency=fixed seed=1 cycles=1532 retired=64 commits=0 fails=0 drains=3 writebacks=0 snoops=1 resets=1 errors=0
 
 Self-checking programs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1005,35 +1060,134 @@ suite.
        and clears it, then checks that a load of the line faults.
      - ``+bad_lines=80a00000``
 
+Speculation programs
+~~~~~~~~~~~~~~~~~~~~
+
+These QEMU-checked programs aim at the corner cases of the requirements and at
+the speculation rows of the design review, whose names they carry. Each
+repeats its case over cold lines of ``.data``, whose first touch misses to
+DRAM, and most sweep a delay or an alignment because the exact cycle at which
+two events meet depends on the pipeline. The line at 0x8071_0000 is read by
+the epochs of the forced-fail programs and is the target of their aimed
+snoops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Program
+     - Case
+   * - ``spec_branch_second_checkpoint``
+     - Branches and an indirect jump on missing loads, the first of which
+       takes the second checkpoint, so later ones mispredict behind it.
+   * - ``spec_scout_load_fault``
+     - 72 instructions defer behind a miss, more than a deferred queue holds,
+       and the scout then meets a load to 0x8800_0000 on a cold branch path
+       that is not the real one. The scout must not trap. The same load on the
+       real path then traps once.
+   * - ``spec_snoop_replay``
+     - Loads and stores of the snooped line behind misses, run with
+       ``+snoop_replay`` so that snoops land during replay.
+   * - ``spec_page_fault_ahead``
+     - Sv39 in S-mode: a load page fault and a store page fault found by the
+       ahead thread, and a load whose base comes from a miss and faults at
+       replay. Each traps precisely.
+   * - ``spec_illegal_ecall_ahead``
+     - An illegal 16-bit and 32-bit encoding, ``ecall`` and ``ebreak`` behind
+       missing loads.
+   * - ``selfcheck/spec_irq_reexecute``
+     - External interrupts raised 100 to 295 cycles after a missing load
+       with a dependent chain, so that some arrive during re-execution. The
+       sums must equal a second pass without interrupts.
+   * - ``review_o1_commit_inflight``
+     - O1: a consumer of the only missing load, issued after a swept delay,
+       so that it is in flight with an NA operand when the queue empties.
+   * - ``review_o2_pair_take``, ``review_o2_jalr_link``,
+       ``review_o2_cpf_merge``
+     - O2: an ``addi`` paired with the missing load in slot 1, a deferred
+       ``jalr`` whose link the second checkpoint must hold, and a replay merge
+       about the cycle the second checkpoint is taken. Each epoch then reads
+       the snooped line, and the forced-fail runs snoop it.
+   * - ``review_o3_alias_spacing``
+     - O3: a deferred store and an ahead load of the same word, with the load
+       swept across the cycles around the store's replay.
+   * - ``review_o4_divide_pair``
+     - O4: a missing load paired with a younger ``divu``, and one behind an
+       older ``divu`` still running.
+   * - ``review_l1_amo``, ``review_l1_csr``, ``review_l1_io_load``,
+       ``review_l1_clean_page``
+     - L1: an AMO, a CSR write, a UART status read and the first store to a
+       page with D clear (Sv39), each behind a missing load and a read of the
+       snooped line.
+   * - ``review_l2_io_pointer``
+     - L2: a missing load returns a pointer to the UART, and the load through
+       it turns out at replay to read a device register. The bus must see one
+       read per round.
+   * - ``review_l5_merge_restore``
+     - L5: two misses and a branch on the first with the second checkpoint
+       behind it, so that the second load's replay merge meets the fail of the
+       younger epoch.
+
+Review rows B1 and B2 are the ``target-redirect`` and ``target-mlp``
+measurements (section "Targets").
+
 Suite
 ~~~~~
 
 ``make test`` runs ``tb-suite`` from ``dv/tb/regress.mk``, after the unit
 tests. Every run is a make target, so ``make -j8 test`` runs eight at a time,
-and each prints one line (``PASS`` or ``FAIL`` with the first error). The
-suite is made of these runs, all with the policy off:
+and each prints one line (``PASS`` or ``FAIL`` with the first error). A run is
+named ``PROGRAM.BUILD.POLICY.MODE.sSEED``, for example
+``review_l1_amo.large.simultaneous.forced_fail.s13``. The runs that take
+longest (the two kernels with DRAM misses, ``mem_writeback_256k``,
+``c_checksum`` and the programs that sweep a delay) are started first, so that
+the suite does not end on one of them. The suite is made of these runs:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 38 62
 
    * - Programs
      - Runs
    * - Every directed case
-     - large build at fixed latency (seed 1), large build at random latency
-       with 20 snoops per 1000 cycles (seed 3), small build at fixed latency
-       (seed 1)
-   * - Every generated program of ``gen.mk`` (seven profiles, seeds 1 to 5)
-     - large build at fixed latency (seed 1) and at random latency with snoops
-       (seed 3); seed 1 of each profile also on the small build with snoops
+     - large build at fixed latency (seed 1) with speculation off and under
+       the exclusive policy, large build under the simultaneous policy at
+       random latency with 20 snoops per 1000 cycles (seed 3), small build
+       under the exclusive policy at fixed latency (seed 1). The two
+       DRAM-bound kernels run at fixed latency for their targets only.
+   * - Every generated program of ``gen.mk`` (nine profiles, seeds 1 to 5)
+     - large build under the exclusive policy at fixed latency (seed 1) and
+       under the simultaneous policy at random latency with snoops (seed 3);
+       seed 1 of each profile also with speculation off, and on the small
+       build under the exclusive policy with snoops
+   * - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
+       ``review_o3_alias_spacing``
+     - simultaneous policy at fixed latency, where the swept spacing is exact
+   * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
+       ``review_l1_csr``, ``review_l1_clean_page``
+     - forced fails (``+snoop_speculative=200`` at the program's line):
+       large build exclusive and simultaneous, small build exclusive
+   * - ``spec_snoop_replay``
+     - snoops during replay (``+snoop_replay=300``), the same three
+       configurations
+   * - ``review_l1_io_load``, ``review_l2_io_pointer``
+     - device reads counted on the bus (``+io_reads=10000005:24``) under every
+       policy of the large build, and the second one on the small build
    * - ``smoke``, ``io_uncached``, ``ldst_forward``, ``lrsc_amo``,
        ``irq_clint``, ``vm_sv39``
-     - reset in traffic on the large build (random latency, snoops, cycle 700)
-       and on the small build (fixed latency, cycle 400)
-   * - Design-review programs
-     - the bus modes of the table above, on both builds where the mode applies
+     - reset in traffic on the large build (simultaneous, random latency,
+       snoops, cycle 700) and on the small build (exclusive, fixed latency,
+       cycle 400)
+   * - Design-review bus programs
+     - the bus modes of the table above, on the large build under the
+       simultaneous policy (the exclusive one for fixed-latency modes) and on
+       the small build under the exclusive policy where the mode applies
+   * - Self-checking programs
+     - ``irq_latency``, ``spec_irq_reexecute`` and ``store_fill_error`` on
+       the large build under the exclusive and simultaneous policies and on
+       the small build under the exclusive one
    * - Targets
-     - ``target-ipc``, ``target-mlp``, ``target-redirect``
+     - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``
 
 The end prints ``tb-suite: N passed, N failed``. A run named in
 ``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
@@ -1041,17 +1195,23 @@ known-issues list) that fails is counted as a known failure and does not fail
 the suite. A listed run that passes is reported so that its line can be
 removed. Every other failure fails ``make test``.
 
-Left out to stay within about eight minutes at ``make -j8``: the random
-latency run without snoops (the snoop runs cover random latency), the small
-build at random latency for directed cases and for generated seeds 2 to 5, and
-the policies other than off, which the core does not have yet.
+``make tb-sweep`` runs outside CI what the suite leaves out: every directed
+and generated program under every policy of each build, at fixed latency
+(seed 1), random latency (seed 2) and random latency with snoops (seed 3) on
+the large build and at fixed latency and with snoops on the small build, and
+every aimed-snoop, reset, slow-write and self-checking run under every policy
+of both builds. It prints ``tb-sweep: N passed, N failed`` and reads the same
+list of known failures. The test plan gives the run counts.
 
 Targets
 ~~~~~~~
 
-Each target runs one kernel at fixed latency (20-cycle L2 hits, 200-cycle
-DRAM) on the large build and prints one line with the figure, the requirement
-and ``PASS`` or ``FAIL``.
+Each target runs its kernel at fixed latency (20-cycle L2 hits, 200-cycle
+DRAM) and prints one line with the figures, the requirement and ``PASS`` or
+``FAIL``. The kernels write ``mhpmevent3`` and up with the event numbers of
+the interface specification, read the counters before and after the measured
+loop, and the target takes the difference of the two values that the
+scoreboard prints for each counter read.
 
 .. list-table::
    :header-rows: 1
@@ -1061,21 +1221,26 @@ and ``PASS`` or ``FAIL``.
      - Measurement
      - Requirement
    * - ``target-ipc``
-     - ``kernel_dep_add``: instructions over cycles between the kernel's two
-       pairs of ``mcycle`` and ``minstret`` reads. The scoreboard prints the
-       value of every counter read from the trace.
+     - ``kernel_dep_add``, speculation off: instructions over cycles between
+       the kernel's two pairs of ``mcycle`` and ``minstret`` reads
      - at least 1.7
    * - ``target-mlp``
-     - ``kernel_dram_loads`` under the exclusive policy against policy off,
-       and MSHRs busy on average while misses are outstanding
+     - ``kernel_dram_loads`` on the large build: ``mcycle`` under the
+       exclusive policy over ``mcycle`` with speculation off, and in the
+       exclusive run, event 17 (MSHRs busy, summed per cycle) over event 18
+       (cycles with a miss outstanding)
      - at most 0.6, at least 6
    * - ``target-redirect``
-     - ``kernel_mispredict``: deferred mispredict to first correct-path fetch
-     - at most 10 cycles
+     - ``kernel_mispredict`` under the exclusive policy: latency sum over
+       count for each restart point, events 19 over 20 (at the checkpoint
+       after the branch) and 21 over 22 (at the committed PC). The large
+       build must show both cases. The small build has one checkpoint, so
+       only the committed-PC case applies.
+     - at most 10 cycles each
 
-``target-mlp`` and ``target-redirect`` need speculation control. Until it is
-built the testbench refuses the exclusive policy, and both targets fail with
-that reason. They are listed as known failures.
+A target that cannot be measured fails with its reason: a kernel run that did
+not pass, a missing counter read, or a count of zero (no miss-outstanding
+cycle, no redirect of a case).
 
 Self-test
 ~~~~~~~~~
@@ -1119,10 +1284,13 @@ Bus-side checks
 ---------------
 
 The bus checker rebuilds every transaction from the handshakes it samples and
-knows nothing of the core's insides. It keeps a committed image of RAM: the
-program image with every drained store applied. Because the commit log gives
-virtual addresses and drain records physical ones, a drain is matched with a
-committed store by page offset, byte mask and data.
+knows nothing of the core's insides. The committed stores it expects are the
+reference's memory writes, in program order, handed over by the scoreboard as
+each record is matched (at once without speculation, at the commit of its
+epoch with it). It keeps a committed image of RAM: the program image with every
+drained store applied. Because the commit log gives virtual addresses and
+drain records physical ones, a drain is matched with a committed store by page
+offset, byte mask and data. The checks are the same under every policy.
 
 .. list-table::
    :header-rows: 1
@@ -1141,7 +1309,9 @@ committed store by page offset, byte mask and data.
        image byte for byte.
    * - No uncommitted data
      - Every write-back carries the committed image of its line. An uncached
-       store on the bus must equal the next I/O drain, in order.
+       store on the bus must equal the next I/O drain, in order. No drain
+       matches a store held in an open epoch, and none waits for its record
+       when speculation fails (section "Scoreboard").
    * - Ownership
      - A drain or a write-back must be to a line the core holds with a unique
        copy, and never to a line whose snoop has been acknowledged since its
