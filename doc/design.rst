@@ -128,10 +128,10 @@ Pipeline
      - Early ALUs, branch resolution and redirect, address generation,
        multiplier stage 1.
    * - E2
-     - Late ALU, DTLB, L1D tag and data read, store-queue search, multiplier
-       stage 2.
+     - Late ALU, DTLB, PMP, L1D tag and data read, store-queue search,
+       multiplier stage 2.
    * - E3
-     - Hit and way select, alignment, store forwarding, PMP, miss detection,
+     - Hit and way select, alignment, store forwarding, miss detection,
        multiplier result.
    * - W
      - In-order retire of both slots, register write, CSR and system
@@ -225,7 +225,8 @@ merges of the same cycle. For example, when ``addi a0,a0,8`` in slot 0 pairs
 with a missing load in slot 1, the ARF takes a0 with the increment, and when a
 replayed load merges x7 in the cycle the younger epoch fails, the WRF comes
 back from the CPF with x7 already valid. A restore from the ARF clears every NA
-bit. The register port control is given by these inputs.
+bit of the WRF and the CPF, since a fail of every epoch leaves no producer to
+wait for. The register port control is given by these inputs.
 
 .. list-table::
    :header-rows: 1
@@ -398,12 +399,133 @@ is empty), which in the small build is when the first miss returns.
 Memory ordering
 ---------------
 
-Stores enter the store queue in program order at E3 and are committed at W.
-Only committed entries drain to the L1D, in order, one read-modify-write per
-store because the data RAMs have no write mask. A snoop, fill or eviction that
-meets a line between a drain's read and its write waits for the write. Loads
-forward from the youngest older store that covers them; a load that only
-partly overlaps an older store waits until that store has drained.
+Store queue
+~~~~~~~~~~~
+
+Stores take a store-queue entry at E3 in program order and are marked at W,
+also in order. A store marked in non-speculative mode is committed at once; a
+speculative one is tagged with its epoch and turns committed when that epoch
+commits. Only committed entries drain to the L1D, in order, one
+read-modify-write per store because the data RAMs have no write mask, so no
+store of an uncommitted epoch ever reaches the L1D or the bus. A snoop, fill or
+eviction that meets a line between a drain's read and its write waits for the
+write.
+
+.. list-table:: Store-queue entry
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Meaning
+   * - free
+     - Not in use.
+   * - written
+     - Taken at E3, not yet marked at W. A flush or fail hands it back.
+   * - marked, epoch *e*
+     - Past W in speculative mode. It commits with *e* or is released when
+       *e* fails.
+   * - committed
+     - Waits for the drain.
+
+A deferred store still takes its entry at E3, with its address or its data
+marked unknown. When the behind thread replays it, it fills in the address and
+data of that same entry and takes no new one. A fail hands back the entries of
+the failed epochs and every entry not yet marked. These are always the
+youngest entries, so the queue keeps a count of marked entries per epoch and
+moves its tail back by their sum; nothing is searched.
+
+Loads forward from the youngest older entry that covers them. Every load
+reports the tail pointer it saw as its age mark, and a replayed load searches
+only the entries older than that mark, so the stores that the ahead thread
+wrote after it are invisible. Pointers carry a lap bit, so "older" is one
+comparison per entry. A load that only partly overlaps an older store cannot
+forward. In non-speculative mode it waits until the store has drained. In
+speculative mode it waits the same way for a committed store, but an
+uncommitted one fails every epoch: that store drains only after a commit that
+the load itself may be holding up. A load that covers a store whose data is
+unknown defers and picks the value up at replay.
+
+Speculative-read and alias bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each L1D line has a speculative-read bit and a deferred-alias bit per epoch,
+in flops so that a commit or a fail clears an epoch in one cycle. A
+speculative or replayed load that takes data from the L1D sets the read bit of
+its line for its epoch in the cycle of its tag compare. A load that passes an
+older store whose address is unknown also sets the alias bit. A forward with
+such a store older than it needs the line present to hold the bit, so without
+it the load is handled as a miss.
+
+A line with a read bit is taken away only with a fail. Victim choice passes
+over ways with read bits; when all four have one, a prefetch fill is dropped,
+and a demand fill evicts one anyway and fails the oldest epoch that read it. A
+snoop or synonym probe that removes a marked line fails that epoch too.
+Because the sequencer holds the arrays for the whole operation and the bit is
+set in the tag-compare cycle, a load that read a line before a snoop always
+has its bit set by the time the snoop decides, which covers a speculative load
+between E2 and W.
+
+When a replayed store fills in an address that was unknown, it checks the
+alias bits of its epoch and the younger one in both candidate sets of its line,
+the ahead-thread load in E2 and the parked load's own lookup. Any hit fails the
+store's epoch and the younger one. The check covers a whole set rather than a
+line, so it can fail too often but never too rarely. The behind thread does
+not issue a load while a replayed store is in E3, so a replayed load never
+searches past an address about to be filled in.
+
+Parked load and MSHRs
+~~~~~~~~~~~~~~~~~~~~~
+
+A load that cannot finish at E3 (a miss, a line still filling, no free MSHR,
+a partial overlap) still leaves E3 and becomes the parked load at W. E3 never
+holds the pipeline for it, so the stall output is built from E3 registers
+only. The parked load gets an MSHR, or joins the one for its line, and waits
+for the fill; then it looks the line up again with a fresh store-queue search
+and hands its data to W. From the fill's completion to that lookup the line is
+guarded against eviction and snoops, so a fill is never lost before its
+waiting load has read it. The issue side decides at W: with speculation off,
+or for a replayed load, it waits for the data; an ahead-thread load defers as
+soon as it holds an MSHR, so every deferred miss is already on the bus.
+
+A miss of a scout load goes out as a prefetch and does not park. When an epoch
+fails, its outstanding fills become prefetches, and a demand access that joins
+one makes it a demand fill again. ``mshr_pending_o`` tells speculation control
+which fills still wait for data; the DQ head that waits on one replays once it
+drops.
+
+A snoop to a line with a fill in progress acknowledges at once when no data
+has arrived. Otherwise it waits for the fill to allocate and, if an access
+that depends on no other fill (the parked load, the store-queue head or the
+walker) waits on it, for that access. Deferred loads do not guard their line,
+so with only those waiting the line is allocated, invalidated and acknowledged,
+and each load misses again when it replays. Otherwise two cores that defer
+loads of the same two lines in opposite orders would each hold the other's
+snoop.
+
+After an LR, snoops to the reserved line are held for up to 128 counted
+cycles. The count runs while an access of the core waits on the memory system
+(a miss, a walk, a full MSHR set) and while no memory op is in E1 to E3. The
+LSU cannot tell a fetch stall from the other instructions of the loop, so it
+counts both; a constrained LR/SC loop has at most 16 such instructions, far
+below the limit, so it keeps its line until the SC unless it stalls. Cycles in
+which memory ops move through the pipeline do not count.
+
+Side effects
+~~~~~~~~~~~~
+
+I/O accesses and accesses that need an A/D update are made only in
+non-speculative mode. A speculative or replayed one is not performed; it comes
+back poisoned, so every epoch fails and the core makes it once without
+speculation. Faults found by speculative ops come back as exceptions, which
+the issue side turns into poisoned deferred-queue entries. LR, SC, AMOs and
+fences wait at issue for non-speculative mode.
+
+PMP for loads and stores is checked in E2 on the DTLB output and registered
+into E3, next to the translation, so nothing in E3 that comes from the tag
+compare, the DTLB or PMP decides whether the pipeline holds.
+
+Synonyms
+~~~~~~~~
 
 The large L1D is 8 KiB per way, so bit 12 of the set index is virtual and a
 physical line has two candidate sets. A line lives in only one of them: a miss
@@ -420,7 +542,7 @@ the walker. The walker reads page-table entries through the L1D, keeps non-leaf
 entries in a walk cache, and supports 4 KiB, 2 MiB and 1 GiB pages with ASIDs
 and global pages. It sets A and D with a compare-and-swap in the L1D, only for
 the oldest instruction (or for a fetch with the pipeline empty). PMP is checked
-on the physical address in E3 for loads and stores, in F2 for fetch, and on
+on the physical address in E2 for loads and stores, in F2 for fetch, and on
 every page-table read. ``sfence.vma`` and writes to ``satp`` or the PMP
 registers flush the TLBs and the walk cache.
 

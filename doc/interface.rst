@@ -201,17 +201,27 @@ The outcome where a snoop meets other work on the same line:
      - The line is not present, so the snoop is acknowledged at once. The
        fill allocates later as usual.
    * - a fill that has received data
-     - The snoop waits until the fill has allocated and performed its oldest
-       waiting access (load, store, AMO or SC), then invalidates the line.
-       Each fill therefore makes progress even when every fill is snooped.
+     - The snoop waits until the fill has allocated and, if a load at W, the
+       store-queue head or a page-table access waits on it, until that access
+       has read or written the line. Then it invalidates the line. Each fill
+       therefore makes progress even when every fill is snooped. Deferred
+       loads do not hold the snoop: they miss again when they are replayed.
    * - a store between its read and its write in the L1D
      - The snoop waits for the write, then invalidates; the store is in the
        write-back.
    * - a line in the write-back buffer or awaiting its B response
      - The acknowledge waits for the B response.
    * - a line reserved by LR
-     - The snoop is held until the SC completes or 128 cycles have passed,
-       then invalidates the line, which clears the reservation.
+     - The snoop is held until the SC completes or the hold has counted 128
+       cycles, then invalidates the line, which clears the reservation. The
+       hold counts cycles in which a load, store or walk of the core waits on
+       the memory system or no memory op is in the pipeline, and not the
+       cycles in which memory ops move, so a constrained LR/SC loop that does
+       not stall keeps its line until the SC.
+   * - a line read speculatively by an uncommitted epoch
+     - The snoop is not held. The line is invalidated and acknowledged as
+       usual, and that epoch and every younger one fail (``spec_event`` with
+       cause snoop).
    * - a clean or dirty line in the L1D, or a line in the I-cache
      - The line is invalidated in both candidate sets of each cache; dirty
        data is written back first.
@@ -228,7 +238,22 @@ Requests that meet on one address
    * - a load and an older store to the same bytes
      - The load returns the youngest older store's data (forwarding).
    * - a load that partly overlaps an older store
-     - The load waits until the store has been written to the L1D.
+     - The load waits until the store has been written to the L1D. If the
+       load is speculative and the store belongs to an uncommitted epoch,
+       every epoch fails instead and the load is made again without
+       speculation.
+   * - a deferred store and a younger load that read the same line while the
+       store's address was unknown
+     - The store's epoch and every younger one fail when the store is
+       replayed (cause alias). The check is made per L1D set, so a load of
+       another line in the same set can also cause it.
+   * - a store of an uncommitted epoch and the L1D or the bus
+     - Never: the store stays in the store queue until its epoch commits,
+       and is dropped if the epoch fails.
+   * - a speculative or replayed access to I/O, or one that needs an A/D
+       update
+     - It is not made. Every epoch fails, and the access is made once, by
+       the oldest instruction, without speculation.
    * - a store and a younger load, both to I/O
      - They reach the bus in program order, each exactly once.
    * - two misses to one line

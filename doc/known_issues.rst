@@ -69,12 +69,25 @@ Weaknesses and open points
 
    * - Item
      - Reason
-   * - The LR snoop hold counts every cycle
+   * - The LR snoop hold also counts cycles with no memory op in the LSU
      - The snoop model's rule counts only cycles in which the LR/SC loop is
-       stalled. The L1D counts 128 cycles from the LR, so an I-cache miss
-       between LR and SC can let the hold expire and fail the SC once; the
-       retry then finds the code cached. Forward progress holds in the
-       tests, but the rule of the model is not implemented as written.
+       stalled. The LSU cannot see fetch stalls, so it counts every cycle in
+       which no memory op is in E1 to E3 as well as its own waits. A
+       constrained loop has at most 16 other instructions, so the hold runs
+       out only when the loop also stalls.
+   * - Deferred stores are not run in the LSU smoke test
+     - Its speculative windows cover epoch tags, commit, fail release,
+       partial-overlap fails and snoop and eviction fails, but not stores
+       with an unknown address or data, their replay, alias fails or scout
+       ops. Those run only in the top-level programs.
+   * - A missing eviction fail is not caught by the LSU smoke test
+     - Other agents write only lines that the testbench snoops. A fill that
+       evicted a marked line without failing its epoch was seen to pass when
+       the fail was removed in a copy; the eviction count is reported only.
+   * - The alias check of a resolving store is per set
+     - It reads the alias bits of every way in both candidate sets of the
+       store's line, so a load of another line in those sets fails the epoch
+       too. This costs performance only.
    * - No multi-core tests
      - The two-core deadlock of deferred loads and the three-core LR/SC
        livelock are checked only in the snoop model. The testbench has one

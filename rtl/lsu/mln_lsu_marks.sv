@@ -55,17 +55,14 @@ module mln_lsu_marks #(
   assign seq_marks_o = marks_q[seq_set_i[SetWidth-1:0]];
 
   // Alias probe over both candidate sets
+  localparam logic [SetWidth-1:0] SynonymFlip = SetWidth'(HasSynonyms ? (1 << PhysicalSetWidth) : 0);
+
   logic [SetWidth-1:0] probe_first;
   logic [SetWidth-1:0] probe_second;
-  set_t                other_set;
 
   always_comb begin
-    other_set = probe_set_i;
-    if (HasSynonyms) begin
-      other_set[PhysicalSetWidth] = !probe_set_i[PhysicalSetWidth];
-    end
     probe_first  = probe_set_i[SetWidth-1:0];
-    probe_second = other_set[SetWidth-1:0];
+    probe_second = probe_first ^ SynonymFlip;
     probe_alias_o = 1'b0;
     for (int w = 0; w < NumWays; w++) begin
       probe_alias_o = probe_alias_o || (|(marks_q[probe_first][w].aliased & probe_epochs_i)) ||
@@ -147,5 +144,7 @@ module mln_lsu_marks #(
   `MLN_ASSERT(epoch_bits_cleared, !stale_after_clear, clk_i, rst_ni)
   `MLN_ASSERT(alias_implies_read, !alias_without_read, clk_i, rst_ni)
   `MLN_ASSERT(mark_set_in_range, mark_i |-> (32'(mark_set_i) < NumSets), clk_i, rst_ni)
+  `MLN_ASSERT(sets_in_range, (32'(seq_set_i) < NumSets) && (32'(probe_set_i) < NumSets) &&
+              (!clear_line_i || (32'(clear_set_i) < NumSets)), clk_i, rst_ni)
 
 endmodule

@@ -929,11 +929,14 @@ module mln_lsu_pipe #(
     end
   end
 
-  // The reservation hold runs down only while the LR/SC sequence waits on
-  // the memory system, so a loop that never stalls keeps its line to the SC
+  // The reservation hold runs down while an access waits on the memory
+  // system, and while no memory op is in E1 to E3 at all. We cannot tell a
+  // fetch stall from the other instructions of the loop, so both count; a
+  // constrained loop has at most 16 of those, far below the hold. Cycles in
+  // which memory ops move do not count.
   logic sequence_stalled;
 
-  assign sequence_stalled = stall || park_stalled_i;
+  assign sequence_stalled = stall || park_stalled_i || (!e1_valid_q && !e2_valid_q && !e3_valid_q);
 
   // ---------------------------------------------------------------------------
   // Registers

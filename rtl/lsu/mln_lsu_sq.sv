@@ -27,8 +27,7 @@ module mln_lsu_sq #(
     input  logic                   update_i,
     input  mln_pkg::sq_index_t     update_index_i,
     input  mln_lsu_pkg::sq_update_t update_data_i,
-    input  mln_pkg::sq_index_t     query_index_i,
-    output logic                   query_addr_known_o,
+    output logic                   update_addr_known_o,
 
     // Retire, commit, fail and flush
     input mln_pkg::sq_retire_t  retire_i,
@@ -151,7 +150,8 @@ module mln_lsu_sq #(
   assign urgent_o = valid[half_index];
 
   assign entry_valid_o = MaxSqEntries'(valid);
-  assign query_addr_known_o = entry_q[PointerWidth'(query_index_i)].addr_known;
+  // Whether the entry a replayed store fills in had its address already
+  assign update_addr_known_o = entry_q[PointerWidth'(update_index_i)].addr_known;
 
   // ---------------------------------------------------------------------------
   // Search for the youngest older store
@@ -377,6 +377,8 @@ module mln_lsu_sq #(
               rst_ni)
   `MLN_ASSERT(update_live_entry, update_i |-> (valid[PointerWidth'(update_index_i)] &&
               (entry_q[PointerWidth'(update_index_i)].state == SqSpeculative)), clk_i, rst_ni)
+  `MLN_ASSERT(update_index_in_range, update_i |-> (32'(update_index_i) < NumEntries), clk_i,
+              rst_ni)
   `MLN_ASSERT(pop_needs_committed_head, pop_i |-> head_valid_o, clk_i, rst_ni)
   `MLN_ASSERT(drained_entry_is_known,
               pop_i |-> (head_o.addr_known && head_o.data_known && marked_q[head_q.index]), clk_i,
