@@ -267,6 +267,9 @@ Requests that meet on one address
        walk, or a fetch waiting for the I-cache or ITLB
      - The interrupt is taken at that instruction, which does not execute;
        the fill completes as a prefetch.
+   * - a pending interrupt while the core is speculative
+     - Every open epoch fails, and the interrupt is taken at the first
+       instruction that had not committed, which does not execute.
    * - a pending interrupt and an uncached access, AMO, LR, SC or A/D
        update already sent
      - The access completes and its instruction retires, then the interrupt
@@ -367,9 +370,10 @@ program order. With speculation on, the rules are these:
   is one more than the last committed record. Records of the epoch never come
   after its commit event.
 * At a fail, the held records of every failed epoch are dropped. Execution
-  restarts with the first instruction that has not committed (or, for a fail
-  of epoch 1 alone, the first instruction after the mispredicted branch), and
-  its record takes the number that instruction had before.
+  restarts with the first instruction of the oldest failed epoch (for a
+  mispredicted branch with the checkpoint just after it, the first instruction
+  on the branch's correct path), and its record takes the number that
+  instruction had before.
 * In scout mode no records are given.
 
 A late record (``late``) gives the value of a divide that retired with
@@ -405,7 +409,7 @@ record of a failed epoch in the fail cycle is dropped with the others.
        the large build, the younger one alone.
    * - ``fail_cause``
      - ``fail_cause_e``: 1 mispredicted replayed branch with the checkpoint
-       after it (epoch 1 alone), 2 mispredicted replayed branch otherwise,
+       after it (younger epoch alone), 2 mispredicted replayed branch otherwise,
        3 snoop, 4 eviction, 5 alias, 6 poisoned entry or replayed fault,
        7 interrupt, 8 partial store overlap, 9 scout.
 

@@ -1088,7 +1088,7 @@ module mln_issue (
     `MLN_ASSERT(lsu_response_present,
                 e3_q[slot].valid && mln_pipe_pkg::is_memory(
                     e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
-                ) && advance |-> lsu_rsp_i.valid,
+                ) && advance && !flush |-> lsu_rsp_i.valid,
                 clk_i, rst_ni)
     `MLN_ASSERT(mul_result_present,
                 e3_q[slot].valid && !e3_q[slot].uop.exception.valid &&

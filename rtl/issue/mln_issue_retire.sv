@@ -169,7 +169,7 @@ module mln_issue_retire (
     assign memory[slot] = mln_pipe_pkg::is_memory(w_i[slot].uop.unit, w_i[slot].uop.exception.valid);
     // A load with an NA base, or a scout load, reports deferred but never parks
     assign parked[slot] = memory[slot] && w_i[slot].deferred && !w_i[slot].na_a &&
-        !(scout && !behind[slot]);
+        !w_i[slot].poisoned && !w_i[slot].mem_exception.valid && !(scout && !behind[slot]);
     assign mshr_held[slot] = w_i[slot].mshr_wait || park_i.mshr_held;
     assign mshr_index[slot] = w_i[slot].mshr_wait ? w_i[slot].mshr_index : park_i.mshr_index;
     assign na_read[slot] = w_i[slot].na_a || w_i[slot].na_b;
@@ -334,8 +334,12 @@ module mln_issue_retire (
             end
           end
         end else if (!spec_here) begin
-          // Without speculation
-          if (parked[slot] && park_i.done) begin
+          // Without speculation. An access the LSU refused while the core
+          // was speculative is fetched again now that it is not.
+          if (w_i[slot].poisoned) begin
+            act_squash[slot] = 1'b1;
+            stopped = 1'b1;
+          end else if (parked[slot] && park_i.done) begin
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else if (parked[slot]) begin
@@ -464,14 +468,17 @@ module mln_issue_retire (
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_write
     logic link_now;
 
-    assign writes_rd[slot] = w_i[slot].uop.rd_write && w_i[slot].uop.rd != '0 &&
-        w_i[slot].uop.unit != UnitDiv;
+    // A divide writes its value later through the completion port, but marks
+    // its destination NA at once when it defers
+    assign writes_rd[slot] = w_i[slot].uop.rd_write && w_i[slot].uop.rd != '0;
     assign link_now = act_defer[slot] && w_i[slot].uop.unit == UnitBranch && !parked[slot];
     assign rd_write_o[slot] = writes_rd[slot] && !behind[slot] &&
-        (act_retire[slot] || act_defer[slot] || act_drop[slot]);
+        ((act_retire[slot] && w_i[slot].uop.unit != UnitDiv) || act_defer[slot] ||
+         act_drop[slot]);
     assign rd_na_o[slot] = (act_defer[slot] || act_drop[slot]) && !link_now;
     assign rd_tag_o[slot] = append_tag_i[slot];
-    assign merge_o[slot] = writes_rd[slot] && behind[slot] && act_retire[slot];
+    assign merge_o[slot] = writes_rd[slot] && behind[slot] && act_retire[slot] &&
+        w_i[slot].uop.unit != UnitDiv;
   end
 
   assign rd_value_o[0] = w0_csr ? csr_rdata_i : w_i[0].result;
@@ -579,7 +586,7 @@ module mln_issue_retire (
 
   // Records
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_record
-    assign record_o[slot] = (act_retire[slot] && !slot_silent[slot]) || act_trap[slot];
+    assign record_o[slot] = act_retire[slot] && !slot_silent[slot];
     assign record_speculative_o[slot] = slot_speculative[slot];
     assign record_epoch_o[slot] = behind[slot] ? spec_ctl_i.oldest_epoch :
         !slot_speculative[slot] ? epoch_t'(0) :

@@ -195,6 +195,9 @@ module mln_regstate #(
         end else if (take_cpf_i) begin
           cpf_na_q[index]  <= wrf_na_taken[index];
           cpf_tag_q[index] <= wrf_tag_taken[index];
+        end else if (restore_arf_i) begin
+          cpf_na_q[index]  <= 1'b0;
+          cpf_tag_q[index] <= '0;
         end else begin
           cpf_na_q[index]  <= cpf_na_next[index];
           cpf_tag_q[index] <= cpf_tag_next[index];
@@ -241,8 +244,9 @@ module mln_regstate #(
   `MLN_ASSERT(take_not_with_restore, (take_arf_i || take_cpf_i) |-> !(restore_arf_i || restore_cpf_i),
               clk_i, rst_ni)
   `MLN_ASSERT(commit_not_with_take_arf, !(commit_i && take_arf_i), clk_i, rst_ni)
-  `MLN_ASSERT(cpf_copies_need_cpf, (take_cpf_i || restore_cpf_i || commit_i) |-> NumCheckpoints > 1,
-              clk_i, rst_ni)
+  if (NumCheckpoints < 2) begin : gen_no_cpf_check
+    `MLN_ASSERT(cpf_copies_need_cpf, !(take_cpf_i || restore_cpf_i || commit_i), clk_i, rst_ni)
+  end
   `MLN_ASSERT(arf_restore_clears_na, $past(restore_arf_i) |-> wrf_na_o == '0, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(write_valid_known, write_valid_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(merge_valid_known, merge_valid_i, clk_i, rst_ni)
