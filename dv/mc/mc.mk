@@ -3,6 +3,7 @@
 #   make mc-build                                  large and small tops with three cores each
 #   make mc-suite                                  every program under every policy of each build, fixed seeds
 #   make mc-run MC_NAME=mc_lock MC_POLICY=off      one run (MC_CORE, MC_SEED, MC_LATENCY, MC_ARGS optional)
+#   make mc-selftest                               faults injected at core 1's port, each caught by its check
 
 ifndef SW_CASES_DIR
 include dv/sw/sw.mk
@@ -64,7 +65,7 @@ mc_handoff_sum        := $(call mc_hex,32 * ($(MC_HANDOFF_ROUNDS) * ($(MC_HANDOF
                            + $(MC_HANDOFF_ROUNDS) * 496)
 mc_expect_mc_handoff  := 80100200:$(call mc_hex,$(MC_HANDOFF_ROUNDS)),80100240:$(call mc_hex,$(MC_HANDOFF_ROUNDS)),801000c0:$(mc_handoff_sum)
 
-.PHONY: mc-build mc-programs mc-run mc-suite mc-suite-inputs
+.PHONY: mc-build mc-programs mc-run mc-selftest mc-suite mc-suite-inputs
 .SECONDARY: $(foreach name,$(MC_NAMES),$(foreach policy,$(MC_POLICIES),$(MC_SW_BUILD)/$(name).$(policy).elf \
               $(MC_SW_BUILD)/$(name).$(policy).bin))
 
@@ -176,4 +177,28 @@ mc-suite: $(MC_SUITE_RUNS:%=$(MC_SUITE)/%.result)
 	done; \
 	echo "known failures: $$known"; \
 	echo "mc-suite: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# -----------------------------------------------------------------------------
+# Self-test: each injected fault must fail the run with the check named
+# -----------------------------------------------------------------------------
+
+MC_SELFTEST_CASES := writeback_data:'where the committed value is' \
+                     double_ack:'acknowledge with no snoop outstanding' \
+                     lost_ack:'not acknowledged after' \
+                     stale_drain:'is not the oldest committed store' \
+                     no_snoop:'granted while'
+
+mc-selftest: $(MC_BUILD)/large/Vmln_mc_top $(MC_SW_BUILD)/mc_handoff.off.hex
+	@mkdir -p $(MC_SUITE); passed=0; failed=0; \
+	for entry in $(MC_SELFTEST_CASES); do \
+	  fault=$${entry%%:*}; expect=$${entry#*:}; log=$(MC_SUITE)/selftest.$$fault.log; \
+	  ( ulimit -c 0; timeout $(MC_RUN_SECONDS) $(MC_BUILD)/large/Vmln_mc_top +name=mc_handoff \
+	    +image=$(MC_SW_BUILD)/mc_handoff.off.hex +policy=off +seed=1 +latency=random +cores=2 +timeout=200000 +inject=$$fault \
+	    +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
+	  if ! grep -q '^mln_mc: PASS' $$log && grep '^mln_mc: first error' $$log | grep -Eq "$$expect"; then \
+	    passed=$$((passed + 1)); echo "PASS selftest $$fault"; \
+	  else failed=$$((failed + 1)); echo "FAIL selftest $$fault (expected $$expect), see $$log"; fi; \
+	done; \
+	echo "mc-selftest: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0

@@ -26,6 +26,8 @@ class mln_mc_harness;
 
   longint unsigned cycle;
   bit in_reset;
+  bit injected;
+  bit ack_last_cycle;
   int first_error_core = -1;
   longint unsigned first_error_cycle;
   int unsigned uncommitted_checks;
@@ -176,6 +178,38 @@ class mln_mc_harness;
     if (first_error_core < 0 && errors_before == 0 && mln_tb_report::errors != 0) first_error_core = core;
   endfunction
 
+  // Self-test of the checks: core 1's port is made to misbehave once, as the core itself might, and the
+  // run must then fail with the check that catches it
+  function void inject(int unsigned core, ref mln_tb_sample_t sample);
+    if (core != 1 || options.inject == "") return;
+    case (options.inject)
+      "writeback_data": begin
+        if (injected || !sample.req.w_valid || !sample.rsp.w_ready || sample.req.w.strb != '1) return;
+        sample.req.w.data[0] = !sample.req.w.data[0];
+        injected = 1;
+      end
+      "double_ack": begin
+        if (!injected && ack_last_cycle && !sample.snoop_ack) begin
+          sample.snoop_ack = 1'b1;
+          injected = 1;
+        end
+        ack_last_cycle = sample.snoop_ack;
+      end
+      "lost_ack": begin
+        if (injected || !sample.snoop_ack) return;
+        sample.snoop_ack = 1'b0;
+        injected = 1;
+      end
+      "stale_drain": begin
+        if (injected || !sample.trace.drain.valid || pma_is_io(sample.trace.drain.paddr)) return;
+        sample.trace.drain.data = ~sample.trace.drain.data;
+        injected = 1;
+      end
+      "no_snoop": l2.skip_snoops = 1;
+      default: mln_tb_report::error("options", $sformatf("unknown injection '%s'", options.inject));
+    endcase
+  endfunction
+
   // Sample at the rising edge, drive at the falling edge
   task step();
     mln_tb_sample_t samples[MaxCores];
@@ -183,7 +217,10 @@ class mln_mc_harness;
     cycle++;
     mln_tb_report::cycle = cycle;
     l2.now = cycle;
-    for (int unsigned c = 0; c < cores; c++) samples[c] = capture(c);
+    for (int unsigned c = 0; c < cores; c++) begin
+      samples[c] = capture(c);
+      if (!in_reset && samples[c].rst_n) inject(c, samples[c]);
+    end
     if (!in_reset) begin
       for (int unsigned c = 0; c < cores; c++) begin
         int unsigned errors_before = mln_tb_report::errors;

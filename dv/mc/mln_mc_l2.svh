@@ -46,6 +46,8 @@ class mln_mc_port;
   bit snoop_valid;
   bit snoop_busy;
   line_key_t snoop_line;
+  longint unsigned snoop_accepted_cycle;
+  bit snoop_overdue;
 
   mln_tb_irq_driver irq;
   bit finished;
@@ -96,6 +98,9 @@ class mln_mc_l2;
   localparam int unsigned DeviceCycles = 4;
   localparam int unsigned MaxReads = 32;
 
+  // Far above the 128-cycle LR hold plus a write-back, so only a lost acknowledge reaches it
+  localparam longint unsigned SnoopAckCycles = 10_000;
+
   mln_tb_options options;
   mln_tb_random random;
   mln_tb_memory ram;
@@ -113,6 +118,9 @@ class mln_mc_l2;
   mln_tb_bus_checker bus[MaxCores];
 
   bit injecting;
+
+  // Self-test only: unique fills are served without snooping the other holders
+  bit skip_snoops;
   int unsigned grants;
   int unsigned snoops_for_reads;
   int unsigned snoops_injected;
@@ -268,6 +276,8 @@ class mln_mc_l2;
     if (sample.snoop_valid && sample.snoop_ready) begin
       port.snoop_valid = 0;
       port.snoop_busy = 1;
+      port.snoop_accepted_cycle = now;
+      port.snoop_overdue = 0;
       port.snoops_sent++;
     end
 
@@ -414,6 +424,7 @@ class mln_mc_l2;
       if (d != read.core && ports[d].writebacks.exists(line)) return 0;
     end
     if (ports[read.core].snoop_pending(line)) return 0;
+    if (skip_snoops && read.unique_copy()) return 1;
 
     for (int unsigned d = 0; d < cores; d++) begin
       bit needed;
@@ -496,6 +507,11 @@ class mln_mc_l2;
 
   // The first queued line without a burst in progress is presented, never two at once
   local function void present_snoop(mln_mc_port port);
+    if (port.snoop_busy && !port.snoop_overdue && now - port.snoop_accepted_cycle > SnoopAckCycles) begin
+      fail(port.core, $sformatf("snoop to %h not acknowledged after %0d cycles", {port.snoop_line, 6'b0},
+                                SnoopAckCycles));
+      port.snoop_overdue = 1;
+    end
     if (port.snoop_valid || port.snoop_busy || port.snoop_queue.size() == 0) return;
     if (options.latency == LatencyRandom && random.chance(300)) return;
     foreach (port.snoop_queue[i]) begin
