@@ -163,8 +163,9 @@ image of RAM.
    * - Watchdog
      - A run fails if every running core has not written the finisher within
        ``+timeout`` cycles (2,000,000), if a core that has not finished retires
-       nothing for ``+hang`` cycles (50,000), or if the final drain or flush
-       takes more than 50,000 cycles.
+       nothing for ``+hang`` cycles (50,000), if a snoop waits more than 10,000
+       cycles for its acknowledge, or if the final drain or flush takes more
+       than 50,000 cycles.
 
 At the end the harness waits until every committed store has drained, snoops
 every line that the directory lists, waits for the acknowledges and write
@@ -215,11 +216,10 @@ code, which the verdict prints.
        waits for the answer before the next round. 24 rounds.
      - flag, answer and hart 1's sum
 
-Until speculation control is built the core runs every policy with speculation
-off, so the runs under the exclusive and simultaneous policies differ from
-those under off only in the value written to ``mlnspec`` and in their seeds.
-The deferred loads of ``mc_deadlock`` and the snoop hold after LR are only
-reached once speculation runs.
+Under the exclusive and simultaneous policies the second load of each pair in
+``mc_deadlock`` can defer behind the first. Which fill a core receives first
+decides whether the deadlock case of R3 is reached, so the program sweeps the
+timing (see the last section).
 
 Running
 -------
@@ -252,6 +252,31 @@ for example::
    mln_mc: PASS mc_lock build=large cores=3 policy=off latency=fixed seed=1 cycles=74160 retired=26819 drains=615 writebacks=551 grants=1786 snoops=1781 errors=0
 
 A failing run also prints the core and the cycle of its first error.
+
+Self-test
+~~~~~~~~~
+
+``make mc-selftest`` runs ``mc_handoff`` on two cores five times, each time
+with one fault injected at core 1's port (``+inject``), and passes when every
+run fails with the check that should catch the fault. It is not part of
+``make test``, because it needs a core that runs the program cleanly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Injected fault
+     - Caught by
+   * - ``writeback_data``: one bit of a write-back beat flipped
+     - write-back data against the shared committed image
+   * - ``double_ack``: a second acknowledge right after a real one
+     - acknowledge count of the bus checker
+   * - ``lost_ack``: one acknowledge removed
+     - snoop acknowledge timeout
+   * - ``stale_drain``: the data of one drain inverted
+     - store order of the bus checker
+   * - ``no_snoop``: unique fills served without snooping the holders
+     - directory check at the grant
 
 What the model leaves out
 -------------------------
