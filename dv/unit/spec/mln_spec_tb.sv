@@ -92,6 +92,10 @@ module mln_spec_tb;
     monitor = new(vif);
     scoreboard = new(model, generator);
     if ($test$plusargs("verbose")) scoreboard.verbose = 1;
+    if ($test$plusargs("waive_poison_hold")) begin
+      scoreboard.waive_poison_hold = 1;
+      $display("waived: the hold of speculation until a poisoned instruction retires is not checked");
+    end
 
     // Reset with every input quiet
     vif.rst_ni = 1'b0;

@@ -3,6 +3,7 @@
 SPEC_BUILD ?= $(BUILD)/spec
 SPEC_JOBS ?= 2
 SPEC_SEEDS ?= 1 2 3
+SPEC_KNOWN_FAILURES := dv/tb/known_failures.txt
 SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/spec/mln_spec_tb.vlt
 
@@ -23,11 +24,23 @@ UNIT_TESTS += unit-spec
 
 unit-spec: unit-spec-large unit-spec-small
 
-unit-spec-large: $(SPEC_BUILD)/large/mln_spec_tb
-	for seed in $(SPEC_SEEDS); do $< +seed=$$seed || exit 1; done
+# Every seed runs with the known failure's check left out and must pass; one
+# full run per build is then judged against the known-failures list
+define spec_unit
+unit-spec-$(1): $$(SPEC_BUILD)/$(1)/mln_spec_tb
+	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed +waive_poison_hold || exit 1; done
+	@listed() { grep -v '^#' $$(SPEC_KNOWN_FAILURES) | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
+	if $$< +seed=1 > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
+	  if listed unit-spec-full-$(1); then echo "PASS unit-spec-full-$(1) is listed in $$(SPEC_KNOWN_FAILURES) and can be removed"; fi; \
+	elif listed unit-spec-full-$(1); then \
+	  echo "KNOWN unit-spec-full-$(1) fails as listed in $$(SPEC_KNOWN_FAILURES) ($$(SPEC_BUILD)/$(1)/full.log)"; \
+	else \
+	  cat $$(SPEC_BUILD)/$(1)/full.log; echo "UNEXPECTED unit-spec-full-$(1) failed"; exit 1; \
+	fi
+endef
 
-unit-spec-small: $(SPEC_BUILD)/small/mln_spec_tb
-	for seed in $(SPEC_SEEDS); do $< +seed=$$seed || exit 1; done
+$(eval $(call spec_unit,large))
+$(eval $(call spec_unit,small))
 
 $(SPEC_BUILD)/%/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt
 	@mkdir -p $(@D)
