@@ -75,6 +75,7 @@ test: mc-suite
 # ---------------------------------------------------------------------------
 
 include dv/model/model.mk
+include dv/formal/formal.mk
 
 # ---------------------------------------------------------------------------
 # synth: full-size synthesis on ASAP7, outside CI

@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+timeout 1500
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_lsu_pkg.sv mln_lsu_sq.sv mln_formal_sq.sv --top mln_formal_sq
+prep -top mln_formal_sq
+async2sync
+
+[files]
+rtl/common/mln_assert.svh
+rtl/pkg/mln_pkg.sv
+rtl/lsu/mln_lsu_pkg.sv
+rtl/lsu/mln_lsu_sq.sv
+dv/formal/mln_formal_sq.sv
