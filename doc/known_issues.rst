@@ -109,3 +109,34 @@ Weaknesses and open points
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
+
+Speculation control unit test and proofs
+----------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - ``unit-spec-full-large`` and ``unit-spec-full-small`` fail
+     - After a fail by a poisoned entry or by a replayed instruction that
+       faults, speculation control allows speculation again once the restart
+       instruction retires, before the poisoned instruction has retired. The
+       redirect-latency events (19 and 21) add one per cycle from the
+       resolution on instead of the whole latency when the redirect is sent.
+       The other runs of ``unit-spec`` leave these two checks out and pass.
+   * - The unit test does not drive the NA state inputs of ``mln_spec``
+     - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
+       zero, so the unit's own NA assertions see no NA register. NA
+       bookkeeping is checked by the proof instead.
+   * - One in-flight NA reader bit serves both epochs
+     - ``inflight_na_i`` does not say which epoch the reader belongs to. The
+       unit test only requires it to hold the commit of the current epoch
+       and does not check that the older epoch commits while a reader of the
+       younger one is in flight.
+   * - The NA proof uses a harness in place of speculation control
+     - ``mln_formal_na`` drives the register state and two deferred queues
+       with its own epoch control, so the wiring of ``mln_spec`` to the
+       register state is checked by the unit test and the top-level runs
+       only.

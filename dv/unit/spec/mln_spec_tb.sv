@@ -96,6 +96,10 @@ module mln_spec_tb;
       scoreboard.waive_poison_hold = 1;
       $display("waived: the hold of speculation until a poisoned instruction retires is not checked");
     end
+    if ($test$plusargs("waive_latency_timing")) begin
+      scoreboard.waive_latency_timing = 1;
+      $display("waived: redirect latency may be added cycle by cycle instead of at the redirect");
+    end
 
     // Reset with every input quiet
     vif.rst_ni = 1'b0;

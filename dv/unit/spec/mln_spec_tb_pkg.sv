@@ -783,6 +783,7 @@ package mln_spec_tb_pkg;
     // The early end of the hold after a poison fail is a known failure; a run
     // can leave that one check out so that the others still guard the unit
     bit   waive_poison_hold;
+    bit   waive_latency_timing;
     bit   verbose;
 
     // Counts for the end-of-run report
@@ -812,6 +813,7 @@ package mln_spec_tb_pkg;
       errors = 0;
       max_errors = 20;
       waive_poison_hold = 0;
+      waive_latency_timing = 0;
       verbose = 0;
       commits = 0;
       commits_two_open = 0;
@@ -974,6 +976,12 @@ package mln_spec_tb_pkg;
       // Events of the cycle
       // -----------------------------------------------------------------
       if (s.spec_ctl.commit && s.spec_ctl.fail) error(cycle, "commit and fail in one cycle");
+
+      // A fail found outside W must be flagged so that issue kills the W slots of the cycle
+      if (s.fail_external && !s.spec_ctl.fail) error(cycle, "fail_external without a fail");
+      if (s.spec_ctl.fail && !s.branch_fail.valid && !s.replay_fault && !s.fail_external) begin
+        error(cycle, $sformatf("fail %s from outside W without fail_external", s.trace_event.fail_cause.name()));
+      end
       if (s.fail != s.spec_ctl.fail) error(cycle, "fail_o differs from spec_ctl.fail");
       if (s.trace_event.commit != s.spec_ctl.commit || s.trace_event.fail != s.spec_ctl.fail) begin
         error(cycle, "trace event differs from spec_ctl");
@@ -1249,14 +1257,20 @@ package mln_spec_tb_pkg;
           if (!s.fail_redirect.repair) error(cycle, "fail redirect does not repair history");
         end
 
-        // Redirect latency of a replayed mispredict, summed from its resolution on
+        // Redirect latency of a replayed mispredict: the whole figure is added in
+        // the cycle the redirect is sent. With the waiver, cycles added one by one
+        // since the resolution are accepted when they sum to the same figure.
         if (match >= 0 && model.expects[match].resolve_cycle >= 0) begin
           longint latency = cycle - model.expects[match].resolve_cycle + 1;
           int count_event = all ? int'(HpmRedirectCountCommitted) : int'(HpmRedirectCountCkpt);
+          int latency_event = all ? int'(HpmRedirectLatencyCommitted) : int'(HpmRedirectLatencyCkpt);
           int latency_sum = all ? latency_committed : latency_checkpoint;
-          if (longint'(latency_sum) != latency || s.hpm[count_event] != 1) begin
-            error(cycle, $sformatf("redirect latency %0d count %0d, expected %0d and 1", latency_sum,
-                                   s.hpm[count_event], latency));
+          int latency_now = int'(s.hpm[latency_event]);
+          if (s.hpm[count_event] != 1 ||
+              !(longint'(latency_now) == latency && latency_sum == latency_now) &&
+              !(waive_latency_timing && longint'(latency_sum) == latency)) begin
+            error(cycle, $sformatf("redirect latency %0d in the redirect cycle (%0d since resolution), count %0d, expected %0d and 1",
+                                   latency_now, latency_sum, s.hpm[count_event], latency));
           end
         end
         latency_checkpoint = 0;

@@ -24,11 +24,11 @@ UNIT_TESTS += unit-spec
 
 unit-spec: unit-spec-large unit-spec-small
 
-# Every seed runs with the known failure's check left out and must pass; one
-# full run per build is then judged against the known-failures list
+# Every seed runs with the checks of the known failures left out and must
+# pass; one full run per build is then judged against the known-failures list
 define spec_unit
 unit-spec-$(1): $$(SPEC_BUILD)/$(1)/mln_spec_tb
-	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed +waive_poison_hold || exit 1; done
+	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed +waive_poison_hold +waive_latency_timing || exit 1; done
 	@listed() { grep -v '^#' $$(SPEC_KNOWN_FAILURES) | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
 	if $$< +seed=1 > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
 	  if listed unit-spec-full-$(1); then echo "PASS unit-spec-full-$(1) is listed in $$(SPEC_KNOWN_FAILURES) and can be removed"; fi; \
