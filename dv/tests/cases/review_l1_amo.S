@@ -16,6 +16,9 @@ main:
     li      s3, 0
     li      s2, ROUNDS
 1:
+    // the line is cached before the epoch, so the epoch's load of it hits and marks it
+    ld      t5, 8(s6)
+    fence
     ld      t0, 0(s0)
     ld      t1, 0(s6)
     li      t2, 1

@@ -15,6 +15,9 @@ main:
     li      s3, 0
     li      s7, 30
 1:
+    // the line is cached before the epoch, so the epoch's load of it hits and marks it
+    ld      t5, 8(s6)
+    fence
     ld      x5, 0(s0)
     add     x6, x5, s7
     mv      t6, s7

@@ -15,6 +15,9 @@ main:
     li      s3, 0
     li      s2, ROUNDS
 1:
+    // the line is cached before the epoch, so the epoch's load of it hits and marks it
+    ld      t5, 8(s6)
+    fence
     ld      t0, 0(s0)
     andi    t1, t0, 4
     la      t2, targets

@@ -6,6 +6,9 @@
 #define ROUNDS 32
 
 .macro divide_case offset
+    // the line is cached before the epoch, so the epoch's load of it hits and marks it
+    ld      t5, 8(s6)
+    fence
     .balign 16
     .if \offset
     addi    s5, s5, 1
