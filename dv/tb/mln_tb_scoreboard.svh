@@ -150,8 +150,25 @@ class mln_tb_scoreboard;
   // One cycle of trace
   // -------------------------------------------------------------------------
 
+  // Every record and event, for debugging a run
+  local function void print_trace(trace_t trace);
+    for (int slot = 0; slot < 2; slot++) begin
+      if (!trace.retire[slot].valid) continue;
+      mln_tb_report::note("retire", $sformatf("%s%s epoch %0d: %s", trace.retire[slot].speculative ? "speculative" : "final",
+                                              trace.retire[slot].behind ? " behind" : "", trace.retire[slot].epoch,
+                                              format_record(trace.retire[slot])));
+    end
+    if (trace.late.valid)
+      mln_tb_report::note("retire", $sformatf("late x%0d=%016h (seq %0d)", trace.late.rd, trace.late.wdata, trace.late.seq));
+    if (trace.spec_event.commit) mln_tb_report::note("retire", $sformatf("commit of epoch %0d", trace.spec_event.epoch));
+    if (trace.spec_event.fail)
+      mln_tb_report::note("retire", $sformatf("fail of epochs %b (%s)", trace.spec_event.fail_epochs,
+                                              trace.spec_event.fail_cause.name()));
+  endfunction
+
   // Retire records first, then the late write, then the epoch event of the same cycle
   function void observe(trace_t trace);
+    if (options.retire_trace) print_trace(trace);
     for (int slot = 0; slot < 2; slot++) if (trace.retire[slot].valid) accept(trace.retire[slot]);
     if (trace.late.valid) accept_late(trace.late);
     if (trace.spec_event.commit && !trace.spec_event.fail) commit_epoch(trace.spec_event.epoch);

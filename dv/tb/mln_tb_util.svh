@@ -73,6 +73,7 @@ class mln_tb_options;
   // Interleaved read bursts, on by default in the random latency mode
   int interleave = -1;
   bit bus_trace = 0;
+  bit retire_trace = 0;
 
   // Aimed snoops: at fills as they are requested, at lines of retired stores, or at one line
   int unsigned snoop_fills = 0;
@@ -126,6 +127,7 @@ class mln_tb_options;
     void'($value$plusargs("write_delay=%d", write_delay));
     void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
     void'($value$plusargs("bus_trace=%d", bus_trace));
+    void'($value$plusargs("retire_trace=%d", retire_trace));
     void'($value$plusargs("timeout=%d", timeout_cycles));
     void'($value$plusargs("hang=%d", hang_cycles));
     void'($value$plusargs("reset_at=%d", reset_at));
