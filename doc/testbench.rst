@@ -423,7 +423,9 @@ program are drawn in one ``randomize()`` call under the constraints of its
 profile, and everything below them comes from a seeded xorshift generator,
 because ``randomize()`` is too slow to call per instruction. A program is fixed
 by its profile and seed, so the same Verilator and z3 always write the same
-file.
+file. The ``defer`` and ``serial`` profiles draw their knobs from a subclass
+with its own constraints and the weights of their four categories, so that
+the solver writes the same programs as before for the other profiles.
 
 A program sets up its registers, runs weighted blocks until its length
 estimate reaches the target, returns to M-mode, checks its trap counts and
@@ -476,6 +478,22 @@ writes the pass code. Each block comes from one category:
    * - ``irq``
      - A software or timer interrupt in the pattern of section "Interrupt
        programs".
+   * - ``miss_chain``
+     - A load at the miss pointer and a chain of 3 to 12 steps on its result:
+       ALU ops, multiplies, divides, loads and stores whose address comes from
+       the chain, and independent work between the links.
+   * - ``miss_branch``
+     - A loop of branches on a load at the miss pointer mixed with the
+       shuffled register, so they resolve only when the miss returns and go
+       either way at random.
+   * - ``store_alias``
+     - A store whose address (mostly the load's value masked to zero) or
+       data waits for a load at the miss pointer, then younger loads and
+       stores of every size to the same doubleword.
+   * - ``miss_serial``
+     - A load at the miss pointer, a little independent work, then a CSR
+       write, an AMO, an LR/SC pair, a fence or ``fence.i``, or a PTE edit
+       with ``sfence.vma``.
 
 Registers are split so that every access is either legal or traps on purpose:
 
@@ -565,6 +583,15 @@ Profiles
        interrupts, without translation.
    * - ``mix``
      - Every category, each weight 2 to 20, with Sv39 in S-mode and U-mode.
+   * - ``defer``
+     - Chains and branches on missing loads, stores aliasing deferred
+       stores, and miss loops, in M-mode. Blocks are added until at least 640
+       loads have gone through the miss pointer, more lines than the large
+       L1D holds (512). Mispredict share 50 to 95 %.
+   * - ``serial``
+     - Serializing instructions behind missing loads, chains on misses,
+       aliasing stores, AMOs and page-window work with PTE edits, in M-mode
+       and S-mode under Sv39.
 
 Translation and traps
 ~~~~~~~~~~~~~~~~~~~~~
@@ -615,8 +642,9 @@ counts.
 
 ``make -f dv/gen/gen.mk gen-refcheck`` generates seeds 1 to 5 of every profile,
 runs each in QEMU to a pass and converts its log. It prints one ``PASS`` or
-``FAIL`` line per program and ``gen-refcheck: N passed, N failed``, and takes
-about 70 s with the generator build. Each QEMU run is cut at 20 s (``QEMU_TIMEOUT``),
+``FAIL`` line per program and ``gen-refcheck: N passed, N failed``. With nine
+profiles it took 5.5 minutes with the generator build on a busy machine (1.7
+minutes of CPU). Each QEMU run is cut at 20 s (``QEMU_TIMEOUT``),
 because a generated program normally finishes in about a second.
 
 Testbench
@@ -923,9 +951,10 @@ Running
      - Reset in traffic N cycles after the first release.
    * - ``+bad_lines=A,B``
      - Line addresses (hexadecimal) that answer SLVERR.
-   * - ``+interleave=0|1``, ``+bus_trace=1``
-     - Interleaved read bursts (default on in random mode), and a log line for
-       every transfer.
+   * - ``+interleave=0|1``, ``+bus_trace=1``, ``+retire_trace=1``
+     - Interleaved read bursts (default on in random mode), a log line for
+       every transfer, and one for every retire record, late write, commit
+       and fail.
    * - ``+write_delay=N``
      - Extra cycles before every RAM write response.
    * - ``+snoop_fills=N``, ``+snoop_stores=N``, ``+snoop_line=A``,
