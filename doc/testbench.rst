@@ -989,10 +989,11 @@ Running
        ``LATENCY``, ``SNOOP_RATE`` and extra plusargs in ``TB_ARGS``.
        ``TB_PROGRAMS=build/gen`` runs a generated program.
    * - ``make tb-regress``
-     - Every directed program at fixed latency (seed 1), at random latency
-       without snoops (seed 2) and with 20 snoops per 1000 cycles (seed 3), and
-       on the small build, plus reset-in-traffic runs of four programs (seed
-       4). One ``PASS`` or ``FAIL`` line per run and ``N passed, N failed``.
+     - Every directed program under every policy at fixed latency (seed 1),
+       at random latency without snoops (seed 2) and with 20 snoops per 1000
+       cycles (seed 3), and on the small build, plus reset-in-traffic runs of
+       four programs (seed 4), one after the other. One ``PASS`` or ``FAIL``
+       line per run and ``N passed, N failed``.
    * - ``make tb-selftest``
      - The AXI model and bus checks against ``mln_tb_axi_traffic``, in about
        20 s.

@@ -2,8 +2,10 @@
 #
 #   make tb-build                         both Verilator models of the core with the testbench
 #   make tb-selftest                      AXI model and bus checks against a traffic generator
-#   make tb-run NAME=smoke SEED=1         one program (CORE, LATENCY, SNOOP_RATE, TB_ARGS, TB_PROGRAMS optional)
+#   make tb-run NAME=smoke SEED=1         one program under every policy of the build (CORE, POLICY, LATENCY,
+#                                         SNOOP_RATE, TB_ARGS, TB_PROGRAMS optional)
 #   make tb-regress                       the listed programs on fixed seeds
+#   make tb-suite, make tb-sweep          the suite of make test and the wider sweep (regress.mk)
 
 ifndef SW_CASES_DIR
 include dv/sw/sw.mk
