@@ -153,6 +153,9 @@ module mln_lsu_park (
           state_d = ParkDone;
           data_d = load_extract(forward_data_i, offset, entry_q.size, entry_q.mem_unsigned);
           mark_o.valid = lookup_i.hit && forward_q.unknown_older;
+        end else if (entry_q.behind && (forward_q.unknown_older ||
+                     (forward_q.overlap && !forward_q.data_known))) begin
+          state_d = ParkLookup;
         end else if (forward_q.overlap && forward_q.covered && !forward_q.data_known) begin
           state_d = ParkHeld;
         end else if (forward_q.overlap && !forward_q.covered) begin

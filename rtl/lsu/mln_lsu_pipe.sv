@@ -135,7 +135,10 @@ module mln_lsu_pipe #(
   logic hold;
   logic advance;
   logic stall;
+  logic spec_live;
   logic unused_spec_ctl;
+
+  assign spec_live = spec_ctl_i.mode != ModeNonSpeculative;
 
   assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch};
 
@@ -164,7 +167,6 @@ module mln_lsu_pipe #(
           mem_unsigned: e1_q.mem_unsigned,
           store_data: e1_q.store_data,
           epoch: e1_q.epoch,
-          speculative: e1_q.speculative,
           behind: e1_q.behind,
           scout: e1_q.scout,
           base_na: e1_q.base_na,
@@ -173,13 +175,15 @@ module mln_lsu_pipe #(
           sq_age: e1_q.sq_age
       };
 
-  assign e1_kill = failed(e1_q.speculative || e1_q.behind || e1_q.scout, e1_q.epoch, spec_ctl_i.fail,
+  assign e1_kill = failed(spec_live || e1_q.behind || e1_q.scout, e1_q.epoch, spec_ctl_i.fail,
                            spec_ctl_i.fail_epochs);
 
-  // Every AMO, LR and SC is performed alone and in order, which covers aq and rl
+  // Every AMO, LR and SC is performed alone and in order, which covers aq and rl.
+  // Speculation is read from the mode in E3 rather than from the request.
   logic unused_request;
 
-  assign unused_request = ^{e1_q.valid, e1_q.aq, e1_q.rl, e1_q.rs1_zero, e1_q.rs2_zero, e1_q.seq};
+  assign unused_request = ^{e1_q.valid, e1_q.aq, e1_q.rl, e1_q.rs1_zero, e1_q.rs2_zero, e1_q.seq,
+                            e1_q.speculative};
 
   // ---------------------------------------------------------------------------
   // E2: translation, PMP, array read and store queue search
@@ -196,7 +200,7 @@ module mln_lsu_pipe #(
 
   // The DTLB answer belongs to E2 until E3 repeats a lookup
   assign e2_tlb = e2_tlb_live_q ? dtlb_rsp_i : e2_tlb_saved_q;
-  assign e2_kill = failed(e2_q.speculative || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
+  assign e2_kill = failed(spec_live || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
                            spec_ctl_i.fail_epochs);
 
   // Stores read too, so that a miss starts its write-allocate fill from E3.
@@ -314,8 +318,12 @@ module mln_lsu_pipe #(
   assign e3_kill = e3_valid_q && failed(e3_uncommitted, e3_q.epoch, spec_ctl_i.fail,
                                         spec_ctl_i.fail_epochs);
 
-  // Ops of an uncommitted epoch are never performed outside the L1D and SQ
-  assign e3_speculative = e3_q.speculative || e3_q.behind;
+  // Ops of an uncommitted epoch are never performed outside the L1D and SQ.
+  // Whether an ahead op is speculative is read from the mode now, not from
+  // its issue: an op issued just before a missing load took the checkpoint
+  // belongs to the new epoch, and one still in flight at thread sync is
+  // already committed.
+  assign e3_speculative = e3_q.behind || (spec_live && !e3_q.scout);
   assign e3_uncommitted = e3_speculative || e3_q.scout;
 
   // A store takes a new entry unless it is scout or a replay of its own entry
@@ -570,6 +578,11 @@ module mln_lsu_pipe #(
               result.data = load_extract(sq_forward_data_i, e3_offset, e3_q.size,
                                          e3_q.mem_unsigned);
               load_mark = lookup_i.hit && e3_forward_q.unknown_older;
+            end else if (e3_q.behind && (e3_forward_q.unknown_older ||
+                         (e3_forward_q.overlap && !e3_forward_q.data_known))) begin
+              // A replayed store just ahead has not filled in its entry yet
+              result.deferred = 1'b1;
+              park_result.state = ParkLookup;
             end else if (e3_forward_q.overlap && e3_forward_q.covered &&
                          !e3_forward_q.data_known) begin
               result.deferred = 1'b1;
@@ -811,13 +824,10 @@ module mln_lsu_pipe #(
   // Speculative marks and memory-side fails
   // ---------------------------------------------------------------------------
 
-  logic marks_live;
-
-  assign marks_live = spec_ctl_i.mode != ModeNonSpeculative;
 
   always_comb begin
     mark_o = '0;
-    mark_o.valid = load_mark && e3_speculative && !e3_q.scout && marks_live;
+    mark_o.valid = load_mark && e3_speculative && !e3_q.scout && spec_live;
     mark_o.set = e3_set;
     mark_o.way = lookup_i.way;
     mark_o.epoch = e3_q.epoch;
@@ -841,7 +851,7 @@ module mln_lsu_pipe #(
 
   assign alias_probe_set_o = e3_set;
   assign alias_probe_epochs_o = store_epochs;
-  assign e2_ahead_load_match = e2_valid_q && (e2_q.op == LsuLoad) && e2_q.speculative &&
+  assign e2_ahead_load_match = e2_valid_q && (e2_q.op == LsuLoad) && spec_live &&
       !e2_q.behind && !e2_q.base_na && e2_tlb.hit &&
       (e2_tlb.paddr[PaWidth-1:LineOffsetWidth] == e3_line);
   assign alias_fail = sq_update_o && !sq_update_addr_known_i &&
@@ -1120,10 +1130,6 @@ module mln_lsu_pipe #(
               clk_i, rst_ni)
   `MLN_ASSERT(park_only_for_loads, park_enter_o.valid |-> (e3_q.op == LsuLoad), clk_i, rst_ni)
   `MLN_ASSERT(replayed_store_has_no_new_entry, sq_write_o |-> !e3_q.behind, clk_i, rst_ni)
-  `MLN_ASSERT(replayed_load_sees_known_stores,
-              (e3_valid_q && e3_q.behind && (e3_state_q == E3Lookup) && (e3_q.op == LsuLoad))
-              |-> (!e3_forward_q.unknown_older && !(e3_forward_q.overlap &&
-              !e3_forward_q.data_known)), clk_i, rst_ni)
   `MLN_ASSERT(scout_never_writes_queue, sq_write_o |-> !e3_q.scout, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(stall_known, lsu_stall_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(dtlb_request_known, dtlb_req_valid_o, clk_i, rst_ni)

@@ -99,7 +99,6 @@ package mln_lsu_pkg;
     logic        mem_unsigned;
     xlen_t       store_data;
     epoch_t      epoch;
-    logic        speculative;
     logic        behind;
     logic        scout;
     logic        base_na;

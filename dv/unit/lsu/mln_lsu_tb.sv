@@ -623,13 +623,13 @@ module mln_lsu_tb;
   assign trap_now = w.valid && !w_stop && w_rsp.exception.valid;
   // The W op retires and the instruction paired behind it traps
   assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid &&
-      !spec_on;
+      !spec_on_v;
   // An op that performed its access before it left E3 is never cancelled in W
   logic w_performed_q;
   logic w_performed_next;
 
   assign interrupt_now = interrupt_q && !irrevocable && !(w.valid && w_performed_q) && !trap_now &&
-      !younger_trap_now && rst_n && !spec_on;
+      !younger_trap_now && rst_n && !spec_on_v;
   assign flush = trap_now || younger_trap_now || interrupt_now || fail_now;
   assign kill_e1 = kill_q && e1.valid && !hold && !flush;
 
@@ -666,6 +666,13 @@ module mln_lsu_tb;
   bit epoch_live[2] = '{0, 0};
   int checkpoint[2] = '{0, 0};
   bit oldest_q = 1'b0;
+
+  // What the DUT sees, updated at the end of each clock edge so that it never
+  // reads speculation state half-way through an edge
+  bit spec_on_v = 1'b0;
+  bit epoch_live_v[2] = '{0, 0};
+  int checkpoint_v[2] = '{0, 0};
+  bit oldest_v = 1'b0;
   bit epoch_one_retired = 1'b0;
   spec_record_t records[2][$];
   bit op_speculative[int];
@@ -686,7 +693,7 @@ module mln_lsu_tb;
   int agent_writes = 0;
 
   function automatic bit epoch_of(int index);
-    return epoch_live[1] && (index >= checkpoint[1]);
+    return epoch_live_v[1] && (index >= checkpoint_v[1]);
   endfunction
 
   assign pipeline_empty = !e1.valid && !e2.valid && !e3.valid && !w.valid;
@@ -694,7 +701,7 @@ module mln_lsu_tb;
   always_comb begin
     issue_blocked = 1'b0;
     if (next_index < ops.size()) begin
-      issue_blocked = spec_on ? !next_op.spec_ok : next_op.spec_ok;
+      issue_blocked = spec_on_v ? !next_op.spec_ok : next_op.spec_ok;
     end
   end
 
@@ -709,24 +716,24 @@ module mln_lsu_tb;
   always_comb begin
     fail_now = 1'b0;
     fail_mask_now = '0;
-    if (spec_on && rst_n) begin
+    if (spec_on_v && rst_n) begin
       if (store_queue_full_now) begin
         fail_now = 1'b1;
-        fail_mask_now[0] = epoch_live[0];
-        fail_mask_now[1] = epoch_live[1];
-      end else if (spec_fail.valid && epoch_live[spec_fail.epoch]) begin
+        fail_mask_now[0] = epoch_live_v[0];
+        fail_mask_now[1] = epoch_live_v[1];
+      end else if (spec_fail.valid && epoch_live_v[spec_fail.epoch]) begin
         fail_now = 1'b1;
         fail_mask_now[spec_fail.epoch] = 1'b1;
-        if (spec_fail.epoch == oldest_q) begin
-          fail_mask_now[!oldest_q] = epoch_live[!oldest_q];
+        if (spec_fail.epoch == oldest_v) begin
+          fail_mask_now[!oldest_v] = epoch_live_v[!oldest_v];
         end
       end else if (random_fail_q) begin
         fail_now = 1'b1;
-        if (epoch_live[1] && epoch_live[0] && $urandom_range(0, 1)) begin
+        if (epoch_live_v[1] && epoch_live_v[0] && $urandom_range(0, 1)) begin
           fail_mask_now[1] = 1'b1;
         end else begin
-          fail_mask_now[0] = epoch_live[0];
-          fail_mask_now[1] = epoch_live[1];
+          fail_mask_now[0] = epoch_live_v[0];
+          fail_mask_now[1] = epoch_live_v[1];
         end
       end
     end
@@ -736,9 +743,9 @@ module mln_lsu_tb;
   // is over and the pipeline is empty
   always_comb begin
     commit_now = 1'b0;
-    commit_epoch_now = oldest_q;
-    if (spec_on && !fail_now && rst_n) begin
-      if (epoch_live[0] && epoch_live[1] && epoch_one_retired && random_commit_q) begin
+    commit_epoch_now = oldest_v;
+    if (spec_on_v && !fail_now && rst_n) begin
+      if (epoch_live_v[0] && epoch_live_v[1] && epoch_one_retired && random_commit_q) begin
         commit_now = 1'b1;
         commit_epoch_now = 1'b0;
       end else if (pipeline_empty && (!issuing || next_index >= ops.size() || !next_op.spec_ok)) begin
@@ -749,9 +756,9 @@ module mln_lsu_tb;
 
   always_comb begin
     spec_ctl = '0;
-    spec_ctl.mode = spec_on ? ModeSpeculative : ModeNonSpeculative;
-    spec_ctl.oldest_epoch = oldest_q;
-    spec_ctl.current_epoch = epoch_live[1];
+    spec_ctl.mode = spec_on_v ? ModeSpeculative : ModeNonSpeculative;
+    spec_ctl.oldest_epoch = oldest_v;
+    spec_ctl.current_epoch = epoch_live_v[1];
     spec_ctl.commit = commit_now;
     spec_ctl.commit_epoch = commit_epoch_now;
     spec_ctl.fail = fail_now;
@@ -762,7 +769,7 @@ module mln_lsu_tb;
     lsu_req = '0;
     if (issuing && next_index < ops.size()) begin
       lsu_req.valid = !hold && !flush && !kill_e1 && !issue_blocked;
-      lsu_req.speculative = spec_on;
+      lsu_req.speculative = spec_on_v;
       lsu_req.epoch = epoch_of(next_index);
       lsu_req.op = op_code(next_op.kind);
       lsu_req.amo_op = next_op.amo;
@@ -1111,8 +1118,8 @@ module mln_lsu_tb;
           oldest_q = 1'b0;
         end
       end
-      if (!spec_on && !fail_now && issuing && pipeline_empty && next_index < ops.size() &&
-          ops[next_index].spec_ok) begin
+      if (!spec_on && !fail_now && issuing && pipeline_empty && !lsu_req.valid &&
+          next_index < ops.size() && ops[next_index].spec_ok) begin
         spec_on = 1'b1;
         epoch_live[0] = 1'b1;
         checkpoint[0] = next_index;
@@ -1126,6 +1133,10 @@ module mln_lsu_tb;
         epoch_one_retired = 1'b0;
       end
     end
+    spec_on_v <= spec_on;
+    epoch_live_v <= epoch_live;
+    checkpoint_v <= checkpoint;
+    oldest_v <= oldest_q;
 
     // Random pipeline behaviour for the next cycle
     random_hold_q <= $urandom_range(0, 9) == 0;
@@ -1509,7 +1520,7 @@ module mln_lsu_tb;
           snoops_done++;
           // Another agent writes the line, which any epoch that read it
           // before the snoop must not survive
-          if (spec_on && !(line >= (PteBase >> 6) && line < ((PteBase >> 6) + 64))) begin
+          if (spec_on_v && !(line >= (PteBase >> 6) && line < ((PteBase >> 6) + 64))) begin
             // Not in a commit cycle, whose stores this block may see or not
             automatic bit pending = commit_now;
             foreach (expected_writes[i]) begin
