@@ -412,6 +412,7 @@ module mln_issue (
   mln_pkg::na_tag_t div_tag;
   mln_pkg::seq_t div_seq;
   logic div_completing;
+  logic div_discarded;
   logic [NumSlots-1:0] take;
   mln_pkg::xlen_t bypass_value[NumSlots][2];
   logic bypass_na[NumSlots][2];
@@ -699,6 +700,7 @@ module mln_issue (
       .park_i              (park_i),
       .park_release_o      (park_release_o),
       .div_older_pending_i (div_older_pending),
+      .div_behind_pending_i(div_outstanding && div_behind && div_retired && !div_discarded),
       .spec_ctl_i          (spec_ctl_i),
       .spec_allowed_i      (spec_allowed_i),
       .cpf_free_i          (cpf_free_i),
@@ -721,7 +723,7 @@ module mln_issue (
       .append_entry_o      (append_entry_o),
       .scout_o             (scout_o),
       .ahead_retire_o      (ahead_retire_o),
-      .behind_retire_o     (behind_retire_o),
+      .behind_retire_o     (w_behind_retire),
       .branch_fail_o       (branch_fail_o),
       .replay_fault_o      (replay_fault_o),
       .sq_retire_o         (sq_retire_o),
@@ -751,6 +753,16 @@ module mln_issue (
 
   assign lsu_flush_o = flush;
   assign decode_flush_o = flush || mispredict;
+
+  // A replayed divide leaves its DQ when its result is written
+  logic [1:0] w_behind_retire;
+
+  always_comb begin
+    behind_retire_o = w_behind_retire;
+    if (div_completing && div_behind && !div_discarded) begin
+      behind_retire_o[0] = 1'b1;
+    end
+  end
 
   always_comb begin
     redirect_o = w_redirect;
@@ -841,6 +853,7 @@ module mln_issue (
       .tag_o               (div_tag),
       .seq_o               (div_seq),
       .completing_o        (div_completing),
+      .discarded_o         (div_discarded),
       .divider_flush_o     (exu_div_flush_o)
   );
 
@@ -1101,6 +1114,8 @@ module mln_issue (
     `MLN_ASSERT(behind_never_na, w_q[slot].valid && w_q[slot].behind |->
                 !w_q[slot].na_a && !w_q[slot].na_b, clk_i, rst_ni)
   end
+  `MLN_ASSERT(divide_leaves_alone, div_completing && div_behind |-> w_behind_retire == '0, clk_i,
+              rst_ni)
   `MLN_ASSERT(div_tag_matches,
               exu_div_rsp_valid_i && exu_div_rsp_ready_o |-> exu_div_tag_i == div_rd, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(take_known, issue_take_o, clk_i, rst_ni)

@@ -7,8 +7,8 @@
 // and only on a cycle when W leaves a register file write port free. A flush
 // drops the divide only while it has not retired, and a divide that read an
 // NA operand is never sent and is dropped when it defers at W. A retired
-// divide whose epoch fails still takes its result from the divider but does
-// not write it.
+// divide whose epoch fails, or a replayed one caught by any fail, still takes
+// its result from the divider but does not write it.
 module mln_issue_scoreboard (
     input logic clk_i,
     input logic rst_ni,
@@ -43,6 +43,7 @@ module mln_issue_scoreboard (
     output mln_pkg::na_tag_t    tag_o,
     output mln_pkg::seq_t       seq_o,
     output logic                completing_o,
+    output logic                discarded_o,
     output logic                divider_flush_o
 );
 
@@ -76,7 +77,10 @@ module mln_issue_scoreboard (
   // A retired divide always completes
   assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
   assign divider_flush_o = dropped && flush_i;
-  assign discard = fail_i && speculative_q && retired_q && fail_epochs_i[epoch_q];
+  // A replayed divide is replayed again after any fail, because the fail
+  // sends its DQ back to its head
+  assign discard = fail_i && retired_q && ((speculative_q && fail_epochs_i[epoch_q]) || behind_q);
+  assign discarded_o = discard_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
