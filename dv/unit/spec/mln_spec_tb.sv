@@ -92,6 +92,14 @@ module mln_spec_tb;
     monitor = new(vif);
     scoreboard = new(model, generator);
     if ($test$plusargs("verbose")) scoreboard.verbose = 1;
+    void'($value$plusargs("miss_rate=%d", generator.miss_rate));
+    void'($value$plusargs("defer_rate=%d", generator.defer_rate));
+    void'($value$plusargs("fill_max=%d", generator.fill_max));
+    void'($value$plusargs("mispredict_rate=%d", generator.mispredict_rate));
+    void'($value$plusargs("external_fail_rate=%d", generator.external_fail_rate));
+    $display("knobs: miss %0d%%, defer %0d%%, fills up to %0d cycles, mispredict %0d%%, outside fails %0d%%",
+             generator.miss_rate, generator.defer_rate, generator.fill_max, generator.mispredict_rate,
+             generator.external_fail_rate);
     if ($test$plusargs("waive_poison_hold")) begin
       scoreboard.waive_poison_hold = 1;
       $display("waived: the hold of speculation until a poisoned instruction retires is not checked");

@@ -4,6 +4,9 @@ SPEC_BUILD ?= $(BUILD)/spec
 SPEC_JOBS ?= 2
 SPEC_SEEDS ?= 1 2 3
 SPEC_KNOWN_FAILURES := dv/tb/known_failures.txt
+SPEC_WAIVERS := +waive_poison_hold +waive_latency_timing
+# Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
+SPEC_DEEP := +fill_max=200 +defer_rate=60
 SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/spec/mln_spec_tb.vlt
 
@@ -28,7 +31,8 @@ unit-spec: unit-spec-large unit-spec-small
 # pass; one full run per build is then judged against the known-failures list
 define spec_unit
 unit-spec-$(1): $$(SPEC_BUILD)/$(1)/mln_spec_tb
-	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed +waive_poison_hold +waive_latency_timing || exit 1; done
+	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed $$(SPEC_WAIVERS) || exit 1; done
+	$$< +seed=1 $$(SPEC_WAIVERS) $$(SPEC_DEEP)
 	@listed() { grep -v '^#' $$(SPEC_KNOWN_FAILURES) | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
 	if $$< +seed=1 > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
 	  if listed unit-spec-full-$(1); then echo "PASS unit-spec-full-$(1) is listed in $$(SPEC_KNOWN_FAILURES) and can be removed"; fi; \
