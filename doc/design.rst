@@ -377,8 +377,12 @@ the replay pointer of a surviving DQ back to its head, so replays killed in
 flight issue again. The redirect carries the history and return-stack pointer
 saved with the epoch, or, for the branch case, the branch's history updated
 with its real outcome. After a fail of every epoch, no new checkpoint is
-taken until the instruction that caused the fail has retired (the first
-instruction for an LSU, interrupt or scout fail). That instruction runs
+taken until the instruction that caused the fail has retired: the mispredicted
+branch, the poisoned or faulting instruction, or the first instruction for an
+LSU, interrupt or scout fail. A fail of the younger epoch alone moves that
+epoch's start to the branch's correct path, so a later fail of it restarts
+there. A squash of an ahead load at W also sends the replay pointer back to
+the head, because the flush kills replays in flight. That instruction runs
 without speculation, so with a fill latency of *L* cycles it retires within
 2 *L* + 12 cycles: one instruction fill, one data fill, the eight stages, the
 redirect and the cycle W takes the parked data. ``mln_spec`` checks this with
@@ -389,7 +393,8 @@ Scout
 ~~~~~
 
 When an instruction should defer and the current DQ has no room, or a store
-finds the store queue full, the current epoch is marked not committable and
+finds the store queue full (even one that would defer, since it has no entry
+to fill in at replay), the current epoch is marked not committable and
 the ahead thread becomes a scout. It keeps running: what it would defer is
 dropped with its destination marked NA, stores are dropped, misses go out as
 prefetches and faults are ignored. Scout gives no retire records. It ends with

@@ -572,7 +572,9 @@ mean number of busy MSHRs while a miss is outstanding.
 Events 19 to 22 measure a replayed branch or indirect jump that resolves
 mispredicted in E1. The latency is counted from the cycle the branch resolves
 to the cycle the fetch unit receives the redirect to the first correct-path
-instruction, both included, and is added when the redirect is sent. Events 19
+instruction, both included, and is added when the redirect is sent (a sum
+above 15 is counted as 15). A branch whose redirect is cancelled by another
+fail adds nothing. Events 19
 and 20 count the case where only epoch 1 fails and fetch goes to the branch's
 correct target. Events 21 and 22 count the case where every epoch fails and
 fetch goes to the committed PC. The specification's limit is 10 cycles for

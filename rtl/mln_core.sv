@@ -131,6 +131,8 @@ module mln_core #(
   mln_spec_pkg::branch_fail_t branch_fail;
   mln_spec_pkg::branch_resolve_t branch_resolve;
   logic replay_fault;
+  seq_t replay_fault_seq;
+  logic squash;
   logic restore_arf;
   logic restore_cpf;
   logic commit_copy;
@@ -386,6 +388,8 @@ module mln_core #(
       .branch_fail_o       (branch_fail),
       .branch_resolve_o    (branch_resolve),
       .replay_fault_o      (replay_fault),
+      .replay_fault_seq_o  (replay_fault_seq),
+      .squash_o            (squash),
       .exu_hold_o          (exu_hold),
       .exu_e1_entry_o      (exu_e1_entry),
       .exu_e1_operand_a_o  (exu_e1_operand_a),
@@ -507,6 +511,8 @@ module mln_core #(
       .branch_fail_i     (branch_fail),
       .branch_resolve_i  (branch_resolve),
       .replay_fault_i    (replay_fault),
+      .replay_fault_seq_i(replay_fault_seq),
+      .squash_i          (squash),
       .lsu_fail_i        (lsu_spec_fail),
       .irq_pending_i     (irq_pending),
       .wrf_na_i          (wrf_na),

@@ -72,6 +72,8 @@ module mln_issue (
     output mln_spec_pkg::branch_fail_t        branch_fail_o,
     output mln_spec_pkg::branch_resolve_t     branch_resolve_o,
     output logic                              replay_fault_o,
+    output mln_pkg::seq_t                     replay_fault_seq_o,
+    output logic                              squash_o,
 
     // Execution units
     output logic                      exu_hold_o,
@@ -726,6 +728,8 @@ module mln_issue (
       .behind_retire_o     (w_behind_retire),
       .branch_fail_o       (branch_fail_o),
       .replay_fault_o      (replay_fault_o),
+      .replay_fault_seq_o  (replay_fault_seq_o),
+      .squash_o            (squash_o),
       .sq_retire_o         (sq_retire_o),
       .rd_write_o          (rd_write),
       .rd_value_o          (rd_value),

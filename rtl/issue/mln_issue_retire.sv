@@ -67,6 +67,8 @@ module mln_issue_retire (
     output logic                         [1:0] behind_retire_o,
     output mln_spec_pkg::branch_fail_t         branch_fail_o,
     output logic                               replay_fault_o,
+    output mln_pkg::seq_t                      replay_fault_seq_o,
+    output logic                               squash_o,
     output mln_pkg::sq_retire_t                sq_retire_o,
 
     // Register writes: ahead thread into the WRF, replays as merges
@@ -386,6 +388,13 @@ module mln_issue_retire (
               act_wait[slot] = 1'b1;
             end
             stopped = 1'b1;
+          end else if (is_store[slot] && w_i[slot].sq_full) begin
+            // A store without a store-queue entry can never replay, so the
+            // thread turns into a scout even when the store would defer
+            scout_now = 1'b1;
+            scout_here = 1'b1;
+            slot_silent[slot] = 1'b1;
+            act_drop[slot] = 1'b1;
           end else if (na_read[slot] || parked[slot] || poisoned_here) begin
             if (scout_here) begin
               act_drop[slot] = 1'b1;
@@ -410,11 +419,6 @@ module mln_issue_retire (
                 new_here = 1'b1;
               end
             end
-          end else if (is_store[slot] && w_i[slot].sq_full) begin
-            scout_now = 1'b1;
-            scout_here = 1'b1;
-            slot_silent[slot] = 1'b1;
-            act_drop[slot] = 1'b1;
           end else begin
             act_retire[slot] = 1'b1;
           end
@@ -587,6 +591,8 @@ module mln_issue_retire (
   end
 
   assign replay_fault_o = fault_fail;
+  assign replay_fault_seq_o = w_i[!(valid[0] && behind[0])].seq;
+  assign squash_o = squash;
 
   // Records
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_record

@@ -51,6 +51,8 @@ module mln_spec #(
     input mln_spec_pkg::branch_fail_t branch_fail_i,
     input mln_spec_pkg::branch_resolve_t branch_resolve_i,
     input logic                       replay_fault_i,
+    input mln_pkg::seq_t              replay_fault_seq_i,
+    input logic                       squash_i,
     input mln_pkg::spec_fail_req_t    lsu_fail_i,
     input logic                       irq_pending_i,
 
@@ -336,7 +338,8 @@ module mln_spec #(
   assign fail_o = fail_all || fail_young;
   assign restore_arf_o = fail_all;
   assign restore_cpf_o = fail_young;
-  assign dq_rewind = fail_young;
+  // Replays killed in flight by a young fail or a squash issue again
+  assign dq_rewind = fail_young || squash_i;
 
   always_comb begin
     fail_mask = '0;
@@ -427,8 +430,15 @@ module mln_spec #(
       replaying_d = 1'b0;
       scout_d = 1'b0;
       block_d = 1'b1;
-      block_seq_d = (fail_cause inside {FailMispredictAll, FailPoison} && branch_fail_i.valid) ?
-          branch_fail_i.seq : restart.seq;
+      if (replay_fault_i) begin
+        block_seq_d = replay_fault_seq_i;
+      end else if (external_all && external_cause == FailPoison) begin
+        block_seq_d = head.seq;
+      end else if (!external_all && branch_fail_i.valid) begin
+        block_seq_d = branch_fail_i.seq;
+      end else begin
+        block_seq_d = restart.seq;
+      end
     end else if (fail_young) begin
       committable_d[younger] = 1'b1;
       replaying_d = 1'b0;
@@ -500,6 +510,10 @@ module mln_spec #(
       for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
         if ((take_arf_i || take_cpf_i) && new_epoch == epoch_t'(epoch)) begin
           start_q[epoch] <= start_i;
+        end else if (fail_young && younger == epoch_t'(epoch)) begin
+          // The epoch now starts on the branch's correct path
+          start_q[epoch] <= restart;
+          start_q[epoch].after_branch <= 1'b0;
         end
         if (fail_mask[epoch] || (commit && oldest_q == epoch_t'(epoch))) begin
           instret_q[epoch] <= '0;
@@ -558,26 +572,38 @@ module mln_spec #(
   // ---------------------------------------------------------------------------
 
   // Redirect latency: from the cycle a replayed branch resolves mispredicted
-  // in E1 to the cycle its fail redirects fetch, both included
+  // in E1 to the cycle its fail redirects fetch, both included, added in the
+  // redirect cycle. The sum saturates at the largest increment.
+  localparam int unsigned LatencyWidth = HpmIncrementWidth;
+  typedef logic [LatencyWidth-1:0] latency_t;
+
   logic redirect_timing_q;
   logic redirect_young_q;
+  latency_t redirect_cycles_q;
   logic redirect_done;
   logic resolve_young;
+  latency_t redirect_latency;
 
   assign resolve_young = two_open && start_q[younger].after_branch &&
       start_q[younger].branch_seq == branch_resolve_i.seq;
-  assign redirect_done = redirect_timing_q && fail_o;
+  assign redirect_done = redirect_timing_q && fail_o && branch_fail_i.valid;
+  assign redirect_latency = (redirect_cycles_q == '1) ? '1 : redirect_cycles_q + latency_t'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       redirect_timing_q <= 1'b0;
       redirect_young_q  <= 1'b0;
+      redirect_cycles_q <= '0;
     end else if (fail_o) begin
       redirect_timing_q <= 1'b0;
       redirect_young_q  <= 1'b0;
+      redirect_cycles_q <= '0;
     end else if (branch_resolve_i.valid && !redirect_timing_q) begin
       redirect_timing_q <= 1'b1;
       redirect_young_q  <= resolve_young;
+      redirect_cycles_q <= latency_t'(1);
+    end else if (redirect_timing_q && redirect_cycles_q != '1) begin
+      redirect_cycles_q <= redirect_cycles_q + latency_t'(1);
     end
   end
 
@@ -602,12 +628,10 @@ module mln_spec #(
     hpm_o[HpmReplayed] = HpmIncrementWidth'(behind_retire_i[0]) +
         HpmIncrementWidth'(behind_retire_i[1]);
     hpm_o[HpmScoutEntry] = HpmIncrementWidth'(scout_i && !scout_q);
-    hpm_o[HpmRedirectLatencyCkpt] = HpmIncrementWidth'(redirect_timing_q && redirect_young_q) +
-        HpmIncrementWidth'(branch_resolve_i.valid && !redirect_timing_q && resolve_young);
+    hpm_o[HpmRedirectLatencyCkpt] = (redirect_done && redirect_young_q) ? redirect_latency : '0;
     hpm_o[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && redirect_young_q);
     hpm_o[HpmRedirectLatencyCommitted] =
-        HpmIncrementWidth'(redirect_timing_q && !redirect_young_q) +
-        HpmIncrementWidth'(branch_resolve_i.valid && !redirect_timing_q && !resolve_young);
+        (redirect_done && !redirect_young_q) ? redirect_latency : '0;
     hpm_o[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !redirect_young_q);
   end
 
