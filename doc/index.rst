@@ -10,6 +10,7 @@ Mullion-CPU
    protocol_models
    test_plan
    testbench
+   formal
    multicore
    reference_simulator
    mutants

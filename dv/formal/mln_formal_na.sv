@@ -497,8 +497,10 @@ module mln_formal_na (
   `MLN_ASSERT(a_zero, !wrf_na[0] && !cpf_na[0], clk_i, rst_ni)
 
   // Copies keep the writes and merges of their own cycle
-  `MLN_ASSERT(a_restore_cpf_merge, fail_young && merge |=> read_addr_i[0] != replay_addr_q ||
-              read_na[0] == cpf_na_next[replay_addr_q], clk_i, rst_ni)
+  logic merge_cpf_na;
+  assign merge_cpf_na = cpf_na_next[replay_addr_q];
+  `MLN_ASSERT(a_restore_cpf_merge, fail_young && merge |=> read_addr_i[0] != $past(replay_addr_q) ||
+              read_na[0] == $past(merge_cpf_na), clk_i, rst_ni)
 
   `MLN_COVER(c_take_with_older_write, take_arf && write_valid[0] && take_include[0] && write_na[1], clk_i,
              rst_ni)

@@ -1,0 +1,227 @@
+Formal proofs
+=============
+
+Two properties of the speculative design are easy to miss in simulation
+because they fail only when rare events meet in one cycle: the NA bookkeeping
+of the register state, and the release of store-queue entries at commit and
+fail. We prove both with SymbiYosys on small harnesses in ``dv/formal``. Each
+harness instantiates the RTL at a small size, drives it with free inputs that
+it turns into legal traffic, and keeps a reference model from which the
+properties are stated. The same harnesses also run in Verilator with random
+inputs, where every property is a concurrent assertion.
+
+The proofs read the RTL with Yosys's ``read_slang`` and ``SYNTHESIS``
+defined, so the RTL's own assertion macros are left out. A harness states its
+properties as immediate assertions over helper signals, because the proof
+flow takes no implications or sequences. Reset is asserted in the first cycle
+and is free afterwards, so reset in mid-traffic is part of every proof.
+
+Running
+-------
+
+``make formal`` runs every proof and cover task and then ``make formal-sim``.
+It is not part of CI yet. A task passes only when ``sby`` exits with zero and
+its status file starts with ``PASS``. A failed assertion, an error, an
+unreached cover and a run that stops at the 1,500 s time-out all fail the
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Target
+     - Engine
+     - Checks
+   * - ``formal-sq-prove``
+     - ``abc pdr``
+     - store-queue release, full proof
+   * - ``formal-sq-cover``
+     - ``smtbmc bitwuzla``
+     - that the release and drain cases are reachable, up to 12 cycles
+   * - ``formal-na-prove``
+     - ``abc pdr``
+     - NA bookkeeping, full proof
+   * - ``formal-na-cover``
+     - ``smtbmc bitwuzla``
+     - that the copy cases of the design review are reachable, up to 12 cycles
+   * - ``formal-sim``
+     - Verilator
+     - both harnesses with random inputs, 200,000 cycles for each of seeds
+       1 to 3
+
+Both proofs are full proofs: PDR finds an inductive invariant, so the
+properties hold in every reachable state and no depth applies. We first tried
+bounded checks with ``smtbmc`` and Yices. They reached only 8 to 10 cycles in
+ten minutes, because the store queue still carries its 48-entry search logic
+and the deferred queue stores whole micro-ops, so we use PDR for the proofs
+and keep ``smtbmc`` for the covers.
+
+Store-queue release
+-------------------
+
+``mln_formal_sq`` instantiates ``mln_lsu_sq`` with a ``cfg_t`` whose
+``sq_entries`` is 4. The harness plays the pipeline and speculation control:
+it writes stores at E3 with a serial number as their data, marks them at W in
+order (committed at once without speculation, else with the current epoch),
+opens up to two epochs, commits the oldest, fails all epochs or the younger
+one alone, flushes without speculation, and sends replay updates for stores
+written with an unknown address. A store with an unknown address is only
+written while speculating, and the last epoch commits only when no unknown
+store is still in flight, because such a store would defer and hold the
+commit. The drain pops the head when it is valid, with up to two stalled
+cycles in a row.
+
+The reference is an ordered list of the stores in the queue, each with its
+serial number, epoch and state. A fail or flush keeps the longest prefix of
+committed stores and of stores marked with an epoch that did not fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Property
+     - Statement
+     - Result
+   * - ``p_drain_only_committed``
+     - The head is offered to the drain only when the oldest store in the
+       reference is committed and has its address and data.
+     - proved
+   * - ``p_drain_in_order``
+     - The offered head is the oldest store of the reference (serial number,
+       address and committed state), so stores leave in order and none is
+       lost or repeated.
+     - proved
+   * - ``p_occupancy``
+     - The number of valid entries equals the reference count after every
+       write, drain, commit, fail and flush. A fail therefore releases
+       exactly the failed epochs' stores and the unmarked ones, from the
+       young end.
+     - proved
+   * - ``p_full``, ``p_empty``
+     - ``full_o`` and ``empty_o`` follow the reference count.
+     - proved
+   * - ``p_no_stray``
+     - Entries 4 to 47 of ``entry_valid_o`` stay clear.
+     - proved
+   * - ``p_drain_progress``
+     - A committed store at the head of the reference leaves within 4
+       cycles, of which the drain stalls at most two.
+     - proved
+
+The covers reach a fail of the younger epoch that keeps older stores
+(step 3), a store marked in the cycle its epoch commits (step 2), a replay
+update with two epochs open (step 4) and a drain from a full queue (step 5).
+
+NA bookkeeping
+--------------
+
+``mln_formal_na`` instantiates ``mln_regstate`` with two checkpoints, two
+write ports, two read ports and 2-bit registers, and two ``mln_spec_dq`` of 4
+entries (the harness's ``cfg_t`` has ``dq_entries`` 4). The harness uses
+registers x0 to x3 and stands in for speculation control. A write at W either
+retires a value or defers, which appends the instruction to the DQ of its
+epoch and marks the register NA with a tag that names that DQ slot. A take of
+the ARF or CPF can fall before, between or after the two write ports. The
+behind thread takes the head of the oldest DQ and merges its result one cycle
+later. A commit needs the oldest DQ to be empty with nothing in flight and no
+append to it in the same cycle. A fail of every epoch restores the ARF; a
+fail of the younger epoch alone restores the CPF, keeps the merge at W of the
+same cycle (design review L5) and rewinds the older DQ.
+
+The reference keeps each file's values, NA bits and tags, written from the
+copy rules of the design document: every take, restore and commit loads the
+next-state value of its source, including the writes and merges of its own
+cycle that are older than the checkpoint. Data flops are not reset, so a value
+is compared only once it has been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Property
+     - Statement
+     - Result
+   * - ``p_na_while_producer_waits``
+     - A WRF register is NA exactly when its youngest writer deferred and that
+       writer's slot still lies between the DQ head (the oldest replay not yet
+       merged at W) and the tail.
+     - proved
+   * - ``p_wrf_na``, ``p_wrf_tag``
+     - The WRF NA bits and the tags of NA registers equal the reference.
+     - proved
+   * - ``p_cpf_na``, ``p_cpf_tag``
+     - With two epochs open, the CPF NA bits and tags equal the reference.
+     - proved
+   * - ``p_read_value``
+     - A read port returns the reference NA bit and, for a register that is
+       not NA, the reference value. After a restore this shows that the take
+       and the restore kept the writes of their own cycle (design review O2
+       and L5).
+     - proved
+   * - ``p_sync_clean``
+     - With no epoch open, no WRF register is NA, so nothing survives thread
+       sync.
+     - proved
+   * - ``p_zero``
+     - x0 is never NA.
+     - proved
+
+The covers reach an ARF take with an older write of the same cycle and a
+deferral behind it (step 1), a CPF take in the cycle a replay merges into an
+NA register (step 4), a fail of the younger epoch in the cycle a merge matches
+a CPF tag (step 4) and a thread sync after a replay (step 5).
+
+Random simulation
+-----------------
+
+``mln_formal_sim`` drives both harnesses with random requests and a reset
+pulse about every 5,000 cycles. Under Verilator the properties are
+concurrent assertions, some written as implications, for example the release
+check ``fail || flush |=> rtl_count == count_q``. The run fails if an
+assertion fires or if it did not reach at least one drain, one release by a
+younger-epoch fail, one full queue, one thread sync, one take with an older
+write and one younger-epoch fail with a merge.
+
+Results
+-------
+
+Measured with ``make formal`` on the shared 8-core machine while other jobs
+were running, so the times are wall-clock times under load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Task
+     - Result
+     - Time
+   * - ``formal-sq-prove``
+     - PASS
+     - 124 s
+   * - ``formal-sq-cover``
+     - PASS, 4 of 4 reached
+     - 5 s, covers at steps 2 to 5
+   * - ``formal-na-prove``
+     - PASS
+     - 425 s
+   * - ``formal-na-cover``
+     - PASS, 4 of 4 reached
+     - 17 s, covers at steps 1 to 5
+   * - ``formal-sim``
+     - PASS
+     - three seeds of 200,000 cycles, about 1.3 s each after the build
+
+What the proofs leave out
+-------------------------
+
+* ``mln_spec`` itself is not in the NA proof. Its parameters would allow
+  ``dq_entries`` 4, but the harness plays speculation control so that the
+  proof stays within reach. How ``mln_spec`` drives the copies and tags is
+  checked by its unit test and by the top-level runs.
+* ``mln_lsu_sq`` sizes its ports and search logic for 48 entries whatever
+  the ``cfg_t`` says. The proof uses 4 entries and checks that the others
+  stay invalid. The load search and forwarding are tied off and not proved.
+* The NA proof has one merge port and one replay in flight, and uses four of
+  the 32 registers. The FP register state is not built yet.
+* The drain bound assumes a drain that is never stalled for more than two
+  cycles in a row, because the L1D side of the drain is outside the harness.
