@@ -88,10 +88,6 @@ Weaknesses and open points
      - It reads the alias bits of every way in both candidate sets of the
        store's line, so a load of another line in those sets fails the epoch
        too. This costs performance only.
-   * - No multi-core tests
-     - The two-core deadlock of deferred loads and the three-core LR/SC
-       livelock are checked only in the snoop model. The testbench has one
-       core and an L2 model.
    * - Misaligned loads and stores are not compared with the reference
      - QEMU performs them without a trap where the core traps, so programs
        avoid them (reference simulator document).
@@ -119,13 +115,14 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
-   * - ``unit-spec-full-large`` and ``unit-spec-full-small`` fail
-     - After a fail by a poisoned entry or by a replayed instruction that
-       faults, speculation control allows speculation again once the restart
-       instruction retires, before the poisoned instruction has retired. The
-       redirect-latency events (19 and 21) add one per cycle from the
-       resolution on instead of the whole latency when the redirect is sent.
-       The other runs of ``unit-spec`` leave these two checks out and pass.
+   * - ``unit-spec-full-large`` fails
+     - After the memory system fails the younger epoch alone, a mispredict of
+       the branch that the CPF was taken after fails every epoch, where the
+       fail table asks for the younger epoch only. A scout request for a full
+       store queue in the cycle of a thread sync trips the ``nonspec_no_scout``
+       assertion of ``mln_spec``, and the interface does not yet say whether
+       issue may raise it then. The other runs of ``unit-spec`` accept the
+       first case and leave the second out, and pass.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
@@ -140,3 +137,29 @@ Speculation control unit test and proofs
        with its own epoch control, so the wiring of ``mln_spec`` to the
        register state is checked by the unit test and the top-level runs
        only.
+
+Multi-core runs
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - ``mc_lock`` hangs on the lock line (five runs of ``mc-suite``)
+     - A hart takes the lock line with ``lr.w.aq``, finds the lock taken and
+       goes back to waiting with plain loads, without an SC. The snoop that
+       the lock holder's release needs is then held and never acknowledged,
+       because the hold after an LR does not run out while loads keep the LSU
+       busy. The interface specification bounds the hold at 128 cycles. The
+       rule in the protocol models document (section "Rules for the RTL",
+       rule 7) counts only stalled cycles of a constrained LR/SC loop and
+       does not say when the hold ends after an LR that no SC follows.
+   * - ``mc_lock.large.simultaneous.random.s3`` fails ``recovery_bounded``
+     - The assertion of speculation control fires in core 1 during the lock
+       loop under the simultaneous policy.
+   * - Limits of the multi-core L2 model
+     - It never evicts for capacity, grants every L1D fill a unique copy, has
+       no inter-hart interrupts and no reset in traffic (multi-core testbench
+       document, section "What the model leaves out").

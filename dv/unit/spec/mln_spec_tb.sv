@@ -51,6 +51,8 @@ module mln_spec_tb;
       .branch_fail_i     (vif.branch_fail),
       .branch_resolve_i  (vif.branch_resolve),
       .replay_fault_i    (vif.replay_fault),
+      .replay_fault_seq_i(vif.replay_fault_seq),
+      .squash_i          (vif.squash),
       .lsu_fail_i        (vif.lsu_fail),
       .irq_pending_i     (vif.irq_pending),
       .wrf_na_i          ('0),
@@ -100,13 +102,13 @@ module mln_spec_tb;
     $display("knobs: miss %0d%%, defer %0d%%, fills up to %0d cycles, mispredict %0d%%, outside fails %0d%%",
              generator.miss_rate, generator.defer_rate, generator.fill_max, generator.mispredict_rate,
              generator.external_fail_rate);
-    if ($test$plusargs("waive_poison_hold")) begin
-      scoreboard.waive_poison_hold = 1;
-      $display("waived: the hold of speculation until a poisoned instruction retires is not checked");
+    if ($test$plusargs("no_scout_at_sync")) begin
+      generator.avoid_scout_at_sync = 1;
+      $display("left out: a store-queue scout request in the cycle of a commit");
     end
-    if ($test$plusargs("waive_latency_timing")) begin
-      scoreboard.waive_latency_timing = 1;
-      $display("waived: redirect latency may be added cycle by cycle instead of at the redirect");
+    if ($test$plusargs("waive_young_refail")) begin
+      scoreboard.waive_young_refail = 1;
+      $display("waived: a mispredict may fail every epoch after a younger-epoch fail from the memory system");
     end
 
     // Reset with every input quiet

@@ -52,6 +52,8 @@ interface mln_spec_tb_if (
   mln_spec_pkg::branch_fail_t    branch_fail;
   mln_spec_pkg::branch_resolve_t branch_resolve;
   logic                         replay_fault;
+  seq_t                         replay_fault_seq;
+  logic                         squash;
   spec_fail_req_t               lsu_fail;
   logic                         irq_pending;
 

@@ -83,6 +83,8 @@ package mln_spec_tb_pkg;
     branch_fail_t    branch_fail;
     branch_resolve_t branch_resolve;
     logic            replay_fault;
+    seq_t            replay_fault_seq;
+    logic            squash;
     spec_fail_req_t  lsu_fail;
     logic            irq_pending;
 
@@ -127,6 +129,8 @@ package mln_spec_tb_pkg;
     branch_fail_t    branch_fail;
     branch_resolve_t branch_resolve;
     logic            replay_fault;
+    seq_t            replay_fault_seq;
+    logic            squash;
 
     function new();
       take_arf = 1'b0;
@@ -146,6 +150,8 @@ package mln_spec_tb_pkg;
       branch_fail = '0;
       branch_resolve = '0;
       replay_fault = 1'b0;
+      replay_fault_seq = '0;
+      squash = 1'b0;
     endfunction
   endclass
 
@@ -170,6 +176,9 @@ package mln_spec_tb_pkg;
     // Speculation is held off after a fail until the restart instruction retires
     bit   blocked;
     seq_t block_seq;
+
+    // The younger epoch failed alone since its CPF was taken, other than by a mispredict
+    bit   young_refailed;
     seq_t block_restart;
     fail_cause_e block_cause;
     bit   block_from_head;
@@ -197,6 +206,7 @@ package mln_spec_tb_pkg;
       start[0] = '0;
       start[1] = '0;
       blocked = 0;
+      young_refailed = 0;
       block_seq = '0;
       block_restart = '0;
       block_cause = FailNone;
@@ -302,6 +312,8 @@ package mln_spec_tb_pkg;
       vif.branch_fail = '0;
       vif.branch_resolve = '0;
       vif.replay_fault = 1'b0;
+      vif.replay_fault_seq = '0;
+      vif.squash = 1'b0;
     endfunction
 
     function void drive_w(spec_item item);
@@ -322,6 +334,8 @@ package mln_spec_tb_pkg;
       vif.branch_fail = item.branch_fail;
       vif.branch_resolve = item.branch_resolve;
       vif.replay_fault = item.replay_fault;
+      vif.replay_fault_seq = item.replay_fault_seq;
+      vif.squash = item.squash;
     endfunction
   endclass
 
@@ -355,6 +369,8 @@ package mln_spec_tb_pkg;
       s.branch_fail = vif.branch_fail;
       s.branch_resolve = vif.branch_resolve;
       s.replay_fault = vif.replay_fault;
+      s.replay_fault_seq = vif.replay_fault_seq;
+      s.squash = vif.squash;
       s.lsu_fail = vif.lsu_fail;
       s.irq_pending = vif.irq_pending;
       s.spec_ctl = vif.spec_ctl;
@@ -410,6 +426,7 @@ package mln_spec_tb_pkg;
     int   poison_rate;
     int   external_fail_rate;
     int   fill_max;
+    bit   avoid_scout_at_sync;
 
     longint cycle;
     seq_t   next_seq;
@@ -439,6 +456,7 @@ package mln_spec_tb_pkg;
       poison_rate = 2;
       external_fail_rate = 1;
       fill_max = 40;
+      avoid_scout_at_sync = 0;
       cycle = 0;
       next_seq = '0;
       na_reader_timer = 0;
@@ -626,6 +644,7 @@ package mln_spec_tb_pkg;
         behind_w = 1;
         if (replays[0].fault) begin
           item.replay_fault = 1'b1;
+          item.replay_fault_seq = replays[0].record.entry.seq;
         end else begin
           item.behind_retire[0] = 1'b1;
           item.record_valid[0] = 1'b1;
@@ -721,7 +740,9 @@ package mln_spec_tb_pkg;
         int room = model.room(cur);
         for (int slot = 0; slot < count; slot++) begin
           if (chance(defer_rate)) begin
-            if (room == 0 || chance(1)) begin
+            // A full store queue can meet a thread sync in the same cycle; the
+            // gating runs leave that race out while it is a known failure
+            if (room == 0 || (chance(1) && !(avoid_scout_at_sync && status.spec_ctl.commit))) begin
               item.scout = 1'b1;
               na_reader_timer = 0;
               break;
@@ -780,10 +801,10 @@ package mln_spec_tb_pkg;
     int   errors;
     int   max_errors;
 
-    // The early end of the hold after a poison fail is a known failure; a run
-    // can leave that one check out so that the others still guard the unit
-    bit   waive_poison_hold;
-    bit   waive_latency_timing;
+    // A known failure: after a younger-epoch fail from the memory system, the
+    // branch the CPF was taken after fails every epoch when it mispredicts. A run
+    // can accept that so that the other checks still guard the unit.
+    bit   waive_young_refail;
     bit   verbose;
 
     // Counts for the end-of-run report
@@ -812,8 +833,7 @@ package mln_spec_tb_pkg;
       this.generator = generator;
       errors = 0;
       max_errors = 20;
-      waive_poison_hold = 0;
-      waive_latency_timing = 0;
+      waive_young_refail = 0;
       verbose = 0;
       commits = 0;
       commits_two_open = 0;
@@ -873,11 +893,11 @@ package mln_spec_tb_pkg;
       int new_epoch_number = -1;
       logic [MaxMshrs-1:0] pending = s.mshr_pending;
 
-      if (verbose && (s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
+      if (verbose && (s.scout || s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
                       s.behind_retire != 0 || s.spec_ctl.commit || s.spec_ctl.fail || s.record_valid != 0 ||
                       s.hpm[HpmRedirectLatencyCkpt] != 0 || s.hpm[HpmRedirectLatencyCommitted] != 0)) begin
-        $display("[%0d] arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
-                 cycle, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
+        $display("[%0d] scout %0d mode %0d arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
+                 cycle, s.scout, s.spec_ctl.mode, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
                  s.record_valid, s.spec_ctl.commit, s.spec_ctl.commit_epoch, s.spec_ctl.fail,
                  s.spec_ctl.fail_epochs, s.hpm[HpmRedirectLatencyCkpt], s.hpm[HpmRedirectLatencyCommitted],
                  model.instret[0], model.instret[1], model.open[0], model.open[1]);
@@ -934,8 +954,7 @@ package mln_spec_tb_pkg;
       if (s.policy == PolicyOff && s.spec_allowed) error(cycle, "speculation allowed with the policy off");
       if (model.blocked && s.spec_allowed &&
           !(s.record_valid[0] && s.record_seq[0] == model.block_seq) &&
-          !(s.record_valid[1] && s.record_seq[1] == model.block_seq) &&
-          !(waive_poison_hold && model.block_cause == FailPoison && model.block_seq != model.block_restart)) begin
+          !(s.record_valid[1] && s.record_seq[1] == model.block_seq)) begin
         error(cycle, $sformatf("speculation allowed before seq %0h retired after a fail by %s%s (restart seq %0h)",
                                model.block_seq, model.block_cause.name(),
                                model.block_from_head ? " at the replay head" : " of a replay at W",
@@ -1159,6 +1178,16 @@ package mln_spec_tb_pkg;
         int young = model.younger();
         bit after = model.open_count() == 2 && model.start[young].after_branch &&
             model.start[young].branch_seq == s.branch_fail.seq;
+        if (after && waive_young_refail && model.young_refailed) begin
+          fail_expect_t fallback = empty_candidate();
+          fallback.cause = FailMispredictAll;
+          fallback.kind = ExpectAll;
+          fallback.since = cycle;
+          fallback.deadline = cycle + FailWindow;
+          fallback.cause_seq = int'(s.branch_fail.seq);
+          fallback.resolve_cycle = resolve_cycle.exists(s.branch_fail.seq) ? resolve_cycle[s.branch_fail.seq] : -1;
+          model.add_expect(fallback);
+        end
         candidate.cause = after ? FailMispredictYoung : FailMispredictAll;
         candidate.kind = after ? ExpectYoung : ExpectAll;
         candidate.epoch = young;
@@ -1258,17 +1287,14 @@ package mln_spec_tb_pkg;
         end
 
         // Redirect latency of a replayed mispredict: the whole figure is added in
-        // the cycle the redirect is sent. With the waiver, cycles added one by one
-        // since the resolution are accepted when they sum to the same figure.
+        // the cycle the redirect is sent
         if (match >= 0 && model.expects[match].resolve_cycle >= 0) begin
           longint latency = cycle - model.expects[match].resolve_cycle + 1;
           int count_event = all ? int'(HpmRedirectCountCommitted) : int'(HpmRedirectCountCkpt);
           int latency_event = all ? int'(HpmRedirectLatencyCommitted) : int'(HpmRedirectLatencyCkpt);
           int latency_sum = all ? latency_committed : latency_checkpoint;
           int latency_now = int'(s.hpm[latency_event]);
-          if (s.hpm[count_event] != 1 ||
-              !(longint'(latency_now) == latency && latency_sum == latency_now) &&
-              !(waive_latency_timing && longint'(latency_sum) == latency)) begin
+          if (s.hpm[count_event] != 1 || longint'(latency_now) != latency || latency_sum != latency_now) begin
             error(cycle, $sformatf("redirect latency %0d in the redirect cycle (%0d since resolution), count %0d, expected %0d and 1",
                                    latency_now, latency_sum, s.hpm[count_event], latency));
           end
@@ -1302,6 +1328,16 @@ package mln_spec_tb_pkg;
             model.block_seq = seq_t'(model.expects[match].cause_seq);
           end
         end else begin
+          // After a mispredict the younger epoch starts again on the correct path,
+          // so a later fail of it goes back to the branch target
+          if (s.trace_event.fail_cause != FailMispredictYoung) model.young_refailed = 1;
+          if (match >= 0 && model.expects[match].redirect_target) begin
+            model.start[oldest_failed].pc = model.expects[match].target;
+            model.start[oldest_failed].history = model.expects[match].history;
+            model.start[oldest_failed].ras_pointer = model.expects[match].ras_pointer;
+            model.start[oldest_failed].after_branch = 1'b0;
+          end
+
           // The flush also kills the older epoch's replays behind the branch, so
           // replay starts again from the oldest entry that has not retired
           while (model.inflight.size() != 0) model.queue[model.oldest].push_front(model.inflight.pop_back());
@@ -1333,6 +1369,7 @@ package mln_spec_tb_pkg;
         model.start[new_epoch_number] = s.start;
       end
       if (s.take_cpf) begin
+        model.young_refailed = 0;
         model.open[new_epoch_number] = 1;
         model.start[new_epoch_number] = s.start;
       end

@@ -4,7 +4,9 @@ SPEC_BUILD ?= $(BUILD)/spec
 SPEC_JOBS ?= 2
 SPEC_SEEDS ?= 1 2 3
 SPEC_KNOWN_FAILURES := dv/tb/known_failures.txt
-SPEC_WAIVERS := +waive_poison_hold +waive_latency_timing
+SPEC_WAIVERS := +waive_young_refail +no_scout_at_sync
+# Seeds of the full runs, which reach both known failures in the large build
+SPEC_FULL_SEEDS := 1 4
 # Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
 SPEC_DEEP := +fill_max=200 +defer_rate=60
 SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) -Irtl/common rtl/lint/verilator.vlt \
@@ -27,14 +29,15 @@ UNIT_TESTS += unit-spec
 
 unit-spec: unit-spec-large unit-spec-small
 
-# Every seed runs with the checks of the known failures left out and must
-# pass; one full run per build is then judged against the known-failures list
+# Every seed runs with the cases of the known failures left out and must
+# pass; the full runs of each build are then judged against the known-failures list
 define spec_unit
 unit-spec-$(1): $$(SPEC_BUILD)/$(1)/mln_spec_tb
 	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed $$(SPEC_WAIVERS) || exit 1; done
 	$$< +seed=1 $$(SPEC_WAIVERS) $$(SPEC_DEEP)
 	@listed() { grep -v '^#' $$(SPEC_KNOWN_FAILURES) | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
-	if $$< +seed=1 > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
+	if (status=0; for seed in $$(SPEC_FULL_SEEDS); do $$< +seed=$$$$seed || status=1; done; exit $$$$status) \
+	  > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
 	  if listed unit-spec-full-$(1); then echo "PASS unit-spec-full-$(1) is listed in $$(SPEC_KNOWN_FAILURES) and can be removed"; fi; \
 	elif listed unit-spec-full-$(1); then \
 	  echo "KNOWN unit-spec-full-$(1) fails as listed in $$(SPEC_KNOWN_FAILURES) ($$(SPEC_BUILD)/$(1)/full.log)"; \
