@@ -388,7 +388,9 @@ module mln_lsu_pipe #(
     endcase
   end
 
-  assign stall = e3_valid_q && !e3_free && !e3_kill;
+  // A fail that drops the E3 op does not lift the stall in its own cycle, so
+  // the stall never waits on the fail decision either
+  assign stall = e3_valid_q && !e3_free;
 
   // ---------------------------------------------------------------------------
   // E3 control
