@@ -236,7 +236,10 @@ class mln_mc_harness;
       l2.check_directory();
       l2.prepare();
     end
-    if (mln_tb_report::errors != 0 && first_error_cycle == 0) first_error_cycle = cycle;
+    if (mln_tb_report::errors != 0 && first_error_cycle == 0) begin
+      first_error_cycle = cycle;
+      if (first_error_core < 0) first_error_core = l2.first_fail_core;
+    end
     @(negedge vifs[0].clk_i);
     drive();
   endtask

@@ -118,6 +118,7 @@ class mln_mc_l2;
   mln_tb_bus_checker bus[MaxCores];
 
   bit injecting;
+  int first_fail_core = -1;
 
   // Self-test only: unique fills are served without snooping the other holders
   bit skip_snoops;
@@ -139,6 +140,7 @@ class mln_mc_l2;
   endfunction
 
   local function void fail(int unsigned core, string message);
+    if (first_fail_core < 0) first_fail_core = core;
     mln_tb_report::error("l2", $sformatf("core %0d: %s", core, message));
   endfunction
 
