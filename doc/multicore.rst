@@ -288,8 +288,10 @@ What the model leaves out
 * Reset in the middle of traffic is not run; the cores are reset once, together.
 * Instruction results are not compared with a reference, only the programs'
   own checks and the final words.
-* The epoch check follows the retire trace as the scoreboard reads it. Until
-  speculation control is built it only sees speculation off.
+* The epoch check follows the retire trace as the scoreboard reads it. A
+  drain is matched with stores by page offset, so a drain of a store held in
+  an open epoch is caught only while no committed store to the same bytes is
+  still waiting to drain.
 * ``mc_deadlock`` cannot force each core to own the line that the other wants
   at the moment both snoops arrive. It sweeps the timing and relies on the
   random latency to reach that order.
