@@ -88,10 +88,6 @@ Weaknesses and open points
      - It reads the alias bits of every way in both candidate sets of the
        store's line, so a load of another line in those sets fails the epoch
        too. This costs performance only.
-   * - No multi-core tests
-     - The two-core deadlock of deferred loads and the three-core LR/SC
-       livelock are checked only in the snoop model. The testbench has one
-       core and an L2 model.
    * - Misaligned loads and stores are not compared with the reference
      - QEMU performs them without a trap where the core traps, so programs
        avoid them (reference simulator document).
@@ -141,3 +137,29 @@ Speculation control unit test and proofs
        with its own epoch control, so the wiring of ``mln_spec`` to the
        register state is checked by the unit test and the top-level runs
        only.
+
+Multi-core runs
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - ``mc_lock`` hangs on the lock line (five runs of ``mc-suite``)
+     - A hart takes the lock line with ``lr.w.aq``, finds the lock taken and
+       goes back to waiting with plain loads, without an SC. The snoop that
+       the lock holder's release needs is then held and never acknowledged,
+       because the hold after an LR does not run out while loads keep the LSU
+       busy. The interface specification bounds the hold at 128 cycles. The
+       rule in the protocol models document (section "Rules for the RTL",
+       rule 7) counts only stalled cycles of a constrained LR/SC loop and
+       does not say when the hold ends after an LR that no SC follows.
+   * - ``mc_lock.large.simultaneous.random.s3`` fails ``recovery_bounded``
+     - The assertion of speculation control fires in core 1 during the lock
+       loop under the simultaneous policy.
+   * - Limits of the multi-core L2 model
+     - It never evicts for capacity, grants every L1D fill a unique copy, has
+       no inter-hart interrupts and no reset in traffic (multi-core testbench
+       document, section "What the model leaves out").
