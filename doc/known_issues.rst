@@ -16,9 +16,8 @@ Features not yet built
    * - Speculation control (checkpoints, deferred queues, ahead and behind
        threads, scout, fails, commit) and the BRF, ARF and CPF with NA bits
      - Built after the core runs end to end with speculation off, which it
-       now does. Until then ``mlnspec`` holds the policy but the core always
-       runs with speculation off, and the testbench runs every program under
-       the policy off only.
+       now does. The testbench runs every program under every policy of each
+       build; the failing runs are listed below.
    * - FPU and FP register state
      - Built after speculation control. F and D encodings are illegal
        instructions.
@@ -46,19 +45,49 @@ Features not yet built
 Targets not met
 ---------------
 
+None in the last run of ``make test``. ``target-mlp`` measured a cycle ratio
+of 0.302 (140,298 cycles under the exclusive policy, 464,921 with speculation
+off) and 7.15 MSHRs busy on average over 127,488 cycles with a miss
+outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (42
+redirects) and 4.00 cycles at the committed PC (88 redirects) on the large
+build, and 4.00 cycles at the committed PC (255 redirects) on the small build.
+Note that with speculation off the kernel took about half the cycles it took
+before speculation control was wired in (891,929 then), so the baseline of the
+ratio has moved.
+
+Failing top-level runs
+----------------------
+
+These runs of ``make test`` fail on the RTL as it stands, all under the
+exclusive or simultaneous policy; no run with speculation off fails. Each run
+is listed with its reason in ``dv/tb/known_failures.txt``, and the table gives
+the first error of the runs, how many fail with it and one of them.
+
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 55 45
 
-   * - Target
-     - Reason
-   * - Four-loads kernel cycle ratio (at most 0.6) and six busy MSHRs
-       (``make target-mlp``)
-     - Needs speculation control. The target fails with that reason and is a
-       listed known failure of ``make test``.
-   * - Deferred-mispredict redirect within 10 cycles
-       (``make target-redirect``)
-     - Needs speculation control, as above.
+   * - First error
+     - Runs
+   * - RTL assertion wrf_na_has_producer of mln_spec fails
+     - 36 runs, for example ``review_o4_divide_pair.large.exclusive.fixed.s1``
+   * - Hang, nothing retires for 20000 cycles
+     - 33 runs, for example ``c_checksum.large.exclusive.fixed.s1``
+   * - RTL assertion replayed_load_sees_known_stores of mln_lsu_pipe fails
+     - 18 runs, for example ``review_o3_alias_spacing.large.simultaneous.snoop.s3``
+   * - RTL assertion one_parked_load of mln_lsu_park fails
+     - 6 runs, for example ``mem_writeback_256k.large.simultaneous.snoop.s3``
+   * - No epoch fails although a snoop invalidated a line the epoch read
+     - 6 runs, for example ``review_l1_amo.large.exclusive.forced_fail.s12``
+   * - RTL assertion cpf_na_has_producer of mln_spec fails
+     - 4 runs, for example ``alu_4.large.simultaneous.snoop.s3``
+   * - Late write of a divide whose epoch failed
+     - 2 runs, for example ``defer_3.large.simultaneous.snoop.s3``
+
+The forced-fail runs of ``review_l1_amo`` and ``review_l1_csr`` show an
+invalidation of a speculatively read line that does not fail its epoch. The
+epoch's load of the line retires as a speculative hit, the line is snooped one
+cycle later and acknowledged, and the epoch still commits.
 
 Weaknesses and open points
 --------------------------
@@ -105,6 +134,28 @@ Weaknesses and open points
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
+   * - Spacing of the timing cases is swept, not aimed
+     - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
+       ``review_o3_alias_spacing`` and ``review_l5_merge_restore`` sweep a
+       delay across the cycles where the two events of their review row can
+       meet. No cover point yet shows that the exact coincidence was reached
+       in a run.
+   * - Interrupts during re-execution are not observed as such
+     - ``spec_irq_reexecute`` raises interrupts at a sweep of delays behind
+       misses. Whether one arrived in re-execute mode is not checked, because
+       a self-checking program cannot see the mode.
+   * - Drains are matched with stores by page offset
+     - The commit log carries virtual addresses. A drain of a store held in
+       an open epoch is caught only while no committed store to the same
+       page offset and bytes is still waiting to drain.
+   * - The policy stub adds records to every run
+     - Five records and one I-cache miss at 0x87FF_FF00 come before the
+       program, so cycle counts differ slightly from runs before the stub.
+       The targets measure between counter reads and are not affected.
+   * - Forced fails depend on timing
+     - A forced-fail run snoops the program's line after a speculative
+       record. A run in which no snoop met an epoch would pass without a
+       fail, so these runs require at least one (``+min_fails=1``).
 
 Speculation control unit test and proofs
 ----------------------------------------

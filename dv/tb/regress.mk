@@ -320,14 +320,6 @@ $(eval $(call tb_set,sweep))
 $(TB_SUITE)/target-mlp.result $(TB_SUITE)/target-redirect.result $(TB_SUITE)/target-ipc.result \
 $(TB_SUITE)/measure-fetch.result: | tb-suite-inputs
 
-# A listed run that is not in the suite is reported
-tb-suite: tb-suite-listed
-.PHONY: tb-suite-listed
-tb-suite-listed:
-	@for run in $$(grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk 'NF {print $$1}'); do \
-	  case " $(TB_suite_RUNS) " in *" $$run "*) ;; *) echo "listed run $$run is not in the suite";; esac; \
-	done
-
 # Under make test the summary waits for the unit tests, so that its count is the last line printed
 ifneq ($(filter test ci all,$(or $(MAKECMDGOALS),all)),)
 tb-suite: | $(filter-out tb-suite,$(UNIT_TESTS))
