@@ -124,9 +124,13 @@ Weaknesses and open points
      - QEMU reads back bit 0 where the core reads it as 0, as the privileged
        architecture requires. Programs write even values only.
    * - CI time
-     - Lint, test and elab take about 3 minutes on the 8-core machine; with
-       the 30 mutants ``.ci/run`` took 14.5 minutes on a fresh clone, over
-       the ten-minute aim.
+     - Before speculation control, lint, test and elab took about 3 minutes
+       on the 8-core machine, and with the 30 mutants ``.ci/run`` took 14.5
+       minutes on a fresh clone, over the ten-minute aim. ``tb-suite`` under
+       three policies (455 runs) then took 12 minutes at ``make -j2`` on a
+       busy machine, 13 minutes of CPU, with every run passing. A whole
+       ``make -j8 test`` has not been timed since, because builds here are
+       held to two jobs.
    * - RAM wrapper tiling
      - The shape tables and the choice of macro are written out in both the
        one-port and the 1R1W wrapper. They differ only in their tables; one
