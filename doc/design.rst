@@ -529,6 +529,42 @@ PMP for loads and stores is checked in E2 on the DTLB output and registered
 into E3, next to the translation, so nothing in E3 that comes from the tag
 compare, the DTLB or PMP decides whether the pipeline holds.
 
+Speculation ports of the LSU
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Function
+   * - ``spec_ctl_i``
+     - in
+     - Mode, oldest and current epoch, and one-cycle commit and fail pulses.
+       E3 treats every ahead op as speculative while the mode is not
+       non-speculative. A fail drops the E1 to E3 ops and the parked load of
+       the failed epochs.
+   * - ``spec_fail_o``
+     - out
+     - A fail found by the memory system (snoop, eviction, alias, partial
+       overlap), registered: it names an epoch, which fails with every
+       younger one.
+   * - ``sq_retire_i``
+     - in
+     - The store at W that took an entry, in order: committed at once when
+       not speculative, else marked with its epoch.
+   * - ``mshr_pending_o``
+     - out
+     - One bit per MSHR, high while it waits for fill data.
+   * - ``park_o``
+     - out
+     - The parked load: it holds an MSHR (it may defer), or it is done with
+       data or an access fault.
+   * - ``park_release_i``
+     - in
+     - The parked load left W (retired, deferred or flushed).
+
 Synonyms
 ~~~~~~~~
 
