@@ -1375,7 +1375,9 @@ module mln_pipe_tb;
           default: if (lsu_count_q != 0) lsu_count_q <= lsu_count_q - 1;
         endcase
       end
-      if (exec_hold != lsu_stall) fail("exec_hold differs from the LSU stall");
+      // W holds the stages too (a wfi waiting for its wake-up), with nothing
+      // behind it, so the hold may be longer than the LSU stall
+      if (lsu_stall && !exec_hold) fail("exec_hold misses the LSU stall");
       if (lsu_req.valid && exec_hold) fail("LSU request during a hold");
     end
   end
@@ -1569,9 +1571,9 @@ module mln_pipe_tb;
 
     // Final state
     for (int i = 1; i < 32; i++) begin
-      if (u_pipe.u_regstate_int.registers_q[i] != ref_x[i]) begin
+      if (u_pipe.u_regstate_int.u_regstate.wrf_q[i] != ref_x[i]) begin
         fail($sformatf(
-             "final x%0d = %h, expected %h", i, u_pipe.u_regstate_int.registers_q[i], ref_x[i]));
+             "final x%0d = %h, expected %h", i, u_pipe.u_regstate_int.u_regstate.wrf_q[i], ref_x[i]));
       end
     end
     for (longint unsigned address = DataBase; address < DataBase + DataBytes; address++) begin
