@@ -10,13 +10,17 @@ FORMAL_RUNS := sq-prove sq-cover na-prove na-cover
 
 FORMAL_SIM_SOURCES := \
   rtl/pkg/mln_pkg.sv \
+  rtl/priv/mln_priv_pkg.sv \
+  rtl/spec/mln_spec_pkg.sv \
   rtl/lsu/mln_lsu_pkg.sv \
   rtl/lsu/mln_lsu_sq.sv \
   rtl/common/mln_ram_1r1w.sv \
   rtl/spec/mln_spec_dq.sv \
+  rtl/spec/mln_spec.sv \
   rtl/regstate/mln_regstate.sv \
   dv/formal/mln_formal_sq.sv \
   dv/formal/mln_formal_na.sv \
+  dv/formal/mln_formal_spec_na.sv \
   dv/formal/mln_formal_sim.sv
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS))

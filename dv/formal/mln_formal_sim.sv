@@ -35,6 +35,43 @@ module mln_formal_sim;
   logic            na_fail_young_req;
   logic [1:0][1:0] na_read_addr;
 
+  // Speculation control with the register state
+  logic            sn_simultaneous;
+  logic [1:0]      sn_write_req;
+  logic [1:0][1:0] sn_write_addr;
+  logic [1:0]      sn_write_defer;
+  logic [1:0]      sn_write_branch;
+  logic [1:0][1:0] sn_write_data;
+  logic            sn_take_req;
+  logic            sn_take_after_first;
+  logic            sn_replay_req;
+  logic [1:0]      sn_retire_req;
+  logic [1:0][1:0] sn_merge_data;
+  logic            sn_mispredict_req;
+  logic            sn_lsu_fail_req;
+  logic            sn_lsu_fail_oldest;
+  logic [1:0][1:0] sn_read_addr;
+
+  mln_formal_spec_na u_spec_na (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .simultaneous_i    (sn_simultaneous),
+      .write_req_i       (sn_write_req),
+      .write_addr_i      (sn_write_addr),
+      .write_defer_i     (sn_write_defer),
+      .write_branch_i    (sn_write_branch),
+      .write_data_i      (sn_write_data),
+      .take_req_i        (sn_take_req),
+      .take_after_first_i(sn_take_after_first),
+      .replay_req_i      (sn_replay_req),
+      .retire_req_i      (sn_retire_req),
+      .merge_data_i      (sn_merge_data),
+      .mispredict_req_i  (sn_mispredict_req),
+      .lsu_fail_req_i    (sn_lsu_fail_req),
+      .lsu_fail_oldest_i (sn_lsu_fail_oldest),
+      .read_addr_i       (sn_read_addr)
+  );
+
   mln_formal_sq u_sq (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -75,6 +112,9 @@ module mln_formal_sim;
   int unsigned na_young_merges = 0;
   int unsigned na_take_writes = 0;
   int unsigned na_syncs = 0;
+  int unsigned spec_syncs = 0;
+  int unsigned spec_commit_copies = 0;
+  int unsigned spec_young_fails = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -84,6 +124,9 @@ module mln_formal_sim;
       if (u_na.fail_young && u_na.merge) na_young_merges++;
       if ((u_na.take_arf || u_na.take_cpf) && u_na.write_valid[0] && u_na.take_include[0]) na_take_writes++;
       if (u_na.commit && !u_na.two_open) na_syncs++;
+      if (u_spec_na.spec_ctl.commit && !u_spec_na.commit_copy) spec_syncs++;
+      if (u_spec_na.commit_copy) spec_commit_copies++;
+      if (u_spec_na.restore_cpf) spec_young_fails++;
     end
   end
 
@@ -132,14 +175,33 @@ module mln_formal_sim;
       na_fail_req = chance(3);
       na_fail_young_req = chance(50);
       na_read_addr = 4'($urandom);
+
+      sn_simultaneous = chance(50);
+      sn_write_req = 2'($urandom);
+      sn_write_addr = 4'($urandom);
+      sn_write_defer = {chance(40), chance(40)};
+      sn_write_branch = {chance(20), chance(30)};
+      sn_write_data = 4'($urandom);
+      sn_take_req = chance(10);
+      sn_take_after_first = chance(70);
+      sn_replay_req = chance(70);
+      sn_retire_req = {chance(60), chance(70)};
+      sn_merge_data = 4'($urandom);
+      sn_mispredict_req = chance(30);
+      sn_lsu_fail_req = chance(1);
+      sn_lsu_fail_oldest = chance(50);
+      sn_read_addr = 4'($urandom);
     end
     $display("mln_formal_sim: %0d cycles, %0d reset cycles, seed %0d", NumCycles, reset_count, seed);
     $display("store queue: %0d drains, %0d young-end releases by a younger-epoch fail, %0d cycles full",
              sq_drains, sq_young_releases, sq_full_cycles);
     $display("NA: %0d thread syncs, %0d takes with an older write, %0d young fails with a merge",
              na_syncs, na_take_writes, na_young_merges);
+    $display("speculation control: %0d thread syncs, %0d commits with a CPF copy, %0d younger-epoch fails",
+             spec_syncs, spec_commit_copies, spec_young_fails);
     if (sq_drains == 0 || sq_young_releases == 0 || sq_full_cycles == 0 || na_syncs == 0 ||
-        na_take_writes == 0 || na_young_merges == 0) begin
+        na_take_writes == 0 || na_young_merges == 0 || spec_syncs == 0 || spec_commit_copies == 0 ||
+        spec_young_fails == 0) begin
       $fatal(1, "a required event was not reached");
     end
     $finish;

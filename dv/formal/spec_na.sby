@@ -1,0 +1,29 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 12
+timeout 1500
+
+[engines]
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_priv_pkg.sv mln_spec_pkg.sv mln_ram_1r1w.sv mln_spec_dq.sv mln_spec.sv mln_regstate.sv mln_formal_spec_na.sv --top mln_formal_spec_na
+prep -top mln_formal_spec_na
+async2sync
+
+[files]
+rtl/common/mln_assert.svh
+rtl/pkg/mln_pkg.sv
+rtl/priv/mln_priv_pkg.sv
+rtl/spec/mln_spec_pkg.sv
+rtl/common/mln_ram_1r1w.sv
+rtl/spec/mln_spec_dq.sv
+rtl/spec/mln_spec.sv
+rtl/regstate/mln_regstate.sv
+dv/formal/mln_formal_spec_na.sv
