@@ -262,7 +262,10 @@ module mln_spec #(
 
   assign commit_ready = open_q[oldest_q] && committable_q[oldest_q] && dq_empty[oldest_q] &&
       !(oldest_q == current_q && inflight_na_i);
+  // A scout request drops the instruction that asked, so the epoch it
+  // belongs to must not commit in that cycle
   assign commit = commit_ready && !fail_o && !take_arf_i && !take_cpf_i && !(|append_valid_i) &&
+      !scout_i &&
       !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
   assign thread_sync = commit && !two_open;
   assign commit_copy_o = commit && two_open;
@@ -513,7 +516,6 @@ module mln_spec #(
         end else if (fail_young && younger == epoch_t'(epoch)) begin
           // The epoch now starts on the branch's correct path
           start_q[epoch] <= restart;
-          start_q[epoch].after_branch <= 1'b0;
         end
         if (fail_mask[epoch] || (commit && oldest_q == epoch_t'(epoch))) begin
           instret_q[epoch] <= '0;
