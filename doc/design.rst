@@ -312,7 +312,11 @@ branch or indirect jump whose prediction was of low confidence (weak counter
 or no BTB hit). Once the current DQ is half full a deferred branch of high
 confidence takes it too, and at three-quarters full it is taken in front of
 the W pair whatever it holds. The CPF is free again once the older epoch has
-committed.
+committed. When it is taken, everything younger than the checkpoint is
+flushed and fetched again from the new epoch's first instruction. Memory ops
+in flight were sent with the older epoch's number, and the speculative-read
+and alias marks they set would otherwise be cleared by the older epoch's
+commit while the younger epoch still relies on them.
 
 Replay and thread select
 ~~~~~~~~~~~~~~~~~~~~~~~~

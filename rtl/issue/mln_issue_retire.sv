@@ -313,6 +313,7 @@ module mln_issue_retire (
       take_cpf = 1'b1;
       take_slot = first_slot;
       new_here = 1'b1;
+      stopped = 1'b1;
     end
 
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
@@ -417,6 +418,7 @@ module mln_issue_retire (
                 take_slot = 1'(slot);
                 take_after = 1'b1;
                 new_here = 1'b1;
+                stopped = 1'b1;
               end
             end
           end else begin
@@ -443,7 +445,13 @@ module mln_issue_retire (
 
   assign xret = act_retire[0] && (w0_mret || w0_sret);
   assign refetch = act_retire[0] && ((w0_csr && w0_csr_write) || w0_wfi || w0_fence_i || w0_sfence);
-  assign flush_o = take_irq || trap0 || trap1 || xret || refetch || squash;
+  // Everything younger than a second checkpoint is fetched again, because
+  // the memory ops in flight were sent with the older epoch's number and would
+  // mark their lines for it
+  logic cpf_refetch;
+
+  assign cpf_refetch = take_cpf;
+  assign flush_o = take_irq || trap0 || trap1 || xret || refetch || squash || cpf_refetch;
 
   assign mret_o = act_retire[0] && w0_mret;
   assign sret_o = act_retire[0] && w0_sret;
@@ -592,7 +600,7 @@ module mln_issue_retire (
 
   assign replay_fault_o = fault_fail;
   assign replay_fault_seq_o = w_i[!(valid[0] && behind[0])].seq;
-  assign squash_o = squash;
+  assign squash_o = squash || cpf_refetch;
 
   // Records
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_record
@@ -685,6 +693,15 @@ module mln_issue_retire (
       redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: RedirectReturn, default: '0};
     end else if (refetch) begin
       redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: RedirectRefetch, default: '0};
+    end else if (cpf_refetch) begin
+      redirect_o = '{
+          valid: 1'b1,
+          pc: start_o.pc,
+          cause: RedirectRefetch,
+          repair: 1'b1,
+          history: start_o.history,
+          ras_pointer: start_o.ras_pointer
+      };
     end else if (squash) begin
       redirect_o = '{
           valid: 1'b1,
@@ -722,6 +739,9 @@ module mln_issue_retire (
     end else if (trap_o.valid) begin
       next_pc_d  = trap_pc_i;
       next_seq_d = trap_seq_o + seq_t'(1);
+    end else if (cpf_refetch) begin
+      next_pc_d  = start_o.pc;
+      next_seq_d = start_o.seq;
     end else if (squash) begin
       next_pc_d  = w_i[squash_slot].uop.pc;
       next_seq_d = w_i[squash_slot].seq;
