@@ -160,6 +160,29 @@ Weaknesses and open points
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
        fail, so these runs require at least one (``+min_fails=1``).
+   * - Fetch ignores the repair fields of a redirect
+     - Speculation control sends the global history and return-stack
+       pointer to restore with every fail and squash, but the fetch unit
+       does not restore them yet, so prediction after a fail starts from the
+       wrong-path history. This costs accuracy only; the lint waiver for
+       ``redirect_i`` in ``mln_fetch`` goes with it.
+   * - One replay per cycle
+     - The behind thread issues one DQ entry per cycle, although the DQ
+       banks can read two. Replay of long DQs takes longer than it could.
+   * - Faults from fetch or decode do not enter the DQ
+     - An instruction that carries a fetch fault or is illegal, and
+       ``ecall`` and ``ebreak``, wait at issue until the core is
+       non-speculative instead of deferring poisoned. The ahead thread stops
+       at them either way, and the trap stays precise.
+   * - A second checkpoint costs a refetch
+     - Everything younger than the second checkpoint is flushed and fetched
+       again so that its memory ops carry the new epoch (about eight cycles
+       per take).
+   * - The recovery assertion bound is loose
+     - The design states a bound of 2 *L* + 12 cycles from a fail to the
+       retire of the instruction that caused it, with *L* the fill latency.
+       ``mln_spec`` asserts 2048 cycles, because the testbench's bus latency
+       is random and has no fixed *L*.
 
 Speculation control unit test and proofs
 ----------------------------------------
