@@ -194,7 +194,11 @@ module mln_lsu #(
   line_addr_t                       park_probe_line;
   mark_req_t                        pipe_mark;
   mark_req_t                        park_mark;
+  mark_req_t                        pipe_mark_candidate;
+  mark_req_t                        park_mark_candidate;
+  mark_req_t                        late_mark;
   mark_req_t                        mark;
+  logic                             e3_leave;
   set_t                             alias_probe_set;
   epoch_mask_t                      alias_probe_epochs;
   logic                             alias_probe;
@@ -287,6 +291,8 @@ module mln_lsu #(
       .park_probe_valid_i    (park_probe_valid),
       .park_probe_line_i     (park_probe_line),
       .mark_o                (pipe_mark),
+      .mark_candidate_o      (pipe_mark_candidate),
+      .e3_leave_o            (e3_leave),
       .alias_probe_set_o     (alias_probe_set),
       .alias_probe_epochs_o  (alias_probe_epochs),
       .alias_probe_i         (alias_probe),
@@ -374,13 +380,69 @@ module mln_lsu #(
       .mshr_done_i       (mshr_done),
       .guard_o           (guards[3]),
       .mark_o            (park_mark),
+      .mark_candidate_o  (park_mark_candidate),
       .fail_o            (park_fail),
       .probe_valid_o     (park_probe_valid),
       .probe_line_o      (park_probe_line)
   );
 
+  // The last ahead load that read the L1D is remembered until the next memory
+  // op leaves E3, by which time it has left W. If a checkpoint is taken, or
+  // the epoch changes, while it is still in flight, it gets the read bit of
+  // the epoch it now belongs to: its lookup came before the take.
+  typedef struct packed {
+    logic       valid;
+    logic       left;
+    logic       marked;
+    epoch_t     epoch;
+    mark_req_t  request;
+  } late_mark_t;
+
+  late_mark_t late_q;
+  logic       spec_reading;
+  logic       late_due;
+
+  assign spec_reading = (spec_ctl_i.mode == ModeSpeculative) ||
+      (spec_ctl_i.mode == ModeReexecute);
+  assign late_due = late_q.valid && spec_reading &&
+      (!late_q.marked || (late_q.epoch != spec_ctl_i.current_epoch));
+
+  always_comb begin
+    late_mark = late_q.request;
+    late_mark.valid = late_due && !pipe_mark.valid && !park_mark.valid;
+    late_mark.epochs = '0;
+    late_mark.epochs[spec_ctl_i.current_epoch] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= '0;
+    end else begin
+      if (late_mark.valid) begin
+        late_q.marked <= 1'b1;
+        late_q.epoch  <= spec_ctl_i.current_epoch;
+      end
+      if (late_q.valid && e3_leave) begin
+        late_q.left <= 1'b1;
+        if (late_q.left) begin
+          late_q.valid <= 1'b0;
+        end
+      end
+      if (pipe_mark_candidate.valid || park_mark_candidate.valid) begin
+        late_q.valid <= 1'b1;
+        late_q.left <= park_mark_candidate.valid || e3_leave;
+        late_q.marked <= park_mark_candidate.valid ? park_mark.valid : pipe_mark.valid;
+        late_q.epoch <= spec_ctl_i.current_epoch;
+        late_q.request <= park_mark_candidate.valid ? park_mark_candidate : pipe_mark_candidate;
+      end
+      if (flush_i) begin
+        late_q.valid <= 1'b0;
+      end
+    end
+  end
+
   // Only the lookup owner marks, so the two never meet
-  assign mark = park_mark.valid ? park_mark : pipe_mark;
+  assign mark = park_mark.valid ? park_mark : pipe_mark.valid ? pipe_mark : late_mark;
 
   mln_lsu_marks #(
       .Cfg(Cfg)
@@ -390,7 +452,7 @@ module mln_lsu #(
       .mark_i        (mark.valid),
       .mark_set_i    (mark.set),
       .mark_way_i    (mark.way),
-      .mark_epoch_i  (mark.epoch),
+      .mark_epochs_i (mark.epochs),
       .mark_alias_i  (mark.aliased),
       .clear_line_i  (seq_update.set_valid || seq_update.clear_valid),
       .clear_set_i   (seq_update.set),
@@ -691,7 +753,10 @@ module mln_lsu #(
   `MLN_ASSERT_ONEHOT0(single_miss, {pipe_alloc.valid, drain_alloc.valid, ptw_alloc.valid,
                                     park_alloc.valid}, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_join, {pipe_join.valid, park_join.valid}, clk_i, rst_ni)
-  `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid}, clk_i, rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid, late_mark.valid}, clk_i,
+                     rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_mark_candidate, {pipe_mark_candidate.valid, park_mark_candidate.valid},
+                     clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_drain_record, {sq_drain.valid, pipe_drain.valid, ptw_drain.valid},
                       clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)

@@ -19,7 +19,7 @@ module mln_lsu_marks #(
     input logic                   mark_i,
     input mln_lsu_pkg::set_t      mark_set_i,
     input mln_lsu_pkg::way_t      mark_way_i,
-    input mln_pkg::epoch_t        mark_epoch_i,
+    input mln_pkg::epoch_mask_t   mark_epochs_i,
     input logic                   mark_alias_i,
 
     // Line leaving or arriving
@@ -88,9 +88,9 @@ module mln_lsu_marks #(
       for (int w = 0; w < NumWays; w++) begin
         marks_d[s][w] = marks_q[s][w];
         if (mark_i && (mark_set_i[SetWidth-1:0] == SetWidth'(s)) && (mark_way_i == way_t'(w))) begin
-          marks_d[s][w].read[mark_epoch_i] = 1'b1;
+          marks_d[s][w].read = marks_d[s][w].read | mark_epochs_i;
           if (mark_alias_i) begin
-            marks_d[s][w].aliased[mark_epoch_i] = 1'b1;
+            marks_d[s][w].aliased = marks_d[s][w].aliased | mark_epochs_i;
           end
         end
         if (clear_line_i && (clear_set_i[SetWidth-1:0] == SetWidth'(s)) &&

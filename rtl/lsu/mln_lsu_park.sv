@@ -49,6 +49,7 @@ module mln_lsu_park (
     // Guard, marks, fails and the alias probe of a resolving store
     output mln_lsu_pkg::line_guard_t guard_o,
     output mln_lsu_pkg::mark_req_t   mark_o,
+    output mln_lsu_pkg::mark_req_t   mark_candidate_o,
     output mln_pkg::spec_fail_req_t  fail_o,
     output logic                     probe_valid_o,
     output mln_pkg::line_addr_t      probe_line_o
@@ -79,15 +80,17 @@ module mln_lsu_park (
 
   logic unused_spec_ctl;
 
-  assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch};
+  assign unused_spec_ctl = ^{spec_ctl_i.commit, spec_ctl_i.commit_epoch};
   assign line = entry_q.paddr[PaWidth-1:LineOffsetWidth];
   assign offset = entry_q.vaddr[WordOffsetWidth-1:0];
   assign mask = size_mask(entry_q.size) << offset;
   assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientPark);
   assign done_mine = mshr_done_i.valid && (mshr_done_i.index == entry_q.mshr);
   assign match_done_now = mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i);
-  assign killed = spec_ctl_i.fail && (entry_q.speculative || entry_q.behind) &&
-      spec_ctl_i.fail_epochs[entry_q.epoch];
+  // The issue side drops an ahead load at W once the thread scouts
+  assign killed = (spec_ctl_i.fail && (entry_q.speculative || entry_q.behind) &&
+      spec_ctl_i.fail_epochs[entry_q.epoch]) ||
+      ((spec_ctl_i.mode == ModeScout) && !entry_q.behind && (state_q != ParkIdle));
   assign forward_ready = forward_q.overlap && forward_q.covered && forward_q.data_known &&
       !(forward_q.unknown_older && entry_q.speculative && !lookup_i.hit);
 
@@ -135,7 +138,8 @@ module mln_lsu_park (
     mark_o = '0;
     mark_o.set = entry_q.set;
     mark_o.way = lookup_i.way;
-    mark_o.epoch = entry_q.epoch;
+    mark_o.epochs = '0;
+    mark_o.epochs[entry_q.epoch] = 1'b1;
     mark_o.aliased = forward_q.unknown_older && !entry_q.behind;
     fail_o = '0;
     fail_o.cause = FailPartialOverlap;
@@ -216,8 +220,14 @@ module mln_lsu_park (
       end
     endcase
 
+    mark_candidate_o = mark_o;
+    mark_candidate_o.valid = mark_o.valid && !entry_q.behind;
     mark_o.valid = mark_o.valid && entry_q.speculative &&
         (spec_ctl_i.mode != ModeNonSpeculative);
+    if (!entry_q.behind) begin
+      mark_o.epochs[spec_ctl_i.current_epoch] = 1'b1;
+      mark_candidate_o.epochs[spec_ctl_i.current_epoch] = 1'b1;
+    end
   end
 
   // Outputs

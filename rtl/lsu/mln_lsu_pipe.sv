@@ -90,6 +90,8 @@ module mln_lsu_pipe #(
     input  logic                     park_probe_valid_i,
     input  mln_pkg::line_addr_t      park_probe_line_i,
     output mln_lsu_pkg::mark_req_t   mark_o,
+    output mln_lsu_pkg::mark_req_t   mark_candidate_o,
+    output logic                     e3_leave_o,
     output mln_lsu_pkg::set_t        alias_probe_set_o,
     output mln_pkg::epoch_mask_t     alias_probe_epochs_o,
     input  logic                     alias_probe_i,
@@ -242,6 +244,7 @@ module mln_lsu_pipe #(
 
   // Reservation
   logic               reservation_valid_q;
+  logic               reservation_open_q;
   line_addr_t         reservation_line_q;
   reservation_count_t reservation_count_q;
 
@@ -832,9 +835,23 @@ module mln_lsu_pipe #(
     mark_o.valid = load_mark && e3_speculative && !e3_q.scout && spec_live;
     mark_o.set = e3_set;
     mark_o.way = lookup_i.way;
-    mark_o.epoch = e3_q.epoch;
+    // An ahead load marks the epoch it was issued in and the current one,
+    // which differ when a checkpoint was taken while it was in flight
+    mark_o.epochs[e3_q.epoch] = 1'b1;
+    if (!e3_q.behind) begin
+      mark_o.epochs[spec_ctl_i.current_epoch] = 1'b1;
+    end
     mark_o.aliased = e3_forward_q.unknown_older && !e3_q.behind;
   end
+
+  // Every ahead load that read the L1D, whatever the mode, in case a
+  // checkpoint is taken while it is still between E3 and W
+  always_comb begin
+    mark_candidate_o = mark_o;
+    mark_candidate_o.valid = load_mark && !e3_q.scout && !e3_q.behind;
+  end
+
+  assign e3_leave_o = e3_leave;
 
   // A replayed store that resolves its address checks the alias bits of its
   // epoch and the younger one, and every ahead-thread load that has searched
@@ -945,10 +962,13 @@ module mln_lsu_pipe #(
   // system, and while no memory op is in E1 to E3 at all. We cannot tell a
   // fetch stall from the other instructions of the loop, so both count; a
   // constrained loop has at most 16 of those, far below the hold. Cycles in
-  // which memory ops move do not count.
+  // which memory ops move do not count, unless a load or store other than the
+  // SC has followed the LR: the sequence is not a constrained loop then, and
+  // may never reach an SC at all (a spin on the lock word).
   logic sequence_stalled;
 
-  assign sequence_stalled = stall || park_stalled_i || (!e1_valid_q && !e2_valid_q && !e3_valid_q);
+  assign sequence_stalled = stall || park_stalled_i || (!e1_valid_q && !e2_valid_q && !e3_valid_q) ||
+      reservation_open_q;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -996,6 +1016,7 @@ module mln_lsu_pipe #(
       retry_seen_q <= 1'b0;
       e3_tlb_own_q <= 1'b0;
       reservation_valid_q <= 1'b0;
+      reservation_open_q <= 1'b0;
       reservation_line_q <= '0;
       reservation_count_q <= '0;
     end else begin
@@ -1096,14 +1117,19 @@ module mln_lsu_pipe #(
       if ((reservation_count_q != '0) && sequence_stalled) begin
         reservation_count_q <= reservation_count_q - 1'b1;
       end
+      if (reservation_valid_q && e3_leave && (e3_q.op != LsuSc) && (e3_q.op != LsuLr)) begin
+        reservation_open_q <= 1'b1;
+      end
       if (reservation_set) begin
         reservation_valid_q <= 1'b1;
+        reservation_open_q  <= 1'b0;
         reservation_line_q  <= e3_line;
         reservation_count_q <= ReservationCountWidth'(ReservationHoldCycles);
       end
       if (reservation_clear || flush_i ||
           (line_removed_i && (line_removed_line_i == reservation_line_q))) begin
         reservation_valid_q <= 1'b0;
+        reservation_open_q  <= 1'b0;
         reservation_count_q <= '0;
       end
     end

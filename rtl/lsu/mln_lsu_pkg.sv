@@ -240,11 +240,11 @@ package mln_lsu_pkg;
 
   // Speculative-read or alias mark set by a load
   typedef struct packed {
-    logic   valid;
-    set_t   set;
-    way_t   way;
-    epoch_t epoch;
-    logic   aliased;
+    logic        valid;
+    set_t        set;
+    way_t        way;
+    epoch_mask_t epochs;
+    logic        aliased;
   } mark_req_t;
 
   // A demand access that waits on an MSHR
