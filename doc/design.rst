@@ -465,6 +465,14 @@ older store whose address is unknown also sets the alias bit. A forward with
 such a store older than it needs the line present to hold the bit, so without
 it the load is handled as a miss.
 
+A checkpoint is taken at W, while younger loads may already have compared
+their tags in E3. An ahead load therefore marks both the epoch it was issued
+in and the current one, and the last ahead load that read the L1D is
+remembered until the next memory op leaves E3 (by then it has left W). If the
+mode turns speculative or the current epoch changes in between, its line is
+marked for the new epoch as well. Marking an epoch too many only makes a fail
+or a skipped victim more likely.
+
 A line with a read bit is taken away only with a fail. Victim choice passes
 over ways with read bits; when all four have one, a prefetch fill is dropped,
 and a demand fill evicts one anyway and fails the oldest epoch that read it. A
@@ -517,7 +525,10 @@ cycles. The count runs while an access of the core waits on the memory system
 LSU cannot tell a fetch stall from the other instructions of the loop, so it
 counts both; a constrained LR/SC loop has at most 16 such instructions, far
 below the limit, so it keeps its line until the SC unless it stalls. Cycles in
-which memory ops move through the pipeline do not count.
+which memory ops move through the pipeline do not count, until a load or store
+other than the SC follows the LR. From then on every cycle counts, because such
+a sequence is not a constrained loop and may never reach an SC (a spin on the
+lock word after an LR that found it taken, for example).
 
 Side effects
 ~~~~~~~~~~~~

@@ -217,7 +217,8 @@ The outcome where a snoop meets other work on the same line:
        hold counts cycles in which a load, store or walk of the core waits on
        the memory system or no memory op is in the pipeline, and not the
        cycles in which memory ops move, so a constrained LR/SC loop that does
-       not stall keeps its line until the SC.
+       not stall keeps its line until the SC. Once a load or store other than
+       the SC follows the LR, every cycle counts.
    * - a line read speculatively by an uncommitted epoch
      - The snoop is not held. The line is invalidated and acknowledged as
        usual, and that epoch and every younger one fail (``spec_event`` with

@@ -101,7 +101,8 @@ Weaknesses and open points
    * - The LR snoop hold also counts cycles with no memory op in the LSU
      - The snoop model's rule counts only cycles in which the LR/SC loop is
        stalled. The LSU cannot see fetch stalls, so it counts every cycle in
-       which no memory op is in E1 to E3 as well as its own waits. A
+       which no memory op is in E1 to E3 as well as its own waits, and every
+       cycle once a load or store other than the SC has followed the LR. A
        constrained loop has at most 16 other instructions, so the hold runs
        out only when the loop also stalls.
    * - Deferred stores are not run in the LSU smoke test
