@@ -244,22 +244,27 @@ The suite runs every program on the large build under off (fixed latency,
 seed 1), exclusive (random, seed 2) and simultaneous (random, seed 3), and on
 the small build under off (random, seed 4) and exclusive (random, seed 5). Two
 more runs add snoops from another agent: ``mc_lock`` under off (seed 6) and
-``mc_handoff`` under exclusive (seed 7), both at 20 per 1000 cycles. A run
-that cannot be built, has no verdict, or does not finish within 600 s fails
-with that reason. Each log is in ``build/mc/suite`` and ends with the verdict,
-for example::
+``mc_handoff`` under exclusive (seed 7), both at 20 per 1000 cycles. The
+self-test runs of the next section follow. A run that cannot be built, has no
+verdict, or does not finish within 600 s fails with that reason. Each log is
+in ``build/mc/suite`` and ends with the verdict, for example::
 
-   mln_mc: PASS mc_lock build=large cores=3 policy=off latency=fixed seed=1 cycles=74160 retired=26819 drains=615 writebacks=551 grants=1786 snoops=1781 errors=0
+   mln_mc: PASS mc_handoff build=large cores=2 policy=off latency=fixed seed=1 cycles=22488 retired=24685 drains=827 writebacks=149 grants=321 snoops=317 errors=0
 
-A failing run also prints the core and the cycle of its first error.
+A failing run also prints the core and the cycle of its first error::
+
+   mln_mc: first error (core 0, cycle 11945): l2: core 0: snoop to 0080100200 not acknowledged after 10000 cycles
 
 Self-test
 ~~~~~~~~~
 
-``make mc-selftest`` runs ``mc_handoff`` on two cores five times, each time
-with one fault injected at core 1's port (``+inject``), and passes when every
-run fails with the check that should catch the fault. It is not part of
-``make test``, because it needs a core that runs the program cleanly.
+The self-test runs ``mc_handoff`` on two cores of the large build five times
+(policy off, random latency, seed 1), each time with one fault injected at
+core 1's port (``+inject``). A self-test run passes when the program fails
+with the check that should catch the fault. The five runs are part of
+``mc-suite`` and can be run alone with ``make mc-selftest``. They rely on a
+core that runs ``mc_handoff`` cleanly, so a core fault in that program also
+fails them.
 
 .. list-table::
    :header-rows: 1

@@ -3,7 +3,7 @@
 #   make mc-build                                  large and small tops with three cores each
 #   make mc-suite                                  every program under every policy of each build, fixed seeds
 #   make mc-run MC_NAME=mc_lock MC_POLICY=off      one run (MC_CORE, MC_SEED, MC_LATENCY, MC_ARGS optional)
-#   make mc-selftest                               faults injected at core 1's port, each caught by its check
+#   make mc-selftest                               faults injected at core 1's port, each caught by its check (also in mc-suite)
 
 ifndef SW_CASES_DIR
 include dv/sw/sw.mk
@@ -156,6 +156,43 @@ $(foreach name,$(MC_NAMES),\
 $(eval $(call mc_suite_run,mc_lock.large.off.snoops.s6,large,mc_lock,off,6,random,+snoop_rate=20))
 $(eval $(call mc_suite_run,mc_handoff.large.exclusive.snoops.s7,large,mc_handoff,exclusive,7,random,+snoop_rate=20))
 
+# -----------------------------------------------------------------------------
+# Self-test: each injected fault must fail the run with the check named
+# -----------------------------------------------------------------------------
+
+MC_SELFTEST_RUNS :=
+
+MC_SELFTEST_RUN = mc_selftest_run() { \
+	  fault=$$1; expect=$$2; label=selftest.$$fault; log=$(MC_SUITE)/$$label.log; \
+	  model=$(MC_BUILD)/large/Vmln_mc_top; image=$(MC_SW_BUILD)/mc_handoff.off.hex; \
+	  mkdir -p $(MC_SUITE); \
+	  if [ ! -x $$model ]; then echo "FAIL $$label: model $$model could not be built, see $(MC_BUILD)/large.build.log"; return 1; fi; \
+	  if [ ! -f $$image ]; then echo "FAIL $$label: program $$image could not be built, see $(MC_SUITE)/inputs.log"; return 1; fi; \
+	  ( ulimit -c 0; timeout $(MC_RUN_SECONDS) $$model +name=mc_handoff +image=$$image +policy=off +seed=1 \
+	    +latency=random +cores=2 +timeout=200000 +inject=$$fault +verilator+seed+1 +verilator+rand+reset+2 ) \
+	    > $$log 2>&1 || true; \
+	  if ! grep -q '^mln_mc: PASS' $$log && grep '^mln_mc: first error' $$log | grep -Eq "$$expect"; then \
+	    echo "PASS $$label"; return 0; fi; \
+	  echo "FAIL $$label: not caught by the check '$$expect', see $$log"; return 1; }
+
+define mc_selftest_case
+MC_SUITE_RUNS += selftest.$(1)
+MC_SELFTEST_RUNS += selftest.$(1)
+$(MC_SUITE)/selftest.$(1).result: mc-suite-inputs
+	@$$(MC_SELFTEST_RUN); mc_selftest_run $(1) '$(2)' | tee $$@ || true
+endef
+
+$(eval $(call mc_selftest_case,writeback_data,where the committed value is))
+$(eval $(call mc_selftest_case,double_ack,acknowledge with no snoop outstanding))
+$(eval $(call mc_selftest_case,lost_ack,not acknowledged after))
+$(eval $(call mc_selftest_case,stale_drain,is not the oldest committed store))
+$(eval $(call mc_selftest_case,no_snoop,granted while))
+
+mc-selftest: $(MC_SELFTEST_RUNS:%=$(MC_SUITE)/%.result)
+	@passed=$$(cat $^ | grep -c '^PASS' || true); failed=$$(cat $^ | grep -vc '^PASS' || true); \
+	echo "mc-selftest: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
 # Models and programs are made once; a run whose input is missing fails with that reason
 mc-suite-inputs:
 	@mkdir -p $(MC_SUITE)
@@ -177,28 +214,4 @@ mc-suite: $(MC_SUITE_RUNS:%=$(MC_SUITE)/%.result)
 	done; \
 	echo "known failures: $$known"; \
 	echo "mc-suite: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
-
-# -----------------------------------------------------------------------------
-# Self-test: each injected fault must fail the run with the check named
-# -----------------------------------------------------------------------------
-
-MC_SELFTEST_CASES := writeback_data:'where the committed value is' \
-                     double_ack:'acknowledge with no snoop outstanding' \
-                     lost_ack:'not acknowledged after' \
-                     stale_drain:'is not the oldest committed store' \
-                     no_snoop:'granted while'
-
-mc-selftest: $(MC_BUILD)/large/Vmln_mc_top $(MC_SW_BUILD)/mc_handoff.off.hex
-	@mkdir -p $(MC_SUITE); passed=0; failed=0; \
-	for entry in $(MC_SELFTEST_CASES); do \
-	  fault=$${entry%%:*}; expect=$${entry#*:}; log=$(MC_SUITE)/selftest.$$fault.log; \
-	  ( ulimit -c 0; timeout $(MC_RUN_SECONDS) $(MC_BUILD)/large/Vmln_mc_top +name=mc_handoff \
-	    +image=$(MC_SW_BUILD)/mc_handoff.off.hex +policy=off +seed=1 +latency=random +cores=2 +timeout=200000 +inject=$$fault \
-	    +verilator+seed+1 +verilator+rand+reset+2 ) > $$log 2>&1 || true; \
-	  if ! grep -q '^mln_mc: PASS' $$log && grep '^mln_mc: first error' $$log | grep -Eq "$$expect"; then \
-	    passed=$$((passed + 1)); echo "PASS selftest $$fault"; \
-	  else failed=$$((failed + 1)); echo "FAIL selftest $$fault (expected $$expect), see $$log"; fi; \
-	done; \
-	echo "mc-selftest: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
