@@ -46,6 +46,7 @@ MC_KIT   := $(SW_KIT) $(wildcard $(MC_CASES_DIR)/*.h) sw/include/mln_csr.h
 
 mc_hex = $(shell printf '%x' $$(( $(1) )))
 
+# Pair i loads 0x1000 + i from X and 0x2000 + i from Y
 MC_DEADLOCK_PAIRS := 32
 mc_cores_mc_deadlock   := 2
 mc_defines_mc_deadlock := -DPAIRS=$(MC_DEADLOCK_PAIRS)
@@ -58,6 +59,7 @@ mc_defines_mc_lock := -DROUNDS=$(MC_LOCK_ROUNDS) -DHARTS=3
 mc_lock_count      := $(call mc_hex,3 * $(MC_LOCK_ROUNDS))
 mc_expect_mc_lock  := 80100200:0,80100208:$(mc_lock_count),80100240:$(mc_lock_count),80100280:$(mc_lock_count)
 
+# Round r writes (r << 16) + w into words 0 to 31 of the block
 MC_HANDOFF_ROUNDS := 24
 mc_cores_mc_handoff   := 2
 mc_defines_mc_handoff := -DROUNDS=$(MC_HANDOFF_ROUNDS)
