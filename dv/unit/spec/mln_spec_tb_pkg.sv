@@ -426,7 +426,9 @@ package mln_spec_tb_pkg;
     int   poison_rate;
     int   external_fail_rate;
     int   fill_max;
+    int   squash_rate;
     bit   avoid_scout_at_sync;
+    bit   avoid_squash_after_resolve;
 
     longint cycle;
     seq_t   next_seq;
@@ -456,7 +458,9 @@ package mln_spec_tb_pkg;
       poison_rate = 2;
       external_fail_rate = 1;
       fill_max = 40;
+      squash_rate = 2;
       avoid_scout_at_sync = 0;
+      avoid_squash_after_resolve = 0;
       cycle = 0;
       next_seq = '0;
       na_reader_timer = 0;
@@ -617,6 +621,14 @@ package mln_spec_tb_pkg;
       next_seq++;
     endfunction
 
+    // A replayed mispredict that has resolved in E1 and not yet reached W
+    function bit resolved_in_flight();
+      foreach (replays[index]) begin
+        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 1 < cycle) return 1;
+      end
+      return 0;
+    endfunction
+
     // W and issue for one cycle, from the unit's outputs before W is driven
     function spec_item next(spec_sample status);
       spec_item item = new();
@@ -628,6 +640,16 @@ package mln_spec_tb_pkg;
       // Nothing leaves W in a cycle a fail from outside W kills it
       if (status.fail_external) begin
         if (na_reader_timer > 0) na_reader_timer--;
+        return item;
+      end
+
+      // A pipeline squash kills the replays in flight, which then replay again
+      // from the oldest entry that has not retired. It is raised only in a cycle
+      // with no replay at W, and it also kills the branch in E1 of that cycle.
+      if (replays.size() != 0 && replays[0].due > cycle && model.speculative() && chance(squash_rate) &&
+          !(avoid_squash_after_resolve && resolved_in_flight())) begin
+        item.squash = 1'b1;
+        na_reader_timer = 0;
         return item;
       end
 
@@ -774,6 +796,7 @@ package mln_spec_tb_pkg;
         op.target = pc_of(taken.entry.seq + 16'd9);
         replays.push_back(op);
       end
+      if (sample.squash) replays.delete();
       if (sample.replay_fault) replays.pop_front();
       else if (sample.behind_retire[1]) begin
         replays.pop_front();
@@ -819,6 +842,7 @@ package mln_spec_tb_pkg;
     int   double_retires;
     int   commit_wait;
     int   simultaneous_appends;
+    int   squashes;
     int   head_fail_wait;
     int   scout_fail_wait;
     bit   tag_seen[2][MaxDqEntries];
@@ -846,6 +870,7 @@ package mln_spec_tb_pkg;
       double_retires = 0;
       commit_wait = 0;
       simultaneous_appends = 0;
+      squashes = 0;
       head_fail_wait = 0;
       scout_fail_wait = 0;
       expected_instret = 0;
@@ -893,11 +918,12 @@ package mln_spec_tb_pkg;
       int new_epoch_number = -1;
       logic [MaxMshrs-1:0] pending = s.mshr_pending;
 
-      if (verbose && (s.scout || s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
+      if (verbose && (s.squash || s.branch_resolve.valid || s.branch_fail.valid || s.scout || s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
                       s.behind_retire != 0 || s.spec_ctl.commit || s.spec_ctl.fail || s.record_valid != 0 ||
                       s.hpm[HpmRedirectLatencyCkpt] != 0 || s.hpm[HpmRedirectLatencyCommitted] != 0)) begin
-        $display("[%0d] scout %0d mode %0d arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
-                 cycle, s.scout, s.spec_ctl.mode, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
+        $display("[%0d] sq %0d res %0d/%h bf %0d/%h scout %0d mode %0d arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
+                 cycle, s.squash, s.branch_resolve.valid, s.branch_resolve.seq, s.branch_fail.valid, s.branch_fail.seq,
+                 s.scout, s.spec_ctl.mode, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
                  s.record_valid, s.spec_ctl.commit, s.spec_ctl.commit_epoch, s.spec_ctl.fail,
                  s.spec_ctl.fail_epochs, s.hpm[HpmRedirectLatencyCkpt], s.hpm[HpmRedirectLatencyCommitted],
                  model.instret[0], model.instret[1], model.open[0], model.open[1]);
@@ -1129,6 +1155,11 @@ package mln_spec_tb_pkg;
           int epoch = s.append_new[slot] ? new_epoch_number : cur;
           if (epoch >= 0) model.instret[epoch]++;
         end
+      end
+
+      if (s.squash) begin
+        while (model.inflight.size() != 0) model.queue[model.oldest].push_front(model.inflight.pop_back());
+        squashes++;
       end
 
       // -----------------------------------------------------------------
@@ -1401,7 +1432,8 @@ package mln_spec_tb_pkg;
     function void report();
       $display("commits %0d (%0d with two epochs open), young-only fails %0d, scout entries %0d",
                commits, commits_two_open, young_fails, scout_entries);
-      $display("ahead-thread appends while replaying under the simultaneous policy %0d", simultaneous_appends);
+      $display("ahead-thread appends while replaying under the simultaneous policy %0d, squashes of replays %0d",
+               simultaneous_appends, squashes);
       $display("appends %0d (%0d double), replays %0d (%0d double retires), ARF takes %0d, CPF takes %0d",
                appends, double_appends, replays, double_retires, generator.takes_arf, generator.takes_cpf);
       for (int cause = 1; cause <= int'(FailScout); cause++) begin

@@ -4,9 +4,9 @@ SPEC_BUILD ?= $(BUILD)/spec
 SPEC_JOBS ?= 2
 SPEC_SEEDS ?= 1 2 3
 SPEC_KNOWN_FAILURES := dv/tb/known_failures.txt
-SPEC_WAIVERS := +waive_young_refail +no_scout_at_sync
-# Seeds of the full runs, which reach both known failures in the large build
-SPEC_FULL_SEEDS := 1 4
+SPEC_WAIVERS := +waive_young_refail +no_scout_at_sync +no_squash_after_resolve
+# Seeds of the full runs, which reach the known failures
+SPEC_FULL_SEEDS := 1 2 4
 # Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
 SPEC_DEEP := +fill_max=200 +defer_rate=60
 SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) -Irtl/common rtl/lint/verilator.vlt \
