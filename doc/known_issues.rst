@@ -69,25 +69,26 @@ the first error of the runs, how many fail with it and one of them.
 
    * - First error
      - Runs
-   * - RTL assertion wrf_na_has_producer of mln_spec fails
-     - 36 runs, for example ``review_o4_divide_pair.large.exclusive.fixed.s1``
-   * - Hang, nothing retires for 20000 cycles
-     - 33 runs, for example ``c_checksum.large.exclusive.fixed.s1``
-   * - RTL assertion replayed_load_sees_known_stores of mln_lsu_pipe fails
-     - 18 runs, for example ``review_o3_alias_spacing.large.simultaneous.snoop.s3``
-   * - RTL assertion one_parked_load of mln_lsu_park fails
-     - 6 runs, for example ``mem_writeback_256k.large.simultaneous.snoop.s3``
    * - No epoch fails although a snoop invalidated a line the epoch read
      - 6 runs, for example ``review_l1_amo.large.exclusive.forced_fail.s12``
-   * - RTL assertion cpf_na_has_producer of mln_spec fails
-     - 4 runs, for example ``alu_4.large.simultaneous.snoop.s3``
-   * - Late write of a divide whose epoch failed
-     - 2 runs, for example ``defer_3.large.simultaneous.snoop.s3``
+   * - RTL assertion one_parked_load of mln_lsu_park fails
+     - 5 runs, for example ``mem_writeback_256k.large.simultaneous.snoop.s3``
+   * - Late write of a divide with no record before it or whose epoch failed
+     - 5 runs, for example ``defer_1.large.simultaneous.snoop.s3``
+   * - RTL assertion div_waits_for_rd of mln_issue fails
+     - 1 run, for example ``alu_1.large.simultaneous.snoop.s3``
+   * - RTL assertion recovery_bounded of mln_spec fails
+     - 1 run, for example ``dcache_evict_reread.large.simultaneous.snoop.s3``
 
 The forced-fail runs of ``review_l1_amo`` and ``review_l1_csr`` show an
 invalidation of a speculatively read line that does not fail its epoch. The
 epoch's load of the line retires as a speculative hit, the line is snooped one
 cycle later and acknowledged, and the epoch still commits.
+
+The late writes break the retire-trace rule that a late record comes with or
+after the record of its divide. In ``defer_3`` under the simultaneous policy
+(seed 3), the late write for sequence number 361 arrives while the last record
+given is number 335.
 
 Weaknesses and open points
 --------------------------
