@@ -98,7 +98,7 @@ Limits, errors and mode changes
        oldest instruction in non-speculative mode. These instructions issue
        alone with the pipeline empty; I/O accesses go out only when oldest.
      - ``review_l1_amo``, ``review_l1_csr``, ``review_l1_io_load`` and
-       ``review_l1_clean_page``, each with forced fails; the bus checker
+       ``review_l1_clean_page``, each with forced fails. The bus checker
        counts the UART reads of ``review_l1_io_load``. The ``serial``
        generator profile puts CSR writes, AMOs, fences and PTE edits behind
        missing loads.
@@ -137,7 +137,7 @@ Limits, errors and mode changes
      - high
      - The restore takes the CPF's next-state value, as in O2.
      - Speculation model, as for O1. ``review_l5_merge_restore`` under the
-       exclusive policy; a register left NA shows up as a hang or a wrong
+       exclusive policy. A register left NA shows up as a hang or a wrong
        value. The NA assertion at thread sync belongs to the RTL.
 
 Budgets
