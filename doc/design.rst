@@ -386,10 +386,11 @@ branch, the poisoned or faulting instruction, or the first instruction for an
 LSU, interrupt or scout fail. A fail of the younger epoch alone moves that
 epoch's start to the branch's correct path, so a later fail of it restarts
 there. A squash of an ahead load at W also sends the replay pointer back to
-the head, because the flush kills replays in flight. That instruction runs
-without speculation, so with a fill latency of *L* cycles it retires within
-2 *L* + 12 cycles: one instruction fill, one data fill, the eight stages, the
-redirect and the cycle W takes the parked data. ``mln_spec`` checks this with
+the head, because the flush kills replays in flight. The oldest instruction
+after a fail of every epoch runs without speculation, so with a fill latency
+of *L* cycles it retires within 2 *L* + 12 cycles of the fail: one
+instruction fill, one data fill, the eight stages, the redirect and the cycle
+W takes the parked data. ``mln_spec`` checks this with
 an assertion at 2048 cycles, a margin for the randomized latency of the
 testbench bus model.
 

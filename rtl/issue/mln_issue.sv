@@ -415,6 +415,7 @@ module mln_issue (
   mln_pkg::seq_t div_seq;
   logic div_completing;
   logic div_discarded;
+  logic div_recorded;
   logic [NumSlots-1:0] take;
   mln_pkg::xlen_t bypass_value[NumSlots][2];
   logic bypass_na[NumSlots][2];
@@ -842,6 +843,7 @@ module mln_issue (
       .retire_speculative_i(record_speculative[div_retire_slot]),
       .retire_epoch_i      (record_epoch[div_retire_slot]),
       .retire_seq_i        (w_q[div_retire_slot].seq),
+      .retire_recorded_i   (record[div_retire_slot]),
       .fail_i              (fail_i),
       .fail_epochs_i       (spec_ctl_i.fail_epochs),
       .rsp_valid_i         (exu_div_rsp_valid_i),
@@ -858,6 +860,7 @@ module mln_issue (
       .seq_o               (div_seq),
       .completing_o        (div_completing),
       .discarded_o         (div_discarded),
+      .recorded_o          (div_recorded),
       .divider_flush_o     (exu_div_flush_o)
   );
 
@@ -906,7 +909,7 @@ module mln_issue (
       .trap_slot_i   (trap_slot),
       .trap_seq_i    (trap_seq),
       .priv_i        (csr_ctx_i.priv),
-      .div_complete_i(div_write_valid),
+      .div_complete_i(div_write_valid && div_recorded),
       .div_rd_i      (div_rd),
       .div_value_i   (exu_div_result_i),
       .div_seq_i     (div_seq),
@@ -1112,7 +1115,7 @@ module mln_issue (
                 e3_q[slot].uop.unit == mln_pkg::UnitMul |-> exu_mul_valid_i,
                 clk_i, rst_ni)
     `MLN_ASSERT(div_waits_for_rd,
-                take[slot] && div_outstanding && !div_completing &&
+                take[slot] && div_outstanding && div_rd_write && !div_completing &&
                 issue_uop[slot].rd_write |-> issue_uop[slot].rd != div_rd,
                 clk_i, rst_ni)
     `MLN_ASSERT(behind_never_na, w_q[slot].valid && w_q[slot].behind |->

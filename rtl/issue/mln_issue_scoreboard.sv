@@ -25,6 +25,7 @@ module mln_issue_scoreboard (
     input logic                retire_speculative_i,
     input mln_pkg::epoch_t     retire_epoch_i,
     input mln_pkg::seq_t       retire_seq_i,
+    input logic                retire_recorded_i,
     input logic                fail_i,
     input mln_pkg::epoch_mask_t fail_epochs_i,
 
@@ -44,6 +45,7 @@ module mln_issue_scoreboard (
     output mln_pkg::seq_t       seq_o,
     output logic                completing_o,
     output logic                discarded_o,
+    output logic                recorded_o,
     output logic                divider_flush_o
 );
 
@@ -56,6 +58,7 @@ module mln_issue_scoreboard (
   mln_pkg::na_tag_t tag_q;
   mln_pkg::seq_t seq_q;
   logic speculative_q;
+  logic recorded_q;
   mln_pkg::epoch_t epoch_q;
   logic dropped;
   logic discard;
@@ -81,6 +84,7 @@ module mln_issue_scoreboard (
   // sends its DQ back to its head
   assign discard = fail_i && retired_q && ((speculative_q && fail_epochs_i[epoch_q]) || behind_q);
   assign discarded_o = discard_q;
+  assign recorded_o = recorded_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,6 +98,7 @@ module mln_issue_scoreboard (
       seq_q         <= '0;
       speculative_q <= 1'b0;
       epoch_q       <= '0;
+      recorded_q    <= 1'b0;
     end else begin
       if (div_issue_i) begin
         outstanding_q <= 1'b1;
@@ -113,6 +118,7 @@ module mln_issue_scoreboard (
           speculative_q <= retire_speculative_i;
           epoch_q       <= retire_epoch_i;
           seq_q         <= retire_seq_i;
+          recorded_q    <= retire_recorded_i;
         end
         if (discard) begin
           discard_q <= 1'b1;

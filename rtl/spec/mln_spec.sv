@@ -678,17 +678,23 @@ module mln_spec #(
                 rst_ni)
   end
 
-  // After a fail of every epoch, the instruction that caused it (or the first
-  // one) retires without speculation within the recovery bound
+  // After a fail of every epoch, the oldest instruction retires without
+  // speculation within the recovery bound
   localparam int unsigned RecoveryBound = 2048;
+  logic recovering_q;
   logic [11:0] recovery_cycles_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      recovering_q      <= 1'b0;
       recovery_cycles_q <= '0;
-    end else if (!block_q || block_release) begin
+    end else if (fail_all) begin
+      recovering_q      <= 1'b1;
       recovery_cycles_q <= '0;
-    end else begin
+    end else if (|record_valid_i) begin
+      recovering_q      <= 1'b0;
+      recovery_cycles_q <= '0;
+    end else if (recovering_q) begin
       recovery_cycles_q <= recovery_cycles_q + 12'd1;
     end
   end
