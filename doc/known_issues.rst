@@ -196,16 +196,10 @@ Speculation control unit test and proofs
    * - Item
      - Reason
    * - ``unit-spec-full-large`` and ``unit-spec-full-small`` fail
-     - After the memory system fails the younger epoch alone, a mispredict of
-       the branch that the CPF was taken after fails every epoch, where the
-       fail table asks for the younger epoch only. A scout request for a full
-       store queue in the cycle of a thread sync trips the ``nonspec_no_scout``
-       assertion of ``mln_spec``, and the interface does not yet say whether
-       issue may raise it then. When a replayed mispredict that has resolved
-       in E1 is squashed before W, the redirect latency of the next
-       mispredict is counted from the squashed one. The other runs of
-       ``unit-spec`` accept the first case and leave the other two out, and
-       pass.
+     - When a replayed mispredict that has resolved in E1 is squashed before
+       W, the redirect latency of the next mispredict (events 19 and 21) is
+       counted from the squashed one. The other runs of ``unit-spec`` leave
+       such squashes out and pass.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA

@@ -102,17 +102,9 @@ module mln_spec_tb;
     $display("knobs: miss %0d%%, defer %0d%%, fills up to %0d cycles, mispredict %0d%%, outside fails %0d%%",
              generator.miss_rate, generator.defer_rate, generator.fill_max, generator.mispredict_rate,
              generator.external_fail_rate);
-    if ($test$plusargs("no_scout_at_sync")) begin
-      generator.avoid_scout_at_sync = 1;
-      $display("left out: a store-queue scout request in the cycle of a commit");
-    end
     if ($test$plusargs("no_squash_after_resolve")) begin
       generator.avoid_squash_after_resolve = 1;
       $display("left out: a squash between the resolution of a replayed mispredict and its W");
-    end
-    if ($test$plusargs("waive_young_refail")) begin
-      scoreboard.waive_young_refail = 1;
-      $display("waived: a mispredict may fail every epoch after a younger-epoch fail from the memory system");
     end
 
     // Reset with every input quiet

@@ -177,8 +177,6 @@ package mln_spec_tb_pkg;
     bit   blocked;
     seq_t block_seq;
 
-    // The younger epoch failed alone since its CPF was taken, other than by a mispredict
-    bit   young_refailed;
     seq_t block_restart;
     fail_cause_e block_cause;
     bit   block_from_head;
@@ -206,7 +204,6 @@ package mln_spec_tb_pkg;
       start[0] = '0;
       start[1] = '0;
       blocked = 0;
-      young_refailed = 0;
       block_seq = '0;
       block_restart = '0;
       block_cause = FailNone;
@@ -427,7 +424,6 @@ package mln_spec_tb_pkg;
     int   external_fail_rate;
     int   fill_max;
     int   squash_rate;
-    bit   avoid_scout_at_sync;
     bit   avoid_squash_after_resolve;
 
     longint cycle;
@@ -459,7 +455,6 @@ package mln_spec_tb_pkg;
       external_fail_rate = 1;
       fill_max = 40;
       squash_rate = 2;
-      avoid_scout_at_sync = 0;
       avoid_squash_after_resolve = 0;
       cycle = 0;
       next_seq = '0;
@@ -762,9 +757,8 @@ package mln_spec_tb_pkg;
         int room = model.room(cur);
         for (int slot = 0; slot < count; slot++) begin
           if (chance(defer_rate)) begin
-            // A full store queue can meet a thread sync in the same cycle; the
-            // gating runs leave that race out while it is a known failure
-            if (room == 0 || (chance(1) && !(avoid_scout_at_sync && status.spec_ctl.commit))) begin
+            // A full store queue can also turn the thread into a scout
+            if (room == 0 || chance(1)) begin
               item.scout = 1'b1;
               na_reader_timer = 0;
               break;
@@ -824,10 +818,6 @@ package mln_spec_tb_pkg;
     int   errors;
     int   max_errors;
 
-    // A known failure: after a younger-epoch fail from the memory system, the
-    // branch the CPF was taken after fails every epoch when it mispredicts. A run
-    // can accept that so that the other checks still guard the unit.
-    bit   waive_young_refail;
     bit   verbose;
 
     // Counts for the end-of-run report
@@ -857,7 +847,6 @@ package mln_spec_tb_pkg;
       this.generator = generator;
       errors = 0;
       max_errors = 20;
-      waive_young_refail = 0;
       verbose = 0;
       commits = 0;
       commits_two_open = 0;
@@ -1209,16 +1198,6 @@ package mln_spec_tb_pkg;
         int young = model.younger();
         bit after = model.open_count() == 2 && model.start[young].after_branch &&
             model.start[young].branch_seq == s.branch_fail.seq;
-        if (after && waive_young_refail && model.young_refailed) begin
-          fail_expect_t fallback = empty_candidate();
-          fallback.cause = FailMispredictAll;
-          fallback.kind = ExpectAll;
-          fallback.since = cycle;
-          fallback.deadline = cycle + FailWindow;
-          fallback.cause_seq = int'(s.branch_fail.seq);
-          fallback.resolve_cycle = resolve_cycle.exists(s.branch_fail.seq) ? resolve_cycle[s.branch_fail.seq] : -1;
-          model.add_expect(fallback);
-        end
         candidate.cause = after ? FailMispredictYoung : FailMispredictAll;
         candidate.kind = after ? ExpectYoung : ExpectAll;
         candidate.epoch = young;
@@ -1361,7 +1340,6 @@ package mln_spec_tb_pkg;
         end else begin
           // After a mispredict the younger epoch starts again on the correct path,
           // so a later fail of it goes back to the branch target
-          if (s.trace_event.fail_cause != FailMispredictYoung) model.young_refailed = 1;
           if (match >= 0 && model.expects[match].redirect_target) begin
             model.start[oldest_failed].pc = model.expects[match].target;
             model.start[oldest_failed].history = model.expects[match].history;
@@ -1400,7 +1378,6 @@ package mln_spec_tb_pkg;
         model.start[new_epoch_number] = s.start;
       end
       if (s.take_cpf) begin
-        model.young_refailed = 0;
         model.open[new_epoch_number] = 1;
         model.start[new_epoch_number] = s.start;
       end

@@ -4,8 +4,8 @@ SPEC_BUILD ?= $(BUILD)/spec
 SPEC_JOBS ?= 2
 SPEC_SEEDS ?= 1 2 3
 SPEC_KNOWN_FAILURES := dv/tb/known_failures.txt
-SPEC_WAIVERS := +waive_young_refail +no_scout_at_sync +no_squash_after_resolve
-# Seeds of the full runs, which reach the known failures
+SPEC_WAIVERS := +no_squash_after_resolve
+# Seeds of the full runs, which reach the known failure in both builds
 SPEC_FULL_SEEDS := 1 2 4
 # Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
 SPEC_DEEP := +fill_max=200 +defer_rate=60
