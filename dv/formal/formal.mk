@@ -6,7 +6,7 @@ FORMAL_JOBS ?= 2
 FORMAL_SIM_SEEDS ?= 1 2 3
 
 # Proof and cover tasks, as <sby file>-<task>
-FORMAL_RUNS := sq-prove sq-cover na-prove na-cover
+FORMAL_RUNS := sq-prove sq-cover na-prove na-cover spec_na-prove spec_na-cover
 
 FORMAL_SIM_SOURCES := \
   rtl/pkg/mln_pkg.sv \

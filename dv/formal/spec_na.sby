@@ -6,7 +6,7 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 1500
+timeout 2400
 
 [engines]
 prove: abc pdr
