@@ -666,6 +666,7 @@ module mln_issue (
   logic [1:0] take_include;
   logic div_older_pending;
   logic [NumSlots-1:0] w_div;
+  logic [1:0] w_behind_retire;
 
   assign e3_performed = (e3_q[0].valid && e3_q[0].performed) ||
       (e3_q[1].valid && e3_q[1].performed);
@@ -760,8 +761,6 @@ module mln_issue (
   assign decode_flush_o = flush || mispredict;
 
   // A replayed divide leaves its DQ when its result is written
-  logic [1:0] w_behind_retire;
-
   always_comb begin
     behind_retire_o = w_behind_retire;
     if (div_completing && div_behind && !div_discarded) begin
