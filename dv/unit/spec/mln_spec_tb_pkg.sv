@@ -167,13 +167,12 @@ package mln_spec_tb_pkg;
     int   oldest;
     bit   scout;
     int   scout_epoch;
-    bit   replay_started;
     dq_record_t queue[2][$];
     dq_record_t inflight[$];
     int   instret[2];
     epoch_start_t start[2];
 
-    // Speculation is held off after a fail until the restart instruction retires
+    // Speculation is held off after a fail until the instruction that caused it retires
     bit   blocked;
     seq_t block_seq;
 
@@ -195,7 +194,6 @@ package mln_spec_tb_pkg;
       oldest = 0;
       scout = 0;
       scout_epoch = 0;
-      replay_started = 0;
       queue[0].delete();
       queue[1].delete();
       inflight.delete();
@@ -432,11 +430,8 @@ package mln_spec_tb_pkg;
     int     mshr_timer[MaxMshrs];
     int     na_reader_timer;
     int     irq_timer;
-    bit     irq_fail_seen;
-    bit     lsu_fail_sent;
     int     policy_timer;
     spec_policy_e policy;
-    int     scout_pending_epoch;
 
     // What the last cycle produced, for coverage
     int     takes_arf;
@@ -460,8 +455,6 @@ package mln_spec_tb_pkg;
       next_seq = '0;
       na_reader_timer = 0;
       irq_timer = 0;
-      irq_fail_seen = 0;
-      lsu_fail_sent = 0;
       policy_timer = 0;
       policy = PolicyExclusive;
       takes_arf = 0;
@@ -833,9 +826,6 @@ package mln_spec_tb_pkg;
     int   commit_wait;
     int   simultaneous_appends;
     int   squashes;
-    int   head_fail_wait;
-    int   scout_fail_wait;
-    bit   tag_seen[2][MaxDqEntries];
 
     longint resolve_cycle[seq_t];
     int   expected_instret;
@@ -860,8 +850,6 @@ package mln_spec_tb_pkg;
       commit_wait = 0;
       simultaneous_appends = 0;
       squashes = 0;
-      head_fail_wait = 0;
-      scout_fail_wait = 0;
       expected_instret = 0;
       latency_checkpoint = 0;
       latency_committed = 0;
@@ -1118,7 +1106,6 @@ package mln_spec_tb_pkg;
         else if (model.head_ready(pending)) begin
           taken = model.queue[model.oldest].pop_front();
           model.inflight.push_back(taken);
-          model.replay_started = 1;
           took = 1;
           replays++;
         end
@@ -1174,7 +1161,6 @@ package mln_spec_tb_pkg;
         if (model.open_count() != 0) begin
           model.oldest = 1 - epoch;
         end else begin
-          model.replay_started = 0;
           model.expects.delete();
         end
         commit_wait = 0;
@@ -1328,7 +1314,6 @@ package mln_spec_tb_pkg;
         if (all) begin
           model.inflight.delete();
           model.scout = 0;
-          model.replay_started = 0;
           model.blocked = 1;
           model.block_seq = model.start[oldest_failed].seq;
           model.block_restart = model.start[oldest_failed].seq;
@@ -1355,7 +1340,6 @@ package mln_spec_tb_pkg;
         model.expects.delete();
         generator.fail_applied(model.start[oldest_failed].seq);
         took = 0;
-        head_fail_wait = 0;
       end else begin
         if (s.restore_arf || s.restore_cpf) error(cycle, "restore without a fail");
         if (s.fail_redirect.valid) error(cycle, "fail redirect without a fail");
