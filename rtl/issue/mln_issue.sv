@@ -428,14 +428,6 @@ module mln_issue (
   logic slot_e2[NumSlots];
   logic slot1_cascade;
   logic slot0_memory_wait;
-  logic e1_na_result[NumSlots];
-  logic e2_na_result[NumSlots];
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_in_flight_na
-    assign e1_na_result[slot] = e1_na[slot];
-    assign e2_na_result[slot] = e2_na[slot];
-  end
-
   assign rf_read_behind_o = issue_behind;
 
   mln_issue_operands u_operands (
@@ -449,8 +441,8 @@ module mln_issue (
       .e1_result_i      (exu_e1_result_i),
       .late_result_i    (exu_late_result_i),
       .behind_i         (issue_behind),
-      .e1_na_i          (e1_na_result),
-      .e2_na_i          (e2_na_result),
+      .e1_na_i          (e1_na),
+      .e2_na_i          (e2_na),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
       .div_rd_write_i   (div_rd_write),
