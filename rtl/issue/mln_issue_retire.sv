@@ -617,8 +617,8 @@ module mln_issue_retire (
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_store
     assign store_leaves[slot] = valid[slot] && !behind[slot] && is_store[slot] &&
-        (act_retire[slot] || act_defer[slot]) && !w_i[slot].poisoned && !exception[slot].valid &&
-        !w_i[slot].sq_full;
+        (act_retire[slot] || act_defer[slot]) && !slot_silent[slot] && !w_i[slot].poisoned &&
+        !exception[slot].valid && !w_i[slot].sq_full;
   end
 
   assign store_slot = !store_leaves[0];
