@@ -99,8 +99,7 @@ Limits, errors and mode changes
        alone with the pipeline empty; I/O accesses go out only when oldest.
      - ``review_l1_amo``, ``review_l1_csr``, ``review_l1_io_load`` and
        ``review_l1_clean_page``, each with forced fails. The bus checker
-       counts the UART reads of ``review_l1_io_load``. The forced-fail runs of
-       the AMO and CSR programs fail (known issues). The ``serial``
+       counts the UART reads of ``review_l1_io_load``. The ``serial``
        generator profile puts CSR writes, AMOs, fences and PTE edits behind
        missing loads.
    * - L2

@@ -48,8 +48,8 @@ Targets not met
 None in the last run of ``make test``. ``target-mlp`` measured a cycle ratio
 of 0.302 (140,298 cycles under the exclusive policy, 464,921 with speculation
 off) and 7.15 MSHRs busy on average over 127,488 cycles with a miss
-outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (42
-redirects) and 4.00 cycles at the committed PC (88 redirects) on the large
+outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (48
+redirects) and 4.00 cycles at the committed PC (83 redirects) on the large
 build, and 4.00 cycles at the committed PC (255 redirects) on the small build.
 Note that with speculation off the kernel took about half the cycles it took
 before speculation control was wired in (891,929 then), so the baseline of the
@@ -69,21 +69,14 @@ the first error of the runs, how many fail with it and one of them.
 
    * - First error
      - Runs
-   * - No epoch fails although a snoop invalidated a line the epoch read
-     - 6 runs, for example ``review_l1_amo.large.exclusive.forced_fail.s12``
-   * - RTL assertion one_parked_load of mln_lsu_park fails
-     - 5 runs, for example ``mem_writeback_256k.large.simultaneous.snoop.s3``
    * - Late write of a divide with no record before it or whose epoch failed
      - 5 runs, for example ``defer_1.large.simultaneous.snoop.s3``
    * - RTL assertion div_waits_for_rd of mln_issue fails
-     - 1 run, for example ``alu_1.large.simultaneous.snoop.s3``
+     - 3 runs, for example ``defer_2.large.exclusive.fixed.s1``
+   * - RTL assertion retire_after_replay of mln_spec_dq fails
+     - 2 runs, for example ``defer_2.large.simultaneous.snoop.s3``
    * - RTL assertion recovery_bounded of mln_spec fails
      - 1 run, for example ``dcache_evict_reread.large.simultaneous.snoop.s3``
-
-The forced-fail runs of ``review_l1_amo`` and ``review_l1_csr`` show an
-invalidation of a speculatively read line that does not fail its epoch. The
-epoch's load of the line retires as a speculative hit, the line is snooped one
-cycle later and acknowledged, and the epoch still commits.
 
 The late writes break the retire-trace rule that a late record comes with or
 after the record of its divide. In ``defer_3`` under the simultaneous policy
