@@ -133,6 +133,8 @@ module mln_core #(
   logic replay_fault;
   seq_t replay_fault_seq;
   logic squash;
+  logic behind_div_pending;
+  na_tag_t behind_div_tag;
   logic restore_arf;
   logic restore_cpf;
   logic commit_copy;
@@ -390,6 +392,8 @@ module mln_core #(
       .replay_fault_o      (replay_fault),
       .replay_fault_seq_o  (replay_fault_seq),
       .squash_o            (squash),
+      .behind_div_pending_o(behind_div_pending),
+      .behind_div_tag_o    (behind_div_tag),
       .exu_hold_o          (exu_hold),
       .exu_e1_entry_o      (exu_e1_entry),
       .exu_e1_operand_a_o  (exu_e1_operand_a),
@@ -503,6 +507,8 @@ module mln_core #(
       .record_valid_i    (record_valid),
       .record_seq_i      (record_seq),
       .inflight_na_i     (inflight_na),
+      .behind_div_pending_i(behind_div_pending),
+      .behind_div_tag_i  (behind_div_tag),
       .replay_valid_o    (replay_valid),
       .replay_entry_o    (replay_entry),
       .replay_tag_o      (replay_tag),

@@ -74,6 +74,8 @@ module mln_issue (
     output logic                              replay_fault_o,
     output mln_pkg::seq_t                     replay_fault_seq_o,
     output logic                              squash_o,
+    output logic                              behind_div_pending_o,
+    output mln_pkg::na_tag_t                  behind_div_tag_o,
 
     // Execution units
     output logic                      exu_hold_o,
@@ -658,7 +660,6 @@ module mln_issue (
   logic [1:0] take_include;
   logic div_older_pending;
   logic [NumSlots-1:0] w_div;
-  logic [1:0] w_behind_retire;
 
   assign e3_performed = (e3_q[0].valid && e3_q[0].performed) ||
       (e3_q[1].valid && e3_q[1].performed);
@@ -696,7 +697,6 @@ module mln_issue (
       .park_i              (park_i),
       .park_release_o      (park_release_o),
       .div_older_pending_i (div_older_pending),
-      .div_behind_pending_i(div_outstanding && div_behind && div_retired && !div_discarded),
       .spec_ctl_i          (spec_ctl_i),
       .spec_allowed_i      (spec_allowed_i),
       .cpf_free_i          (cpf_free_i),
@@ -719,7 +719,7 @@ module mln_issue (
       .append_entry_o      (append_entry_o),
       .scout_o             (scout_o),
       .ahead_retire_o      (ahead_retire_o),
-      .behind_retire_o     (w_behind_retire),
+      .behind_retire_o     (behind_retire_o),
       .branch_fail_o       (branch_fail_o),
       .replay_fault_o      (replay_fault_o),
       .replay_fault_seq_o  (replay_fault_seq_o),
@@ -752,13 +752,10 @@ module mln_issue (
   assign lsu_flush_o = flush;
   assign decode_flush_o = flush || mispredict;
 
-  // A replayed divide leaves its DQ when its result is written
-  always_comb begin
-    behind_retire_o = w_behind_retire;
-    if (div_completing && div_behind && !div_discarded) begin
-      behind_retire_o[0] = 1'b1;
-    end
-  end
+  // A replayed divide that has left its DQ still owes its result, which
+  // holds the commit of its epoch
+  assign behind_div_pending_o = div_outstanding && div_behind && div_retired && !div_discarded;
+  assign behind_div_tag_o = div_tag;
 
   always_comb begin
     redirect_o = w_redirect;
@@ -1112,8 +1109,6 @@ module mln_issue (
     `MLN_ASSERT(behind_never_na, w_q[slot].valid && w_q[slot].behind |->
                 !w_q[slot].na_a && !w_q[slot].na_b, clk_i, rst_ni)
   end
-  `MLN_ASSERT(divide_leaves_alone, div_completing && div_behind |-> w_behind_retire == '0, clk_i,
-              rst_ni)
   `MLN_ASSERT(div_tag_matches,
               exu_div_rsp_valid_i && exu_div_rsp_ready_o |-> exu_div_tag_i == div_rd, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(take_known, issue_take_o, clk_i, rst_ni)

@@ -39,7 +39,6 @@ module mln_issue_retire (
     input  mln_pkg::lsu_park_t park_i,
     output logic               park_release_o,
     input  logic               div_older_pending_i,
-    input  logic               div_behind_pending_i,
 
     // Speculation control
     input  mln_pkg::spec_ctl_t                 spec_ctl_i,
@@ -320,12 +319,11 @@ module mln_issue_retire (
       poisoned_here = w_i[slot].poisoned || (memory[slot] && exception[slot].valid);
       if (valid[slot] && !stopped && (behind[slot] || !fail_external_i)) begin
         if (behind[slot]) begin
-          // Replay: a load that missed again waits for its fill, and every
-          // replay waits for an older replayed divide to write its result,
-          // which is when that divide leaves its DQ. A fault fails every
-          // epoch, and a mispredicted branch retires and then fails.
+          // Replay: a load that missed again waits for its fill, a fault
+          // fails every epoch, and a mispredicted branch retires and then
+          // fails.
           slot_speculative[slot] = 1'b1;
-          if (parked[slot] || div_behind_pending_i) begin
+          if (parked[slot]) begin
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else if (w_i[slot].poisoned || exception[slot].valid) begin
@@ -341,8 +339,9 @@ module mln_issue_retire (
           end
         end else if (!spec_here) begin
           // Without speculation. An access the LSU refused while the core
-          // was speculative is fetched again now that it is not.
-          if (w_i[slot].poisoned) begin
+          // was speculative (poisoned, or a store that found the store queue
+          // full) is fetched again now that it is not.
+          if (w_i[slot].poisoned || (is_store[slot] && w_i[slot].sq_full)) begin
             act_squash[slot] = 1'b1;
             stopped = 1'b1;
           end else if (parked[slot] && park_i.done) begin
@@ -570,8 +569,7 @@ module mln_issue_retire (
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_count
     assign ahead_retire_o[slot] = act_retire[slot] && !behind[slot] && slot_speculative[slot];
-    assign behind_retire_o[slot] = act_retire[slot] && behind[slot] &&
-        w_i[slot].uop.unit != UnitDiv;
+    assign behind_retire_o[slot] = act_retire[slot] && behind[slot];
   end
 
   // Replayed branch fail

@@ -80,9 +80,9 @@ module mln_issue_scoreboard (
   // A retired divide always completes
   assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
   assign divider_flush_o = dropped && flush_i;
-  // A replayed divide is replayed again after any fail, because the fail
-  // sends its DQ back to its head
-  assign discard = fail_i && retired_q && ((speculative_q && fail_epochs_i[epoch_q]) || behind_q);
+  // A replayed divide has left its DQ at W, so it is replayed again only
+  // when its epoch fails; a rewind of the DQ does not reach it
+  assign discard = fail_i && retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q];
   assign discarded_o = discard_q;
   assign recorded_o = recorded_q;
 

@@ -39,6 +39,8 @@ module mln_spec #(
     input logic                  [ 1:0] record_valid_i,
     input mln_pkg::seq_t         [ 1:0] record_seq_i,
     input logic                         inflight_na_i,
+    input logic                         behind_div_pending_i,
+    input mln_pkg::na_tag_t             behind_div_tag_i,
 
     // Replay
     output logic                 replay_valid_o,
@@ -261,7 +263,7 @@ module mln_spec #(
   logic thread_sync;
 
   assign commit_ready = open_q[oldest_q] && committable_q[oldest_q] && dq_empty[oldest_q] &&
-      !(oldest_q == current_q && inflight_na_i);
+      !(oldest_q == current_q && inflight_na_i) && !behind_div_pending_i;
   // A scout request drops the instruction that asked, so the epoch it
   // belongs to must not commit in that cycle
   assign commit = commit_ready && !fail_o && !take_arf_i && !take_cpf_i && !(|append_valid_i) &&
@@ -656,8 +658,9 @@ module mln_spec #(
   `MLN_ASSERT(fail_young_keeps_oldest, fail_young |-> two_open, clk_i, rst_ni)
   `MLN_ASSERT(no_spec_while_blocked, block_q |-> !take_arf_i, clk_i, rst_ni)
   // A register is NA exactly while its producer waits unreplayed in a DQ: its
-  // tag names a live entry of an open epoch. Scout drops deferrable work with
-  // made-up tags, so the check rests while scouting.
+  // tag names a live entry of an open epoch, or a replayed divide that has
+  // left its DQ and not yet written. Scout drops deferrable work with made-up
+  // tags, so the check rests while scouting.
   function automatic logic entry_live(na_tag_t tag, logic [NumEpochs-1:0] open,
                                       pointer_t heads[NumEpochs], pointer_t tails[NumEpochs]);
     logic [IndexWidth-1:0] offset;
@@ -669,10 +672,12 @@ module mln_spec #(
 
   for (genvar index = 0; index < 32; index++) begin : gen_na_check
     `MLN_ASSERT(wrf_na_has_producer,
-                wrf_na_i[index] && !scout_q |-> entry_live(wrf_tag_i[index], open_q, dq_head, dq_tail),
+                wrf_na_i[index] && !scout_q |-> entry_live(wrf_tag_i[index], open_q, dq_head, dq_tail) ||
+                (behind_div_pending_i && wrf_tag_i[index] == behind_div_tag_i),
                 clk_i, rst_ni)
     `MLN_ASSERT(cpf_na_has_producer,
-                cpf_na_i[index] && !scout_q |-> entry_live(cpf_tag_i[index], open_q, dq_head, dq_tail),
+                cpf_na_i[index] && !scout_q |-> entry_live(cpf_tag_i[index], open_q, dq_head, dq_tail) ||
+                (behind_div_pending_i && cpf_tag_i[index] == behind_div_tag_i),
                 clk_i, rst_ni)
     `MLN_ASSERT(no_na_when_idle, !speculative |-> !wrf_na_i[index] && !cpf_na_i[index], clk_i,
                 rst_ni)

@@ -152,6 +152,8 @@ module mln_pipe_harness (
       .replay_fault_o      (),
       .replay_fault_seq_o  (),
       .squash_o            (),
+      .behind_div_pending_o(),
+      .behind_div_tag_o    (),
       .exu_hold_o          (exu_hold),
       .exu_e1_entry_o      (exu_e1_entry),
       .exu_e1_operand_a_o  (exu_e1_operand_a),
