@@ -340,8 +340,9 @@ never stuck behind it.
 Commit and fail
 ~~~~~~~~~~~~~~~
 
-The oldest epoch commits when its DQ is empty (every replay has retired), it
-is not a scout epoch, nothing defers into it in the same cycle, and, when it
+The oldest epoch commits when its DQ is empty (every replay has retired), no
+replayed divide still owes its result (it leaves the DQ at W like any replay,
+and its register stays NA until the divider writes), it is not a scout epoch, nothing defers into it in the same cycle, and, when it
 is also the current epoch, no ahead instruction between issue and W read an
 NA operand. At the commit the LSU makes the epoch's stores committed, the
 retired-instruction count of the epoch is added to ``minstret``, and if a
