@@ -22,8 +22,8 @@ Running
 ``make formal`` runs every proof and cover task and then ``make formal-sim``.
 It is not part of CI yet. A task passes only when ``sby`` exits with zero and
 its status file starts with ``PASS``. A failed assertion, an error, an
-unreached cover and a run that stops at the 1,500 s time-out all fail the
-target.
+unreached cover and a run that stops at its time-out (1,500 s, and 2,400 s
+for the speculation-control proof) all fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -44,12 +44,19 @@ target.
    * - ``formal-na-cover``
      - ``smtbmc bitwuzla``
      - that the copy cases of the design review are reachable, up to 12 cycles
+   * - ``formal-spec_na-prove``
+     - ``abc pdr``
+     - NA bookkeeping through speculation control, full proof
+   * - ``formal-spec_na-cover``
+     - ``smtbmc bitwuzla``
+     - that commits, thread sync and a younger-epoch fail with a merge are
+       reachable, up to 12 cycles
    * - ``formal-sim``
      - Verilator
-     - both harnesses with random inputs, 200,000 cycles for each of seeds
-       1 to 3
+     - the three harnesses with random inputs, 200,000 cycles for each of
+       seeds 1 to 3
 
-Both proofs are full proofs: PDR finds an inductive invariant, so the
+All proofs are full proofs: PDR finds an inductive invariant, so the
 properties hold in every reachable state and no depth applies. We first tried
 bounded checks with ``smtbmc`` and Yices. They reached only 8 to 10 cycles in
 ten minutes, because the store queue still carries its 48-entry search logic
@@ -171,16 +178,67 @@ deferral behind it (step 1), a CPF take in the cycle a replay merges into an
 NA register (step 4), a fail of the younger epoch in the cycle a merge matches
 a CPF tag (step 4) and a thread sync after a replay (step 5).
 
+NA bookkeeping through speculation control
+------------------------------------------
+
+``mln_formal_spec_na`` puts ``mln_spec``, with a ``cfg_t`` of two
+checkpoints and ``dq_entries`` 4, together with the same ``mln_regstate`` and
+plays issue and W around them. Deferrals take their tags from
+``append_tag_o`` and replays from ``replay_tag_o``, and the register state
+copies on ``restore_arf_o``, ``restore_cpf_o`` and ``commit_copy_o``, so the
+bookkeeping is checked the way the core uses it. The harness obeys
+``spec_allowed_o``, ``ahead_stop_o``, ``cpf_free_o``, ``dq_room_o`` and
+``fail_external_o`` as issue does. It takes the ARF for a deferral in slot 0
+and the CPF just after a deferral in slot 0, which may be a branch. Up to two
+replays retire at W in a cycle, and the last of them may be a mispredicted
+branch. Snoop fails can name either epoch, and the policy is exclusive or
+simultaneous. Scout, interrupts, poisoned entries, squashes and MSHR waits
+are left out.
+
+The reference keeps the youngest writer of each register with its tag, the
+same for the CPF copy, and the set of tags whose producer has been appended
+and has neither merged nor been cleared by a fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Property
+     - Statement
+     - Result
+   * - ``p_na_while_producer_waits``
+     - A WRF register is NA exactly when its youngest writer deferred and
+       that producer has neither merged nor been cleared by a fail.
+     - proved
+   * - ``p_tag``
+     - The tag of an NA register names that producer.
+     - proved
+   * - ``p_tag_fresh``
+     - A deferral gets a tag of one of the four entries whose last producer
+       no longer waits.
+     - proved
+   * - ``p_sync_clean``
+     - In non-speculative mode no register is NA.
+     - proved
+   * - ``p_zero``
+     - x0 is never NA.
+     - proved
+
+The covers reach a thread sync (step 5), a fail of the younger epoch in the
+cycle a replay merges (step 5) and a commit that copies the CPF (step 6).
+
 Random simulation
 -----------------
 
-``mln_formal_sim`` drives both harnesses with random requests and a reset
+``mln_formal_sim`` drives the three harnesses with random requests and a reset
 pulse about every 5,000 cycles. Under Verilator the properties are
 concurrent assertions, some written as implications, for example the release
 check ``fail || flush |=> rtl_count == count_q``. The run fails if an
 assertion fires or if it did not reach at least one drain, one release by a
 younger-epoch fail, one full queue, one thread sync, one take with an older
-write and one younger-epoch fail with a merge.
+write and one younger-epoch fail with a merge in the register-state harness,
+and one thread sync, one commit with a CPF copy and one younger-epoch fail in
+the speculation-control harness. The RTL's own assertions are on in this run.
 
 Results
 -------
@@ -197,27 +255,36 @@ were running, so the times are wall-clock times under load.
      - Time
    * - ``formal-sq-prove``
      - PASS
-     - 124 s
+     - 237 s
    * - ``formal-sq-cover``
      - PASS, 4 of 4 reached
-     - 5 s, covers at steps 2 to 5
+     - 12 s, covers at steps 2 to 5
    * - ``formal-na-prove``
      - PASS
-     - 425 s
+     - 461 s
    * - ``formal-na-cover``
      - PASS, 4 of 4 reached
-     - 17 s, covers at steps 1 to 5
+     - 22 s, covers at steps 1 to 5
+   * - ``formal-spec_na-prove``
+     - PASS
+     - 357 s
+   * - ``formal-spec_na-cover``
+     - PASS, 3 of 3 reached
+     - 44 s, covers at steps 5 and 6
    * - ``formal-sim``
      - PASS
-     - three seeds of 200,000 cycles, about 1.3 s each after the build
+     - three seeds of 200,000 cycles, about 2.5 s each after the build
+
+The whole target took 19 minutes. The proof times vary by a factor of two
+from run to run with the load on the machine.
 
 What the proofs leave out
 -------------------------
 
-* ``mln_spec`` itself is not in the NA proof. Its parameters would allow
-  ``dq_entries`` 4, but the harness plays speculation control so that the
-  proof stays within reach. How ``mln_spec`` drives the copies and tags is
-  checked by its unit test and by the top-level runs.
+* The speculation-control harness leaves out scout, interrupts, poisoned
+  entries, squashes and MSHR waits, and it does not check register values.
+  Values after take, restore and commit are proved with the register-state
+  harness only.
 * ``mln_lsu_sq`` sizes its ports and search logic for 48 entries whatever
   the ``cfg_t`` says. The proof uses 4 entries and checks that the others
   stay invalid. The load search and forwarding are tied off and not proved.
