@@ -275,8 +275,8 @@ were running, so the times are wall-clock times under load.
      - PASS
      - three seeds of 200,000 cycles, about 2.5 s each after the build
 
-The whole target took 19 minutes. The proof times vary by a factor of two
-from run to run with the load on the machine.
+The whole target took about 20 minutes. Earlier runs of the same proofs took
+between half and twice these times, depending on the load on the machine.
 
 What the proofs leave out
 -------------------------
