@@ -202,11 +202,11 @@ Speculation control unit test and proofs
        unit test only requires it to hold the commit of the current epoch
        and does not check that the older epoch commits while a reader of the
        younger one is in flight.
-   * - The NA proof uses a harness in place of speculation control
-     - ``mln_formal_na`` drives the register state and two deferred queues
-       with its own epoch control, so the wiring of ``mln_spec`` to the
-       register state is checked by the unit test and the top-level runs
-       only.
+   * - The NA proof through speculation control leaves cases out
+     - ``mln_formal_spec_na`` has no scout, interrupts, poisoned entries,
+       squashes or MSHR waits, and checks NA bits and tags but not register
+       values. Values after take, restore and commit are proved only with
+       ``mln_formal_na``, which plays speculation control itself.
 
 Multi-core runs
 ---------------
