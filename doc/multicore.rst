@@ -65,7 +65,8 @@ offered only after the acknowledge of the previous one. A snoop of a line is
 held while the same core is receiving a fill of that line, from its first beat
 until the last beat is accepted. The L2 never waits for an acknowledge to
 finish a fill that it has started. An acknowledge removes the core from the
-directory entry, and so does the AW of a write-back.
+directory entry. The AW of a write-back removes only the core's unique copy,
+because the line may still be in its I-cache.
 
 Latency is counted from the AR handshake to the earliest first beat. The model
 keeps 1 MiB of direct-mapped L2 tags shared by all cores. Snoop waits come on

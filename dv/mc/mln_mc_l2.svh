@@ -294,9 +294,10 @@ class mln_mc_l2;
 
     if (sample.req.aw_valid && sample.rsp.aw_ready) begin
       port.aw_waiting.push_back(sample.req.aw);
+      // A write-back gives up only the unique copy. A shared copy in the I-cache stays listed.
       if (sample.req.aw.len != 0 && is_ram(sample.req.aw.addr)) begin
         line_key_t line = sample.req.aw.addr[PaWidth-1:LineOffsetWidth];
-        release_line(core, line);
+        if (owner.exists(line) && owner[line] == core) owner.delete(line);
         port.writebacks[line] = port.writebacks.exists(line) ? port.writebacks[line] + 1 : 1;
       end
     end
