@@ -217,18 +217,6 @@ Multi-core runs
 
    * - Item
      - Reason
-   * - ``mc_lock`` hangs on the lock line (five runs of ``mc-suite``)
-     - A hart takes the lock line with ``lr.w.aq``, finds the lock taken and
-       goes back to waiting with plain loads, without an SC. The snoop that
-       the lock holder's release needs is then held and never acknowledged,
-       because the hold after an LR does not run out while loads keep the LSU
-       busy. The interface specification bounds the hold at 128 cycles. The
-       rule in the protocol models document (section "Rules for the RTL",
-       rule 7) counts only stalled cycles of a constrained LR/SC loop and
-       does not say when the hold ends after an LR that no SC follows.
-   * - ``mc_lock.large.simultaneous.random.s3`` fails ``recovery_bounded``
-     - The assertion of speculation control fires in core 1 during the lock
-       loop under the simultaneous policy.
    * - Limits of the multi-core L2 model
      - It never evicts for capacity, grants every L1D fill a unique copy, has
        no inter-hart interrupts and no reset in traffic (multi-core testbench
