@@ -126,6 +126,8 @@ module mln_formal_spec_na (
       .record_valid_i    (record_valid),
       .record_seq_i      (record_seq),
       .inflight_na_i     (1'b0),
+      .behind_div_pending_i(1'b0),
+      .behind_div_tag_i  ('0),
       .replay_valid_o    (replay_valid),
       .replay_entry_o    (replay_entry),
       .replay_tag_o      (replay_tag),

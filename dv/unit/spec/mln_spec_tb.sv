@@ -43,6 +43,8 @@ module mln_spec_tb;
       .record_valid_i    (vif.record_valid),
       .record_seq_i      (vif.record_seq),
       .inflight_na_i     (vif.inflight_na),
+      .behind_div_pending_i(1'b0),
+      .behind_div_tag_i  ('0),
       .replay_valid_o    (vif.replay_valid),
       .replay_entry_o    (vif.replay_entry),
       .replay_tag_o      (vif.replay_tag),
