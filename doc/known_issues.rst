@@ -58,8 +58,8 @@ ratio has moved.
 Failing top-level runs
 ----------------------
 
-These runs of ``make test`` fail on the RTL as it stands, all under the
-exclusive or simultaneous policy; no run with speculation off fails. Each run
+These runs of ``make test`` fail on the RTL as it stands, both under the
+simultaneous policy; no run with speculation off fails. Each run
 is listed with its reason in ``dv/tb/known_failures.txt``, and the table gives
 the first error of the runs, how many fail with it and one of them.
 
@@ -69,19 +69,8 @@ the first error of the runs, how many fail with it and one of them.
 
    * - First error
      - Runs
-   * - Late write of a divide with no record before it or whose epoch failed
-     - 5 runs, for example ``defer_1.large.simultaneous.snoop.s3``
-   * - RTL assertion div_waits_for_rd of mln_issue fails
-     - 3 runs, for example ``defer_2.large.exclusive.fixed.s1``
    * - RTL assertion retire_after_replay of mln_spec_dq fails
      - 2 runs, for example ``defer_2.large.simultaneous.snoop.s3``
-   * - RTL assertion recovery_bounded of mln_spec fails
-     - 1 run, for example ``dcache_evict_reread.large.simultaneous.snoop.s3``
-
-The late writes break the retire-trace rule that a late record comes with or
-after the record of its divide. In ``defer_3`` under the simultaneous policy
-(seed 3), the late write for sequence number 361 arrives while the last record
-given is number 335.
 
 Weaknesses and open points
 --------------------------
