@@ -562,7 +562,7 @@ increment every cycle.
      - page-table walks
      - count
 
-Every cycle counts in exactly one of events 1 to 4, by the mode at the end of
+Every cycle counts in exactly one of events 1 to 4, by the mode held during
 the cycle. Events 7 to 12 split the fail causes of ``fail_cause_e`` this way:
 mispredict (both kinds), snoop, alias, poison, interrupt, and other (eviction,
 partial overlap, scout). Event 13 counts instructions appended to a deferred
