@@ -267,16 +267,18 @@ were running, so the times are wall-clock times under load.
      - 22 s, covers at steps 1 to 5
    * - ``formal-spec_na-prove``
      - PASS
-     - 357 s
+     - 512 s
    * - ``formal-spec_na-cover``
      - PASS, 3 of 3 reached
-     - 44 s, covers at steps 5 and 6
+     - 41 s, covers at steps 5 and 6
    * - ``formal-sim``
      - PASS
      - three seeds of 200,000 cycles, about 2.5 s each after the build
 
-The whole target took about 20 minutes. Earlier runs of the same proofs took
-between half and twice these times, depending on the load on the machine.
+The whole target took about 20 minutes. The two ``spec_na`` rows and
+``formal-sim`` come from a rerun of those targets after the last change to
+``mln_spec``. Other runs of the same proofs took between half and twice these
+times, depending on the load on the machine.
 
 What the proofs leave out
 -------------------------
