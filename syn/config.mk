@@ -3,15 +3,20 @@
 MLN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 MLN_FILELIST ?= $(MLN_ROOT)/rtl/mln_core.f
 
-export DESIGN_NAME = mln_core
-export DESIGN_NICKNAME = mln_core
+# MLN_UNIT picks one unit (for example biu) for layout. Without it the whole
+# core is the design, which is what make synth reads.
+export DESIGN_NAME = $(if $(MLN_UNIT),mln_$(MLN_UNIT),mln_core)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # Sources
 export VERILOG_FILES = $(addprefix $(MLN_ROOT)/,$(filter %.sv,$(shell cat $(MLN_FILELIST))))
 export VERILOG_INCLUDE_DIRS = $(addprefix $(MLN_ROOT)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(MLN_FILELIST)))))
 export VERILOG_DEFINES = -D SYNTHESIS -D MLN_ASAP7_MACROS
+# A unit takes its default configuration, which is the large build.
+ifeq ($(MLN_UNIT),)
 export VERILOG_TOP_PARAMS = Build $(or $(MLN_BUILD),mln_pkg::BuildLarge)
+endif
 export SDC_FILE = $(MLN_ROOT)/syn/constraints.sdc
 
 # Synthesis
@@ -25,7 +30,9 @@ export ABC_AREA = 1
 # The units keep their own hierarchy so that cells, area and paths can be
 # reported per unit and each unit can later be laid out alone.
 MLN_UNITS = fetch icache decode issue exu regstate_int lsu mmu priv biu
+ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit))
+endif
 
 # An empty map keeps the parallel-prefix adders from synthesis instead of
 # rebuilding them from the platform's full-adder cells.
@@ -49,3 +56,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2

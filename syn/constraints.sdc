@@ -19,9 +19,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # Reset
-# rst_ni is asserted asynchronously and released through the two-flop
-# synchronizer, so the port itself is not timed.
-set_false_path -from [get_ports rst_ni]
+# At the core, rst_ni is asserted asynchronously and released through the
+# two-flop synchronizer, so the port itself is not timed. A unit laid out alone
+# gets the synchronizer's output on rst_ni, so there it keeps the port budget.
+if {[current_design] eq "mln_core"} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # Before placement the synchronized reset is a single unbuffered net to every
 # flop, so its recovery and removal checks would only report that net's slew.

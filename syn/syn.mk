@@ -18,6 +18,8 @@ SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME
 SYN_SECTIONS := "Cells and area per unit" "Macros" "Setup summary per unit" \
   $(foreach unit,$(SYN_UNITS) mln_core,"Worst setup paths: $(unit)") "Worst setup paths from inputs"
 
+include $(SYN_ROOT)/syn/pnr.mk
+
 .PHONY: synth
 
 synth:

@@ -1,0 +1,33 @@
+# make pnr: layout of one unit with the OpenROAD flow
+
+PNR_UNITS := fetch icache decode issue exu regstate_int lsu mmu priv biu
+PNR_DIR ?= $(SYN_ROOT)/build/pnr
+PNR_JOBS ?= $(or $(NUM_CORES),2)
+
+PNR_NAME = mln_$(PNR_UNIT)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_REPORT = $(PNR_DIR)/$(PNR_NAME)_pnr.txt
+
+# The reset pins are timed in layout, where the reset net gets its buffer tree.
+PNR_FLOW = TMPDIR=/tmp MLN_TIME_RESET=1 $(MAKE) --no-print-directory -C $(PNR_DIR) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+  NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT)
+
+PNR_SECTIONS := "Routing" "Timing per corner" "Worst setup path: WC" \
+  "Worst hold path: BC"
+
+.PHONY: pnr
+
+pnr:
+	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \
+	  { echo "pick a unit with PNR_UNIT, one of: $(PNR_UNITS)"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) route
+	MLN_PNR_REPORT=$(PNR_REPORT) $(PNR_FLOW) run RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=5_4_mln_report > /dev/null
+	for section in $(PNR_SECTIONS); do \
+	  grep -qx "== $$section" $(PNR_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
+	done
+	$(PNR_FLOW) elapsed
+	cat $(PNR_REPORT)
+	grep -qx "result: pass" $(PNR_REPORT)
