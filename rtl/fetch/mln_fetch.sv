@@ -187,7 +187,6 @@ module mln_fetch #(
   logic            f2_done;
   halfword_index_t block_last;
   logic            block_fault;
-  logic            branch_in_block;
   logic            restart;
   pc_t             restart_pc;
   logic            next_carry;
@@ -200,15 +199,10 @@ module mln_fetch #(
     block_last = pending_q ? '0 : last;
 
     block_fault = 1'b0;
-    branch_in_block = 1'b0;
     for (int position = 0; position < BlockHalfwords; position++) begin
       if ((32'(position) >= 32'(offset)) && (32'(position) <= 32'(block_last))) begin
         block_fault = block_fault || ic_rsp_i.fault[position];
-        branch_in_block = branch_in_block || (start[position] && (flow[position] == FlowBranch));
       end
-    end
-    if (pending_q) begin
-      branch_in_block = 1'b0;
     end
 
     // Restart F1 from F2 on a fault, a taken prediction or the end of a
@@ -242,12 +236,14 @@ module mln_fetch #(
   logic ras_pop;
   pc_t  ras_push_addr;
   logic mispredict;
+  logic repair;
 
   assign ras_push = f2_done && !pending_q && taken && kind_pushes(taken_kind);
   assign ras_pop = f2_done && !pending_q && taken && kind_pops(taken_kind);
   assign ras_push_addr = {block.pc, BlockOffsetWidth'(0)} +
       pc_t'({taken_position, 1'b0}) + (taken_wide ? pc_t'(4) : pc_t'(2));
   assign mispredict = bp_update_i.valid && bp_update_i.mispredict;
+  assign repair = redirect_i.valid && redirect_i.repair;
 
   mln_ras u_ras (
       .clk_i              (clk_i),
@@ -263,7 +259,9 @@ module mln_fetch #(
       .resolve_pop_i      (kind_pops(bp_update_i.kind)),
       .resolve_push_addr_i(bp_update_i.pc + (bp_update_i.compressed ? pc_t'(2) : pc_t'(4))),
       .mispredict_i       (mispredict),
-      .redirect_i         (redirect_i.valid)
+      .redirect_i         (redirect_i.valid),
+      .repair_i           (repair),
+      .repair_pointer_i   (redirect_i.ras_pointer)
   );
 
   // Fetch PC and F2 registers
@@ -326,17 +324,24 @@ module mln_fetch #(
     end
   end
 
-  // Global history: one bit per block that holds a conditional branch, repaired
-  // from the prediction record of a mispredicted instruction
+  // Global history
+  // A repairing redirect wins over a mispredict in the same cycle, because
+  // fetch restarts at the redirect's PC.
+  logic history_taken;
+
+  assign history_taken = f2_done && !pending_q && taken && (taken_kind == BtbBranch);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
+    end else if (repair) begin
+      history_q <= redirect_i.history;
     end else if (mispredict) begin
-      history_q <= bp_update_i.conditional ?
-          {bp_update_i.pred.history[GhistWidth-2:0], bp_update_i.taken} :
+      history_q <= (bp_update_i.conditional && bp_update_i.taken) ?
+          history_push(bp_update_i.pred.history, bp_update_i.pc[HistoryPcHigh:1]) :
           bp_update_i.pred.history;
-    end else if (f2_done && branch_in_block) begin
-      history_q <= {history_q[GhistWidth-2:0], taken && (taken_kind == BtbBranch)};
+    end else if (history_taken) begin
+      history_q <= history_push(history_q, {f2_pc_q[HistoryPcHigh:BlockOffsetWidth], taken_position});
     end
   end
 

@@ -86,6 +86,18 @@ package mln_fetch_pkg;
 
   typedef btb_entry_t [BtbWays-1:0] btb_row_t;
 
+  // The global history shifts in one bit per taken conditional branch, the
+  // parity of the branch address bits [5:1]. Blocks that fall through leave it
+  // alone, so the block fetched right behind one in F2 sees the same history
+  // that F2 leaves behind, and every instruction's record holds the history in
+  // effect just before it.
+  localparam int unsigned HistoryPcHigh = BlockOffsetWidth + 1;
+
+  function automatic mln_pkg::ghist_t history_push(mln_pkg::ghist_t history,
+                                                   logic [HistoryPcHigh:1] branch_pc);
+    return {history[mln_pkg::GhistWidth-2:0], ^branch_pc};
+  endfunction
+
   // Twelve history bits folded onto the eight block address bits
   function automatic direction_index_t direction_index(direction_index_t block_bits,
                                                        mln_pkg::ghist_t history);

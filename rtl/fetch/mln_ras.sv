@@ -24,10 +24,12 @@ module mln_ras (
     input logic                        resolve_pop_i,
     input mln_pkg::pc_t                resolve_push_addr_i,
 
-    // Restart after a mispredict takes the resolved state, any other
-    // redirect the resolved pointer
-    input logic mispredict_i,
-    input logic redirect_i
+    // Restart after a mispredict takes the resolved state, a repairing
+    // redirect its own pointer, any other redirect the resolved pointer
+    input logic                        mispredict_i,
+    input logic                        redirect_i,
+    input logic                        repair_i,
+    input mln_fetch_pkg::ras_pointer_t repair_pointer_i
 );
 
   import mln_pkg::*;
@@ -54,11 +56,15 @@ module mln_ras (
       pointer_q          <= '0;
       resolved_pointer_q <= '0;
     end else begin
-      if (resolve_i) begin
+      if (repair_i) begin
+        resolved_pointer_q <= repair_pointer_i;
+      end else if (resolve_i) begin
         resolved_pointer_q <= resolved_pointer;
       end
 
-      if (mispredict_i) begin
+      if (repair_i) begin
+        pointer_q <= repair_pointer_i;
+      end else if (mispredict_i) begin
         pointer_q <= resolved_pointer;
       end else if (redirect_i) begin
         pointer_q <= resolve_i ? resolved_pointer : resolved_pointer_q;
@@ -74,7 +80,7 @@ module mln_ras (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
-    end else if (mispredict_i && resolve_push_i) begin
+    end else if (mispredict_i && resolve_push_i && !repair_i) begin
       entry_q[resolved_pointer] <= code_addr_pack(resolve_push_addr_i[XLen-1:1]);
     end else if (!redirect_i && !mispredict_i && push_i) begin
       entry_q[pointer_q+1'b1] <= code_addr_pack(push_addr_i[XLen-1:1]);
@@ -93,5 +99,6 @@ module mln_ras (
   `MLN_ASSERT(push_or_pop, !(push_i && pop_i), clk_i, rst_ni)
   `MLN_ASSERT(resolve_push_or_pop, !(resolve_push_i && resolve_pop_i), clk_i, rst_ni)
   `MLN_ASSERT(mispredict_resolves, mispredict_i |-> resolve_i, clk_i, rst_ni)
+  `MLN_ASSERT(repair_redirects, repair_i |-> redirect_i, clk_i, rst_ni)
 
 endmodule

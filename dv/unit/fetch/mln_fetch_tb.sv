@@ -164,6 +164,9 @@ module mln_fetch_tb;
   int unsigned count_walks;
   int unsigned count_io_fault;
   int unsigned count_overlap;
+  int unsigned count_state_checks;
+  int unsigned count_repairs;
+  int unsigned count_repairs_changed;
 
   // ---------------------------------------------------------------------------
   // Memory, page table and PMP model
@@ -627,6 +630,7 @@ module mln_fetch_tb;
     longint unsigned next_pc;
     bit              mispredict;
     bit              wrong_path;
+    bit              checkpoint;
     bp_pred_t        pred;
     longint unsigned ready_cycle;
   } inflight_t;
@@ -650,6 +654,26 @@ module mln_fetch_tb;
   bit              returns_trained     [longint unsigned];
   int unsigned     count_return_checks;
 
+  // Global history and return-stack pointer in effect before the next
+  // correct-path instruction. The history shifts in the parity of the address
+  // bits [5:1] of every taken conditional branch, the pointer follows calls
+  // and returns. A redirect without a prediction record leaves fetch with
+  // whatever it had, so the model takes its values from the next instruction.
+  typedef logic [RasPointerWidth-1:0] ras_pointer_t;
+
+  bit              model_synced;
+  ghist_t          model_history;
+  ras_pointer_t    model_pointer;
+
+  // One correct-path instruction at a time is marked as a checkpoint. When it
+  // is the oldest in flight, the back end restarts at it with a repairing
+  // redirect instead of resolving it, as a failed speculation would.
+  bit              checkpoint_pending;
+  bit              checkpoint_synced;
+  ghist_t          checkpoint_history;
+  ras_pointer_t    checkpoint_pointer;
+  longint unsigned checkpoint_call_stack[$];
+
   task automatic redirect_to(longint unsigned pc, redirect_cause_e cause);
     if ($test$plusargs("trace")) $display("%0d redirect %h cause %0d", cycle, pc, cause);
     redirect.valid = 1'b1;
@@ -661,6 +685,26 @@ module mln_fetch_tb;
     stream_pc = pc;
     stream_fault = 0;
     arch_pc = pc;
+    checkpoint_pending = 0;
+    if (cause != RedirectMispredict) model_synced = 0;
+  endtask
+
+  // Restart at a checkpointed instruction with the values its record holds
+  task automatic repair_to(inflight_t record);
+    if ($test$plusargs("trace")) $display("%0d repair %h", cycle, record.pc);
+    if (u_fetch.history_q != record.pred.history ||
+        u_fetch.u_ras.pointer_q != record.pred.ras_pointer) begin
+      count_repairs_changed++;
+    end
+    redirect_to(record.pc, RedirectFail);
+    redirect.repair = 1'b1;
+    redirect.history = record.pred.history;
+    redirect.ras_pointer = record.pred.ras_pointer;
+    call_stack = checkpoint_call_stack;
+    model_synced = checkpoint_synced;
+    model_history = checkpoint_history;
+    model_pointer = checkpoint_pointer;
+    count_repairs++;
   endtask
 
   // Check one instruction handed to decode and put it in flight
@@ -683,6 +727,7 @@ module mln_fetch_tb;
         next_pc: 0,
         mispredict: 0,
         wrong_path: 0,
+        checkpoint: 0,
         pred: insn.pred,
         ready_cycle: 0
     };
@@ -733,6 +778,36 @@ module mln_fetch_tb;
            ));
     end
 
+    // History and pointer in effect, then a possible checkpoint
+    if (!wrong_path) begin
+      if (!model_synced) begin
+        model_history = insn.pred.history;
+        model_pointer = insn.pred.ras_pointer;
+        model_synced  = 1;
+      end else if (insn.pred.history != model_history ||
+                   insn.pred.ras_pointer != model_pointer) begin
+        fail($sformatf(
+             "PC %h: history %h pointer %0d, expected %h %0d",
+             insn.pc,
+             insn.pred.history,
+             insn.pred.ras_pointer,
+             model_history,
+             model_pointer
+             ));
+      end else begin
+        count_state_checks++;
+      end
+
+      if (!directed && !checkpoint_pending && !expected.fault && $urandom_range(0, 199) == 0) begin
+        record.checkpoint = 1;
+        checkpoint_pending = 1;
+        checkpoint_synced = model_synced;
+        checkpoint_history = model_history;
+        checkpoint_pointer = model_pointer;
+        checkpoint_call_stack = call_stack;
+      end
+    end
+
     length = insn.compressed ? 2 : 4;
     predicted_next = insn.pred.taken ? insn.pred.target : insn.pc + length;
 
@@ -780,6 +855,32 @@ module mln_fetch_tb;
         end
       end
       record.next_pc = record.taken ? record.target : insn.pc + length;
+
+      if (record.control) begin
+        bit f2_push;
+        bit f2_pop;
+        f2_push = insn.pred.taken && (insn.pred.kind inside {BtbCall, BtbIndirectCall});
+        f2_pop  = insn.pred.taken && (insn.pred.kind == BtbReturn);
+        // A branch to the next instruction is not repaired either, so the
+        // predicted direction stays in the history
+        if ((predicted_next == record.next_pc) ? (insn.pred.taken && insn.pred.kind == BtbBranch) :
+            (record.conditional && record.taken)) begin
+          model_history = {model_history[GhistWidth-2:0], ^insn.pc[5:1]};
+        end
+        if (record.kind inside {BtbCall, BtbIndirectCall}) begin
+          model_pointer++;
+        end else if (record.kind == BtbReturn) begin
+          model_pointer--;
+        end
+
+        // A BTB entry of the wrong kind with the right target is not
+        // repaired, so fetch pushed or popped differently
+        if (predicted_next == record.next_pc &&
+            (f2_push != (record.kind inside {BtbCall, BtbIndirectCall}) ||
+             f2_pop != (record.kind == BtbReturn))) begin
+          model_synced = 0;
+        end
+      end
     end
 
     if (wrong_path) begin
@@ -816,6 +917,10 @@ module mln_fetch_tb;
     record = inflight.pop_front();
     if (record.wrong_path) begin
       fail($sformatf("wrong-path instruction at %h reached resolution", record.pc));
+      return;
+    end
+    if (record.checkpoint) begin
+      repair_to(record);
       return;
     end
 
@@ -1125,6 +1230,8 @@ module mln_fetch_tb;
     fills.delete();
     inflight.delete();
     call_stack.delete();
+    model_synced = 0;
+    checkpoint_pending = 0;
     walk_busy = 0;
     snoops_pending = 0;
     quiet_state = QuietNone;
@@ -1413,6 +1520,8 @@ module mln_fetch_tb;
     walk_busy = 0;
     quiet_state = QuietNone;
     directed = 0;
+    model_synced = 0;
+    checkpoint_pending = 0;
 
     arch_pc = MemBase;
     wrong_path = 0;
@@ -1451,6 +1560,8 @@ module mln_fetch_tb;
              count_alias, count_ad_retry, count_snoops, count_flush_all, count_modify, count_traps);
     $display("fills %0d, prefetches %0d, walks %0d, merged c.j %0d", count_fills, count_prefetch,
              count_walks, count_overlap);
+    $display("history and pointer checks %0d, repairs %0d (%0d changed fetch state)",
+             count_state_checks, count_repairs, count_repairs_changed);
 
     if (count_correct < 10000) fail("too few instructions on the correct path");
     if (count_taken_hits == 0) fail("no correctly predicted taken jump");
@@ -1465,6 +1576,8 @@ module mln_fetch_tb;
     if (count_snoops == 0) fail("no snoop");
     if (count_flush_all == 0) fail("no cache flush");
     if (count_prefetch == 0) fail("no prefetch");
+    if (count_state_checks < 10000) fail("too few history and pointer checks");
+    if (count_repairs_changed == 0) fail("no repairing redirect that changed the fetch state");
     if (count_mispredict * 5 > count_branches * 2) fail("predictor mispredicts more than 40%");
 
     if (errors == 0) begin
