@@ -86,16 +86,17 @@ package mln_fetch_pkg;
 
   typedef btb_entry_t [BtbWays-1:0] btb_row_t;
 
-  // The global history shifts in one bit per taken conditional branch, the
-  // parity of the branch address bits [5:1]. Blocks that fall through leave it
-  // alone, so the block fetched right behind one in F2 sees the same history
-  // that F2 leaves behind, and every instruction's record holds the history in
-  // effect just before it.
+  // The global history is a path history. Every taken jump or branch shifts
+  // in one bit, the parity of its address bits [5:1] and its target bits
+  // [5:1]. A block that falls through leaves the history alone, so the block
+  // looked up behind it in the same cycle sees the history that F2 leaves, and
+  // every instruction's record holds the history in effect just before it.
   localparam int unsigned HistoryPcHigh = BlockOffsetWidth + 1;
 
   function automatic mln_pkg::ghist_t history_push(mln_pkg::ghist_t history,
-                                                   logic [HistoryPcHigh:1] branch_pc);
-    return {history[mln_pkg::GhistWidth-2:0], ^branch_pc};
+                                                   logic [HistoryPcHigh:1] branch_pc,
+                                                   logic [HistoryPcHigh:1] target);
+    return {history[mln_pkg::GhistWidth-2:0], ^{branch_pc, target}};
   endfunction
 
   // Twelve history bits folded onto the eight block address bits

@@ -655,9 +655,9 @@ module mln_fetch_tb;
   int unsigned     count_return_checks;
 
   // Global history and return-stack pointer in effect before the next
-  // correct-path instruction. The history shifts in the parity of the address
-  // bits [5:1] of every taken conditional branch, the pointer follows calls
-  // and returns. A redirect without a prediction record leaves fetch with
+  // correct-path instruction. Every taken jump or branch shifts the parity of
+  // its address bits [5:1] and target bits [5:1] into the history, and the
+  // pointer follows calls and returns. A redirect without a prediction record leaves fetch with
   // whatever it had, so the model takes its values from the next instruction.
   typedef logic [RasPointerWidth-1:0] ras_pointer_t;
 
@@ -863,9 +863,8 @@ module mln_fetch_tb;
         f2_pop  = insn.pred.taken && (insn.pred.kind == BtbReturn);
         // A branch to the next instruction is not repaired either, so the
         // predicted direction stays in the history
-        if ((predicted_next == record.next_pc) ? (insn.pred.taken && insn.pred.kind == BtbBranch) :
-            (record.conditional && record.taken)) begin
-          model_history = {model_history[GhistWidth-2:0], ^insn.pc[5:1]};
+        if ((predicted_next == record.next_pc) ? insn.pred.taken : record.taken) begin
+          model_history = {model_history[GhistWidth-2:0], ^{insn.pc[5:1], record.next_pc[5:1]}};
         end
         if (record.kind inside {BtbCall, BtbIndirectCall}) begin
           model_pointer++;
