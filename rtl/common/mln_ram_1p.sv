@@ -4,9 +4,9 @@
 
 // A read returns data in the next cycle, and the output holds until the next
 // request. Write data is taken whole, because the macros have no write mask.
-// With MLN_ASAP7_MACROS defined, an array over MaxFlopBits is tiled from the
-// ASAP7 fakeram macro whose tiles take the least area including the placement
-// halo. The model stays in flops otherwise.
+// With MLN_ASAP7_MACROS defined, an array of MinMacroBits or more is tiled
+// from the ASAP7 fakeram macro whose tiles take the least area including the
+// placement halo. The model stays in flops otherwise.
 module mln_ram_1p #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
@@ -22,8 +22,8 @@ module mln_ram_1p #(
 );
 
 `ifdef MLN_ASAP7_MACROS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacros = (Depth * Width) > MaxFlopBits;
+  localparam int unsigned MinMacroBits = 4096;
+  localparam bit UseMacros = (Depth * Width) >= MinMacroBits;
 
   // Macro sizes and footprints in um^2 with the 2 um halo on every side
   localparam int unsigned NumShapes = 15;

@@ -2,10 +2,11 @@
 
 `include "mln_assert.svh"
 
-// A read returns data in the next cycle. A read and a write of the same
-// address in one cycle return the old data. With MLN_ASAP7_MACROS defined, an
-// array over MaxFlopBits is tiled from the ASAP7 fakeregfile macro whose tiles
-// take the least area including the placement halo.
+// A read returns data in the next cycle, and the output holds until the next
+// read. A read and a write of the same address in one cycle return the old
+// data. With MLN_ASAP7_MACROS defined, an array of MinMacroBits or more is
+// tiled from the ASAP7 fakeregfile macro whose tiles take the least area
+// including the placement halo.
 module mln_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
@@ -22,8 +23,8 @@ module mln_ram_1r1w #(
 );
 
 `ifdef MLN_ASAP7_MACROS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacros = (Depth * Width) > MaxFlopBits;
+  localparam int unsigned MinMacroBits = 4096;
+  localparam bit UseMacros = (Depth * Width) >= MinMacroBits;
 
   // Macro sizes and footprints in um^2 with the 2 um halo on every side
   localparam int unsigned NumShapes = 3;

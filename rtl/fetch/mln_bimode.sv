@@ -3,10 +3,12 @@
 `include "mln_assert.svh"
 
 // The choice table, indexed by the block address, picks one of two direction
-// tables indexed by address and global history. Every row holds the counters
-// of the four 4-byte granules of a fetch block. Training reads the rows in
-// one cycle and writes the stepped counters in the next through the write
-// ports, so the lookup port is only taken for the read.
+// tables indexed by address and global history. Every table row holds the
+// counters of the four 4-byte granules of a fetch block. The choice table sits
+// in one 64 x 64 RAM, eight rows to a RAM row, and the two direction tables
+// share another, with four rows of each side by side. Training reads the RAM
+// rows in one cycle and writes them back with one counter stepped in the next,
+// so the lookup port is only taken for the read.
 module mln_bimode (
     input logic clk_i,
     input logic rst_ni,
@@ -45,32 +47,38 @@ module mln_bimode (
       lookup_pc_i[DirectionIndexHigh:BlockOffsetWidth], lookup_history_i
   );
 
-  // Write port
-  logic             choice_write;
-  choice_index_t    choice_write_index;
-  counter_row_t     choice_wdata;
-  logic             taken_bank_write;
-  logic             not_taken_bank_write;
-  direction_index_t direction_write_index;
-  counter_row_t     direction_wdata;
-  counter_row_t     taken_bank_clear_row;
-  counter_row_t     not_taken_bank_clear_row;
+  // Slots of the rows read, for the result and the write-back
+  choice_slot_t    choice_slot_q;
+  direction_slot_t direction_slot_q;
 
-  counter_row_t     choice_rdata;
-  counter_row_t     taken_bank_rdata;
-  counter_row_t     not_taken_bank_rdata;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_slot_q    <= '0;
+      direction_slot_q <= '0;
+    end else if (read) begin
+      choice_slot_q    <= read_choice_index[ChoiceSlotWidth-1:0];
+      direction_slot_q <= read_direction_index[DirectionSlotWidth-1:0];
+    end
+  end
 
-  assign taken_bank_clear_row = {CountersPerRow{CounterWeakTaken}};
-  assign not_taken_bank_clear_row = {CountersPerRow{CounterWeakNotTaken}};
+  // RAMs
+  logic               choice_write;
+  bimode_ram_index_t  choice_write_index;
+  choice_ram_row_t    choice_wdata;
+  choice_ram_row_t    choice_rdata;
+  logic               direction_write;
+  bimode_ram_index_t  direction_write_index;
+  direction_ram_row_t direction_wdata;
+  direction_ram_row_t direction_rdata;
 
   mln_ram_1r1w #(
-      .Depth(ChoiceRows),
-      .Width($bits(counter_row_t))
+      .Depth(BimodeRamRows),
+      .Width(BimodeRamRowWidth)
   ) u_choice (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .read_i      (read),
-      .read_addr_i (read_choice_index),
+      .read_addr_i (read_choice_index[ChoiceIndexWidth-1:ChoiceSlotWidth]),
       .rdata_o     (choice_rdata),
       .write_i     (choice_write),
       .write_addr_i(choice_write_index),
@@ -78,40 +86,33 @@ module mln_bimode (
   );
 
   mln_ram_1r1w #(
-      .Depth(DirectionRows),
-      .Width($bits(counter_row_t))
-  ) u_taken_bank (
+      .Depth(BimodeRamRows),
+      .Width(BimodeRamRowWidth)
+  ) u_direction (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .read_i      (read),
-      .read_addr_i (read_direction_index),
-      .rdata_o     (taken_bank_rdata),
-      .write_i     (taken_bank_write),
+      .read_addr_i (read_direction_index[DirectionIndexWidth-1:DirectionSlotWidth]),
+      .rdata_o     (direction_rdata),
+      .write_i     (direction_write),
       .write_addr_i(direction_write_index),
-      .wdata_i     (clear_i ? taken_bank_clear_row : direction_wdata)
+      .wdata_i     (direction_wdata)
   );
 
-  mln_ram_1r1w #(
-      .Depth(DirectionRows),
-      .Width($bits(counter_row_t))
-  ) u_not_taken_bank (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (read),
-      .read_addr_i (read_direction_index),
-      .rdata_o     (not_taken_bank_rdata),
-      .write_i     (not_taken_bank_write),
-      .write_addr_i(direction_write_index),
-      .wdata_i     (clear_i ? not_taken_bank_clear_row : direction_wdata)
-  );
+  // Rows read
+  counter_row_t    choice_row;
+  direction_pair_t direction_pair;
+
+  assign choice_row = choice_rdata[choice_slot_q];
+  assign direction_pair = direction_rdata[direction_slot_q];
 
   // Lookup result
   always_comb begin
     for (int granule = 0; granule < CountersPerRow; granule++) begin
       counter_t direction;
-      direction = choice_rdata[granule][1] ? taken_bank_rdata[granule] :
-          not_taken_bank_rdata[granule];
-      choice_taken_o[granule] = choice_rdata[granule][1];
+      direction = choice_row[granule][1] ? direction_pair.taken_bank[granule] :
+          direction_pair.not_taken_bank[granule];
+      choice_taken_o[granule] = choice_row[granule][1];
       direction_taken_o[granule] = direction[1];
       weak_o[granule] = direction[1] ^ direction[0];
     end
@@ -133,43 +134,62 @@ module mln_bimode (
     end
   end
 
-  granule_index_t granule;
-  counter_row_t   direction_row;
-  counter_t       choice_counter;
-  counter_t       direction_counter;
-  logic           keep_choice;
+  granule_index_t   granule;
+  direction_index_t record_direction_index;
+  counter_row_t     direction_row;
+  counter_t         choice_counter;
+  counter_t         direction_counter;
+  logic             keep_choice;
+  counter_row_t     choice_row_next;
+  counter_row_t     direction_row_next;
+  direction_pair_t  direction_pair_next;
 
   always_comb begin
     granule = record_q.pc[BlockOffsetWidth-1:GranuleLow];
-    direction_row = record_q.choice_taken ? taken_bank_rdata : not_taken_bank_rdata;
-    choice_counter = choice_rdata[granule];
+    record_direction_index =
+        direction_index(record_q.pc[DirectionIndexHigh:BlockOffsetWidth], record_q.history);
+    direction_row = record_q.choice_taken ? direction_pair.taken_bank :
+        direction_pair.not_taken_bank;
+    choice_counter = choice_row[granule];
     direction_counter = direction_row[granule];
 
     // The choice stays when it was wrong but its direction table was right
     keep_choice = (record_q.choice_taken != record_q.taken) &&
         (direction_counter[1] == record_q.taken);
 
-    choice_wdata = choice_rdata;
+    choice_row_next = choice_row;
     if (!keep_choice) begin
-      choice_wdata[granule] = counter_step(choice_counter, record_q.taken);
+      choice_row_next[granule] = counter_step(choice_counter, record_q.taken);
     end
-    direction_wdata = direction_row;
-    direction_wdata[granule] = counter_step(direction_counter, record_q.taken);
+    direction_row_next = direction_row;
+    direction_row_next[granule] = counter_step(direction_counter, record_q.taken);
+    direction_pair_next = direction_pair;
+    if (record_q.choice_taken) begin
+      direction_pair_next.taken_bank = direction_row_next;
+    end else begin
+      direction_pair_next.not_taken_bank = direction_row_next;
+    end
 
-    choice_write_index = record_q.pc[ChoiceIndexHigh:BlockOffsetWidth];
-    direction_write_index =
-        direction_index(record_q.pc[DirectionIndexHigh:BlockOffsetWidth], record_q.history);
+    // The other rows of the RAM rows go back as they were read
+    choice_wdata = choice_rdata;
+    choice_wdata[choice_slot_q] = choice_row_next;
+    direction_wdata = direction_rdata;
+    direction_wdata[direction_slot_q] = direction_pair_next;
+
+    choice_write_index = record_q.pc[ChoiceIndexHigh:BlockOffsetWidth+ChoiceSlotWidth];
+    direction_write_index = record_direction_index[DirectionIndexWidth-1:DirectionSlotWidth];
     choice_write = train_q;
-    taken_bank_write = train_q && record_q.choice_taken;
-    not_taken_bank_write = train_q && !record_q.choice_taken;
+    direction_write = train_q;
 
     if (clear_i) begin
-      choice_write_index = clear_index_i;
-      direction_write_index = clear_index_i[DirectionIndexWidth-1:0];
-      choice_wdata = {CountersPerRow{CounterWeakNotTaken}};
+      choice_write_index = clear_index_i[BimodeRamIndexWidth-1:0];
+      direction_write_index = clear_index_i[BimodeRamIndexWidth-1:0];
+      choice_wdata = {(BimodeRamRowWidth / 2) {CounterWeakNotTaken}};
+      direction_wdata = {(1 << DirectionSlotWidth) {
+                          {CountersPerRow{CounterWeakTaken}}, {CountersPerRow{CounterWeakNotTaken}}
+                        }};
       choice_write = 1'b1;
-      taken_bank_write = 1'b1;
-      not_taken_bank_write = 1'b1;
+      direction_write = 1'b1;
     end
   end
 
@@ -182,11 +202,16 @@ module mln_bimode (
     record_q.kind,
     record_q.conditional,
     record_q.allocate,
-    record_q.target
+    record_q.target,
+    clear_index_i[ChoiceIndexWidth-1:BimodeRamIndexWidth]
   };
 
   // Invariants
   `MLN_ASSERT(read_single_user, !(lookup_i && train_i), clk_i, rst_ni)
   `MLN_ASSERT(no_clear_while_training, clear_i |-> !train_q && !train_i, clk_i, rst_ni)
+  `MLN_ASSERT(
+      write_back_slots,
+      train_q |-> (choice_slot_q == record_q.pc[BlockOffsetWidth+ChoiceSlotWidth-1:BlockOffsetWidth]) && (direction_slot_q == record_direction_index[DirectionSlotWidth-1:0]),
+      clk_i, rst_ni)
 
 endmodule

@@ -126,24 +126,36 @@ module mln_branch_predictor (
     end
   end
 
-  // A read of the rows that the previous training writes would see old data
-  btb_index_t       head_btb_index;
-  btb_index_t       compare_btb_index;
-  direction_index_t head_direction_index;
-  direction_index_t compare_direction_index;
+  // A read of the rows that the previous training writes would see old data.
+  // The choice row index is the BTB set index, and the counters go back as
+  // whole RAM rows, so rows that share a RAM row collide too.
+  direction_index_t  head_direction_index;
+  direction_index_t  compare_direction_index;
+  bimode_ram_index_t head_choice_ram_row;
+  bimode_ram_index_t compare_choice_ram_row;
+  bimode_ram_index_t head_direction_ram_row;
+  bimode_ram_index_t compare_direction_ram_row;
 
-  assign head_btb_index = head_record.pc[BtbTagLow-1:BlockOffsetWidth];
-  assign compare_btb_index = compare_record_q.pc[BtbTagLow-1:BlockOffsetWidth];
   assign head_direction_index = direction_index(
       head_record.pc[DirectionIndexHigh:BlockOffsetWidth], head_record.history
   );
   assign compare_direction_index = direction_index(
       compare_record_q.pc[DirectionIndexHigh:BlockOffsetWidth], compare_record_q.history
   );
+  assign head_choice_ram_row = head_record.pc[BtbTagLow-1:BlockOffsetWidth+ChoiceSlotWidth];
+  assign compare_choice_ram_row = compare_record_q.pc[BtbTagLow-1:BlockOffsetWidth+ChoiceSlotWidth];
+  assign head_direction_ram_row = head_direction_index[DirectionIndexWidth-1:DirectionSlotWidth];
+  assign compare_direction_ram_row =
+      compare_direction_index[DirectionIndexWidth-1:DirectionSlotWidth];
 
-  // The choice row index is the BTB set index
-  assign hazard = train_compare_q && ((head_btb_index == compare_btb_index) ||
-                                      (head_direction_index == compare_direction_index));
+  assign hazard = train_compare_q && ((head_choice_ram_row == compare_choice_ram_row) ||
+                                      (head_direction_ram_row == compare_direction_ram_row));
+
+  logic unused_direction_slots;
+
+  assign unused_direction_slots = ^{
+    head_direction_index[DirectionSlotWidth-1:0], compare_direction_index[DirectionSlotWidth-1:0]
+  };
 
   assign train = !clearing_q && (count_q != '0) && !btb_write_pending && !hazard &&
       ((count_q >= queue_count_t'(ForceLevel)) || !lookup_want_i);

@@ -337,13 +337,19 @@ module mln_fetch #(
     end else if (repair) begin
       history_q <= redirect_i.history;
     end else if (mispredict) begin
-      history_q <= bp_update_i.taken ?
-          history_push(bp_update_i.pred.history, bp_update_i.pc[HistoryPcHigh:1],
-                       bp_update_i.target[HistoryPcHigh:1]) :
-          bp_update_i.pred.history;
+      history_q <= bp_update_i.taken ? history_push(
+          bp_update_i.pred.history,
+          bp_update_i.pc[HistoryPcHigh:1],
+          bp_update_i.target[HistoryPcHigh:1]
+      ) : bp_update_i.pred.history;
     end else if (history_taken) begin
-      history_q <= history_push(history_q, {f2_pc_q[HistoryPcHigh:BlockOffsetWidth], taken_position},
-                                taken_target[HistoryPcHigh:1]);
+      history_q <= history_push(
+          history_q,
+          {
+            f2_pc_q[HistoryPcHigh:BlockOffsetWidth], taken_position
+          },
+          taken_target[HistoryPcHigh:1]
+      );
     end
   end
 

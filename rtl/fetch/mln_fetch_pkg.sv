@@ -64,13 +64,32 @@ package mln_fetch_pkg;
   localparam int unsigned DirectionIndexHigh = BlockOffsetWidth + DirectionIndexWidth - 1;
   localparam int unsigned GranuleLow = BlockOffsetWidth - GranuleIndexWidth;
 
+  // The tables are stored as 64 RAM rows of 64 bits. A choice RAM row holds
+  // eight choice rows, a direction RAM row four rows of each direction table.
+  localparam int unsigned BimodeRamRows = 64;
+  localparam int unsigned BimodeRamRowWidth = 64;
+  localparam int unsigned BimodeRamIndexWidth = $clog2(BimodeRamRows);
+  localparam int unsigned ChoiceSlotWidth = ChoiceIndexWidth - BimodeRamIndexWidth;
+  localparam int unsigned DirectionSlotWidth = DirectionIndexWidth - BimodeRamIndexWidth;
+
   typedef logic [BtbIndexWidth-1:0] btb_index_t;
   typedef logic [BtbTagWidth-1:0] btb_tag_t;
   typedef logic [ChoiceIndexWidth-1:0] choice_index_t;
   typedef logic [DirectionIndexWidth-1:0] direction_index_t;
   typedef logic [GranuleIndexWidth-1:0] granule_index_t;
+  typedef logic [BimodeRamIndexWidth-1:0] bimode_ram_index_t;
+  typedef logic [ChoiceSlotWidth-1:0] choice_slot_t;
+  typedef logic [DirectionSlotWidth-1:0] direction_slot_t;
   typedef logic [1:0] counter_t;
   typedef counter_t [CountersPerRow-1:0] counter_row_t;
+  typedef counter_row_t [(1 << ChoiceSlotWidth)-1:0] choice_ram_row_t;
+
+  typedef struct packed {
+    counter_row_t taken_bank;
+    counter_row_t not_taken_bank;
+  } direction_pair_t;
+
+  typedef direction_pair_t [(1 << DirectionSlotWidth)-1:0] direction_ram_row_t;
   typedef logic [mln_pkg::RasPointerWidth-1:0] ras_pointer_t;
 
   localparam counter_t CounterWeakNotTaken = 2'b01;
@@ -93,10 +112,9 @@ package mln_fetch_pkg;
   // every instruction's record holds the history in effect just before it.
   localparam int unsigned HistoryPcHigh = BlockOffsetWidth + 1;
 
-  function automatic mln_pkg::ghist_t history_push(mln_pkg::ghist_t history,
-                                                   logic [HistoryPcHigh:1] branch_pc,
-                                                   logic [HistoryPcHigh:1] target);
-    return {history[mln_pkg::GhistWidth-2:0], ^{branch_pc, target}};
+  function automatic mln_pkg::ghist_t history_push(
+      mln_pkg::ghist_t history, logic [HistoryPcHigh:1] branch_pc, logic [HistoryPcHigh:1] target);
+    return (history << 1) | mln_pkg::GhistWidth'(^{branch_pc, target});
   endfunction
 
   // Twelve history bits folded onto the eight block address bits
