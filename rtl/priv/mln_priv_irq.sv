@@ -40,6 +40,28 @@ module mln_priv_irq (
   logic seip_q, seip_d;
   logic [MlnerrWidth-1:0] mlnerr_q, mlnerr_d;
 
+  // Interrupt lines
+  // The lines are registered where they enter the core, so that they start
+  // no combinational path into the trap logic and the pipeline behind it.
+  logic mtimer_q;
+  logic msoft_q;
+  logic mext_q;
+  logic sext_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mtimer_q <= 1'b0;
+      msoft_q  <= 1'b0;
+      mext_q   <= 1'b0;
+      sext_q   <= 1'b0;
+    end else begin
+      mtimer_q <= irq_mtimer_i;
+      msoft_q  <= irq_msoft_i;
+      mext_q   <= irq_mext_i;
+      sext_q   <= irq_sext_i;
+    end
+  end
+
   // Pending bits as software reads them
   irq_vector_t mip_value;
   irq_vector_t mip_software_view;
@@ -47,11 +69,11 @@ module mln_priv_irq (
   always_comb begin
     mip_value              = '0;
     mip_value[IrqSSoft]    = ssip_q;
-    mip_value[IrqMSoft]    = irq_msoft_i;
+    mip_value[IrqMSoft]    = msoft_q;
     mip_value[IrqSTimer]   = stip_q;
-    mip_value[IrqMTimer]   = irq_mtimer_i;
-    mip_value[IrqSExt]     = seip_q | irq_sext_i;
-    mip_value[IrqMExt]     = irq_mext_i;
+    mip_value[IrqMTimer]   = mtimer_q;
+    mip_value[IrqSExt]     = seip_q | sext_q;
+    mip_value[IrqMExt]     = mext_q;
     mip_value[IrqBusError] = |mlnerr_q;
   end
 

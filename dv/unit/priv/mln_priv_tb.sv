@@ -611,15 +611,19 @@ module mln_priv_tb;
     check("pending MEI", irq_pending, 1'b1);
     check("cause MEI", irq_cause, IrqMExt);
     irq_mext = 1'b0;
+    @(negedge clk);
     #1;
     check("cause MSI", irq_cause, IrqMSoft);
     irq_msoft = 1'b0;
+    @(negedge clk);
     #1;
     check("cause MTI", irq_cause, IrqMTimer);
     irq_mtimer = 1'b0;
+    @(negedge clk);
     #1;
     check("cause SEI", irq_cause, IrqSExt);
     irq_sext = 1'b0;
+    @(negedge clk);
     #1;
     check("cause SSI", irq_cause, IrqSSoft);
     expect_csr("mip", Mip, 64'h0000_0000_0001_0022);
@@ -675,10 +679,12 @@ module mln_priv_tb;
 
     // SEIP: the external line shows in mip, but csrrs and csrrc keep it out
     irq_sext = 1'b1;
+    @(negedge clk);
     expect_csr("mip with external SEI", Mip, 64'h200);
     csr_access(CsrSet, Mip, 64'h2, 1'b1, value, illegal, flush);
     check("csrrs mip old value", value, 64'h200);
     irq_sext = 1'b0;
+    @(negedge clk);
     expect_csr("software SEIP untouched", Mip, 64'h2);
     csr_write(Mip, 64'h200);
     expect_csr("software SEIP", Mip, 64'h200);
@@ -747,6 +753,8 @@ module mln_priv_tb;
       irq_msoft        = 1'($urandom);
       irq_mext         = 1'($urandom);
       irq_sext         = 1'($urandom);
+      // The lines are registered at the core boundary
+      @(negedge clk);
 
       pending_bits     = software;
       pending_bits[3]  = irq_msoft;
