@@ -58,55 +58,60 @@ module mln_mmu_walker (
   import mln_pkg::*;
   import mln_mmu_pkg::*;
 
-  localparam int unsigned ProbeLast = 3;
+  // Three probes, one per page size, each answered two cycles later
+  localparam int unsigned ProbeSizes = 3;
+  localparam int unsigned ProbeLatency = 2;
+  localparam int unsigned ProbeLast = ProbeSizes + ProbeLatency - 1;
+
+  typedef logic [2:0] probe_step_t;
 
   // State
-  walk_state_e       state_q;
-  walk_state_e       state_d;
-  walk_job_t         job_q;
-  walk_job_t         job_d;
-  logic              instr_first_q;
-  logic              instr_first_d;
-  logic              discard_q;
-  logic              discard_d;
-  logic        [1:0] probe_step_q;
-  logic        [1:0] probe_step_d;
-  pt_level_e         level_q;
-  pt_level_e         level_d;
-  pte_ppn_t          table_ppn_q;
-  pte_ppn_t          table_ppn_d;
-  logic              global_path_q;
-  logic              global_path_d;
-  pte_t              leaf_pte_q;
-  pte_t              leaf_pte_d;
+  walk_state_e state_q;
+  walk_state_e state_d;
+  walk_job_t   job_q;
+  walk_job_t   job_d;
+  logic        instr_first_q;
+  logic        instr_first_d;
+  logic        discard_q;
+  logic        discard_d;
+  probe_step_t probe_step_q;
+  probe_step_t probe_step_d;
+  pt_level_e   level_q;
+  pt_level_e   level_d;
+  pte_ppn_t    table_ppn_q;
+  pte_ppn_t    table_ppn_d;
+  logic        global_path_q;
+  logic        global_path_d;
+  pte_t        leaf_pte_q;
+  pte_t        leaf_pte_d;
 
   // Result
-  tlb_entry_t        result_entry_q;
-  tlb_entry_t        result_entry_d;
-  logic              result_page_fault_q;
-  logic              result_page_fault_d;
-  logic              result_access_fault_q;
-  logic              result_access_fault_d;
-  logic              result_permitted_q;
-  logic              result_permitted_d;
-  logic              result_ad_needed_q;
-  logic              result_ad_needed_d;
-  logic              fill_needed_q;
-  logic              fill_needed_d;
+  tlb_entry_t  result_entry_q;
+  tlb_entry_t  result_entry_d;
+  logic        result_page_fault_q;
+  logic        result_page_fault_d;
+  logic        result_access_fault_q;
+  logic        result_access_fault_d;
+  logic        result_permitted_q;
+  logic        result_permitted_d;
+  logic        result_ad_needed_q;
+  logic        result_ad_needed_d;
+  logic        fill_needed_q;
+  logic        fill_needed_d;
 
   // L2 entry to overwrite at the fill
-  logic              replace_valid_q;
-  logic              replace_valid_d;
-  l2_set_t           replace_set_q;
-  l2_set_t           replace_set_d;
-  l2_way_t           replace_way_q;
-  l2_way_t           replace_way_d;
+  logic        replace_valid_q;
+  logic        replace_valid_d;
+  l2_set_t     replace_set_q;
+  l2_set_t     replace_set_d;
+  l2_way_t     replace_way_q;
+  l2_way_t     replace_way_d;
 
   // Arbitration, closed for the first cycle after reset
-  logic              active_q;
-  logic              idle;
-  logic              grant_data;
-  logic              grant_instr;
+  logic        active_q;
+  logic        idle;
+  logic        grant_data;
+  logic        grant_instr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +283,7 @@ module mln_mmu_walker (
       end
 
       // Probes of 4K, 2M and 1G sets are issued back to back, each compared
-      // one cycle later
+      // two cycles later
       WalkProbe: begin
         result_entry_d = '0;
         result_entry_d.vpn = job_q.vpn;
@@ -287,7 +292,7 @@ module mln_mmu_walker (
         result_permitted_d = 1'b1;
         result_ad_needed_d = 1'b0;
         fill_needed_d = 1'b0;
-        probe_step_d = probe_step_q + 2'd1;
+        probe_step_d = probe_step_q + probe_step_t'(1);
         if (abandon) begin
           state_d   = WalkFinish;
           discard_d = 1'b1;
@@ -295,7 +300,7 @@ module mln_mmu_walker (
           state_d = WalkFinish;
           result_access_fault_d = 1'b1;
           discard_d = (job_q.source == SourceData);
-        end else if ((probe_step_q != 2'd0) && l2_hit_i) begin
+        end else if ((probe_step_q >= probe_step_t'(ProbeLatency)) && l2_hit_i) begin
           if (hit_permitted && hit_needs_ad && job_q.ad_allowed) begin
             state_d = WalkStart;
             walk_started_o = 1'b1;
@@ -308,7 +313,7 @@ module mln_mmu_walker (
             result_permitted_d = hit_permitted;
             result_ad_needed_d = hit_permitted && hit_needs_ad;
           end
-        end else if (probe_step_q == 2'(ProbeLast)) begin
+        end else if (probe_step_q == probe_step_t'(ProbeLast)) begin
           state_d = WalkStart;
           walk_started_o = 1'b1;
         end
@@ -477,9 +482,9 @@ module mln_mmu_walker (
   logic finishing;
 
   assign finishing = (state_q == WalkFinish) && !abandon;
-  assign l2_probe_valid_o = (state_q == WalkProbe) && (probe_step_q != 2'(ProbeLast));
+  assign l2_probe_valid_o = (state_q == WalkProbe) && (probe_step_q < probe_step_t'(ProbeSizes));
   assign l2_probe_vpn_o = job_q.vpn;
-  assign l2_probe_size_o = page_size_e'(probe_step_q);
+  assign l2_probe_size_o = page_size_e'(probe_step_q[1:0]);
   assign l2_probe_asid_o = satp_i.asid;
   assign l2_fill_valid_o = finishing && fill_needed_q;
   assign l2_fill_entry_o = result_entry_q;

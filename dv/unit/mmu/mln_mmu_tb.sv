@@ -246,6 +246,9 @@ module mln_mmu_tb;
 
   int unsigned fresh_path = 0;
 
+  // Bad kinds are taken in turn, so that every one is built in every run
+  int unsigned bad_edits = 0;
+
   function automatic longint unsigned random_space_vaddr(bit global_page, int level);
     longint unsigned vpn2;
     longint unsigned vpn1;
@@ -282,7 +285,10 @@ module mln_mmu_tb;
     bit is_leaf = 1;
     kind_e kind = KindLeaf;
 
-    if ($urandom_range(0, 9) < 3) kind = kind_e'($urandom_range(1, NumKinds - 1));
+    if ($urandom_range(0, 9) < 3) begin
+      kind = kind_e'(1 + bad_edits % (NumKinds - 1));
+      bad_edits++;
+    end
     if (global_page) kind = KindLeaf;
     if (kind == KindMisaligned && level == 0) level = 1;
     if (kind inside {KindPointerAsLeaf, KindPointerBits, KindPointerTooWide} && level == 0) begin
