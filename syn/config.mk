@@ -30,8 +30,12 @@ export ABC_AREA = 1
 # The units keep their own hierarchy so that cells, area and paths can be
 # reported per unit and each unit can later be laid out alone.
 MLN_UNITS = fetch icache decode issue exu regstate_int lsu mmu priv biu
+# The MMU is laid out as four sub-units, each placed and routed alone
+MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache
+mln_subunit_module = mln_$(subst /,_,$(1))$$mln_core.u_$(subst /,.u_,$(1))
 ifeq ($(MLN_UNIT),)
-export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit))
+export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \
+  $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_module,$(subunit)))
 endif
 
 # An empty map keeps the parallel-prefix adders from synthesis instead of

@@ -1,6 +1,7 @@
 # Per-unit cells, macros and setup paths of the synthesized netlist
 
 set units {u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_lsu u_mmu u_priv u_biu}
+set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache}
 set top_bucket mln_core
 set paths_per_unit 10
 
@@ -94,6 +95,51 @@ foreach unit [concat $units $top_bucket] {
 }
 puts $report [format "%-16s %9d %8d %7d %14.1f %14.1f" total $total_cells $total_flops \
   $total_macros $total_cell_area $total_macro_area]
+
+# Sub-units are laid out alone, so they get their own count
+proc subunit_of {name} {
+  global subunits
+  foreach subunit $subunits {
+    if {[string first "$subunit/" $name] == 0} {
+      return $subunit
+    }
+  }
+  return ""
+}
+
+foreach subunit $subunits {
+  set sub_cells($subunit) 0
+  set sub_flops($subunit) 0
+  set sub_macros($subunit) 0
+}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set subunit [subunit_of $name]
+  if {$subunit eq ""} {
+    continue
+  }
+  if {[get_property $cell is_memory]} {
+    incr sub_macros($subunit)
+  } else {
+    incr sub_cells($subunit)
+    if {[dict exists $registers $name]} {
+      incr sub_flops($subunit)
+    }
+  }
+}
+
+section "Cells per sub-unit"
+puts $report [format "%-20s %9s %8s %7s" subunit cells flops macros]
+foreach subunit $subunits {
+  if {$sub_cells($subunit) == 0} {
+    error "sub-unit $subunit has no cells in the netlist"
+  }
+  puts $report [format "%-20s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
+    $sub_macros($subunit)]
+}
 
 section "Macros"
 puts $report "count $total_macros"

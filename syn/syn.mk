@@ -1,8 +1,8 @@
 # make synth: full-size synthesis of mln_core with the OpenROAD flow
 
 SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SYN_DIR := $(SYN_ROOT)/build/syn
-SYN_JOBS ?= 4
+SYN_DIR ?= $(SYN_ROOT)/build/syn
+SYN_JOBS ?= 2
 FLOW_HOME ?= /opt/orfs/flow
 STA ?= sta
 
@@ -15,7 +15,7 @@ SYN_UNITS := u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_lsu u_mmu 
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYN_DIR) NUM_CORES=$(SYN_JOBS)
 
-SYN_SECTIONS := "Cells and area per unit" "Macros" "Setup summary per unit" \
+SYN_SECTIONS := "Cells and area per unit" "Cells per sub-unit" "Macros" "Setup summary per unit" \
   $(foreach unit,$(SYN_UNITS) mln_core,"Worst setup paths: $(unit)") "Worst setup paths from inputs"
 
 include $(SYN_ROOT)/syn/pnr.mk

@@ -81,14 +81,53 @@ module mln_fetch #(
   );
 
   // Halfwords that begin an instruction, from the fetch offset on
+  // A halfword is the second half of a 32-bit instruction when the halfword
+  // below it starts one. Each halfword maps that "open" bit to the next one,
+  // either inverting it or forcing it to zero, so we compose those steps in a
+  // prefix of three levels instead of a chain through all eight halfwords,
+  // which sits on the F2 path from the I-cache data to the squash.
+  typedef struct packed {
+    logic forced;
+    logic value;
+    logic invert;
+  } open_step_t;
+
+  function automatic open_step_t open_step_then(open_step_t earlier, open_step_t later);
+    open_step_t combined;
+    combined.forced = earlier.forced || later.forced;
+    combined.value  = later.forced ? later.value : (earlier.value ^ later.invert);
+    combined.invert = earlier.invert ^ later.invert;
+    return combined;
+  endfunction
+
   function automatic halfword_mask_t instruction_starts(halfword_index_t first, logic carry,
                                                         halfword_mask_t wide_halfwords);
-    halfword_mask_t starts;
-    logic           previous_opens;
-    previous_opens = carry;
+    open_step_t     [BlockHalfwords-1:0] prefix;
+    open_step_t     [BlockHalfwords-1:0] next_prefix;
+    halfword_mask_t                      opens;
+    halfword_mask_t                      starts;
+
+    // Step of every halfword, then the steps of all halfwords below each one
     for (int position = 0; position < BlockHalfwords; position++) begin
-      starts[position] = (32'(position) >= 32'(first)) && !previous_opens;
-      previous_opens   = starts[position] && wide_halfwords[position];
+      prefix[position].forced = !((32'(position) >= 32'(first)) && wide_halfwords[position]);
+      prefix[position].value  = 1'b0;
+      prefix[position].invert = 1'b1;
+    end
+    for (int distance = 1; distance < BlockHalfwords; distance *= 2) begin
+      next_prefix = prefix;
+      for (int position = distance; position < BlockHalfwords; position++) begin
+        next_prefix[position] = open_step_then(prefix[position-distance], prefix[position]);
+      end
+      prefix = next_prefix;
+    end
+
+    opens[0] = carry;
+    for (int position = 1; position < BlockHalfwords; position++) begin
+      opens[position] = prefix[position-1].forced ? prefix[position-1].value :
+          (carry ^ prefix[position-1].invert);
+    end
+    for (int position = 0; position < BlockHalfwords; position++) begin
+      starts[position] = (32'(position) >= 32'(first)) && !opens[position];
     end
     return starts;
   endfunction
@@ -151,7 +190,7 @@ module mln_fetch #(
       end
     end
 
-    taken = |first_taken;
+    taken = |way_taken;
     taken_position = '0;
     taken_kind = BtbBranch;
     btb_target = '0;
@@ -184,9 +223,11 @@ module mln_fetch #(
 
   // F2 block outcome
   logic            f2_replay;
+  logic            f2_block;
   logic            f2_done;
   halfword_index_t block_last;
   logic            block_fault;
+  logic            fault_from_offset;
   logic            restart;
   pc_t             restart_pc;
   logic            next_carry;
@@ -194,20 +235,28 @@ module mln_fetch #(
 
   always_comb begin
     f2_replay = f2_valid_q && ic_rsp_i.replay;
-    f2_done = f2_valid_q && ic_rsp_i.valid && !redirect_i.valid;
+    f2_block = f2_valid_q && ic_rsp_i.valid;
+    f2_done = f2_block && !redirect_i.valid;
 
     block_last = pending_q ? '0 : last;
 
     block_fault = 1'b0;
+    fault_from_offset = 1'b0;
     for (int position = 0; position < BlockHalfwords; position++) begin
       if ((32'(position) >= 32'(offset)) && (32'(position) <= 32'(block_last))) begin
         block_fault = block_fault || ic_rsp_i.fault[position];
       end
+      if (32'(position) >= 32'(offset)) begin
+        fault_from_offset = fault_from_offset || ic_rsp_i.fault[position];
+      end
     end
 
     // Restart F1 from F2 on a fault, a taken prediction or the end of a
-    // straddling taken instruction
-    restart = f2_done && (block_fault || pending_q || (taken && !taken_straddles));
+    // straddling taken instruction. Unless a taken prediction ends the block
+    // early, the block runs to its last halfword, so the fault check need not
+    // wait for the prediction. A redirect wins over the restart wherever both
+    // are used, so the restart leaves it out.
+    restart = f2_block && (fault_from_offset || pending_q || (taken && !taken_straddles));
     restart_pc = pending_q ? pending_target_q : taken_target;
 
     next_carry = !pending_q && (block_last == halfword_index_t'(BlockHalfwords - 1)) &&
