@@ -2,39 +2,57 @@ Mullion-CPU implementation
 ==========================
 
 The core is implemented on ASAP7 with the stock OpenROAD flow at 400 MHz
-(2.5 ns), with one clock (``clk_i``) for the core and the AXI bus. Arrays over
-4,096 bits are built from the platform's fakeram and fakeregfile macros, and
-everything else is standard cells of the RVT library. The ten units under
-``mln_core`` keep their own hierarchy through synthesis, so that cells, area
-and timing can be read per unit and each unit can later be placed and routed
-alone from the same configuration and SDC.
+(2.5 ns), with one clock (``clk_i``) for the core and the AXI bus. Arrays of
+4,096 bits or more are built from the platform's fakeram and fakeregfile
+macros, and everything else is standard cells of the RVT library. The ten
+units under ``mln_core`` keep their own hierarchy through synthesis, so that
+cells, area and timing can be read per unit, and each unit is placed and
+routed alone from one configuration (``syn/config.mk``) and one SDC
+(``syn/constraints.sdc``).
 
-So far we have synthesized and timed the full-size large build. Floorplan,
-placement, clock tree and routing have not been run, so every number below
-comes from the synthesized netlist without wire load or parasitics, and the
-fast corner has not been timed.
+One layout run takes a unit of up to about 40,000 cells. The MMU is larger,
+so it is laid out as its four sub-units, which also keep their hierarchy in
+synthesis. The LSU and the I-cache are also over that size and have no
+layout split yet.
+
+.. list-table:: Layout units
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - ``PNR_UNIT``
+     - Module
+     - Instance in ``mln_core``
+   * - ``fetch``, ``icache``, ``decode``, ``issue``, ``exu``,
+       ``regstate_int``, ``lsu``, ``priv``, ``biu``
+     - ``mln_<unit>``
+     - ``u_<unit>``
+   * - ``mmu_dtlb``, ``mmu_l2tlb``, ``mmu_walker``, ``mmu_walk_cache``
+     - ``mln_mmu_dtlb`` and so on
+     - ``u_mmu.u_dtlb``, ``u_mmu.u_l2tlb``, ``u_mmu.u_walker``,
+       ``u_mmu.u_walk_cache``
 
 Running synthesis
 -----------------
 
 ``make synth`` runs the flow's synthesis stage (``synth`` target of
 ``$FLOW_HOME/Makefile``) with ``syn/config.mk`` and ``syn/constraints.sdc``,
-writing into ``build/syn``. It then reads the netlist
-(``build/syn/results/asap7/mln_core/base/1_2_yosys.v``) into OpenSTA with the
-slow-corner Liberty files and runs ``syn/report.tcl``. The make target fails if
-synthesis fails, if a unit has no cells or no constrained path, or if a section
-of the report is missing. Synthesis runs on four threads and takes about
-21 minutes for the large build, almost half of it in the mapping of the LSU.
+writing into ``SYN_DIR`` (``build/syn`` unless given on the command line) on
+``SYN_JOBS`` threads (2 by default). It then reads the netlist
+(``results/asap7/mln_core/base/1_2_yosys.v``) into OpenSTA with the
+slow-corner Liberty files and runs ``syn/report.tcl``. The make target fails
+if synthesis fails, if a unit or sub-unit has no cells or no constrained
+path, or if a section of the report is missing.
 
-.. list-table:: Outputs in ``build/syn``
+.. list-table:: Outputs in ``SYN_DIR``
    :header-rows: 1
    :widths: 35 65
 
    * - File
      - Contents
    * - ``mln_core_synth.txt``
-     - Cells, flops, macros and area per unit, the macro list, a setup
-       summary per unit, and the ten worst setup paths of every unit.
+     - Cells, flops, macros and area per unit, cells per MMU sub-unit, the
+       macro list, a setup summary per unit, and the ten worst setup paths
+       of every unit.
    * - ``mln_core_paths.txt``
      - The worst path of every unit in full, with fanout, capacitance and
        slew at each stage.
@@ -52,16 +70,20 @@ The settings that matter in ``syn/config.mk`` are these.
    * - Variable
      - Value
      - Why
+   * - ``DESIGN_NAME``
+     - ``mln_core``, or ``mln_<unit>`` when ``MLN_UNIT`` is set
+     - One configuration for the core and for every layout unit.
    * - ``VERILOG_FILES``
      - sources of ``rtl/mln_core.f``
-     - One file list for lint, simulation and synthesis.
+     - One file list for lint, simulation, synthesis and layout.
    * - ``VERILOG_DEFINES``
      - ``SYNTHESIS``, ``MLN_ASAP7_MACROS``
      - The second selects the macro mapping in the RAM wrappers.
    * - ``VERILOG_TOP_PARAMS``
-     - ``Build mln_pkg::BuildLarge``
+     - ``Build mln_pkg::BuildLarge`` for the core
      - ``MLN_BUILD=mln_pkg::BuildSmall`` on the make command line
-       synthesizes the small build.
+       synthesizes the small build. A unit takes its default
+       configuration, which is the large build.
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``
      - Reads the packages and structs of the RTL as they are.
@@ -69,10 +91,13 @@ The settings that matter in ``syn/config.mk`` are these.
      - ``-noabc``
      - Skips Yosys's generic ABC pass. The flow still maps to cells with ABC
        against the slow-corner libraries and the 2,500 ps clock.
+   * - ``ABC_AREA``
+     - 1
+     - The speed script had not finished mapping the LSU after 35 minutes.
    * - ``SYNTH_KEEP_MODULES``
-     - the ten units
+     - the ten units and the four MMU sub-units
      - Per-unit results and unit-by-unit layout. Logic is not optimized
-       across unit boundaries.
+       across these boundaries.
    * - ``ADDER_MAP_FILE``
      - empty
      - Keeps the parallel-prefix adders from synthesis.
@@ -86,19 +111,59 @@ The settings that matter in ``syn/config.mk`` are these.
    * - ``MACRO_PLACE_HALO``
      - ``2 2``
      - Also the halo assumed when the wrappers pick a macro.
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 40 %, 1, 2 um
+     - Floorplan of a layout unit. The placement density is the platform's
+       0.60.
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The macros have no GDS.
+
+Layout
+------
+
+``make pnr PNR_UNIT=<unit>`` lays out one unit. It runs the flow's stages up
+to and including ``route`` (synthesis of the unit alone, floorplan, I/O and
+macro placement, global and detailed placement, clock tree, global and
+detailed routing with the flow's timing repair after placement, clock tree
+and global routing) in ``PNR_DIR`` (``build/pnr`` unless given), on
+``NUM_CORES`` threads (2 by default). The flow's ``finish`` stage (fill and
+GDS) is not run. ``syn/pnr_report.tcl`` then loads the routed database,
+extracts parasitics with the platform's OpenRCX rules and writes
+``mln_<unit>_pnr.txt`` with these sections.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Section
+     - Contents
+   * - ``Routing``
+     - Instances, nets, signal nets with two or more pins and no wire, and
+       the violation count of the last detailed-routing iteration.
+   * - ``Timing per corner``
+     - Worst and total negative setup and hold slack, and the failing
+       endpoints, at the slow (``WC``) and fast (``BC``) corners.
+   * - ``Worst setup path``, ``Worst hold path``
+     - The worst path of each kind at each corner in full.
+   * - ``Result``
+     - ``pass`` only with no unrouted net, no routing violation and no
+       negative setup or hold slack at either corner.
+
+The make target fails when the flow fails, when a section is missing, when
+the violation count cannot be read from the routing log, or when the result
+is not ``pass``. A layout of 20,000 cells takes about 5 GB of memory in
+detailed routing, so we run one layout or one synthesis at a time.
 
 RAM macros
 ----------
 
 Every RAM of the core sits behind ``mln_ram_1p`` (one port) or ``mln_ram_1r1w``
 (one read and one write port). Without ``MLN_ASAP7_MACROS`` both hold their
-behavioural model, which simulation and lint use. With it, an array of more
-than 4,096 bits is tiled from macros, and smaller arrays stay in flops. The
-flow refuses any memory over 4,096 bits (``SYNTH_MEMORY_MAX_BITS``), so an
-array that failed to map stops synthesis.
+behavioural model, which simulation and lint use. With it, an array of 4,096
+bits or more is tiled from macros, and smaller arrays stay in flops. The flow
+refuses any memory over 4,096 bits (``SYNTH_MEMORY_MAX_BITS``), so an array
+that failed to map stops synthesis.
 
 The wrapper picks one macro size per array. For every macro of the right port
 type it counts the tiles needed (rows to cover the depth, columns to cover the
@@ -122,6 +187,14 @@ Two things in the mapping are worth knowing:
   the same cycle only if the macro reads before it writes, which is how a
   replacement register file must behave.
 
+The bi-mode predictor keeps its three counter tables in two 1R1W RAMs of 64
+rows of 64 bits. A choice RAM row holds eight table rows and a direction RAM
+row holds four rows of each direction table side by side, so each RAM is
+exactly 4,096 bits and maps to one ``fakeregfile_64x64``. Training reads the
+RAM rows through the lookup port and writes them back whole in the next
+cycle, which is why two trainings in a row that touch the same RAM row wait
+one cycle.
+
 The large build instantiates these arrays.
 
 .. list-table::
@@ -140,6 +213,12 @@ The large build instantiates these arrays.
      - ``fakeram_256x64``
      - 2 x 5
      - 10
+   * - ``u_fetch.u_predictor.u_bimode.u_choice``, ``u_direction``
+     - 64 x 64
+     - 4,096
+     - ``fakeregfile_64x64``
+     - 1 x 1
+     - 2
    * - ``u_icache.gen_data[0..3].u_data``
      - 512 x 128
      - 65,536
@@ -170,18 +249,6 @@ The large build instantiates these arrays.
      - ``fakeram7_256x32``
      - 1 x 3
      - 12
-   * - ``u_fetch.u_predictor.u_bimode.u_choice``
-     - 512 x 8
-     - 4,096
-     - flops
-     -
-     -
-   * - ``u_fetch.u_predictor.u_bimode.u_taken_bank``, ``u_not_taken_bank``
-     - 256 x 8
-     - 2,048
-     - flops
-     -
-     -
    * - ``u_lsu.u_mshr.u_buffer_even``, ``u_buffer_odd``
      - 16 x 128
      - 2,048
@@ -189,21 +256,159 @@ The large build instantiates these arrays.
      -
      -
 
-That makes 50 macros, all one-port. No array of the large build needs a
-fakeregfile yet. The deferred queues, when they are built, are the first
-``mln_ram_1r1w`` arrays large enough for one. The small build also maps
-completely (50 macros, checked by elaboration only).
+That makes 52 macros, 50 of them one-port. The small build maps completely
+too (52 macros).
 
-The mapping was checked in Verilator against the behavioural model, with
-random requests on twelve shapes (among them 512 x 296, 256 x 80, 100 x 50 and
-3000 x 9 on one port, and 64 x 300 and 200 x 64 on 1R1W) for 20,000 cycles
-each, using macro models that drive random data on the output in every cycle
-without a read. The models and that check are not part of the repository yet.
+Arrays in flops
+~~~~~~~~~~~~~~~
+
+These arrays of the front end and the MMU stay in flops, each for the reason
+given. An array that a RAM could hold is moved into one once it reaches 4,096
+bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Array
+     - Bits
+     - Reason
+   * - Return stack, ``u_fetch.u_ras.entry_q``
+     - 16 x 40
+     - F2 reads the top in the cycle the pointer moves, and a mispredict
+       repair writes at another pointer in the same cycle. It is also far
+       below a macro.
+   * - Fetch queue, ``u_fetch.u_queue.entry_q``
+     - 4 blocks
+     - A shifting queue. The aligner reads two whole blocks every cycle.
+   * - Training queue, ``u_fetch.u_predictor.queue_q``
+     - 4 records
+     - Four entries, read and written in the same cycle.
+   * - I-cache valid bits, ``u_icache.valid_q``
+     - 128 x 4
+     - Cleared in one cycle by ``fence.i`` and read with the tags in F2.
+   * - ITLB, ``u_icache.u_itlb``
+     - 32 entries
+     - Fully associative, every entry is compared in F1.
+   * - DTLB, ``u_mmu.u_dtlb``
+     - 32 entries
+     - Fully associative, every entry is compared in E2, and flushes
+       compare every entry too.
+   * - Walk cache, ``u_mmu.u_walk_cache``
+     - 8 entries
+     - Fully associative.
+   * - L2 TLB valid bits, ``u_mmu.u_l2tlb.valid_q``
+     - 256 x 4
+     - ``sfence.vma`` clears whole sets in one cycle. The global bits that
+       used to sit beside them are gone: an ASID flush now clears every
+       entry, which is allowed because a flush may drop more than it must.
+   * - MSHR line buffers, ``u_lsu.u_mshr``
+     - 2 x 16 x 128
+     - 1R1W, but only 2,048 bits each.
+   * - Register files, ``u_regstate_int``
+     - 31 x 64
+     - Many read and write ports, and copies take one cycle.
+
+Checking the mapping
+~~~~~~~~~~~~~~~~~~~~
+
+``make unit-ram`` (part of ``make test``) runs every RAM shape of both builds
+with ``MLN_ASAP7_MACROS`` defined, through both wrappers, against the same
+wrappers without the mapping, on random traffic for 20,000 cycles and two
+seeds. The shapes are read from Yosys's elaboration of ``mln_core`` for each
+build, so a new array joins the test by itself. Eleven shapes are found at
+present, from 8 x 128 to 512 x 296. A read of a word never written is not
+compared, because its value is undefined in both models.
+
+The macro models in ``dv/unit/ram`` follow the pins of the platform's LEF and
+Liberty files and are named as the macros. A fakeram model writes when chip
+enable and write enable are high and reads when chip enable alone is, and a
+fakeregfile model reads the old word when one address is read and written in
+the same cycle and honours the write mask. Both start with random contents
+and put random data on their output in every cycle after one without a read,
+so a wrapper that shows the macro output in the wrong cycle is caught. The
+test also checks that every array of 4,096 bits or more was built from macro
+models and no smaller one was.
+
+Changes for timing and size
+---------------------------
+
+These RTL changes of the front end, the MMU and the interrupt inputs were made
+for timing or size. None of them relaxes the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Change
+     - Effect
+   * - Bi-mode tables in two ``fakeregfile_64x64``
+     - Fetch loses 8,192 counter flops with their read and write multiplexers.
+   * - Path history in fetch
+     - Only a taken jump or branch shifts the global history, by the parity
+       of its address bits [5:1] and target bits [5:1]. A block that falls
+       through leaves it alone, so the block looked up behind it in the same
+       cycle already sees the right history, and the history needs no bypass
+       from F2 into the predictor index. Every instruction's record then holds
+       the history in effect just before it, which a checkpoint can save and
+       a repairing redirect restore.
+   * - Start-of-instruction prefix in F2
+     - The halfwords that begin an instruction are found with a three-level
+       prefix instead of a chain through eight halfwords.
+   * - Squash without the redirect
+     - ``ic_squash_o`` no longer waits for the pipeline's redirect, which
+       flushes the I-cache anyway, and no longer waits for the end of the
+       predicted block to check for faults.
+   * - Interrupt lines registered
+     - ``irq_mtimer_i``, ``irq_msoft_i``, ``irq_mext_i`` and ``irq_sext_i``
+       are registered in ``mln_priv_irq`` and so start no path into the trap
+       logic. A pending interrupt is seen one cycle later.
+       ``debug_req_i`` ends at ``mln_core`` and has no logic yet.
+   * - L2 TLB request register
+     - The RAM address, enables and write data of the L2 TLB come from flops,
+       so the walker's state and the flush input no longer reach the macro
+       pins in the cycle they change. A probe answers two cycles later
+       instead of one, which adds a cycle to every walk that probes.
+   * - L2 TLB global bits dropped
+     - 1,024 flops fewer. An ASID flush clears the whole L2 TLB.
+
+The path history changes the predictions. These are the cycle counts of the
+fetch-heavy programs in the top-level testbench (large build, speculation
+off, fixed latency, seed 1) before and after the changes above. The other
+fetch programs we ran (``calls_deep``, ``fe_indirect_table``, ``fetch_loop``,
+``fe_page_cross``, ``fe_straddle_fault``) and ``kernel_dep_add`` (IPC 1.947)
+did not change by more than nine cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Program
+     - Cycles before
+     - Cycles after
+     - Change
+   * - ``branches``
+     - 2,824
+     - 2,833
+     - +0.3 %
+   * - ``fe_call_recursion``
+     - 6,352
+     - 6,434
+     - +1.3 %
+   * - ``fe_rvc_loops``
+     - 2,410
+     - 2,383
+     - -1.1 %
+   * - ``kernel_mispredict``
+     - 246,326
+     - 246,539
+     - +0.1 %
 
 Constraints
 -----------
 
-``syn/constraints.sdc`` is in the Liberty units of ASAP7 (ps and fF).
+``syn/constraints.sdc`` is in the Liberty units of ASAP7 (ps and fF). It
+serves the core and every layout unit.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +422,9 @@ Constraints
      - 400 MHz, core and bus.
    * - Input delay, every input but the clock
      - max 1,000 ps, min 100 ps
-     - The L2, the AXI slave and the interrupt sources register their
-       outputs on ``clk_i``. The minimum is their clock-to-output delay.
+     - The L2, the AXI slave, the interrupt sources and, for a unit, the
+       neighbouring units register their outputs on ``clk_i``. The minimum
+       is their clock-to-output delay.
    * - Output delay, every output
      - max 1,000 ps, min -50 ps
      - The receiver gets the same share of the cycle, with a 50 ps hold
@@ -227,17 +433,26 @@ Constraints
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      -
    * - False path from ``rst_ni``
-     - always
-     - Reset is asserted asynchronously and released through the two-flop
-       synchronizer.
+     - ``mln_core`` only
+     - At the core, reset is asserted asynchronously and released through
+       the two-flop synchronizer. A unit gets the synchronizer's output on
+       its ``rst_ni``, so there the port keeps its budget.
    * - False path to asynchronous set and reset pins
      - before placement
      - The synchronized reset is one unbuffered net to every flop until the
-       reset tree is built. Setting ``MLN_TIME_RESET`` in the environment
-       times these pins again, which layout must do.
+       reset tree is built. ``make pnr`` sets ``MLN_TIME_RESET``, which times
+       these pins again.
+
+A unit's port budget stands for the unit on the other side. A path that
+crosses two units therefore shows twice, once in each unit's layout, and only
+the synthesis of the whole core times it from flop to flop.
 
 Results
 -------
+
+The figures in this section come from the RTL before the changes listed
+above, and the issue stage and the LSU were synthesized before their rework
+for speculation.
 
 The large build synthesizes to 461,129 standard cells (49,584 of them
 flops) and 50 macros. Cell area is 57,251 um\ :sup:`2` and macro area
@@ -848,8 +1063,8 @@ Paths from the inputs
 What was not run
 ----------------
 
-Floorplan, macro placement, global and detailed placement, clock tree
-synthesis, routing and the fast-corner (hold) analysis have not been run, and
-no layout exists. The synthesized netlist has not been simulated. The timing
-above has no wire load and no clock skew, so it will get worse after
-placement.
+Only ``mln_biu`` has been laid out. The other units, the MMU sub-units and
+the small build have not been placed and routed. The flow's ``finish`` stage,
+DRC and LVS in KLayout, and a gate-level simulation of any netlist have not
+been run. The synthesis timing of the whole core has no wire load and no
+clock skew, so it will get worse after placement.
