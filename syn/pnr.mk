@@ -17,7 +17,32 @@ PNR_FLOW = TMPDIR=/tmp MLN_TIME_RESET=1 $(MAKE) --no-print-directory -C $(PNR_DI
 PNR_SECTIONS := "Routing" "Timing per corner" "Worst setup path: WC" \
   "Worst hold path: BC"
 
-.PHONY: pnr
+# Synthesis of the unit alone, timed before placement like make synth
+SYNTH_UNIT_DIR = $(PNR_DIR)/synth
+SYNTH_UNIT_REPORT = $(SYNTH_UNIT_DIR)/$(PNR_NAME)_synth.txt
+SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYNTH_UNIT_DIR) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYNTH_UNIT_DIR) \
+  NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT)
+SYNTH_UNIT_SECTIONS := "Cells" "Worst setup paths from a flop or macro to a flop or macro" \
+  "Worst setup paths from the inputs" "Worst setup paths to the outputs"
+
+.PHONY: pnr synth-unit
+
+synth-unit:
+	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \
+	  { echo "pick a unit with PNR_UNIT, one of: $(PNR_UNITS)"; exit 1; }
+	mkdir -p $(SYNTH_UNIT_DIR)
+	$(SYNTH_UNIT_FLOW) clean_synth
+	$(SYNTH_UNIT_FLOW) synth
+	MLN_LIBS="$$($(SYNTH_UNIT_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MLN_TOP=$(PNR_NAME) MLN_NETLIST=$(SYNTH_UNIT_DIR)/results/asap7/$(PNR_NAME)/base/1_2_yosys.v \
+	  MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc MLN_REPORT=$(SYNTH_UNIT_REPORT) \
+	  $(STA) -no_init -no_splash -threads $(PNR_JOBS) -exit $(SYN_ROOT)/syn/unit_report.tcl \
+	  > $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log 2>&1 || (tail -20 $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log; exit 1)
+	for section in $(SYNTH_UNIT_SECTIONS); do \
+	  grep -qx "== $$section" $(SYNTH_UNIT_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
+	done
+	cat $(SYNTH_UNIT_REPORT)
 
 pnr:
 	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \

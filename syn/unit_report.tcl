@@ -1,0 +1,101 @@
+# Cells and setup paths of one synthesized layout unit
+
+foreach lib $::env(MLN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(MLN_NETLIST)
+link_design $::env(MLN_TOP)
+read_sdc $::env(MLN_SDC)
+
+set report [open $::env(MLN_REPORT) w]
+set paths_per_section 10
+
+proc clean_name {name} {
+  regsub -all {\\} $name {} name
+  regsub -all {\$_[A-Z0-9_]+_} $name {} name
+  return $name
+}
+
+proc bus_key {name} {
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
+proc section {title} {
+  global report
+  puts $report ""
+  puts $report "== $title"
+}
+
+# Paths through the bits of one bus are listed once, with their worst slack
+proc list_paths {path_ends count} {
+  global report
+  set listed [dict create]
+  foreach path_end $path_ends {
+    set start [clean_name [get_full_name [get_property $path_end startpoint]]]
+    set end [clean_name [get_full_name [get_property $path_end endpoint]]]
+    set key "[bus_key $start] [bus_key $end]"
+    if {[dict exists $listed $key]} {
+      continue
+    }
+    dict set listed $key 1
+    puts $report [format "%9.1f %s -> %s" [get_property $path_end slack] $start $end]
+    if {[dict size $listed] == $count} {
+      break
+    }
+  }
+}
+
+# Cells
+set registers [dict create]
+foreach cell [all_registers -cells] {
+  dict set registers [get_full_name $cell] 1
+}
+set cells 0
+set flops 0
+set macros 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  if {[get_property $cell is_memory]} {
+    incr macros
+  } else {
+    incr cells
+    if {[dict exists $registers [get_full_name $cell]]} {
+      incr flops
+    }
+  }
+}
+
+puts $report "Design: $::env(MLN_TOP)"
+puts $report "Corner: slow (WC) Liberty, synthesized netlist before placement, no wire load"
+section "Cells"
+puts $report "cells $cells"
+puts $report "flops $flops"
+puts $report "macros $macros"
+if {$cells == 0} {
+  error "no cells in the netlist"
+}
+
+# Setup paths
+set register_starts [all_registers -clock_pins]
+set register_ends [all_registers -data_pins]
+
+section "Worst setup paths from a flop or macro to a flop or macro"
+set path_ends [find_timing_paths -path_delay max -from $register_starts -to $register_ends \
+  -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+if {[llength $path_ends] == 0} {
+  error "no constrained path between registers"
+}
+list_paths $path_ends $paths_per_section
+
+section "Worst setup paths from the inputs"
+list_paths [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
+  -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack] $paths_per_section
+
+section "Worst setup paths to the outputs"
+list_paths [find_timing_paths -path_delay max -to [all_outputs] \
+  -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack] $paths_per_section
+
+close $report
