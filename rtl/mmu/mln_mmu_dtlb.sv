@@ -6,7 +6,9 @@
 // E2. The answer of that cycle is held until the next request, so a fill or a
 // flush cannot change an answer the LSU is still looking at. A miss hands one
 // job at a time to the walker, and a walk fault answers only the next lookup,
-// because faulting translations are never cached.
+// because faulting translations are never cached. The translation controls
+// are registered on the way in, a cycle behind the CSRs, which is safe because
+// every write to them is serializing.
 module mln_mmu_dtlb (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -35,6 +37,29 @@ module mln_mmu_dtlb (
   import mln_mmu_pkg::*;
 
   typedef logic [DtlbIndexWidth-1:0] dtlb_index_t;
+
+  // Translation controls
+  logic  sv39_q;
+  asid_t asid_q;
+  priv_e data_priv_q;
+  logic  sum_q;
+  logic  mxr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sv39_q      <= 1'b0;
+      asid_q      <= '0;
+      data_priv_q <= PrivM;
+      sum_q       <= 1'b0;
+      mxr_q       <= 1'b0;
+    end else begin
+      sv39_q      <= sv39_i;
+      asid_q      <= asid_i;
+      data_priv_q <= data_priv_i;
+      sum_q       <= sum_i;
+      mxr_q       <= mxr_i;
+    end
+  end
 
   // Request register
   logic    lookup_q;
@@ -75,14 +100,14 @@ module mln_mmu_dtlb (
   logic                          needs_ad;
 
   assign vpn = vaddr_q[VaWidth-1:PageOffsetWidth];
-  assign translation_off = !sv39_i || (data_priv_i == PrivM);
+  assign translation_off = !sv39_q || (data_priv_q == PrivM);
   assign canonical = (&vaddr_q[XLen-1:VaWidth-1]) || !(|vaddr_q[XLen-1:VaWidth-1]);
 
   always_comb begin
     hit_entry = '0;
     for (int i = 0; i < DtlbEntries; i++) begin
       hit_vector[i] = valid_q[i] && vpn_in_page(entry_q[i].vpn, vpn, entry_q[i].page_size) &&
-          (entry_q[i].perm.global_page || (entry_q[i].asid == asid_i));
+          (entry_q[i].perm.global_page || (entry_q[i].asid == asid_q));
       if (hit_vector[i]) begin
         hit_entry = hit_entry | entry_q[i];
       end
@@ -95,9 +120,9 @@ module mln_mmu_dtlb (
       hit_entry.perm.write,
       hit_entry.perm.read,
       access_q,
-      data_priv_i,
-      sum_i,
-      mxr_i
+      data_priv_q,
+      sum_q,
+      mxr_q
   );
   assign needs_ad = ad_update_needed(hit_entry.perm.accessed, hit_entry.perm.dirty, access_q);
 
@@ -183,9 +208,9 @@ module mln_mmu_dtlb (
             vpn: vpn,
             access : access_q,
             ad_allowed: ad_allowed_q,
-            priv: data_priv_i,
-            sum: sum_i,
-            mxr: mxr_i
+            priv: data_priv_q,
+            sum: sum_q,
+            mxr: mxr_q
         };
       end else if (walk_valid_o && walk_ready_i) begin
         walk_accepted_q <= 1'b1;

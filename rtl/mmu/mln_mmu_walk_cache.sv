@@ -4,7 +4,10 @@
 
 // Eight flop entries, each naming the table one or two levels below the root
 // that a VPN prefix leads to. A lookup returns the deepest hit, so a walk can
-// start at level 0 or level 1 instead of the root.
+// start at level 0 or level 1 instead of the root. The answer comes from
+// flops in the cycle after the lookup, because the walker and the walk cache
+// are laid out apart, and the walker holds its lookup steady through its
+// probes anyway.
 module mln_mmu_walk_cache (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -58,21 +61,35 @@ module mln_mmu_walk_cache (
     end
   end
 
+  ppn_t hit_ppn;
+  logic hit_global;
+
   always_comb begin
     logic [WalkCacheEntries-1:0] candidates;
     candidates = (|deep_hit) ? deep_hit : shallow_hit;
-    hit_ppn_o = '0;
-    hit_global_o = 1'b0;
+    hit_ppn = '0;
+    hit_global = 1'b0;
     for (int i = WalkCacheEntries - 1; i >= 0; i--) begin
       if (candidates[i]) begin
-        hit_ppn_o = entry_q[i].ppn;
-        hit_global_o = entry_q[i].global_page;
+        hit_ppn = entry_q[i].ppn;
+        hit_global = entry_q[i].global_page;
       end
     end
   end
 
-  assign hit_o = |{deep_hit, shallow_hit};
-  assign hit_level_o = (|deep_hit) ? Level0 : Level1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o        <= 1'b0;
+      hit_level_o  <= Level1;
+      hit_ppn_o    <= '0;
+      hit_global_o <= 1'b0;
+    end else begin
+      hit_o        <= |{deep_hit, shallow_hit};
+      hit_level_o  <= (|deep_hit) ? Level0 : Level1;
+      hit_ppn_o    <= hit_ppn;
+      hit_global_o <= hit_global;
+    end
+  end
 
   // Insert
   index_t insert_index;
