@@ -1,0 +1,59 @@
+# make pnr: layout of one unit with the OpenROAD flow
+
+PNR_UNITS := fetch icache decode issue exu regstate_int lsu priv biu \
+  mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache
+PNR_DIR ?= $(SYN_ROOT)/build/pnr
+PNR_JOBS ?= $(or $(NUM_CORES),2)
+
+PNR_NAME = mln_$(PNR_UNIT)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(PNR_NAME)/base
+PNR_REPORT = $(PNR_DIR)/$(PNR_NAME)_pnr.txt
+
+# The reset pins are timed in layout, where the reset net gets its buffer tree.
+PNR_FLOW = TMPDIR=/tmp MLN_TIME_RESET=1 $(MAKE) --no-print-directory -C $(PNR_DIR) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+  NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT)
+
+PNR_SECTIONS := "Routing" "Timing per corner" "Worst setup path: WC" \
+  "Worst hold path: BC"
+
+# Synthesis of the unit alone, timed before placement like make synth
+SYNTH_UNIT_DIR = $(PNR_DIR)/synth
+SYNTH_UNIT_REPORT = $(SYNTH_UNIT_DIR)/$(PNR_NAME)_synth.txt
+SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYNTH_UNIT_DIR) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYNTH_UNIT_DIR) \
+  NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT)
+SYNTH_UNIT_SECTIONS := "Cells" "Worst setup paths from a flop or macro to a flop or macro" \
+  "Worst setup paths from the inputs" "Worst setup paths to the outputs"
+
+.PHONY: pnr synth-unit
+
+synth-unit:
+	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \
+	  { echo "pick a unit with PNR_UNIT, one of: $(PNR_UNITS)"; exit 1; }
+	mkdir -p $(SYNTH_UNIT_DIR)
+	$(SYNTH_UNIT_FLOW) clean_synth
+	$(SYNTH_UNIT_FLOW) synth
+	MLN_LIBS="$$($(SYNTH_UNIT_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MLN_TOP=$(PNR_NAME) MLN_NETLIST=$(SYNTH_UNIT_DIR)/results/asap7/$(PNR_NAME)/base/1_2_yosys.v \
+	  MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc MLN_REPORT=$(SYNTH_UNIT_REPORT) \
+	  $(STA) -no_init -no_splash -threads $(PNR_JOBS) -exit $(SYN_ROOT)/syn/unit_report.tcl \
+	  > $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log 2>&1 || (tail -20 $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log; exit 1)
+	for section in $(SYNTH_UNIT_SECTIONS); do \
+	  grep -qx "== $$section" $(SYNTH_UNIT_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
+	done
+	cat $(SYNTH_UNIT_REPORT)
+
+pnr:
+	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \
+	  { echo "pick a unit with PNR_UNIT, one of: $(PNR_UNITS)"; exit 1; }
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) route
+	MLN_PNR_REPORT=$(PNR_REPORT) $(PNR_FLOW) run RUN_SCRIPT=$(SYN_ROOT)/syn/pnr_report.tcl \
+	  RUN_LOG_NAME_STEM=5_4_mln_report > /dev/null
+	for section in $(PNR_SECTIONS); do \
+	  grep -qx "== $$section" $(PNR_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
+	done
+	$(PNR_FLOW) elapsed
+	cat $(PNR_REPORT)
+	grep -qx "result: pass" $(PNR_REPORT)
