@@ -502,7 +502,8 @@ Performance events
 ------------------
 
 Each ``mhpmeventN`` selects one of these events; the counter adds the event's
-increment every cycle.
+increment every cycle. The increments are registered before the counters, so an
+event shows in its counter one cycle after it happens.
 
 .. list-table::
    :header-rows: 1

@@ -124,7 +124,7 @@ module mln_priv_tb;
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
-      .retire_count_i (retire_count),
+      .instret_i      (mln_priv_pkg::instret_t'(retire_count)),
       .hpm_i          (hpm),
       .bus_error_i    (bus_error)
   );
@@ -152,7 +152,7 @@ module mln_priv_tb;
       .irq_pending_o  (),
       .irq_cause_o    (),
       .wfi_wake_o     (),
-      .retire_count_i (retire_count),
+      .instret_i      (mln_priv_pkg::instret_t'(retire_count)),
       .hpm_i          (hpm),
       .bus_error_i    (bus_error)
   );
@@ -846,6 +846,8 @@ module mln_priv_tb;
     hpm[HpmDualIssue] = 4'd3;
     repeat (4) @(negedge clk);
     hpm = '0;
+    // Increments are registered, so the last cycle's lands one cycle later
+    @(negedge clk);
     expect_csr("mhpmcounter3 counts its event", Mhpmcounter3, 64'd12);
     expect_csr("mhpmcounter4 with no event", Mhpmcounter4, 64'd7);
     csr_write(Mhpmcounter11, 64'd9);
