@@ -598,7 +598,7 @@ module mln_spec #(
       redirect_timing_q <= 1'b0;
       redirect_young_q  <= 1'b0;
       redirect_cycles_q <= '0;
-    end else if (fail_o) begin
+    end else if (fail_o || squash_i) begin
       redirect_timing_q <= 1'b0;
       redirect_young_q  <= 1'b0;
       redirect_cycles_q <= '0;
