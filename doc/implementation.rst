@@ -371,6 +371,15 @@ for timing or size. None of them relaxes the clock.
        instead of one, which adds a cycle to every walk that probes.
    * - L2 TLB global bits dropped
      - 1,024 flops fewer. An ASID flush clears the whole L2 TLB.
+   * - Walk cache answers from flops
+     - The walker and the walk cache are separate layout units, so the
+       lookup no longer runs from one to the other and back in one cycle. The
+       walker looks up while it probes the L2 TLB, so no cycle is lost.
+   * - DTLB translation controls registered
+     - ``satp``'s mode and ASID, the data privilege, SUM and MXR are
+       registered on their way into the DTLB. They are a cycle behind the
+       CSRs, which is safe because every write to them is serializing and a
+       trap or return flushes the pipeline.
 
 The path history changes the predictions. These are the cycle counts of the
 fetch-heavy programs in the top-level testbench (large build, speculation
@@ -447,12 +456,317 @@ A unit's port budget stands for the unit on the other side. A path that
 crosses two units therefore shows twice, once in each unit's layout, and only
 the synthesis of the whole core times it from flop to flop.
 
-Results
--------
+Synthesis of the front end and the MMU
+--------------------------------------
 
-The figures in this section come from the RTL before the changes listed
-above, and the issue stage and the LSU were synthesized before their rework
-for speculation.
+``make synth-unit PNR_UNIT=<unit>`` synthesizes one layout unit alone with
+the same configuration and SDC and times it at the slow corner before
+placement, writing ``mln_<unit>_synth.txt`` into ``PNR_DIR/synth``. We ran it
+on the units and sub-units of the front end and the MMU with the RTL of this
+revision. Paths into and out of a unit are timed against the port budgets of
+the SDC, so a path that runs through two units shows in both, each with a
+budget of 1,000 ps for the other side.
+
+Fetch is now under the 40,000 cells of one layout run. The MMU sub-units
+add up to about 58,000 cells and each is well under the limit. The I-cache
+is still over it. Much of it is the PMP checker on the fetch address, which
+turns every PMP entry into an address range for every access: the walker,
+which holds the same checker and little else, comes to over 20,000 cells.
+Registering those ranges would save most of that logic, but the I-cache
+would then have to hold fetch for a cycle after every PMP write, and that
+change has not been made.
+
+The paths between fetch and the I-cache close only in the whole core. The
+I-cache needs about 860 ps from its F2 flops to ``fetch_rsp_o``, and fetch
+about 950 ps from ``ic_rsp_i`` to ``ic_squash_o`` and about 1,270 ps from
+``ic_rsp_i`` to its worst flop, so the loop through both units should keep
+about 330 ps of slack before wire load. That figure is the sum of the two
+unit reports, not a timing of the whole core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 11 10 9 16 16 16
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack, flop to flop (ps)
+     - Worst slack from an input (ps)
+     - Worst slack to an output (ps)
+   * - ``fetch``
+     - 37,478
+     - 3,438
+     - 12
+     - 952
+     - -445
+     - -445
+   * - ``icache``
+     - 48,911
+     - 4,213
+     - 10
+     - 1,212
+     - 139
+     - 139
+   * - ``mmu_dtlb``
+     - 18,533
+     - 2,797
+     - 0
+     - 1,551
+     - 641
+     - 604
+   * - ``mmu_l2tlb``
+     - 15,435
+     - 1,543
+     - 12
+     - 1,239
+     - 855
+     - 774
+   * - ``mmu_walker``
+     - 20,587
+     - 252
+     - 0
+     - 1,490
+     - 93
+     - 93
+   * - ``mmu_walk_cache``
+     - 3,836
+     - 562
+     - 0
+     - 1,881
+     - 927
+     - 1,382
+
+``fetch``
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 952
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``u_ras.entry_q[119]/D``
+   * - 997
+     - ``u_queue.head_fresh_q/QN``
+     - ``u_queue.block0[138]/D``
+   * - 998
+     - ``u_queue.head_fresh_q/QN``
+     - ``u_queue.fetch_insn_o[71]/D``
+   * - 999
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``ic_req_pc_o[51]/D``
+   * - 1,002
+     - ``u_queue.head_fresh_q/QN``
+     - ``u_queue.block1[207]/D``
+   * - 1,003
+     - ``u_queue.head_fresh_q/QN``
+     - ``u_queue.entry_q[848]/D``
+   * - 1,066
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``f2_valid_q/D``
+   * - 1,127
+     - ``u_queue.head_fresh_q/QN``
+     - ``u_queue.count_o[2]/D``
+   * - 1,127
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``carry_q/D``
+   * - 1,131
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``stopped_q/D``
+
+``icache``
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 1,212
+     - ``u_itlb.entry_q[1047]/Q``
+     - ``f2_pmp_allow_q/D``
+   * - 1,212
+     - ``u_itlb.entry_q[1047]/Q``
+     - ``replay_pmp_allow_q[3]/D``
+   * - 1,212
+     - ``u_itlb.entry_q[1047]/Q``
+     - ``scan_allow_q[0]/D``
+   * - 1,372
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.line_o[26]/D``
+   * - 1,406
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.state_q[3]/D``
+   * - 1,412
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.error_q[0]/D``
+   * - 1,414
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.set_o[10]/D``
+   * - 1,414
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.no_alloc_q[1]/D``
+   * - 1,417
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.has_data_o[0]/D``
+   * - 1,466
+     - ``f2_vaddr_q[6]/QN``
+     - ``u_mshr.prefetch_q[1]/D``
+
+``mmu_dtlb``
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 1,551
+     - ``asid_q[12]/QN``
+     - ``walk_job_o[10]/D``
+   * - 1,559
+     - ``asid_q[12]/QN``
+     - ``held_rsp_q[10]/D``
+   * - 1,583
+     - ``entry_q[228]/Q``
+     - ``valid_q[22]/D``
+   * - 1,594
+     - ``entry_q[228]/Q``
+     - ``entry_q[1809]/D``
+   * - 1,610
+     - ``vaddr_q[16]/QN``
+     - ``held_rsp_q[17]/D``
+
+``mmu_l2tlb``
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 1,239
+     - ``request_set_q[4]/QN``
+     - ``valid_q[401]/D``
+   * - 1,752
+     - ``request_set_q[3]/QN``
+     - ``request_set_q[3]/D``
+   * - 1,919
+     - ``request_set_q[3]/QN``
+     - ``gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/addr_in[3]``
+   * - 1,987
+     - ``request_write_q/QN``
+     - ``gen_way[0].u_ram.gen_macro.read_q/D``
+   * - 2,010
+     - ``valid_q[945]/QN``
+     - ``request_q[1]/D``
+   * - 2,024
+     - ``request_write_q/QN``
+     - ``gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/we_in``
+   * - 2,045
+     - ``gen_way[2].u_ram.gen_macro.read_q/QN``
+     - ``gen_way[2].u_ram.gen_macro.rdata_hold_q[17]/D``
+   * - 2,076
+     - ``hit_set_o[2]/QN``
+     - ``hit_set_o[2]/D``
+   * - 2,176
+     - ``gen_way[3].u_ram.gen_macro.gen_row[0].gen_column[1].gen_fakeram7_256x32.u_macro/rd_out[19]``
+     - ``gen_way[3].u_ram.gen_macro.rdata_hold_q[51]/D``
+   * - 2,204
+     - ``probe_q/QN``
+     - ``hit_set_o[6]/D``
+
+``mmu_walker``
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 1,490
+     - ``level_q[1]/QN``
+     - ``state_q[3]/D``
+   * - 1,490
+     - ``level_q[1]/QN``
+     - ``result_access_fault_q/D``
+   * - 1,837
+     - ``state_q[1]/QN``
+     - ``data_result_o[51]/D``
+   * - 1,894
+     - ``level_q[1]/QN``
+     - ``ptw_req_o[10]/D``
+   * - 1,942
+     - ``job_q[6]/QN``
+     - ``result_ad_needed_q/D``
+   * - 1,949
+     - ``state_q[1]/QN``
+     - ``result_permitted_q/D``
+   * - 1,970
+     - ``ptw_req_o[26]/QN``
+     - ``fill_needed_q/D``
+   * - 1,973
+     - ``level_q[1]/QN``
+     - ``result_page_fault_q/D``
+   * - 1,983
+     - ``level_q[1]/QN``
+     - ``table_ppn_q[27]/D``
+   * - 1,984
+     - ``ptw_req_o[26]/QN``
+     - ``state_q[1]/D``
+
+``mmu_walk_cache``
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 1,881
+     - ``entry_q[191]/Q``
+     - ``hit_ppn_o[26]/D``
+   * - 1,917
+     - ``entry_q[421]/Q``
+     - ``hit_global_o/D``
+   * - 1,947
+     - ``valid_q[7]/QN``
+     - ``entry_q[100]/D``
+   * - 1,971
+     - ``valid_q[6]/QN``
+     - ``valid_q[2]/D``
+   * - 2,027
+     - ``entry_q[446]/Q``
+     - ``hit_o/D``
+   * - 2,084
+     - ``entry_q[421]/Q``
+     - ``hit_level_o[0]/D``
+   * - 2,179
+     - ``valid_q[6]/QN``
+     - ``round_robin_q[2]/D``
+
+
+Synthesis of the whole core
+---------------------------
+
+The figures in this section come from ``make synth`` on the RTL before the
+changes listed above, and the issue stage and the LSU were synthesized before
+their rework for speculation. ``make synth`` has not been run on this
+revision.
 
 The large build synthesizes to 461,129 standard cells (49,584 of them
 flops) and 50 macros. Cell area is 57,251 um\ :sup:`2` and macro area
@@ -1064,7 +1378,9 @@ What was not run
 ----------------
 
 Only ``mln_biu`` has been laid out. The other units, the MMU sub-units and
-the small build have not been placed and routed. The flow's ``finish`` stage,
-DRC and LVS in KLayout, and a gate-level simulation of any netlist have not
-been run. The synthesis timing of the whole core has no wire load and no
-clock skew, so it will get worse after placement.
+the small build have not been placed and routed. ``make synth`` of the whole
+core has not been run on this revision, because the layout held the machine's
+one slot for a memory-hungry job until the end, so no flop-to-flop path that
+crosses units has been timed since the changes above. The flow's ``finish``
+stage, DRC and LVS in KLayout, and a gate-level simulation of any netlist
+have not been run.
