@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Thirty one-line faults are planted in copies of the RTL to check that the
+Thirty-eight one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -59,6 +59,18 @@ History of the table
        only predictions, which the smoke test did not check. The fetch smoke
        test gained a return-stack phase that checks every trained return's
        prediction against its own call stack, and kills M18.
+   * - M10, M11
+     - Their lines left the design when the store queue and the W stage were
+       rewritten for speculation, so both rows left the table. M32 (issue)
+       and M33 (load-store unit) were drawn in their place. Rows whose text
+       only moved past the runner's ten-line window had their line numbers
+       updated.
+   * - M34 to M41
+     - Drawn for speculation control and the checkpointed register state
+       when their tests first passed. Speculation-control rows are caught by
+       its unit test (``unit-spec``). Register-state and new issue rows are
+       caught by ``mutant-spec``, which runs six programs under the exclusive
+       and simultaneous policies with random latency and snoops.
 
 Results
 -------

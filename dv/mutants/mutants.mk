@@ -1,11 +1,11 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
 MUTANT_JOBS ?= 6
-MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu,spec
 
 .PHONY: mutants mutant-draw
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
-.PHONY: unit-priv-build mutant-top mutant-top-build
+.PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 
 mutants:
 	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
@@ -17,6 +17,7 @@ unit-lsu-build: $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb
 unit-mmu-build: $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
 unit-pipe-build: $(PIPE_BUILD)/tb/mln_pipe_tb
 unit-priv-build: $(PRIV_BUILD)/tb/mln_priv_tb
+unit-spec-build: $(SPEC_BUILD)/large/mln_spec_tb $(SPEC_BUILD)/small/mln_spec_tb
 
 # Top-level check for units without a smoke test of their own: bus traffic with
 # random latency, reordering and snoops
@@ -28,4 +29,19 @@ mutant-top-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_TOP_CASES:%=$(SW_BUILD)
 mutant-top: mutant-top-build
 	@for name in $(MUTANT_TOP_CASES); do \
 	  $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=off || exit 1; \
+	done
+
+# Top-level check of the speculation logic: deferral, replay, commit and fail
+# under both speculating policies, with random latency and snoops
+MUTANT_SPEC_CASES := kernel_dram_loads spec_branch_second_checkpoint review_l5_merge_restore \
+                     review_o2_pair_take ldst_forward c_checksum
+
+mutant-spec-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_SPEC_CASES:%=$(SW_BUILD)/%.hex) \
+                   $(MUTANT_SPEC_CASES:%=$(SW_BUILD)/%.commits)
+
+mutant-spec: mutant-spec-build
+	@for name in $(MUTANT_SPEC_CASES); do \
+	  for policy in exclusive simultaneous; do \
+	    $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$$policy || exit 1; \
+	  done; \
 	done
