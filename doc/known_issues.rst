@@ -13,34 +13,32 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Speculation control (checkpoints, deferred queues, ahead and behind
-       threads, scout, fails, commit) and the BRF, ARF and CPF with NA bits
-     - Built after the core runs end to end with speculation off, which it
-       now does. The testbench runs every program under every policy of each
-       build; the failing runs are listed below.
    * - FPU and FP register state
-     - Built after speculation control. F and D encodings are illegal
-       instructions.
+     - Not in this release. F and D encodings are illegal instructions.
    * - Debug mode and the four Sdtrig triggers
-     - Built last. ``debug_req_i`` is ignored.
-   * - Coverage and formal targets in CI
-     - They join once every unit, speculation control and the FPU included,
-       runs at the top level.
-   * - ``make pnr``
-     - Not written yet. ``make synth`` runs synthesis only (see the
-       implementation document).
-   * - Timing at 400 MHz
-     - Not met. ``make synth`` gives a worst setup slack of -1,327 ps at the
-       slow corner, without wire load, from a cone that runs from the E3
-       load result through the LSU, issue and privilege logic in one cycle,
-       and from the interrupt inputs and the trace output, which are not
-       registered. The paths are listed per unit in the implementation
-       document; fixing them in the RTL comes with the layout work.
+     - Not built. ``debug_req_i`` is registered at the core boundary and
+       otherwise ignored.
+   * - Coverage in CI
+     - Not built. It joins CI with formal once the FPU runs at the top level.
+   * - Formal in CI
+     - ``make formal`` runs three full proofs and their simulation (formal
+       document) but is not part of ``make ci`` yet, for the same reason.
+   * - Timing at 400 MHz for the whole core
+     - Not shown. The E3 hold cone, the trace output and the interrupt inputs
+       were moved to flops, and the front-end and MMU units were synthesized
+       alone with positive flop-to-flop slack, but ``make synth`` of the whole
+       core has not been run since (implementation document, "What was not
+       run"). The last whole-core figure, -1,327 ps, is from before these
+       changes.
    * - Units over the 40,000-cell layout limit
-     - ``make synth`` gives 123 thousand cells for the LSU, 80 thousand for
-       fetch and 64 thousand for the MMU, largely flops (fetch keeps its
-       predictor tables in flops). Layout unit by unit needs these units
-       reduced or split.
+     - The LSU (123 thousand cells before the speculation work) and the
+       I-cache (48,911 cells from ``make synth-unit``) have no layout split
+       yet. Fetch (37,478) and the MMU sub-units are within the limit.
+   * - Layout of every unit
+     - ``make pnr`` has been run on ``mln_biu`` only (implementation
+       document, "Layout"). The other units, the small build, the flow's
+       finish stage, DRC and LVS, and the gate-level simulation of a netlist
+       have not been run.
 
 Targets not met
 ---------------
@@ -144,12 +142,24 @@ Weaknesses and open points
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
        fail, so these runs require at least one (``+min_fails=1``).
-   * - Fetch ignores the repair fields of a redirect
-     - Speculation control sends the global history and return-stack
-       pointer to restore with every fail and squash, but the fetch unit
-       does not restore them yet, so prediction after a fail starts from the
-       wrong-path history. This costs accuracy only; the lint waiver for
-       ``redirect_i`` in ``mln_fetch`` goes with it.
+   * - The commit is decided in the same cycle from W and issue
+     - The commit of an epoch (ARF := CPF, store-queue commit, clear of the
+       read and alias bits) is enabled from that cycle's W decisions and the
+       issue stage's NA operand read, not from flops. This breaks the
+       pipelining rule that copies are flop enables; it is a timing risk,
+       not a functional fault.
+   * - A speculative read bit can be lost for back-to-back hits
+     - When two loads hit the L1D back to back just behind a missing load in
+       the cycle the checkpoint is taken, the first load's speculative-read
+       bit can be overwritten by the second's, so a later snoop of its line
+       does not fail the epoch. This was found by reading the LSU and shown
+       in a directed program on the small build; a one-cycle window for a
+       snoop in the same place was found by reading only.
+   * - ``mc_lock`` under the exclusive policy with seed 2 does not finish
+     - ``make mc-run MC_NAME=mc_lock MC_POLICY=exclusive MC_CORE=large
+       MC_SEED=2 MC_LATENCY=fixed`` hits the multi-core watchdog: each core
+       reads the lock line again about 41,600 times and 911 instructions
+       retire. It is not in the fixed-seed suite and has not been analysed.
    * - One replay per cycle
      - The behind thread issues one DQ entry per cycle, although the DQ
        banks can read two. Replay of long DQs takes longer than it could.

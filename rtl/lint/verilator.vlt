@@ -8,7 +8,3 @@ lint_off -rule SYNCASYNCNET
 // reads only some of them must not make the package fail lint.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mln_pkg.sv"
 
-// The fetch unit does not yet restore the global history and the return-stack
-// pointer carried by a repairing redirect (see the known issues), so those
-// fields of redirect_i are unread there.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fetch/mln_fetch.sv" -match "*redirect_i*"

@@ -4,29 +4,30 @@ Mullion-CPU is a dual-issue, in-order RV64 application core with M, S and U
 modes and Sv39 paging, written in SystemVerilog. It is designed to keep working
 past L1 data-cache misses through checkpoints, deferred queues, ahead and
 behind threads and hardware scout, and pairs dependent ALU operations through
-a cascaded late ALU. This release runs RV64IMAC programs end to end with
-speculation off; the speculation machinery, the FPU and debug follow (see
-`doc/known_issues.rst`).
+a cascaded late ALU. This release runs RV64IMAC programs end to end under all
+three speculation policies (off, exclusive and simultaneous), with the
+checkpointed register state, deferred queues, replay, commit, fail and scout
+in place. The FPU and debug follow (see `doc/known_issues.rst`).
 
 ```
                  +-----------------------------------------------------------+
                  |                         mln_core                          |
-                 |  +----------+   +-----------+   +----------+              |
-   boot_addr --->|  | mln_fetch|-->| mln_decode|-->| mln_issue|--+           |
-                 |  | BTB, PHT |   | RVC, two  |   | pairing, |  |           |
-                 |  | RAS, FQ  |   | decoders  |   | retire   |  |           |
-                 |  +----+-----+   +-----------+   +--+----+--+  |           |
-                 |       |                            |    |     |           |
-                 |  +----v------+   +-----------+   +-v--+ | +---v------+    |
+                 |  +----------+   +-----------+   +----------+  +--------+  |
+   boot_addr --->|  | mln_fetch|-->| mln_decode|-->| mln_issue|<>|mln_spec|  |
+                 |  | BTB, PHT |   | RVC, two  |   | pairing, |  | DQs,   |  |
+                 |  | RAS, FQ  |   | decoders  |   | defer, W |  | modes  |  |
+                 |  +----+-----+   +-----------+   +--+----+--+  +--------+  |
+                 |       |                            |    |                 |
+                 |  +----v------+   +-----------+   +-v--+ | +----------+    |
                  |  | mln_icache|   | mln_mmu   |   |exu | | | mln_priv |<---+-- irq
                  |  | 32K, ITLB |<->| L2 TLB,   |   |ALUs| | | CSRs,PMP |    |
                  |  +----+------+   | walker    |   |mul | | +----------+    |
                  |       |          +-----^-----+   |div | |                 |
                  |       |                |         +----+ | +------------+  |
                  |       |          +-----v------+         +>| regstate   |  |
-                 |       |          | mln_lsu    |<----------| int        |  |
-                 |       |          | SQ, L1D,   |           +------------+  |
-                 |       |          | MSHRs      |                           |
+                 |       |          | mln_lsu    |<----------| WRF, BRF,  |  |
+                 |       |          | SQ, L1D,   |           | ARF, CPF   |  |
+                 |       |          | MSHRs      |           +------------+  |
                  |  +----v----------v------------v------+                    |
                  |  |              mln_biu              |<---------------------- snoop
                  |  |  AXI4 128-bit, write-back buffer  |                    |
@@ -39,6 +40,11 @@ speculation off; the speculation machinery, the FPU and debug follow (see
 
 - RV64IMAC with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB, 2 MiB
   and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
+- Speculation past L1D misses: two checkpoints (one in the small build), two
+  64-entry deferred queues (one of 32), ahead and behind threads with thread
+  sync, hardware scout, and the exclusive and simultaneous policies selected at
+  run time by the custom CSR `mlnspec`. The store queue is tagged by epoch, and
+  every L1D line has speculative-read and deferred-alias bits per epoch.
 - Dual issue with a cascaded late ALU for dependent pairs; branches resolved in
   E1; 3-stage pipelined multiplier; iterative divider with a completion port.
 - Fetch: 16-byte blocks, bi-mode predictor with 4K counters, 2K-entry 4-way
@@ -56,14 +62,16 @@ speculation off; the speculation machinery, the FPU and debug follow (see
 |---|---|
 | `rtl/` | RTL, one folder per unit; `rtl/mln_core.f` lists every source in order |
 | `dv/tb/` | class-based top-level testbench |
+| `dv/mc/` | multi-core testbench: two or three cores on one L2 directory model |
+| `dv/formal/` | SymbiYosys proofs of NA bookkeeping and store-queue release |
 | `dv/gen/` | constrained-random program generators |
 | `dv/sw/`, `dv/ref/` | start-up code and link script; reference-simulator flow |
 | `dv/tests/cases/` | directed test programs |
-| `dv/unit/` | smoke tests of the hardest units |
+| `dv/unit/` | unit testbenches: fetch, LSU, MMU, speculation control, and smoke tests of decode, execution, issue, privilege and the RAM wrappers |
 | `dv/model/` | Murphi models of the snoop protocol and the speculation pipeline |
 | `dv/mutants/` | mutant table and its scripts |
 | `doc/` | specification (reStructuredText) |
-| `syn/` | elaboration and synthesis scripts |
+| `syn/` | elaboration, synthesis and layout scripts, with the one config and SDC |
 | `sw/include/mln_csr.h` | register header for software |
 
 ## Running
@@ -75,11 +83,21 @@ alone:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit smoke tests, directed and generated programs on the core against the reference, target measurements |
+| `make test` | unit tests, directed and generated programs on the core against the reference under every policy of each build, the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test |
 | `make model` | runs the Murphi models (outside CI) |
+| `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
+| `make tb-sweep` | every program under every policy and bus mode, more seeds (outside CI) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
+| `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
+| `make pnr PNR_UNIT=<unit>` | places and routes one layout unit (outside CI) |
+
+Place and route runs unit by unit, each unit from the same `syn/config.mk` and
+`syn/constraints.sdc`. The layout units are `fetch`, `icache`, `decode`,
+`issue`, `exu`, `regstate_int`, `lsu`, `priv`, `biu`, and the MMU split into
+`mmu_dtlb`, `mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; the
+implementation document gives their sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
 `qemu-system-riscv`, QEMU 10.0), because Spike is not served by the package
@@ -88,16 +106,19 @@ where it differs from the core.
 
 ## Measured results
 
-Measured on the large build with speculation off, against the testbench's
-memory model with 20-cycle L2 hits and 200-cycle DRAM.
+Measured on the large build unless stated, against the testbench's memory
+model with 20-cycle L2 hits and 200-cycle DRAM.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
+| Four-loads kernel, cycles under the exclusive policy relative to off | 0.302 (140,298 and 464,921 cycles) | at most 0.6 | `make target-mlp` |
+| Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.15 | at least 6 | `make target-mlp` |
+| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (48 redirects) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (83 redirects; small build 4.00 over 255) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
-| Front-end IPC, straight-line code and a hot loop | 1.983 and 1.988 | none | `make measure-fetch` |
-| Worst interrupt latency in the latency test (cold walk, misses, divides, `wfi`) | 1 cycle | at most 512 | `make tb-suite` (`irq_latency` runs) |
-| Four-loads kernel, exclusive policy relative to off; busy MSHRs | not measured | at most 0.6; at least 6 | `make target-mlp` |
-| Deferred mispredict to first correct-path fetch | not measured | at most 10 cycles | `make target-redirect` |
+| Worst interrupt latency in the latency tests, exclusive policy | 3 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 
-The last two need speculation control, which is not built yet; both targets
-fail with that reason and are listed in `doc/known_issues.rst`.
+With speculation off the four-loads kernel takes about half the cycles it took
+before speculation control was built (891,929), so the ratio is measured
+against the faster baseline; the cause has not been analysed. Every redirect
+measured took exactly four cycles.
