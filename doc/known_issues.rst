@@ -162,6 +162,12 @@ Weaknesses and open points
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
        per take).
+   * - Simultaneous policy on a streaming write-back program
+     - ``mem_writeback_256k`` under the simultaneous policy takes 5,614,928
+       cycles with 3,212 fails and 8 commits, against 1,010,031 cycles with
+       speculation off and 963,858 under the exclusive policy (large build,
+       seed 1, fixed latency). The fail causes have not been broken down yet;
+       the run passes but speculation costs far more than it gains here.
    * - The recovery assertion bound is loose
      - The design states a bound of 2 *L* + 12 cycles from a fail to the
        retire of the instruction that caused it, with *L* the fill latency.
