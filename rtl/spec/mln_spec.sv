@@ -252,7 +252,8 @@ module mln_spec #(
 
   // Exclusive policy: the ahead thread stops from the start of replay until
   // thread sync or a fail
-  assign ahead_stop_o = !(Cfg.has_simultaneous && policy_i == PolicySimultaneous) && (replaying_q || replay_valid_o);
+  assign ahead_stop_o = !(Cfg.has_simultaneous && policy_i == PolicySimultaneous) &&
+      (replaying_q || replay_valid_o);
 
   // ---------------------------------------------------------------------------
   // Commit
