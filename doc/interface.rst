@@ -442,3 +442,217 @@ increment every cycle.
 Events 2 to 15 and 19 to 22 belong to speculation control and stay 0 until it
 is built. Until then every cycle is non-speculative and event 1 counts every
 cycle.
+
+FPU
+---
+
+``mln_fpu`` is the execution unit of the F and D extensions. It sits inside
+the core, so its ports are not seen at the boundary of ``mln_core``; they are
+given here because the FPU has its own testbench. Every operation except
+divide and square root enters the pipelined port and returns exactly
+``FpuLatency`` (4) non-hold cycles later on ``pipe_valid_o``. Divide and square
+root go through the iterative port, one at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous reset, active low. Clears every valid and the divider
+       state.
+   * - ``hold_i``
+     - in
+     - logic
+     - No pipelined stage moves and ``pipe_valid_o`` and ``pipe_rsp_o`` keep
+       their value. No request is accepted. The divide port ignores it.
+   * - ``flush_i``
+     - in
+     - logic
+     - Drops every operation in the pipeline and in the divider, a request
+       offered in the same cycle on either port, and a divide result that
+       has not been taken. Wins over ``hold_i``.
+   * - ``kill_e1_i``
+     - in
+     - logic
+     - In a cycle with ``hold_i`` low, drops the operation accepted in the
+       previous non-hold cycle (stage 1). Ignored while ``hold_i`` is high.
+   * - ``pipe_valid_i``
+     - in
+     - logic
+     - Request on ``pipe_req_i``, accepted when ``hold_i`` and ``flush_i``
+       are low. Must not carry ``FpuDiv`` or ``FpuSqrt``.
+   * - ``pipe_req_i``
+     - in
+     - ``fpu_req_t``
+     - Operation, format, rounding mode, operands and tag.
+   * - ``pipe_valid_o``
+     - out
+     - logic
+     - Result of the operation accepted 4 non-hold cycles earlier, unless it
+       was killed or flushed.
+   * - ``pipe_rsp_o``
+     - out
+     - ``fpu_rsp_t``
+     - Result, flags and the request's tag.
+   * - ``div_valid_i``
+     - in
+     - logic
+     - Request of ``FpuDiv`` or ``FpuSqrt`` on ``div_req_i``.
+   * - ``div_ready_o``
+     - out
+     - logic
+     - High while the divider is idle. A request is accepted in a cycle with
+       valid and ready high and ``flush_i`` low.
+   * - ``div_req_i``
+     - in
+     - ``fpu_req_t``
+     - As ``pipe_req_i``.
+   * - ``div_rsp_valid_o``
+     - out
+     - logic
+     - Divide or square-root result. Stays high until taken.
+   * - ``div_rsp_ready_i``
+     - in
+     - logic
+     - The result is taken in a cycle with valid and ready high. The
+       divider is ready again in the next cycle.
+   * - ``div_rsp_o``
+     - out
+     - ``fpu_rsp_t``
+     - Result, flags and tag, stable while valid.
+
+A divide or square root accepted at a clock edge raises ``div_rsp_valid_o``
+58 cycles later for double and 29 cycles later for single, whatever the
+operands. The requester must hold ``div_valid_i`` and ``div_req_i`` until
+ready, and the FPU holds ``div_rsp_valid_o`` and ``div_rsp_o`` until ready,
+except that ``flush_i`` may drop either.
+
+Request fields
+~~~~~~~~~~~~~~
+
+``rm`` is the resolved rounding mode (0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM) and
+is used only by the operations that round. Operands are whole register values.
+A single-precision FP operand must be NaN-boxed (bits 63 to 32 all ones);
+otherwise it reads as the canonical NaN ``0x7FC00000``. ``tag`` is returned
+unchanged with the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 12 12 34
+
+   * - ``op``
+     - Instructions
+     - ``fp_double``
+     - ``int_word``, ``int_unsigned``
+     - Operands and result
+   * - ``FpuMadd``, ``FpuMsub``, ``FpuNmsub``, ``FpuNmadd``
+     - ``fmadd``, ``fmsub``, ``fnmsub``, ``fnmadd``
+     - format
+     - unused
+     - a x b + c, a x b - c, -(a x b) + c and -(a x b) - c, with a, b and c
+       in ``operand_a``, ``operand_b`` and ``operand_c``, rounded once.
+   * - ``FpuAdd``, ``FpuSub``
+     - ``fadd``, ``fsub``
+     - format
+     - unused
+     - a + b, a - b.
+   * - ``FpuMul``
+     - ``fmul``
+     - format
+     - unused
+     - a x b.
+   * - ``FpuDiv``, ``FpuSqrt``
+     - ``fdiv``, ``fsqrt``
+     - format
+     - unused
+     - a / b, square root of a. Divide port only.
+   * - ``FpuSgnj``, ``FpuSgnjn``, ``FpuSgnjx``
+     - ``fsgnj``, ``fsgnjn``, ``fsgnjx``
+     - format
+     - unused
+     - Magnitude of a with the sign of b, its inverse, or the exclusive or
+       of both signs. No flags.
+   * - ``FpuMin``, ``FpuMax``
+     - ``fmin``, ``fmax``
+     - format
+     - unused
+     - Minimum or maximum of a and b.
+   * - ``FpuCvtFF``
+     - ``fcvt.s.d``, ``fcvt.d.s``
+     - result format
+     - unused
+     - a, in the other format, converted to the result format.
+   * - ``FpuCvtFI``
+     - ``fcvt.w.s``, ``fcvt.wu.s``, ``fcvt.l.s``, ``fcvt.lu.s`` and the
+       ``.d`` forms
+     - source format
+     - integer type (word for W and WU, unsigned for WU and LU)
+     - FP a converted to an integer. Word results, unsigned ones included,
+       are sign-extended from bit 31.
+   * - ``FpuCvtIF``
+     - ``fcvt.s.w``, ``fcvt.s.wu``, ``fcvt.s.l``, ``fcvt.s.lu`` and the
+       ``.d`` forms
+     - result format
+     - integer type
+     - Integer a converted to FP. For word sources only bits 31 to 0 of a
+       are used.
+   * - ``FpuMvXF``
+     - ``fmv.x.w``, ``fmv.x.d``
+     - source format
+     - unused
+     - The bits of a. For single, bits 31 to 0 of a sign-extended, whether
+       or not a is boxed. No flags.
+   * - ``FpuMvFX``
+     - ``fmv.w.x``, ``fmv.d.x``
+     - result format
+     - unused
+     - The bits of integer a. For single, bits 31 to 0 of a, NaN-boxed.
+   * - ``FpuEq``, ``FpuLt``, ``FpuLe``
+     - ``feq``, ``flt``, ``fle``
+     - source format
+     - unused
+     - 1 if a = b, a < b or a <= b, else 0. ``FpuEq`` sets invalid only for
+       a signaling NaN, the other two for any NaN.
+   * - ``FpuClass``
+     - ``fclass``
+     - source format
+     - unused
+     - The 10-bit class mask of a in bits 9 to 0. No flags.
+
+Results and flags
+~~~~~~~~~~~~~~~~~
+
+FP results of single format are NaN-boxed. Every NaN result is the canonical
+NaN (``0x7FC00000`` NaN-boxed, or ``0x7FF8000000000000``), including the
+results of ``fcvt`` between formats, ``fmin`` and ``fmax``. Sign injection and
+the moves copy bits and never produce the canonical NaN on their own.
+
+``flags`` holds the five flags in ``fflags`` order: invalid (bit 4), divide
+by zero, overflow, underflow and inexact (bit 0). Underflow is set when the
+result is tiny after rounding and inexact. Subnormal operands and results are
+handled at full speed and never trap.
+
+The rules that the RISC-V F and D chapters leave to the implementation or
+that are easy to miss:
+
+* ``fmadd`` and its variants set invalid when the multiplicands are an
+  infinity and a zero, even when the addend is a quiet NaN.
+* ``fmin`` and ``fmax`` return the other operand when one is a NaN, the
+  canonical NaN when both are, and treat -0 as less than +0. A signaling NaN
+  sets invalid.
+* FP to integer conversions of a NaN or of a value outside the integer range
+  return the largest value of the type for NaN and positive values and the
+  smallest for negative ones, and set invalid but not inexact. A negative
+  value that rounds to 0 gives 0 for the unsigned types, with inexact only.
+* An exact zero sum of operands of opposite sign is +0, or -0 when rounding
+  down. ``fmul`` keeps the sign of a zero product.
