@@ -1,0 +1,10 @@
++incdir+rtl/common
+rtl/pkg/mln_pkg.sv
+rtl/fpu/mln_fpu_pkg.sv
+rtl/fpu/mln_fpu_lzc.sv
+rtl/fpu/mln_fpu_round.sv
+rtl/fpu/mln_fpu_misc.sv
+rtl/fpu/mln_fpu_fma.sv
+rtl/fpu/mln_fpu_to_int.sv
+rtl/fpu/mln_fpu_divsqrt.sv
+rtl/fpu/mln_fpu.sv
