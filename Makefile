@@ -31,7 +31,8 @@ ci: lint test elab mutants
 # lint: Verilator -Wall and slang on each build
 # ---------------------------------------------------------------------------
 
-LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) \
+  lint-verilator-fpu lint-slang-fpu
 
 lint: $(LINT_TARGETS)
 
@@ -47,7 +48,7 @@ lint-slang-%: $(RTL_SOURCES)
 # elab: Yosys reads the whole design and checks the netlist
 # ---------------------------------------------------------------------------
 
-elab: $(foreach b,$(BUILDS),elab-$(b))
+elab: $(foreach b,$(BUILDS),elab-$(b)) elab-fpu
 
 elab-%: $(RTL_SOURCES) syn/elab.tcl
 	mkdir -p $(BUILD)/elab
@@ -57,6 +58,8 @@ elab-%: $(RTL_SOURCES) syn/elab.tcl
 # ---------------------------------------------------------------------------
 # test: unit smoke tests, top-level programs and target measurements
 # ---------------------------------------------------------------------------
+
+include rtl/fpu/fpu.mk
 
 UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)

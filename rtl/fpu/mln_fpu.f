@@ -1,6 +1,7 @@
 +incdir+rtl/common
 rtl/pkg/mln_pkg.sv
 rtl/fpu/mln_fpu_pkg.sv
+rtl/fpu/mln_fpu_lzc_tree.sv
 rtl/fpu/mln_fpu_lzc.sv
 rtl/fpu/mln_fpu_round.sv
 rtl/fpu/mln_fpu_misc.sv

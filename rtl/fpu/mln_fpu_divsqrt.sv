@@ -77,6 +77,9 @@ module mln_fpu_divsqrt (
   assign operand_a = unpack(request_q.operand_a, is_double);
   assign operand_b = unpack(request_q.operand_b, is_double);
 
+  logic unused_fields;
+  assign unused_fields = ^{request_q, operand_a, operand_b};
+
   mln_fpu_lzc #(
       .Width     (Precision),
       .CountWidth(NormWidth)
@@ -97,8 +100,8 @@ module mln_fpu_divsqrt (
 
   assign mantissa_a = operand_a.mantissa << zeros_a;
   assign mantissa_b = operand_b.mantissa << zeros_b;
-  assign exponent_a = effective_exponent(operand_a) - exp_t'(zeros_a);
-  assign exponent_b = effective_exponent(operand_b) - exp_t'(zeros_b);
+  assign exponent_a = effective_exponent(operand_a.exponent) - exp_t'(zeros_a);
+  assign exponent_b = effective_exponent(operand_b.exponent) - exp_t'(zeros_b);
 
   // Result exponent; an odd square-root exponent moves one bit into the
   // mantissa

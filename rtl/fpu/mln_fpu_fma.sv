@@ -21,7 +21,6 @@ module mln_fpu_fma (
   import mln_fpu_pkg::*;
 
   localparam int unsigned ProductLowWidth = 27;
-  localparam int unsigned ProductHighWidth = Precision - ProductLowWidth;
   localparam int unsigned ChunkWidth = 14;
   localparam int unsigned NumChunks = 4;
   localparam int unsigned PartialWidth = ProductLowWidth + ChunkWidth;
@@ -167,9 +166,9 @@ module mln_fpu_fma (
   logic [ShamtWidth-1:0] addend_shamt;
   logic product_zero;
 
-  assign exponent_a = effective_exponent(operand_a);
-  assign exponent_b = effective_exponent(multiplier);
-  assign exponent_c = effective_exponent(addend);
+  assign exponent_a = effective_exponent(operand_a.exponent);
+  assign exponent_b = effective_exponent(multiplier.exponent);
+  assign exponent_c = effective_exponent(addend.exponent);
   assign exponent_product = exponent_a + exponent_b - bias(is_double);
   assign exponent_difference = exponent_c - exponent_product;
   assign exponent_top_product = exponent_product + exp_t'(ProductToTop);
@@ -206,6 +205,9 @@ module mln_fpu_fma (
 
   assign integer_negative = !req_i.int_unsigned && integer_source[IntWidth-1];
   assign integer_magnitude = integer_negative ? -integer_source : integer_source;
+
+  logic unused_fields;
+  assign unused_fields = ^{req_i.tag, operand_a, multiplier, addend};
 
   // Partial products
   partial_t [NumPartials-1:0] partial;
@@ -255,7 +257,7 @@ module mln_fpu_fma (
       s1_d.sign = integer_negative;
     end else if (is_from_float) begin
       s1_d.convert_value = {operand_a.mantissa, (IntWidth - Precision)'(0)};
-      s1_d.exponent_top = effective_exponent(operand_a) - bias(!is_double) + bias(is_double);
+      s1_d.exponent_top = effective_exponent(operand_a.exponent) - bias(!is_double) + bias(is_double);
       s1_d.sign = operand_a.sign;
     end else begin
       s1_d.convert_value = '0;

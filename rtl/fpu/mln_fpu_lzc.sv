@@ -2,9 +2,8 @@
 
 `include "mln_assert.svh"
 
-// A binary tree over the bits, so the depth grows with the log of the width.
-// The input is padded below with ones, which makes an all-zero input count as
-// exactly Width.
+// The input is padded below with ones up to a power of two, which makes an
+// all-zero input count as exactly Width.
 module mln_fpu_lzc #(
     parameter int unsigned Width = 64,
     parameter int unsigned CountWidth = $clog2(Width + 1)
@@ -17,46 +16,18 @@ module mln_fpu_lzc #(
   localparam int unsigned Levels = $clog2(Width + 1);
   localparam int unsigned Padded = 2 ** Levels;
 
-  logic [Padded-1:0] padded;
+  logic [Levels-1:0] count;
+  logic              unused_padded_zero;
 
-  assign padded = {value_i, {(Padded - Width) {1'b1}}};
+  mln_fpu_lzc_tree #(
+      .Levels(Levels)
+  ) u_tree (
+      .value_i({value_i, {(Padded - Width) {1'b1}}}),
+      .count_o(count),
+      .zero_o (unused_padded_zero)
+  );
 
-  // Node n of level l covers bits (n + 1) * 2^l - 1 down to n * 2^l
-  logic [Levels:0][Padded-1:0] node_zero;
-  logic [Levels:0][Padded-1:0][CountWidth-1:0] node_count;
-
-  for (genvar bit_index = 0; bit_index < Padded; bit_index++) begin : g_leaf
-    assign node_zero[0][bit_index]  = !padded[bit_index];
-    assign node_count[0][bit_index] = '0;
-  end
-
-  for (genvar level = 0; level < Levels; level++) begin : g_level
-    localparam int unsigned Nodes = Padded >> (level + 1);
-    for (genvar node = 0; node < Padded; node++) begin : g_node
-      if (node < Nodes) begin : g_used
-        logic high_zero;
-        assign high_zero = node_zero[level][2*node+1];
-        assign node_zero[level+1][node] = high_zero && node_zero[level][2*node];
-        always_comb begin
-          node_count[level+1][node] = node_count[level][2*node+1];
-          if (high_zero) begin
-            node_count[level+1][node] = node_count[level][2*node];
-            node_count[level+1][node][level] = 1'b1;
-          end
-        end
-      end else begin : g_unused
-        assign node_zero[level+1][node]  = 1'b0;
-        assign node_count[level+1][node] = '0;
-      end
-    end
-  end
-
-  assign count_o = node_count[Levels][0];
+  assign count_o = CountWidth'(count);
   assign zero_o  = (value_i == '0);
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_nodes;
-  assign unused_nodes = ^{node_zero, node_count};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -84,12 +84,12 @@ module mln_fpu_misc (
     return {SingleBox, value};
   endfunction
 
-  function automatic xlen_t with_sign(fp_operand_t operand, logic sign, logic double_format);
-    return double_format ? {sign, operand.bits[62:0]} : box({sign, operand.bits[30:0]});
+  function automatic xlen_t with_sign(logic [XLen-2:0] bits, logic sign, logic double_format);
+    return double_format ? {sign, bits[XLen-2:0]} : box({sign, bits[30:0]});
   endfunction
 
-  function automatic xlen_t as_result(fp_operand_t operand, logic double_format);
-    return double_format ? operand.bits : box(operand.bits[31:0]);
+  function automatic xlen_t as_result(xlen_t bits, logic double_format);
+    return double_format ? bits : box(bits[31:0]);
   endfunction
 
   xlen_t minimum;
@@ -100,25 +100,29 @@ module mln_fpu_misc (
       minimum = canonical_nan(is_double);
       maximum = canonical_nan(is_double);
     end else if (operand_a.is_nan) begin
-      minimum = as_result(operand_b, is_double);
-      maximum = as_result(operand_b, is_double);
+      minimum = as_result(operand_b.bits, is_double);
+      maximum = as_result(operand_b.bits, is_double);
     end else if (operand_b.is_nan) begin
-      minimum = as_result(operand_a, is_double);
-      maximum = as_result(operand_a, is_double);
+      minimum = as_result(operand_a.bits, is_double);
+      maximum = as_result(operand_a.bits, is_double);
     end else begin
-      minimum = less_signed_zero ? as_result(operand_a, is_double) : as_result(operand_b, is_double);
-      maximum = less_signed_zero ? as_result(operand_b, is_double) : as_result(operand_a, is_double);
+      minimum = less_signed_zero ? as_result(operand_a.bits, is_double) : as_result(operand_b.bits, is_double);
+      maximum = less_signed_zero ? as_result(operand_b.bits, is_double) : as_result(operand_a.bits, is_double);
     end
   end
+
+  logic unused_request;
+  assign unused_request = ^{req_i.int_word, req_i.int_unsigned, req_i.rm, req_i.operand_c,
+                            req_i.tag, operand_a, operand_b};
 
   // Result select
   always_comb begin
     result_o = '0;
     flags_o  = '0;
     unique case (req_i.op)
-      FpuSgnj: result_o = with_sign(operand_a, operand_b.sign, is_double);
-      FpuSgnjn: result_o = with_sign(operand_a, !operand_b.sign, is_double);
-      FpuSgnjx: result_o = with_sign(operand_a, operand_a.sign ^ operand_b.sign, is_double);
+      FpuSgnj: result_o = with_sign(operand_a.bits[XLen-2:0], operand_b.sign, is_double);
+      FpuSgnjn: result_o = with_sign(operand_a.bits[XLen-2:0], !operand_b.sign, is_double);
+      FpuSgnjx: result_o = with_sign(operand_a.bits[XLen-2:0], operand_a.sign ^ operand_b.sign, is_double);
       FpuMin: begin
         result_o = minimum;
         flags_o.invalid = any_signaling;

@@ -111,8 +111,8 @@ package mln_fpu_pkg;
   endfunction
 
   // Exponent with subnormals at the minimum normal exponent
-  function automatic exp_t effective_exponent(fp_operand_t operand);
-    return exp_t'(operand.exponent) + exp_t'(operand.exponent == '0);
+  function automatic exp_t effective_exponent(logic [ExpFieldWidth-1:0] exponent);
+    return exp_t'(exponent) + exp_t'(exponent == '0);
   endfunction
 
   function automatic exp_t bias(logic is_double);

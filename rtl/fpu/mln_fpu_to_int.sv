@@ -30,11 +30,14 @@ module mln_fpu_to_int (
   logic [FieldWidth-1:0] field;
 
   assign operand = unpack(req_i.operand_a, req_i.fp_double);
-  assign exponent = effective_exponent(operand) - bias(req_i.fp_double);
+  assign exponent = effective_exponent(operand.exponent) - bias(req_i.fp_double);
   assign too_large = $signed(exponent) > $signed(exp_t'(IntWidth - 1));
   assign too_small = $signed(exponent) < -$signed(exp_t'(1));
   assign shift = (too_large || too_small) ? '0 : ShiftWidth'(exp_t'(IntWidth - 1) - exponent);
   assign field = {operand.mantissa, (FieldWidth - Precision)'(0)} >> shift;
+
+  logic unused_request;
+  assign unused_request = ^{req_i.op, req_i.operand_b, req_i.operand_c, req_i.tag, operand};
 
   typedef struct packed {
     logic        sign;
