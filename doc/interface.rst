@@ -531,9 +531,8 @@ root go through the iterative port, one at a time.
      - ``fpu_rsp_t``
      - Result, flags and tag, stable while valid.
 
-A divide or square root accepted at a clock edge raises ``div_rsp_valid_o``
-58 cycles later for double and 29 cycles later for single, whatever the
-operands. The requester must hold ``div_valid_i`` and ``div_req_i`` until
+A divide or square root accepted at clock edge 0 raises ``div_rsp_valid_o``
+at edge 57 for double and at edge 28 for single, whatever the operands. The requester must hold ``div_valid_i`` and ``div_req_i`` until
 ready, and the FPU holds ``div_rsp_valid_o`` and ``div_rsp_o`` until ready,
 except that ``flush_i`` may drop either.
 

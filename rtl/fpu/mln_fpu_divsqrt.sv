@@ -332,7 +332,8 @@ module mln_fpu_divsqrt (
               rst_ni)
   `MLN_ASSERT(response_stable, rsp_valid_o && !rsp_ready_i && !flush_i |=> $stable(rsp_o),
               clk_i, rst_ni)
-  `MLN_ASSERT(request_held, valid_i && !ready_o && !flush_i |=> valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(request_held, valid_i && !ready_o && !flush_i |=> valid_i || flush_i, clk_i,
+              rst_ni)
   `MLN_ASSERT(quotient_normalised,
               state_q == StateRound && !special_q.valid |-> quotient_aligned[QuotientWidth-1-:2] != '0,
               clk_i, rst_ni)
