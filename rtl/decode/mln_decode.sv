@@ -7,7 +7,9 @@
 // slot 0 is. Whatever issue leaves behind moves down to slot 0 and the free
 // slots are refilled from the decoders in program order, so fetch_pop_o
 // follows issue_take_i within the cycle.
-module mln_decode (
+module mln_decode #(
+    parameter bit FpuPresent = 1'b0
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  mln_pkg::fetch_insn_t [1:0] fetch_insn_i,
@@ -25,7 +27,9 @@ module mln_decode (
   uop_t [NumSlots-1:0] decoded;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_decoder
-    mln_insn_decoder decoder (
+    mln_insn_decoder #(
+        .FpuPresent(FpuPresent)
+    ) decoder (
         .fetch_i(fetch_insn_i[slot]),
         .uop_o  (decoded[slot])
     );

@@ -5,8 +5,11 @@
 // Compressed instructions are expanded first, so both sizes share one decoder.
 // An instruction that arrives with a fetch fault keeps that fault, and one that
 // is illegal gets ExcIllegalInstr with the bits as fetched. Either way it
-// becomes a serializing micro-op without unit or register access.
-module mln_insn_decoder (
+// becomes a serializing micro-op without unit or register access. F and D
+// encodings decode fully but stay illegal unless FpuPresent is set.
+module mln_insn_decoder #(
+    parameter bit FpuPresent = 1'b0
+) (
     input  mln_pkg::fetch_insn_t fetch_i,
     output mln_pkg::uop_t        uop_o
 );
@@ -49,6 +52,19 @@ module mln_insn_decoder (
   assign rd = insn[11:7];
   assign rs1 = insn[19:15];
   assign rs2 = insn[24:20];
+
+  // FP fields; rm 7 is kept for issue to resolve from frm
+  fp_funct_e  fp_funct;
+  logic [1:0] fp_format;
+  logic       fp_format_legal;
+  logic       fp_rm_reserved;
+  logic       fp_integer_legal;
+
+  assign fp_funct = fp_funct_e'(insn[31:27]);
+  assign fp_format = insn[26:25];
+  assign fp_format_legal = (fp_format == FpFormatSingle) || (fp_format == FpFormatDouble);
+  assign fp_rm_reserved = (funct3 == RoundReserved5) || (funct3 == RoundReserved6);
+  assign fp_integer_legal = (rs2[4:2] == '0);
 
   // Immediates
   logic [31:0] imm_i;
@@ -133,6 +149,144 @@ module mln_insn_decoder (
 
       // The unused rs1 and rd fields of the fences are ignored, as the ISA
       // asks of base implementations
+      OpcodeLoadFp: begin
+        decoded.unit = UnitLsu;
+        decoded.lsu_op = LsuLoad;
+        decoded.mem_size = (funct3 == Funct3Double) ? Size8 : Size4;
+        decoded.rs1_read = 1'b1;
+        decoded.rd_fp = 1'b1;
+        decoded.opb_sel = OpbImm;
+        decoded.imm = imm_i;
+        writes_rd = 1'b1;
+        illegal |= !FpuPresent || !(funct3 inside {Funct3Word, Funct3Double});
+      end
+
+      OpcodeStoreFp: begin
+        decoded.unit = UnitLsu;
+        decoded.lsu_op = LsuStore;
+        decoded.mem_size = (funct3 == Funct3Double) ? Size8 : Size4;
+        decoded.rs1_read = 1'b1;
+        decoded.rs2_read = 1'b1;
+        decoded.rs2_fp = 1'b1;
+        decoded.opb_sel = OpbImm;
+        decoded.imm = imm_s;
+        illegal |= !FpuPresent || !(funct3 inside {Funct3Word, Funct3Double});
+      end
+
+      OpcodeMadd, OpcodeMsub, OpcodeNmsub, OpcodeNmadd: begin
+        decoded.unit = UnitFpu;
+        decoded.fp_double = (fp_format == FpFormatDouble);
+        decoded.fp_rm = funct3;
+        decoded.rs1_read = 1'b1;
+        decoded.rs2_read = 1'b1;
+        decoded.rs3_read = 1'b1;
+        decoded.rs1_fp = 1'b1;
+        decoded.rs2_fp = 1'b1;
+        decoded.rs3_fp = 1'b1;
+        decoded.rd_fp = 1'b1;
+        writes_rd = 1'b1;
+        unique case (opcode)
+          OpcodeMadd: decoded.fpu_op = FpuMadd;
+          OpcodeMsub: decoded.fpu_op = FpuMsub;
+          OpcodeNmsub: decoded.fpu_op = FpuNmsub;
+          default: decoded.fpu_op = FpuNmadd;
+        endcase
+        illegal |= !FpuPresent || !fp_format_legal || fp_rm_reserved;
+      end
+
+      // fp_double is the fmt field: the result format, or the source format
+      // when the result goes to an integer register
+      OpcodeOpFp: begin
+        decoded.unit = UnitFpu;
+        decoded.fp_double = (fp_format == FpFormatDouble);
+        decoded.rs1_read = 1'b1;
+        decoded.rs1_fp = 1'b1;
+        decoded.rd_fp = 1'b1;
+        writes_rd = 1'b1;
+        illegal |= !FpuPresent || !fp_format_legal;
+        unique case (fp_funct)
+          FpFunctAdd, FpFunctSub, FpFunctMul, FpFunctDiv: begin
+            unique case (fp_funct)
+              FpFunctAdd: decoded.fpu_op = FpuAdd;
+              FpFunctSub: decoded.fpu_op = FpuSub;
+              FpFunctMul: decoded.fpu_op = FpuMul;
+              default: decoded.fpu_op = FpuDiv;
+            endcase
+            decoded.rs2_read = 1'b1;
+            decoded.rs2_fp = 1'b1;
+            decoded.fp_rm = funct3;
+            illegal |= fp_rm_reserved;
+          end
+          FpFunctSqrt: begin
+            decoded.fpu_op = FpuSqrt;
+            decoded.fp_rm  = funct3;
+            illegal |= fp_rm_reserved || (rs2 != RegZero);
+          end
+          FpFunctSgnj: begin
+            decoded.rs2_read = 1'b1;
+            decoded.rs2_fp = 1'b1;
+            unique case (funct3)
+              3'b000: decoded.fpu_op = FpuSgnj;
+              3'b001: decoded.fpu_op = FpuSgnjn;
+              3'b010: decoded.fpu_op = FpuSgnjx;
+              default: illegal = 1'b1;
+            endcase
+          end
+          FpFunctMinMax: begin
+            decoded.rs2_read = 1'b1;
+            decoded.rs2_fp = 1'b1;
+            decoded.fpu_op = funct3[0] ? FpuMax : FpuMin;
+            illegal |= (funct3[2:1] != 2'b00);
+          end
+          // The source format sits in rs2 and must be the other format
+          FpFunctCvtFF: begin
+            decoded.fpu_op = FpuCvtFF;
+            decoded.fp_rm  = funct3;
+            illegal |= fp_rm_reserved ||
+                (rs2 != {3'b000, (fp_format == FpFormatDouble) ? FpFormatSingle : FpFormatDouble});
+          end
+          FpFunctCompare: begin
+            decoded.rd_fp = 1'b0;
+            decoded.rs2_read = 1'b1;
+            decoded.rs2_fp = 1'b1;
+            unique case (funct3)
+              3'b000: decoded.fpu_op = FpuLe;
+              3'b001: decoded.fpu_op = FpuLt;
+              3'b010: decoded.fpu_op = FpuEq;
+              default: illegal = 1'b1;
+            endcase
+          end
+          // rs2 selects the integer type: W, WU, L, LU
+          FpFunctCvtFI: begin
+            decoded.fpu_op = FpuCvtFI;
+            decoded.rd_fp = 1'b0;
+            decoded.word = !rs2[1];
+            decoded.mem_unsigned = rs2[0];
+            decoded.fp_rm = funct3;
+            illegal |= fp_rm_reserved || !fp_integer_legal;
+          end
+          FpFunctCvtIF: begin
+            decoded.fpu_op = FpuCvtIF;
+            decoded.rs1_fp = 1'b0;
+            decoded.word = !rs2[1];
+            decoded.mem_unsigned = rs2[0];
+            decoded.fp_rm = funct3;
+            illegal |= fp_rm_reserved || !fp_integer_legal;
+          end
+          FpFunctMvXF: begin
+            decoded.rd_fp = 1'b0;
+            decoded.fpu_op = funct3[0] ? FpuClass : FpuMvXF;
+            illegal |= (funct3[2:1] != 2'b00) || (rs2 != RegZero);
+          end
+          FpFunctMvFX: begin
+            decoded.fpu_op = FpuMvFX;
+            decoded.rs1_fp = 1'b0;
+            illegal |= (funct3 != 3'b000) || (rs2 != RegZero);
+          end
+          default: illegal = 1'b1;
+        endcase
+      end
+
       OpcodeMiscMem: begin
         decoded.unit = UnitLsu;
         decoded.exec_class = ClassSerializing;
@@ -328,17 +482,17 @@ module mln_insn_decoder (
         end
       end
 
-      // Floating point and every unassigned opcode
       default: illegal = 1'b1;
     endcase
 
-    decoded.rd_write = writes_rd && (rd != RegZero);
+    decoded.rd_write = writes_rd && (decoded.rd_fp || rd != RegZero);
 
     if (fetch_i.exception.valid || illegal) begin
       decoded.unit = UnitNone;
       decoded.exec_class = ClassSerializing;
       decoded.rs1_read = 1'b0;
       decoded.rs2_read = 1'b0;
+      decoded.rs3_read = 1'b0;
       decoded.rd_write = 1'b0;
       decoded.exception = fetch_i.exception;
       if (!fetch_i.exception.valid) begin
@@ -355,7 +509,7 @@ module mln_insn_decoder (
   // No clock here, so the checks are deferred immediate assertions
   always_comb begin
     no_x0_write :
-    assert final (!uop_o.rd_write || uop_o.rd != RegZero)
+    assert final (!uop_o.rd_write || uop_o.rd_fp || uop_o.rd != RegZero)
     else $error("mln_insn_decoder: write to x0 not suppressed");
     faults_serialize :
     assert final (!uop_o.exception.valid || uop_o.exec_class == ClassSerializing)

@@ -75,6 +75,31 @@ package mln_isa_pkg;
     AmoFunctMaxu = 5'b11100
   } amo_funct_e;
 
+  // funct5 of OP-FP
+  typedef enum logic [4:0] {
+    FpFunctAdd     = 5'b00000,
+    FpFunctSub     = 5'b00001,
+    FpFunctMul     = 5'b00010,
+    FpFunctDiv     = 5'b00011,
+    FpFunctSgnj    = 5'b00100,
+    FpFunctMinMax  = 5'b00101,
+    FpFunctCvtFF   = 5'b01000,
+    FpFunctSqrt    = 5'b01011,
+    FpFunctCompare = 5'b10100,
+    FpFunctCvtFI   = 5'b11000,
+    FpFunctCvtIF   = 5'b11010,
+    FpFunctMvXF    = 5'b11100,
+    FpFunctMvFX    = 5'b11110
+  } fp_funct_e;
+
+  // Format field of FP instructions; half and quad are not implemented
+  localparam logic [1:0] FpFormatSingle = 2'b00;
+  localparam logic [1:0] FpFormatDouble = 2'b01;
+
+  // Rounding modes 5 and 6 are reserved in the rm field
+  localparam logic [2:0] RoundReserved5 = 3'b101;
+  localparam logic [2:0] RoundReserved6 = 3'b110;
+
   // Whole encodings of the privileged instructions without operands
   localparam logic [31:0] InsnEcall = 32'h0000_0073;
   localparam logic [31:0] InsnEbreak = 32'h0010_0073;

@@ -2,9 +2,10 @@
 
 `include "mln_assert.svh"
 
-// Compressed FP loads and stores, reserved encodings and the zero-immediate
-// forms the ISA reserves come out as illegal. HINT encodings expand to their
-// base instruction, which has no effect.
+// Reserved encodings and the zero-immediate forms the ISA reserves come out as
+// illegal. HINT encodings expand to their base instruction, which has no
+// effect. Compressed FP loads and stores always expand, and the decoder decides
+// whether F and D are present.
 module mln_rvc_expander (
     input  logic [15:0] insn_i,
     output logic [31:0] insn_o,
@@ -82,7 +83,11 @@ module mln_rvc_expander (
         illegal_o = (addi4spn_imm == '0);
       end
       5'b00_010: insn_o = encode_i(word_offset, rs1_prime, Funct3Word, rs2_prime, OpcodeLoad);
+      5'b00_001: insn_o = encode_i(double_offset, rs1_prime, Funct3Double, rs2_prime, OpcodeLoadFp);
       5'b00_011: insn_o = encode_i(double_offset, rs1_prime, Funct3Double, rs2_prime, OpcodeLoad);
+      5'b00_101: begin
+        insn_o = encode_s(double_offset, rs2_prime, rs1_prime, Funct3Double, OpcodeStoreFp);
+      end
       5'b00_110: insn_o = encode_s(word_offset, rs2_prime, rs1_prime, Funct3Word, OpcodeStore);
       5'b00_111: insn_o = encode_s(double_offset, rs2_prime, rs1_prime, Funct3Double, OpcodeStore);
 
@@ -142,6 +147,7 @@ module mln_rvc_expander (
       5'b10_000: begin
         insn_o = encode_i({6'b000000, shift_amount}, rd_full, Funct3Sll, rd_full, OpcodeOpImm);
       end
+      5'b10_001: insn_o = encode_i(ldsp_offset, RegSp, Funct3Double, rd_full, OpcodeLoadFp);
       5'b10_010: begin
         insn_o = encode_i(lwsp_offset, RegSp, Funct3Word, rd_full, OpcodeLoad);
         illegal_o = (rd_full == RegZero);
@@ -163,11 +169,11 @@ module mln_rvc_expander (
                             rd_full, OpcodeOp);
         end
       end
+      5'b10_101: insn_o = encode_s(sdsp_offset, rs2_full, RegSp, Funct3Double, OpcodeStoreFp);
       5'b10_110: insn_o = encode_s(swsp_offset, rs2_full, RegSp, Funct3Word, OpcodeStore);
       5'b10_111: insn_o = encode_s(sdsp_offset, rs2_full, RegSp, Funct3Double, OpcodeStore);
 
-      // C.FLD, C.FSD, C.FLDSP, C.FSDSP, the reserved quadrant 0 slot and
-      // 32-bit encodings
+      // The reserved quadrant 0 slot and 32-bit encodings
       default: illegal_o = 1'b1;
     endcase
   end

@@ -12,7 +12,7 @@ module mln_decode_tb;
   int unsigned errors = 0;
 
   // -------------------------------------------------------------------------
-  // Instruction table, from the RV64IMAC, Zicsr, Zifencei and privileged
+  // Instruction table, from the RV64IMAFDC, Zicsr, Zifencei and privileged
   // instruction listings
   // -------------------------------------------------------------------------
 
@@ -53,6 +53,15 @@ module mln_decode_tb;
     csr_op_e     csr_op;
     bit          csr_imm;
     sys_op_e     sys_op;
+    bit          fp;
+    bit          rs3_read;
+    bit          rs1_fp;
+    bit          rs2_fp;
+    bit          rs3_fp;
+    bit          rd_fp;
+    fpu_op_e     fpu_op;
+    bit          fp_double;
+    bit          has_rm;
   } row_t;
 
   row_t table_rows[$];
@@ -84,6 +93,15 @@ module mln_decode_tb;
     row.csr_op = csr_op_e'(0);
     row.csr_imm = 0;
     row.sys_op = SysEcall;
+    row.fp = 0;
+    row.rs3_read = 0;
+    row.rs1_fp = 0;
+    row.rs2_fp = 0;
+    row.rs3_fp = 0;
+    row.rd_fp = 0;
+    row.fpu_op = FpuMadd;
+    row.fp_double = 0;
+    row.has_rm = 0;
     return row;
   endfunction
 
@@ -196,6 +214,117 @@ module mln_decode_tb;
     row.exec_class = ClassSerializing;
     row.sys_op = op;
     table_rows.push_back(row);
+  endfunction
+
+  // FP rows; the letters of sources give the register files read (f or x)
+  function automatic row_t fp_row(string name, bit [31:0] mask, bit [31:0] match, fpu_op_e op,
+                                  bit is_double, string sources, bit fp_destination,
+                                  bit has_rm);
+    row_t row = blank_row(name, mask, match, UnitFpu);
+    row.fp = 1;
+    row.fpu_op = op;
+    row.fp_double = is_double;
+    row.has_rm = has_rm;
+    row.writes_rd = 1;
+    row.rd_fp = fp_destination;
+    row.rs1_read = (sources.len() > 0);
+    row.rs2_read = (sources.len() > 1);
+    row.rs3_read = (sources.len() > 2);
+    row.rs1_fp = (sources.len() > 0) && (sources[0] == "f");
+    row.rs2_fp = (sources.len() > 1) && (sources[1] == "f");
+    row.rs3_fp = (sources.len() > 2) && (sources[2] == "f");
+    return row;
+  endfunction
+
+  function automatic void build_fp_table();
+    row_t row;
+    for (bit [1:0] format = 0; format < 2; format++) begin
+      bit is_double = format[0];
+      bit [31:0] fmt = {5'b0, format, 25'b0};
+      string suffix = is_double ? ".d" : ".s";
+      string integer_names[4] = '{"w", "wu", "l", "lu"};
+
+      row = blank_row(is_double ? "fld" : "flw", 32'h0000707f, is_double ? 32'h3007 : 32'h2007,
+                      UnitLsu);
+      row.fp = 1;
+      row.rs1_read = 1;
+      row.writes_rd = 1;
+      row.rd_fp = 1;
+      row.opb_sel = OpbImm;
+      row.imm_format = ImmI;
+      row.lsu_op = LsuLoad;
+      row.mem_size = is_double ? Size8 : Size4;
+      table_rows.push_back(row);
+
+      row = blank_row(is_double ? "fsd" : "fsw", 32'h0000707f, is_double ? 32'h3027 : 32'h2027,
+                      UnitLsu);
+      row.fp = 1;
+      row.rs1_read = 1;
+      row.rs2_read = 1;
+      row.rs2_fp = 1;
+      row.opb_sel = OpbImm;
+      row.imm_format = ImmS;
+      row.lsu_op = LsuStore;
+      row.mem_size = is_double ? Size8 : Size4;
+      table_rows.push_back(row);
+
+      table_rows.push_back(fp_row({"fmadd", suffix}, 32'h0600007f, 32'h43 | fmt, FpuMadd,
+                                  is_double, "fff", 1, 1));
+      table_rows.push_back(fp_row({"fmsub", suffix}, 32'h0600007f, 32'h47 | fmt, FpuMsub,
+                                  is_double, "fff", 1, 1));
+      table_rows.push_back(fp_row({"fnmsub", suffix}, 32'h0600007f, 32'h4b | fmt, FpuNmsub,
+                                  is_double, "fff", 1, 1));
+      table_rows.push_back(fp_row({"fnmadd", suffix}, 32'h0600007f, 32'h4f | fmt, FpuNmadd,
+                                  is_double, "fff", 1, 1));
+      table_rows.push_back(fp_row({"fadd", suffix}, 32'hfe00007f, 32'h00000053 | fmt, FpuAdd,
+                                  is_double, "ff", 1, 1));
+      table_rows.push_back(fp_row({"fsub", suffix}, 32'hfe00007f, 32'h08000053 | fmt, FpuSub,
+                                  is_double, "ff", 1, 1));
+      table_rows.push_back(fp_row({"fmul", suffix}, 32'hfe00007f, 32'h10000053 | fmt, FpuMul,
+                                  is_double, "ff", 1, 1));
+      table_rows.push_back(fp_row({"fdiv", suffix}, 32'hfe00007f, 32'h18000053 | fmt, FpuDiv,
+                                  is_double, "ff", 1, 1));
+      table_rows.push_back(fp_row({"fsqrt", suffix}, 32'hfff0007f, 32'h58000053 | fmt, FpuSqrt,
+                                  is_double, "f", 1, 1));
+      table_rows.push_back(fp_row({"fsgnj", suffix}, 32'hfe00707f, 32'h20000053 | fmt, FpuSgnj,
+                                  is_double, "ff", 1, 0));
+      table_rows.push_back(fp_row({"fsgnjn", suffix}, 32'hfe00707f, 32'h20001053 | fmt,
+                                  FpuSgnjn, is_double, "ff", 1, 0));
+      table_rows.push_back(fp_row({"fsgnjx", suffix}, 32'hfe00707f, 32'h20002053 | fmt,
+                                  FpuSgnjx, is_double, "ff", 1, 0));
+      table_rows.push_back(fp_row({"fmin", suffix}, 32'hfe00707f, 32'h28000053 | fmt, FpuMin,
+                                  is_double, "ff", 1, 0));
+      table_rows.push_back(fp_row({"fmax", suffix}, 32'hfe00707f, 32'h28001053 | fmt, FpuMax,
+                                  is_double, "ff", 1, 0));
+      table_rows.push_back(fp_row(is_double ? "fcvt.d.s" : "fcvt.s.d", 32'hfff0007f,
+                                  (is_double ? 32'h42000053 : 32'h40100053), FpuCvtFF, is_double,
+                                  "f", 1, 1));
+      table_rows.push_back(fp_row({"feq", suffix}, 32'hfe00707f, 32'ha0002053 | fmt, FpuEq,
+                                  is_double, "ff", 0, 0));
+      table_rows.push_back(fp_row({"flt", suffix}, 32'hfe00707f, 32'ha0001053 | fmt, FpuLt,
+                                  is_double, "ff", 0, 0));
+      table_rows.push_back(fp_row({"fle", suffix}, 32'hfe00707f, 32'ha0000053 | fmt, FpuLe,
+                                  is_double, "ff", 0, 0));
+      for (int kind = 0; kind < 4; kind++) begin
+        bit [31:0] type_bits = 32'(kind) << 20;
+        row = fp_row({"fcvt.", integer_names[kind], suffix}, 32'hfff0007f,
+                     32'hc0000053 | fmt | type_bits, FpuCvtFI, is_double, "f", 0, 1);
+        row.word = (kind < 2);
+        row.mem_unsigned = kind[0];
+        table_rows.push_back(row);
+        row = fp_row({"fcvt", suffix, ".", integer_names[kind]}, 32'hfff0007f,
+                     32'hd0000053 | fmt | type_bits, FpuCvtIF, is_double, "x", 1, 1);
+        row.word = (kind < 2);
+        row.mem_unsigned = kind[0];
+        table_rows.push_back(row);
+      end
+      table_rows.push_back(fp_row(is_double ? "fmv.x.d" : "fmv.x.w", 32'hfff0707f,
+                                  32'he0000053 | fmt, FpuMvXF, is_double, "f", 0, 0));
+      table_rows.push_back(fp_row({"fclass", suffix}, 32'hfff0707f, 32'he0001053 | fmt, FpuClass,
+                                  is_double, "f", 0, 0));
+      table_rows.push_back(fp_row(is_double ? "fmv.d.x" : "fmv.w.x", 32'hfff0707f,
+                                  32'hf0000053 | fmt, FpuMvFX, is_double, "x", 1, 0));
+    end
   endfunction
 
   function automatic void build_table();
@@ -337,6 +466,8 @@ module mln_decode_tb;
     add_csr("csrrwi", 32'h00005073, CsrWrite, 1);
     add_csr("csrrsi", 32'h00006073, CsrSet, 1);
     add_csr("csrrci", 32'h00007073, CsrClear, 1);
+
+    build_fp_table();
 
     row_hits = new[table_rows.size()];
   endfunction
@@ -486,6 +617,22 @@ module mln_decode_tb;
         expanded = i_type(imm, 5'd2, 3'b000, rd_low, 7'h13);
         return imm == 0;
       end
+      "c.fld": begin
+        imm = field(c, 12, 10, 3) | field(c, 6, 5, 6);
+        expanded = i_type(imm, rs1_high, 3'b011, rd_low, 7'h07);
+      end
+      "c.fsd": begin
+        imm = field(c, 12, 10, 3) | field(c, 6, 5, 6);
+        expanded = s_type(imm, rd_low, rs1_high, 3'b011, 7'h27);
+      end
+      "c.fldsp": begin
+        imm = field(c, 12, 12, 5) | field(c, 6, 5, 3) | field(c, 4, 2, 6);
+        expanded = i_type(imm, 5'd2, 3'b011, rd, 7'h07);
+      end
+      "c.fsdsp": begin
+        imm = field(c, 12, 10, 3) | field(c, 9, 7, 6);
+        expanded = s_type(imm, rs2, 5'd2, 3'b011, 7'h27);
+      end
       "c.lw": begin
         imm = field(c, 12, 10, 3) | field(c, 6, 6, 2) | field(c, 5, 5, 6);
         expanded = i_type(imm, rs1_high, 3'b010, rd_low, 7'h03);
@@ -607,7 +754,7 @@ module mln_decode_tb;
         imm = field(c, 12, 10, 3) | field(c, 9, 7, 6);
         expanded = s_type(imm, rs2, 5'd2, 3'b011, 7'h23);
       end
-      // FP loads and stores and the reserved slots
+      // The reserved slots
       default: return 1;
     endcase
     return 0;
@@ -617,7 +764,7 @@ module mln_decode_tb;
   // Expected micro-op
   // -------------------------------------------------------------------------
 
-  function automatic uop_t model_uop(fetch_insn_t fetched);
+  function automatic uop_t model_uop(fetch_insn_t fetched, bit fp_enabled);
     uop_t        uop = '0;
     bit   [31:0] insn;
     bit          illegal = 0;
@@ -648,7 +795,22 @@ module mln_decode_tb;
       uop.rd = insn[11:7];
       uop.rs1_read = row.rs1_read;
       uop.rs2_read = row.rs2_read;
-      uop.rd_write = row.writes_rd && (insn[11:7] != 0);
+      uop.rs3_read = row.rs3_read;
+      uop.rs1_fp = row.rs1_fp;
+      uop.rs2_fp = row.rs2_fp;
+      uop.rs3_fp = row.rs3_fp;
+      uop.rd_fp = row.rd_fp;
+      uop.fpu_op = row.fpu_op;
+      uop.fp_double = row.fp_double;
+      uop.fp_rm = row.has_rm ? insn[14:12] : 3'b000;
+      uop.rd_write = row.writes_rd && (row.rd_fp || insn[11:7] != 0);
+      // Static rounding modes 5 and 6 are reserved
+      if (row.has_rm && insn[14:12] inside {3'b101, 3'b110}) begin
+        illegal = 1;
+      end
+      if (row.fp && !fp_enabled) begin
+        illegal = 1;
+      end
       uop.opa_sel = row.opa_sel;
       uop.opb_sel = row.opb_sel;
       uop.imm = immediate(row.imm_format, insn);
@@ -683,6 +845,7 @@ module mln_decode_tb;
       uop.exec_class = ClassSerializing;
       uop.rs1_read = 0;
       uop.rs2_read = 0;
+      uop.rs3_read = 0;
       uop.rd_write = 0;
     end
     return uop;
@@ -761,12 +924,21 @@ module mln_decode_tb;
   // Single decoder
   // -------------------------------------------------------------------------
 
+  // One decoder with F and D, one built as the core builds it today
   fetch_insn_t probe_fetch;
   uop_t        probe_uop;
+  uop_t        probe_no_fp_uop;
 
-  mln_insn_decoder probe (
+  mln_insn_decoder #(
+      .FpuPresent(1'b1)
+  ) probe (
       .fetch_i(probe_fetch),
       .uop_o  (probe_uop)
+  );
+
+  mln_insn_decoder probe_no_fp (
+      .fetch_i(probe_fetch),
+      .uop_o  (probe_no_fp_uop)
   );
 
   function automatic bp_pred_t random_prediction();
@@ -798,9 +970,13 @@ module mln_decode_tb;
     uop_t expected;
     probe_fetch = fetched;
     #1;
-    expected = model_uop(fetched);
+    expected = model_uop(fetched, 1);
     if (!uop_matches(probe_uop, expected)) begin
       report_mismatch(context_name, probe_uop, expected);
+    end
+    expected = model_uop(fetched, 0);
+    if (!uop_matches(probe_no_fp_uop, expected)) begin
+      report_mismatch({context_name, " without F and D"}, probe_no_fp_uop, expected);
     end
   endtask
 
@@ -1036,7 +1212,7 @@ module mln_decode_tb;
               errors++;
               $display("stage: pop of an empty fetch slot");
             end else begin
-              expected_queue.push_back(model_uop(fetch_queue.pop_front()));
+              expected_queue.push_back(model_uop(fetch_queue.pop_front(), 0));
             end
           end
         end
