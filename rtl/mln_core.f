@@ -15,6 +15,7 @@ rtl/priv/mln_priv_irq.sv
 rtl/priv/mln_priv_control.sv
 rtl/priv/mln_priv_counters.sv
 rtl/priv/mln_priv_pmp.sv
+rtl/priv/mln_priv_fp.sv
 rtl/priv/mln_priv.sv
 rtl/decode/mln_rvc_expander.sv
 rtl/decode/mln_insn_decoder.sv

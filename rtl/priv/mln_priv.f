@@ -4,4 +4,5 @@ rtl/priv/mln_priv_irq.sv
 rtl/priv/mln_priv_control.sv
 rtl/priv/mln_priv_counters.sv
 rtl/priv/mln_priv_pmp.sv
+rtl/priv/mln_priv_fp.sv
 rtl/priv/mln_priv.sv

@@ -9,7 +9,8 @@
 // read-only CSR) and the block-specific ones, and let a write land at the
 // clock edge only when it is legal and no trap is taken in the same cycle.
 module mln_priv #(
-    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
+    parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge,
+    parameter bit FpuPresent = 1'b0
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -45,11 +46,14 @@ module mln_priv #(
   logic control_hit;
   logic counter_hit;
   logic pmp_hit;
+  logic fp_hit;
+  logic fp_blocked;
   xlen_t status_rdata;
   xlen_t irq_rdata;
   xlen_t control_rdata;
   xlen_t counter_rdata;
   xlen_t pmp_rdata;
+  xlen_t fp_rdata;
   logic tvm_trap;
   logic counter_blocked;
   logic satp_change;
@@ -79,16 +83,17 @@ module mln_priv #(
   logic csr_illegal;
   logic csr_write;
 
-  assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit);
+  assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit || fp_hit);
   assign csr_privilege_low = csr_req_i.addr[CsrPrivField+:2] > priv;
   assign csr_read_only = csr_req_i.write &&
       (csr_req_i.addr[CsrAccessField+:2] == CsrAccessReadOnly);
   assign csr_illegal = csr_unknown || csr_privilege_low || csr_read_only || tvm_trap ||
-      counter_blocked;
+      counter_blocked || fp_blocked;
   assign csr_write = csr_req_i.valid && csr_req_i.write && !csr_illegal && !trap_req_i.valid;
 
   assign csr_illegal_o = csr_req_i.valid && csr_illegal;
-  assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata;
+  assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata |
+      fp_rdata;
   assign csr_tlb_flush_o = csr_write && (satp_change || pmp_change);
 
   // No CSR here has a read side effect, so the read flag is not needed
@@ -197,6 +202,32 @@ module mln_priv #(
       .pmp_o       (pmp)
   );
 
+  // The FP flags and dirty state have no source until the FPU is integrated
+  logic [1:0] fs;
+  logic [2:0] frm;
+  logic       unused_frm;
+
+  mln_priv_fp #(
+      .Present(FpuPresent)
+  ) u_fp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .csr_addr_i   (csr_req_i.addr),
+      .csr_op_i     (csr_req_i.op),
+      .csr_wdata_i  (csr_req_i.wdata),
+      .csr_write_i  (csr_write),
+      .csr_hit_o    (fp_hit),
+      .csr_blocked_o(fp_blocked),
+      .csr_rdata_o  (fp_rdata),
+      .fp_dirty_i   (1'b0),
+      .flags_valid_i(1'b0),
+      .flags_i      ('0),
+      .fs_o         (fs),
+      .frm_o        (frm)
+  );
+
+  assign unused_frm = ^frm;
+
   // Context for the other units
   assign csr_ctx_o = '{
           priv: priv,
@@ -207,15 +238,16 @@ module mln_priv #(
           tvm: tvm,
           tw: tw,
           tsr: tsr,
-          fs: 2'b00,
+          fs: fs,
           policy: policy,
           debug_mode: 1'b0,
           pmp: pmp
       };
 
   // Interface checks
-  `MLN_ASSERT_ONEHOT0(csr_one_block, {status_hit, irq_hit, control_hit, counter_hit, pmp_hit},
-                      clk_i, rst_ni)
+  `MLN_ASSERT_ONEHOT0(csr_one_block,
+                      {status_hit, irq_hit, control_hit, counter_hit, pmp_hit, fp_hit}, clk_i,
+                      rst_ni)
   `MLN_ASSERT(xret_exclusive, !(mret_i && sret_i), clk_i, rst_ni)
   `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
   `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_write, clk_i, rst_ni)
