@@ -322,3 +322,174 @@ not received its B response. The snoop port is handled one snoop at a time:
 both L1 caches invalidate the line, dirty data is written back, and the
 acknowledge follows the B response. The interface specification gives the
 exact behaviour at the ports.
+
+Floating point
+--------------
+
+The FPU (``mln_fpu``) executes the F and D extensions for both formats in one
+datapath of double width. A single value is unboxed at the input, its 24-bit
+mantissa is placed at the top of the 53-bit field and its exponent keeps the
+single bias, so the only differences between the formats are the rounding
+point and the exponent limits in the last stage. The unit has two ports: a
+pipelined one, which accepts one operation per cycle and returns every result
+exactly four stages later, and a valid/ready port for divide and square root,
+which runs one operation at a time. The ports, the request fields of each
+operation and the rules for results and flags are given in the interface
+specification (section FPU).
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Stage
+     - Multiply-add (also ``fadd``, ``fsub``, ``fmul``, conversions to FP)
+     - Other operations
+   * - 1
+     - Unpack and classify, special results, exponent difference and addend
+       shift amount, eight 27 x 14 partial products of the 53 x 53 multiply.
+       Conversions take the integer magnitude or the source mantissa here.
+     - Compare, ``fmin``/``fmax``, sign injection, ``fclass`` and the moves
+       finish here and ride along. FP to integer shifts the mantissa against
+       the binary point.
+   * - 2
+     - Sum of the partial products, addend shifted into the sum window with
+       its lost bits ORed into a sticky bit.
+     - FP to integer rounds the integer part.
+   * - 3
+     - Product and addend added, leading zeros counted.
+     - FP to integer negates and saturates.
+   * - 4
+     - Normalize, round, pack, overflow and underflow.
+     - Result select.
+
+``fadd`` and ``fsub`` multiply the first operand by one, and ``fmul`` adds a
+zero of the product's sign, so that a zero product keeps its sign in every
+rounding mode. The sum window is 3p + 5 bits wide (p = 53): the 106-bit
+product sits above two guard bits, and the addend's unit bit lines up with the
+product's when the exponents are equal, with p + 3 bits of room above it. An
+addend more than p + 3 binades above the product turns the product into sticky
+bits, and one that falls below the window is sticky itself. With an effective
+subtraction we compute both P - C and C - P in stage 3 and pick the positive
+one, so no negation follows the adder. C - P can only win when no addend bit
+was lost, and when bits were lost the carry-in of P - C is held back, which
+leaves that difference truncated with the sticky bit set.
+
+The rounder takes the window, its leading-zero count and the exponent of the
+window's top bit. It extends the window by p + 1 zero bits on top and makes one
+left shift: by the leading-zero count for a normal result, or by the exponent
+for a subnormal one, which puts the bit of the minimum exponent on the hidden
+bit. A window wholly below the subnormal range is not shifted at all and
+leaves every bit in the sticky. The increment is added to exponent and
+fraction together, so a carry moves a subnormal to the smallest normal number
+or a mantissa into the next binade without extra logic. Tininess is decided
+after rounding: a subnormal result is not tiny when its fraction is all ones
+and rounding one bit further down would carry into the minimum normal. The
+divider uses the same rounder.
+
+The stage registers hold data only. The valid bits of the four stages are
+reset and move when ``hold_i`` is low. ``kill_e1_i`` clears the stage-1 valid
+bit as it moves on, and ``flush_i`` clears them all together with the divider.
+
+Divide and square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+The divider accepts a request only when idle. In the next cycle it normalizes
+subnormal mantissas with a leading-zero count and works out the result
+exponent (for a square root, an odd exponent moves one bit into the
+mantissa). Then a radix-2 restoring recurrence produces one quotient or root
+bit per cycle, 55 for double and 26 for single, with one 55- or 58-bit
+subtraction per cycle. The last cycle rounds with the remainder as sticky bit.
+Special operands go through the same steps and take the result decided in the
+first cycle, so the latency depends only on the format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Edge of ``div_rsp_valid_o`` after the accepting edge
+     - Next request accepted
+   * - double
+     - 57
+     - in the cycle after the result is taken
+   * - single
+     - 28
+     - in the cycle after the result is taken
+
+Decode
+~~~~~~
+
+The decoder fills the FP fields of the micro-op for every F and D encoding,
+the FP loads and stores and ``c.fld``, ``c.fsd``, ``c.fldsp`` and ``c.fsdsp``.
+The parameter ``FpuPresent`` of ``mln_decode`` (default 0) makes all of them
+illegal instructions, which is how the core runs until the issue stage
+executes ``UnitFpu``. The fields mean:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning for F and D instructions
+   * - ``unit``
+     - ``UnitFpu``, or ``UnitLsu`` for ``flw``, ``fld``, ``fsw`` and ``fsd``.
+   * - ``rs1_fp``, ``rs2_fp``, ``rs3_fp``, ``rd_fp``
+     - The operand or destination is an FP register. ``rd_write`` is set for
+       every FP destination, ``f0`` included.
+   * - ``fpu_op``, ``fp_double``
+     - The request's ``op`` and ``fp_double``, taken from the fmt field.
+   * - ``word``, ``mem_unsigned``
+     - The request's ``int_word`` and ``int_unsigned`` for ``fcvt`` to and
+       from integers (W, WU, L, LU).
+   * - ``fp_rm``
+     - The rm field (0 to 4, or 7 for dynamic) for operations that round,
+       0 otherwise. rm 5 and 6 are illegal in decode.
+   * - ``exec_class``
+     - ``ClassDeferrable``, as for integer operations and loads.
+
+The issue stage builds the request from the micro-op: the operands are the
+values of rs1, rs2 and rs3 from the file each ``_fp`` flag names, and ``rm``
+is ``fp_rm``, or ``frm`` when ``fp_rm`` is 7. Issue must raise an illegal
+instruction when ``fp_rm`` is 7 and ``frm`` holds 5, 6 or 7, and when
+``csr_ctx.fs`` is Off for any micro-op with one of the four ``_fp`` flags set
+(every F and D instruction has at least one). ``FpuDiv`` and ``FpuSqrt`` go to
+the divide port, everything else to the pipelined port. An ``flw`` result is
+NaN-boxed when it is written to the FP register file.
+
+FP control and status registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mln_priv_fp`` holds ``fflags``, ``frm`` and ``mstatus.FS``. It decodes
+``fflags`` (0x001), ``frm`` (0x002) and ``fcsr`` (0x003) like the other CSR
+blocks of ``mln_priv``, and returns FS and SD as extra read bits on
+``mstatus`` and ``sstatus`` and the F and D bits on ``misa``. The parameter
+``FpuPresent`` of ``mln_priv`` (default 0) keeps all of it absent, so today
+the three CSRs are unknown and FS reads 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State
+     - Behaviour
+   * - ``fflags``
+     - Five flags. ORed with the flags of retired FP operations; written by
+       ``fflags`` and ``fcsr``.
+   * - ``frm``
+     - Three bits, every value writable. Read by issue for dynamic rounding.
+   * - ``mstatus.FS``
+     - Resets to Off. Written through ``mstatus`` and ``sstatus``. Retired FP
+       work (an FP register write or accrued flags) and any write of
+       ``fflags``, ``frm`` or ``fcsr`` set it to Dirty. SD reads 1 while FS is
+       Dirty.
+
+While FS is Off an access to ``fflags``, ``frm`` or ``fcsr`` is an illegal
+instruction. A CSR write and retired FP work in the same cycle leave the CSR
+write's value, because the CSR instruction is the younger one. That ordering
+holds only if a CSR instruction also waits for the FPU pipeline and the
+divider to finish, since a divide writes its result and flags after younger
+instructions retire. The inputs ``fp_dirty_i``, ``flags_valid_i`` and
+``flags_i`` of ``mln_priv_fp`` are tied to 0 inside ``mln_priv`` until issue
+drives them. With speculation, the flags of an epoch accrue at its commit.
