@@ -469,7 +469,7 @@ root go through the iterative port, one at a time.
      - in
      - logic
      - Asynchronous reset, active low. Clears every valid and the divider
-       state.
+       state. ``div_ready_o`` is low while it is asserted.
    * - ``hold_i``
      - in
      - logic
@@ -511,8 +511,8 @@ root go through the iterative port, one at a time.
    * - ``div_ready_o``
      - out
      - logic
-     - High while the divider is idle. A request is accepted in a cycle with
-       valid and ready high and ``flush_i`` low.
+     - High while the divider is idle and out of reset. A request is
+       accepted in a cycle with valid and ready high and ``flush_i`` low.
    * - ``div_req_i``
      - in
      - ``fpu_req_t``

@@ -47,7 +47,8 @@ module mln_fpu_divsqrt (
   fpu_req_t request_q;
   logic     accept;
 
-  assign ready_o = (state_q == StateIdle);
+  // No request is taken while the unit is in reset
+  assign ready_o = rst_ni && (state_q == StateIdle);
   assign accept = valid_i && ready_o && !flush_i;
 
   always_ff @(posedge clk_i) begin
