@@ -10,6 +10,7 @@ Mullion-CPU
    protocol_models
    test_plan
    testbench
+   fpu_testbench
    reference_simulator
    mutants
    implementation

@@ -96,3 +96,13 @@ Weaknesses and open points
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
+   * - FP programs have no reference commit log
+     - The reference flow runs QEMU with F and D disabled, and its converter
+       accepts RV64IMAC instructions only and records neither FP register
+       writes nor FP stores. The programs in ``dv/tests/cases/fp`` check their
+       own results and pass in QEMU with F and D (``make fp-qemu``), but the
+       core cannot be compared with QEMU on them until the converter learns F
+       and D.
+   * - FPU testbench leaves unused request fields at 0
+     - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
+       decode sends them, so the FPU is not shown to ignore them there.
