@@ -334,6 +334,8 @@ package mln_fpu_tb_pkg;
     int unsigned    checked[NumOps][2][2];
     int unsigned    failed[NumOps][2][2];
     int unsigned    rm_checked[5];
+    int unsigned    op_rm_checked[NumOps][2][5];
+    int unsigned    flag_seen[NumOps][5];
     int unsigned    delivered;
 
     // Stimulus that reached the design, for the end-of-run report
@@ -383,6 +385,10 @@ package mln_fpu_tb_pkg;
       int op = int'(vector.req.op);
       checked[op][vector.req.fp_double][vector.random]++;
       rm_checked[vector.req.rm]++;
+      op_rm_checked[op][vector.req.fp_double][vector.req.rm]++;
+      for (int flag = 0; flag < 5; flag++) begin
+        if (vector.expected_flags[flag]) flag_seen[op][flag]++;
+      end
       if (vector.reported) failed[op][vector.req.fp_double][vector.random]++;
       delivered++;
     endfunction
@@ -815,7 +821,8 @@ package mln_fpu_tb_pkg;
       fpu_scoreboard sb = scoreboard;
       int unsigned total_checked = 0;
       fpu_op_e op;
-      $display("mln_fpu_tb: %-10s %24s %24s", "operation", "single dir+rnd (fail)", "double dir+rnd (fail)");
+      $display("mln_fpu_tb: %-10s %24s %24s   expected flags NV DZ OF UF NX", "operation", "single dir+rnd (fail)",
+               "double dir+rnd (fail)");
       op = op.first();
       forever begin
         string cells[2];
@@ -828,7 +835,21 @@ package mln_fpu_tb_pkg;
             sb.errors++;
           end
         end
-        $display("mln_fpu_tb: %-10s %24s %24s", op.name(), cells[0], cells[1]);
+        $display("mln_fpu_tb: %-10s %24s %24s   %0d %0d %0d %0d %0d", op.name(), cells[0], cells[1],
+                 sb.flag_seen[op][4], sb.flag_seen[op][3], sb.flag_seen[op][2], sb.flag_seen[op][1],
+                 sb.flag_seen[op][0]);
+        if (op inside {FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuAdd, FpuSub, FpuMul, FpuDiv, FpuSqrt, FpuCvtFF,
+                       FpuCvtFI, FpuCvtIF}) begin
+          for (int d = 0; d < 2; d++) begin
+            for (int rm = 0; rm < 5; rm++) begin
+              if (sb.op_rm_checked[op][d][rm] == 0) begin
+                $display("mln_fpu_tb: error: no %s vector checked in %s with %s", op.name(),
+                         (d != 0) ? "double" : "single", rm_name(3'(rm)));
+                sb.errors++;
+              end
+            end
+          end
+        end
         if (op == op.last()) break;
         op = op.next();
       end
