@@ -19,9 +19,12 @@ Features not yet built
        now does. Until then ``mlnspec`` holds the policy but the core always
        runs with speculation off, and the testbench runs every program under
        the policy off only.
-   * - FPU and FP register state
-     - Built after speculation control. F and D encodings are illegal
-       instructions.
+   * - FPU integration and FP register state
+     - ``mln_fpu``, the F and D decode and the FP CSRs are built and tested
+       on their own, but the issue stage does not execute ``UnitFpu`` yet and
+       there is no FP register file. ``FpuPresent`` is 0 in ``mln_decode``
+       and ``mln_priv``, so F and D encodings are illegal instructions and
+       ``fflags``, ``frm`` and ``fcsr`` are unknown CSRs.
    * - Debug mode and the four Sdtrig triggers
      - Built last. ``debug_req_i`` is ignored.
    * - Coverage and formal targets in CI
@@ -93,6 +96,15 @@ Weaknesses and open points
      - The shape tables and the choice of macro are written out in both the
        one-port and the 1R1W wrapper. They differ only in their tables; one
        shared package would serve both.
+   * - FPU size
+     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
+       the 40,000-cell layout limit. Most of them are the partial products
+       of the multiply and the wide shifters of the multiply-add.
+   * - FP CSR ordering
+     - A divide writes its result and flags after younger instructions
+       retire. ``mln_priv_fp`` gives a CSR write priority over flags
+       accrued in the same cycle, which is right only if issue holds every
+       CSR instruction until the FPU pipeline and the divider are empty.
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
