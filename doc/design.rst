@@ -418,6 +418,43 @@ first cycle, so the latency depends only on the format:
      - 28
      - in the cycle after the result is taken
 
+Timing
+~~~~~~
+
+``mln_fpu`` was synthesized alone with the settings of ``syn/config.mk``
+(slang front end, ABC area script, no macros) and the port budgets of
+``syn/constraints.sdc``, then timed at the slow corner without wire load.
+Every stage meets 2,500 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Arrival (ps)
+     - Slack (ps)
+   * - Inputs to stage-1 registers (partial products), with the 1,000 ps
+       input budget
+     - 2,417
+     - 61
+   * - Stage 2 (product sum)
+     - 1,287
+     - 1,191
+   * - Stage 3 (add and leading zeros)
+     - 1,245
+     - 1,233
+   * - Stage 4 (round and result select)
+     - 1,498
+     - 981
+   * - Divider recurrence
+     - 1,295
+     - 1,183
+   * - Divider rounding
+     - 1,497
+     - 980
+
+The netlist has 55,856 cells, 2,063 of them flops, in 6,117 square microns.
+Nothing was placed or routed.
+
 Decode
 ~~~~~~
 
