@@ -71,6 +71,15 @@ Programs and checks
      - reset in mid-traffic, random initial state, access in the first cycle
        after reset
      - every valid output low in reset
+   * - FPU
+     - ``make fpu-test``: SoftFloat reference vectors for every operation on
+       the FPU's own testbench, with random hold, kill, flush, reset and
+       divide backpressure (FPU testbench document); FP programs in
+       ``dv/tests/cases/fp`` for the top level, self-checking until the
+       reference flow handles F and D
+     - every operation in both formats; every rounding mode of each rounding
+       operation; kill, flush on both ports, held result, stalled divide
+       response, reset in traffic, request in the first cycle after reset
    * - Speculation (planned)
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
