@@ -48,7 +48,7 @@ module mln_fpu (
   logic accept;
 
   assign advance = !hold_i;
-  assign accept = pipe_valid_i && advance && !flush_i;
+  assign accept  = pipe_valid_i && advance && !flush_i;
 
   logic [NumStages:1] valid_q, valid_d;
 
@@ -82,7 +82,7 @@ module mln_fpu (
         path = PathFma;
       end
       FpuCvtFI: path = PathToInt;
-      default: path = PathMisc;
+      default:  path = PathMisc;
     endcase
   end
 
@@ -95,25 +95,30 @@ module mln_fpu (
   fp_flags_t to_int_flags;
 
   mln_fpu_misc u_misc (
+      .check_i (pipe_valid_i),
       .req_i   (pipe_req_i),
       .result_o(misc_result),
       .flags_o (misc_flags)
   );
 
   mln_fpu_fma u_fma (
-      .clk_i    (clk_i),
-      .advance_i(advance),
-      .req_i    (pipe_req_i),
-      .result_o (fma_result),
-      .flags_o  (fma_flags)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .advance_i    (advance),
+      .stage_valid_i(valid_q[NumStages-1:1]),
+      .req_i        (pipe_req_i),
+      .result_o     (fma_result),
+      .flags_o      (fma_flags)
   );
 
   mln_fpu_to_int u_to_int (
-      .clk_i    (clk_i),
-      .advance_i(advance),
-      .req_i    (pipe_req_i),
-      .result_o (to_int_result),
-      .flags_o  (to_int_flags)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .advance_i    (advance),
+      .stage_valid_i(valid_q[NumStages-1:1]),
+      .req_i        (pipe_req_i),
+      .result_o     (to_int_result),
+      .flags_o      (to_int_flags)
   );
 
   // Stage registers for tag, path and the early results

@@ -9,15 +9,15 @@
 // operands take the same number of cycles, so the latency depends only on the
 // format.
 module mln_fpu_divsqrt (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               flush_i,
-    input  logic               valid_i,
-    output logic               ready_o,
-    input  mln_pkg::fpu_req_t  req_i,
-    output logic               rsp_valid_o,
-    input  logic               rsp_ready_i,
-    output mln_pkg::fpu_rsp_t  rsp_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              flush_i,
+    input  logic              valid_i,
+    output logic              ready_o,
+    input  mln_pkg::fpu_req_t req_i,
+    output logic              rsp_valid_o,
+    input  logic              rsp_ready_i,
+    output mln_pkg::fpu_rsp_t rsp_o
 );
 
   import mln_pkg::*;
@@ -49,7 +49,7 @@ module mln_fpu_divsqrt (
 
   // No request is taken while the unit is in reset
   assign ready_o = rst_ni && (state_q == StateIdle);
-  assign accept = valid_i && ready_o && !flush_i;
+  assign accept  = valid_i && ready_o && !flush_i;
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -61,7 +61,7 @@ module mln_fpu_divsqrt (
   logic is_sqrt;
 
   assign is_double = request_q.fp_double;
-  assign is_sqrt = (request_q.op == FpuSqrt);
+  assign is_sqrt   = (request_q.op == FpuSqrt);
 
   // Normalise the operands
   fp_operand_t operand_a;
@@ -119,14 +119,8 @@ module mln_fpu_divsqrt (
   assign exponent_root = exp_t'($signed(exponent_even) >>> 1) + bias(is_double);
 
   // Special operands
-  typedef struct packed {
-    logic      valid;
-    xlen_t     result;
-    fp_flags_t flags;
-  } special_t;
-
   special_t special_d, special_q;
-  logic     quotient_sign;
+  logic quotient_sign;
 
   assign quotient_sign = operand_a.sign ^ operand_b.sign;
 
@@ -194,8 +188,7 @@ module mln_fpu_divsqrt (
   logic [RootRemainderWidth:0] root_difference;
   logic root_bit;
 
-  assign root_partial = {root_remainder_q[RootRemainderWidth-3:0],
-                         radicand_q[RadicandWidth-1-:2]};
+  assign root_partial = {root_remainder_q[RootRemainderWidth-3:0], radicand_q[RadicandWidth-1-:2]};
   assign root_trial = RootRemainderWidth'({quotient_q, 2'b01});
   assign root_difference = {1'b0, root_partial} - {1'b0, root_trial};
   assign root_bit = !root_difference[RootRemainderWidth];
@@ -225,8 +218,10 @@ module mln_fpu_divsqrt (
         remainder_d = RemainderWidth'(mantissa_a);
         divisor_d = RemainderWidth'(mantissa_b);
         root_remainder_d = '0;
-        radicand_d = {exponent_odd ? {mantissa_a, 1'b0} : {1'b0, mantissa_a},
-                      (RadicandWidth - Precision - 1)'(0)};
+        radicand_d = {
+          exponent_odd ? {mantissa_a, 1'b0} : {1'b0, mantissa_a},
+          (RadicandWidth - Precision - 1)'(0)
+        };
         quotient_d = '0;
         exponent_d = is_sqrt ? exponent_root : exponent_quotient;
         sign_d = is_sqrt ? 1'b0 : quotient_sign;
@@ -239,7 +234,7 @@ module mln_fpu_divsqrt (
           quotient_d = {quotient_q[QuotientWidth-2:0], root_bit};
         end else begin
           remainder_d = (divide_bit ? divide_difference[RemainderWidth-1:0] : remainder_q) << 1;
-          quotient_d = {quotient_q[QuotientWidth-2:0], divide_bit};
+          quotient_d  = {quotient_q[QuotientWidth-2:0], divide_bit};
         end
         count_d = count_q - 1'b1;
         if (count_q == '0) begin
@@ -302,6 +297,7 @@ module mln_fpu_divsqrt (
   assign leading_zeros = quotient_aligned[QuotientWidth-1] ? LzWidth'(1) : LzWidth'(2);
 
   mln_fpu_round u_round (
+      .check_i    (state_q == StateRound && !special_q.valid),
       .sum_i      (window),
       .lz_i       (leading_zeros),
       .exp_top_i  (exponent_q),
@@ -329,15 +325,14 @@ module mln_fpu_divsqrt (
 
   // Checks
   `MLN_ASSERT(request_is_div_sqrt, valid_i |-> req_i.op inside {FpuDiv, FpuSqrt}, clk_i, rst_ni)
-  `MLN_ASSERT(response_held, rsp_valid_o && !rsp_ready_i && !flush_i |=> rsp_valid_o, clk_i,
+  `MLN_ASSERT(response_held, rsp_valid_o && !rsp_ready_i && !flush_i |=> rsp_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(response_stable, rsp_valid_o && !rsp_ready_i && !flush_i |=> $stable(rsp_o), clk_i,
               rst_ni)
-  `MLN_ASSERT(response_stable, rsp_valid_o && !rsp_ready_i && !flush_i |=> $stable(rsp_o),
-              clk_i, rst_ni)
-  `MLN_ASSERT(request_held, valid_i && !ready_o && !flush_i |=> valid_i || flush_i, clk_i,
-              rst_ni)
-  `MLN_ASSERT(quotient_normalised,
-              state_q == StateRound && !special_q.valid |-> quotient_aligned[QuotientWidth-1-:2] != '0,
-              clk_i, rst_ni)
+  `MLN_ASSERT(request_held, valid_i && !ready_o && !flush_i |=> valid_i || flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(
+      quotient_normalised,
+      state_q == StateRound && !special_q.valid |-> quotient_aligned[QuotientWidth-1-:2] != '0,
+      clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
 
 endmodule

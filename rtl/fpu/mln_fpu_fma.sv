@@ -10,11 +10,13 @@
 // rounder. Conversions from integer or from the other format skip the
 // multiply and enter the window in stage 3.
 module mln_fpu_fma (
-    input  logic                  clk_i,
-    input  logic                  advance_i,
-    input  mln_pkg::fpu_req_t     req_i,
-    output mln_pkg::xlen_t        result_o,
-    output mln_pkg::fp_flags_t    flags_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     advance_i,
+    input  logic               [3:1] stage_valid_i,
+    input  mln_pkg::fpu_req_t        req_i,
+    output mln_pkg::xlen_t           result_o,
+    output mln_pkg::fp_flags_t       flags_o
 );
 
   import mln_pkg::*;
@@ -31,13 +33,6 @@ module mln_fpu_fma (
 
   typedef logic [PartialWidth-1:0] partial_t;
   typedef logic [AlignedWidth-1:0] aligned_t;
-
-  // Special results decided from the operand classes
-  typedef struct packed {
-    logic      valid;
-    xlen_t     result;
-    fp_flags_t flags;
-  } special_t;
 
   // ---------------------------------------------------------------------------
   // Stage 1
@@ -104,8 +99,7 @@ module mln_fpu_fma (
   logic     product_infinite;
 
   assign any_nan = operand_a.is_nan || multiplier.is_nan || addend.is_nan;
-  assign any_signaling = operand_a.is_signaling || multiplier.is_signaling ||
-      addend.is_signaling;
+  assign any_signaling = operand_a.is_signaling || multiplier.is_signaling || addend.is_signaling;
   assign infinity_times_zero = (operand_a.is_inf && multiplier.is_zero) ||
       (operand_a.is_zero && multiplier.is_inf);
   assign product_infinite = operand_a.is_inf || multiplier.is_inf;
@@ -203,7 +197,7 @@ module mln_fpu_fma (
     end
   end
 
-  assign integer_negative = !req_i.int_unsigned && integer_source[IntWidth-1];
+  assign integer_negative  = !req_i.int_unsigned && integer_source[IntWidth-1];
   assign integer_magnitude = integer_negative ? -integer_source : integer_source;
 
   logic unused_fields;
@@ -226,17 +220,17 @@ module mln_fpu_fma (
 
   // Stage 1 register
   typedef struct packed {
-    logic        is_double;
-    round_mode_e rm;
-    logic        convert;
-    xlen_t       convert_value;
-    exp_t        exponent_top;
-    logic        sign;
-    logic        addend_sign;
-    logic        effective_subtraction;
-    mantissa_t   addend_mantissa;
+    logic                  is_double;
+    round_mode_e           rm;
+    logic                  convert;
+    xlen_t                 convert_value;
+    exp_t                  exponent_top;
+    logic                  sign;
+    logic                  addend_sign;
+    logic                  effective_subtraction;
+    mantissa_t             addend_mantissa;
     logic [ShamtWidth-1:0] addend_shamt;
-    special_t    special;
+    special_t              special;
   } stage1_t;
 
   stage1_t s1_d, s1_q;
@@ -257,7 +251,8 @@ module mln_fpu_fma (
       s1_d.sign = integer_negative;
     end else if (is_from_float) begin
       s1_d.convert_value = {operand_a.mantissa, (IntWidth - Precision)'(0)};
-      s1_d.exponent_top = effective_exponent(operand_a.exponent) - bias(!is_double) + bias(is_double);
+      s1_d.exponent_top = effective_exponent(operand_a.exponent) - bias(!is_double) +
+          bias(is_double);
       s1_d.sign = operand_a.sign;
     end else begin
       s1_d.convert_value = '0;
@@ -351,7 +346,7 @@ module mln_fpu_fma (
   logic sum_sign;
 
   assign product_window = SumWidth'({product_q, ProductShift'(0)});
-  assign addend_window = SumWidth'(addend_q);
+  assign addend_window  = SumWidth'(addend_q);
 
   always_comb begin
     if (s2_q.effective_subtraction) begin
@@ -394,14 +389,14 @@ module mln_fpu_fma (
       (s2_q.rm == RoundDown) : s2_q.sign;
 
   typedef struct packed {
-    logic        is_double;
-    round_mode_e rm;
-    exp_t        exponent_top;
-    logic        sign;
-    logic        zero_sign;
-    logic        sticky;
+    logic               is_double;
+    round_mode_e        rm;
+    exp_t               exponent_top;
+    logic               sign;
+    logic               zero_sign;
+    logic               sticky;
     logic [LzWidth-1:0] leading_zeros;
-    special_t    special;
+    special_t           special;
   } stage3_t;
 
   stage3_t s3_d, s3_q;
@@ -433,6 +428,7 @@ module mln_fpu_fma (
   fp_flags_t rounded_flags;
 
   mln_fpu_round u_round (
+      .check_i    (stage_valid_i[3] && !s3_q.special.valid),
       .sum_i      (sum_q),
       .lz_i       (s3_q.leading_zeros),
       .exp_top_i  (s3_q.exponent_top),
@@ -447,5 +443,14 @@ module mln_fpu_fma (
 
   assign result_o = s3_q.special.valid ? s3_q.special.result : rounded_result;
   assign flags_o  = s3_q.special.valid ? s3_q.special.flags : rounded_flags;
+
+  // The addend wins a subtraction only when none of its bits were shifted out
+  `MLN_ASSERT(addend_exceeds_only_exact, stage_valid_i[2] && sum_negative |-> !s2_q.addend_sticky,
+              clk_i, rst_ni)
+  `MLN_ASSERT(shift_in_range, stage_valid_i[1] |-> s1_q.addend_shamt <= ShamtWidth'(AlignedWidth),
+              clk_i, rst_ni)
+
+  logic unused_stage_valid;
+  assign unused_stage_valid = ^stage_valid_i;
 
 endmodule

@@ -30,4 +30,12 @@ module mln_fpu_lzc #(
   assign count_o = CountWidth'(count);
   assign zero_o  = (value_i == '0);
 
+`ifndef SYNTHESIS
+  always_comb begin
+    count_in_range :
+    assert final (count_o <= CountWidth'(Width))
+    else $error("mln_fpu_lzc: count beyond the width");
+  end
+`endif
+
 endmodule

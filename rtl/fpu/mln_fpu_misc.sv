@@ -3,6 +3,7 @@
 `include "mln_assert.svh"
 
 module mln_fpu_misc (
+    input  logic               check_i,
     input  mln_pkg::fpu_req_t  req_i,
     output mln_pkg::xlen_t     result_o,
     output mln_pkg::fp_flags_t flags_o
@@ -106,8 +107,10 @@ module mln_fpu_misc (
       minimum = as_result(operand_a.bits, is_double);
       maximum = as_result(operand_a.bits, is_double);
     end else begin
-      minimum = less_signed_zero ? as_result(operand_a.bits, is_double) : as_result(operand_b.bits, is_double);
-      maximum = less_signed_zero ? as_result(operand_b.bits, is_double) : as_result(operand_a.bits, is_double);
+      minimum = less_signed_zero ? as_result(operand_a.bits, is_double) :
+          as_result(operand_b.bits, is_double);
+      maximum = less_signed_zero ? as_result(operand_b.bits, is_double) :
+          as_result(operand_a.bits, is_double);
     end
   end
 
@@ -122,7 +125,8 @@ module mln_fpu_misc (
     unique case (req_i.op)
       FpuSgnj: result_o = with_sign(operand_a.bits[XLen-2:0], operand_b.sign, is_double);
       FpuSgnjn: result_o = with_sign(operand_a.bits[XLen-2:0], !operand_b.sign, is_double);
-      FpuSgnjx: result_o = with_sign(operand_a.bits[XLen-2:0], operand_a.sign ^ operand_b.sign, is_double);
+      FpuSgnjx:
+      result_o = with_sign(operand_a.bits[XLen-2:0], operand_a.sign ^ operand_b.sign, is_double);
       FpuMin: begin
         result_o = minimum;
         flags_o.invalid = any_signaling;
@@ -145,12 +149,28 @@ module mln_fpu_misc (
       end
       FpuClass: result_o = xlen_t'(class_mask);
       FpuMvXF: begin
-        result_o = is_double ? req_i.operand_a :
-            {{32{req_i.operand_a[31]}}, req_i.operand_a[31:0]};
+        result_o = is_double ? req_i.operand_a : {{32{req_i.operand_a[31]}}, req_i.operand_a[31:0]};
       end
       FpuMvFX: result_o = is_double ? req_i.operand_a : box(req_i.operand_a[31:0]);
       default: ;
     endcase
   end
+
+`ifndef SYNTHESIS
+  // No clock here, so the checks are deferred immediate assertions
+  always_comb begin
+    if (check_i) begin
+      compare_is_bit :
+      assert final (!(req_i.op inside {FpuEq, FpuLt, FpuLe}) || result_o[XLen-1:1] == '0)
+      else $error("mln_fpu_misc: compare result wider than one bit");
+      lt_excludes_eq :
+      assert final (any_nan || !(less && equal))
+      else $error("mln_fpu_misc: operands both less and equal");
+    end
+  end
+`endif
+
+  logic unused_check;
+  assign unused_check = check_i;
 
 endmodule

@@ -65,6 +65,13 @@ package mln_fpu_pkg;
     xlen_t                    bits;
   } fp_operand_t;
 
+  // Result fixed by the operand classes alone
+  typedef struct packed {
+    logic      valid;
+    xlen_t     result;
+    fp_flags_t flags;
+  } special_t;
+
   function automatic xlen_t unbox(xlen_t value, logic is_double);
     if (is_double || value[63:32] == SingleBox) begin
       return value;

@@ -10,16 +10,17 @@
 // so a carry moves a subnormal to the minimum normal or a mantissa to the
 // next binade by itself.
 module mln_fpu_round (
-    input  mln_fpu_pkg::sum_t                           sum_i,
-    input  logic                   [mln_fpu_pkg::LzWidth-1:0] lz_i,
-    input  mln_fpu_pkg::exp_t                           exp_top_i,
-    input  logic                                        sign_i,
-    input  logic                                        sticky_i,
-    input  logic                                        zero_sign_i,
-    input  logic                                        double_i,
-    input  mln_fpu_pkg::round_mode_e                    rm_i,
-    output mln_pkg::xlen_t                              result_o,
-    output mln_pkg::fp_flags_t                          flags_o
+    input  logic                                                check_i,
+    input  mln_fpu_pkg::sum_t                                   sum_i,
+    input  logic                     [mln_fpu_pkg::LzWidth-1:0] lz_i,
+    input  mln_fpu_pkg::exp_t                                   exp_top_i,
+    input  logic                                                sign_i,
+    input  logic                                                sticky_i,
+    input  logic                                                zero_sign_i,
+    input  logic                                                double_i,
+    input  mln_fpu_pkg::round_mode_e                            rm_i,
+    output mln_pkg::xlen_t                                      result_o,
+    output mln_pkg::fp_flags_t                                  flags_o
 );
 
   import mln_pkg::*;
@@ -86,7 +87,7 @@ module mln_fpu_round (
   end
 
   assign sticky = second || sticky_below_second;
-  assign last = double_i ? fraction[0] : fraction[SinglePad];
+  assign last   = double_i ? fraction[0] : fraction[SinglePad];
 
   // Round
   logic increment;
@@ -112,12 +113,13 @@ module mln_fpu_round (
   assign exponent_max = double_i ? exp_t'(DoubleExpMax) : exp_t'(SingleExpMax);
   assign overflow = $signed(rounded_exponent) >= $signed(exponent_max);
   assign inexact = round || sticky;
-  assign tiny = (exponent == '0) &&
-      !(fraction_ones && round && round_up(rm_i, sign_i, 1'b1, second, sticky_below_second));
+  assign tiny = (exponent == '0) && !(fraction_ones && round && round_up(
+      rm_i, sign_i, 1'b1, second, sticky_below_second
+  ));
   assign underflow = tiny && inexact;
 
   // Overflow goes to infinity or to the largest finite value by direction
-  logic overflow_to_infinity;
+  logic  overflow_to_infinity;
   xlen_t largest;
 
   always_comb begin
@@ -153,8 +155,23 @@ module mln_fpu_round (
         };
       end
       flags_o.underflow = underflow;
-      flags_o.inexact = inexact;
+      flags_o.inexact   = inexact;
     end
   end
+
+`ifndef SYNTHESIS
+  // No clock here, so the checks are deferred immediate assertions on the
+  // cycles that carry an operation
+  always_comb begin
+    if (check_i && !result_zero) begin
+      normal_has_hidden_bit :
+      assert final (!normal || shifted[Top])
+      else $error("mln_fpu_round: normal result without its leading one");
+      subnormal_below_hidden_bit :
+      assert final (normal || !shifted[Top])
+      else $error("mln_fpu_round: subnormal result with its hidden bit set");
+    end
+  end
+`endif
 
 endmodule

@@ -7,11 +7,13 @@
 // negates and saturates. The fourth stage only passes the result on, which
 // keeps the latency equal to that of the other pipelined operations.
 module mln_fpu_to_int (
-    input  logic               clk_i,
-    input  logic               advance_i,
-    input  mln_pkg::fpu_req_t  req_i,
-    output mln_pkg::xlen_t     result_o,
-    output mln_pkg::fp_flags_t flags_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     advance_i,
+    input  logic               [3:1] stage_valid_i,
+    input  mln_pkg::fpu_req_t        req_i,
+    output mln_pkg::xlen_t           result_o,
+    output mln_pkg::fp_flags_t       flags_o
 );
 
   import mln_pkg::*;
@@ -22,12 +24,12 @@ module mln_fpu_to_int (
   localparam int unsigned ShiftWidth = $clog2(IntWidth + 1);
 
   // Stage 1
-  fp_operand_t operand;
-  exp_t        exponent;
-  logic        too_large;
-  logic        too_small;
-  logic [ShiftWidth-1:0] shift;
-  logic [FieldWidth-1:0] field;
+  fp_operand_t                  operand;
+  exp_t                         exponent;
+  logic                         too_large;
+  logic                         too_small;
+  logic        [ShiftWidth-1:0] shift;
+  logic        [FieldWidth-1:0] field;
 
   assign operand = unpack(req_i.operand_a, req_i.fp_double);
   assign exponent = effective_exponent(operand.exponent) - bias(req_i.fp_double);
@@ -124,10 +126,12 @@ module mln_fpu_to_int (
     unique case ({
       s2_q.word, s2_q.unsigned_result
     })
-      2'b00: limit = (IntWidth + 1)'(s2_q.sign ? 65'h1_0000_0000_0000_0000 >> 1 :
+      2'b00:
+      limit = (IntWidth + 1)'(s2_q.sign ? 65'h1_0000_0000_0000_0000 >> 1 :
           (65'h1_0000_0000_0000_0000 >> 1) - 1);
       2'b01: limit = s2_q.sign ? '0 : {1'b0, {IntWidth{1'b1}}};
-      2'b10: limit = s2_q.sign ? (IntWidth + 1)'(33'h0_8000_0000) : (IntWidth + 1)'(33'h0_7FFF_FFFF);
+      2'b10:
+      limit = s2_q.sign ? (IntWidth + 1)'(33'h0_8000_0000) : (IntWidth + 1)'(33'h0_7FFF_FFFF);
       default: limit = s2_q.sign ? '0 : (IntWidth + 1)'(33'h0_FFFF_FFFF);
     endcase
   end
@@ -140,11 +144,11 @@ module mln_fpu_to_int (
     unique case ({
       s2_q.word, s2_q.unsigned_result
     })
-      2'b00: saturated = (s2_q.sign && !s2_q.nan) ? 64'h8000_0000_0000_0000 :
-          64'h7FFF_FFFF_FFFF_FFFF;
+      2'b00:
+      saturated = (s2_q.sign && !s2_q.nan) ? 64'h8000_0000_0000_0000 : 64'h7FFF_FFFF_FFFF_FFFF;
       2'b01: saturated = (s2_q.sign && !s2_q.nan) ? '0 : '1;
-      2'b10: saturated = (s2_q.sign && !s2_q.nan) ? 64'hFFFF_FFFF_8000_0000 :
-          64'h0000_0000_7FFF_FFFF;
+      2'b10:
+      saturated = (s2_q.sign && !s2_q.nan) ? 64'hFFFF_FFFF_8000_0000 : 64'h0000_0000_7FFF_FFFF;
       default: saturated = (s2_q.sign && !s2_q.nan) ? '0 : '1;
     endcase
   end
@@ -180,5 +184,12 @@ module mln_fpu_to_int (
 
   assign result_o = result_q;
   assign flags_o  = flags_q;
+
+  `MLN_ASSERT(nan_never_fits, stage_valid_i[2] && s2_q.nan |-> invalid, clk_i, rst_ni)
+  `MLN_ASSERT(saturated_not_inexact, stage_valid_i[2] && invalid |-> !flags_d.inexact, clk_i,
+              rst_ni)
+
+  logic unused_stage_valid;
+  assign unused_stage_valid = ^stage_valid_i;
 
 endmodule

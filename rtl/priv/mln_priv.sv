@@ -245,9 +245,8 @@ module mln_priv #(
       };
 
   // Interface checks
-  `MLN_ASSERT_ONEHOT0(csr_one_block,
-                      {status_hit, irq_hit, control_hit, counter_hit, pmp_hit, fp_hit}, clk_i,
-                      rst_ni)
+  `MLN_ASSERT_ONEHOT0(csr_one_block, {status_hit, irq_hit, control_hit, counter_hit, pmp_hit, fp_hit
+                      }, clk_i, rst_ni)
   `MLN_ASSERT(xret_exclusive, !(mret_i && sret_i), clk_i, rst_ni)
   `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
   `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_write, clk_i, rst_ni)

@@ -12,20 +12,20 @@
 module mln_priv_fp #(
     parameter bit Present = 1'b0
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  mln_priv_pkg::csr_addr_t csr_addr_i,
-    input  mln_pkg::csr_op_e        csr_op_i,
-    input  mln_pkg::xlen_t          csr_wdata_i,
-    input  logic                    csr_write_i,
-    output logic                    csr_hit_o,
-    output logic                    csr_blocked_o,
-    output mln_pkg::xlen_t          csr_rdata_o,
-    input  logic                    fp_dirty_i,
-    input  logic                    flags_valid_i,
-    input  mln_pkg::fp_flags_t      flags_i,
-    output logic              [1:0] fs_o,
-    output logic              [2:0] frm_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  mln_priv_pkg::csr_addr_t       csr_addr_i,
+    input  mln_pkg::csr_op_e              csr_op_i,
+    input  mln_pkg::xlen_t                csr_wdata_i,
+    input  logic                          csr_write_i,
+    output logic                          csr_hit_o,
+    output logic                          csr_blocked_o,
+    output mln_pkg::xlen_t                csr_rdata_o,
+    input  logic                          fp_dirty_i,
+    input  logic                          flags_valid_i,
+    input  mln_pkg::fp_flags_t            flags_i,
+    output logic                    [1:0] fs_o,
+    output logic                    [2:0] frm_o
 );
 
   import mln_pkg::*;
@@ -48,7 +48,7 @@ module mln_priv_fp #(
     FsDirty   = 2'd3
   } fs_e;
 
-  fs_e       fs_q, fs_d;
+  fs_e fs_q, fs_d;
   logic [2:0] frm_q, frm_d;
   fp_flags_t fflags_q, fflags_d;
 
