@@ -137,3 +137,23 @@ fp-qemu: $(FP_NAMES:%=$(FP_BUILD)/%.elf)
 $(FP_BUILD)/%.elf: $(FP_CASES_DIR)/%.S dv/sw/crt0.S dv/sw/link.ld dv/sw/mln_test.h
 	@mkdir -p $(@D)
 	riscv64-unknown-elf-gcc $(FP_CFLAGS) -o $@ dv/sw/crt0.S $<
+
+# Outside CI: line and branch coverage of rtl/fpu over the CI vectors
+.PHONY: fpu-coverage
+
+fpu-coverage: $(FPU_BUILD)/coverage/mln_fpu_tb fpu-reference
+	$(FPU_BUILD)/coverage/mln_fpu_tb +name=coverage +vectors=$(FPU_VECTORS) +resets=8 $(FPU_RUN_ARGS) \
+	  +verilator+coverage+file+$(FPU_BUILD)/coverage/coverage.dat > $(FPU_BUILD)/coverage/run.log 2>&1 || \
+	  { tail -20 $(FPU_BUILD)/coverage/run.log; exit 1; }
+	verilator_coverage --write-info $(FPU_BUILD)/coverage/coverage.info $(FPU_BUILD)/coverage/coverage.dat
+	@awk -F'[:,]' '/^SF:/ {file = $$2} /^DA:/ && file ~ /rtl\/fpu\// {lines[file]++; if ($$3 > 0) hit[file]++} \
+	  /^BRDA:/ && file ~ /rtl\/fpu\// {branches[file]++; if ($$5 != "-" && $$5 > 0) taken[file]++} \
+	  END {for (f in lines) {total += lines[f]; covered += hit[f]; btotal += branches[f]; bcovered += taken[f]; \
+	    printf "fpu-coverage: %-32s lines %5.1f%% of %d\n", f, 100 * hit[f] / lines[f], lines[f]}; \
+	    printf "fpu-coverage: rtl/fpu lines %.1f%% of %d, branches %.1f%% of %d\n", 100 * covered / total, total, \
+	      btotal ? 100 * bcovered / btotal : 0, btotal}' $(FPU_BUILD)/coverage/coverage.info
+
+$(FPU_BUILD)/coverage/mln_fpu_tb: $(FPU_RTL) $(FPU_FILELIST) $(FPU_TB)
+	@mkdir -p $(@D)
+	$(FPU_VERILATOR) --coverage-line -f $(FPU_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) \
+	  -o mln_fpu_tb > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
