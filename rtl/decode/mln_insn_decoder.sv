@@ -54,11 +54,11 @@ module mln_insn_decoder #(
   assign rs2 = insn[24:20];
 
   // FP fields; rm 7 is kept for issue to resolve from frm
-  fp_funct_e  fp_funct;
-  logic [1:0] fp_format;
-  logic       fp_format_legal;
-  logic       fp_rm_reserved;
-  logic       fp_integer_legal;
+  fp_funct_e       fp_funct;
+  logic      [1:0] fp_format;
+  logic            fp_format_legal;
+  logic            fp_rm_reserved;
+  logic            fp_integer_legal;
 
   assign fp_funct = fp_funct_e'(insn[31:27]);
   assign fp_format = insn[26:25];
@@ -224,18 +224,18 @@ module mln_insn_decoder #(
           end
           FpFunctSgnj: begin
             decoded.rs2_read = 1'b1;
-            decoded.rs2_fp = 1'b1;
+            decoded.rs2_fp   = 1'b1;
             unique case (funct3)
-              3'b000: decoded.fpu_op = FpuSgnj;
-              3'b001: decoded.fpu_op = FpuSgnjn;
-              3'b010: decoded.fpu_op = FpuSgnjx;
+              3'b000:  decoded.fpu_op = FpuSgnj;
+              3'b001:  decoded.fpu_op = FpuSgnjn;
+              3'b010:  decoded.fpu_op = FpuSgnjx;
               default: illegal = 1'b1;
             endcase
           end
           FpFunctMinMax: begin
             decoded.rs2_read = 1'b1;
-            decoded.rs2_fp = 1'b1;
-            decoded.fpu_op = funct3[0] ? FpuMax : FpuMin;
+            decoded.rs2_fp   = 1'b1;
+            decoded.fpu_op   = funct3[0] ? FpuMax : FpuMin;
             illegal |= (funct3[2:1] != 2'b00);
           end
           // The source format sits in rs2 and must be the other format
@@ -250,9 +250,9 @@ module mln_insn_decoder #(
             decoded.rs2_read = 1'b1;
             decoded.rs2_fp = 1'b1;
             unique case (funct3)
-              3'b000: decoded.fpu_op = FpuLe;
-              3'b001: decoded.fpu_op = FpuLt;
-              3'b010: decoded.fpu_op = FpuEq;
+              3'b000:  decoded.fpu_op = FpuLe;
+              3'b001:  decoded.fpu_op = FpuLt;
+              3'b010:  decoded.fpu_op = FpuEq;
               default: illegal = 1'b1;
             endcase
           end
@@ -274,7 +274,7 @@ module mln_insn_decoder #(
             illegal |= fp_rm_reserved || !fp_integer_legal;
           end
           FpFunctMvXF: begin
-            decoded.rd_fp = 1'b0;
+            decoded.rd_fp  = 1'b0;
             decoded.fpu_op = funct3[0] ? FpuClass : FpuMvXF;
             illegal |= (funct3[2:1] != 2'b00) || (rs2 != RegZero);
           end

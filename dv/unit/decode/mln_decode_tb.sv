@@ -218,8 +218,7 @@ module mln_decode_tb;
 
   // FP rows; the letters of sources give the register files read (f or x)
   function automatic row_t fp_row(string name, bit [31:0] mask, bit [31:0] match, fpu_op_e op,
-                                  bit is_double, string sources, bit fp_destination,
-                                  bit has_rm);
+                                  bit is_double, string sources, bit fp_destination, bit has_rm);
     row_t row = blank_row(name, mask, match, UnitFpu);
     row.fp = 1;
     row.fpu_op = op;
@@ -268,62 +267,116 @@ module mln_decode_tb;
       row.mem_size = is_double ? Size8 : Size4;
       table_rows.push_back(row);
 
-      table_rows.push_back(fp_row({"fmadd", suffix}, 32'h0600007f, 32'h43 | fmt, FpuMadd,
-                                  is_double, "fff", 1, 1));
-      table_rows.push_back(fp_row({"fmsub", suffix}, 32'h0600007f, 32'h47 | fmt, FpuMsub,
-                                  is_double, "fff", 1, 1));
-      table_rows.push_back(fp_row({"fnmsub", suffix}, 32'h0600007f, 32'h4b | fmt, FpuNmsub,
-                                  is_double, "fff", 1, 1));
-      table_rows.push_back(fp_row({"fnmadd", suffix}, 32'h0600007f, 32'h4f | fmt, FpuNmadd,
-                                  is_double, "fff", 1, 1));
-      table_rows.push_back(fp_row({"fadd", suffix}, 32'hfe00007f, 32'h00000053 | fmt, FpuAdd,
-                                  is_double, "ff", 1, 1));
-      table_rows.push_back(fp_row({"fsub", suffix}, 32'hfe00007f, 32'h08000053 | fmt, FpuSub,
-                                  is_double, "ff", 1, 1));
-      table_rows.push_back(fp_row({"fmul", suffix}, 32'hfe00007f, 32'h10000053 | fmt, FpuMul,
-                                  is_double, "ff", 1, 1));
-      table_rows.push_back(fp_row({"fdiv", suffix}, 32'hfe00007f, 32'h18000053 | fmt, FpuDiv,
-                                  is_double, "ff", 1, 1));
-      table_rows.push_back(fp_row({"fsqrt", suffix}, 32'hfff0007f, 32'h58000053 | fmt, FpuSqrt,
-                                  is_double, "f", 1, 1));
-      table_rows.push_back(fp_row({"fsgnj", suffix}, 32'hfe00707f, 32'h20000053 | fmt, FpuSgnj,
-                                  is_double, "ff", 1, 0));
-      table_rows.push_back(fp_row({"fsgnjn", suffix}, 32'hfe00707f, 32'h20001053 | fmt,
-                                  FpuSgnjn, is_double, "ff", 1, 0));
-      table_rows.push_back(fp_row({"fsgnjx", suffix}, 32'hfe00707f, 32'h20002053 | fmt,
-                                  FpuSgnjx, is_double, "ff", 1, 0));
-      table_rows.push_back(fp_row({"fmin", suffix}, 32'hfe00707f, 32'h28000053 | fmt, FpuMin,
-                                  is_double, "ff", 1, 0));
-      table_rows.push_back(fp_row({"fmax", suffix}, 32'hfe00707f, 32'h28001053 | fmt, FpuMax,
-                                  is_double, "ff", 1, 0));
-      table_rows.push_back(fp_row(is_double ? "fcvt.d.s" : "fcvt.s.d", 32'hfff0007f,
-                                  (is_double ? 32'h42000053 : 32'h40100053), FpuCvtFF, is_double,
-                                  "f", 1, 1));
-      table_rows.push_back(fp_row({"feq", suffix}, 32'hfe00707f, 32'ha0002053 | fmt, FpuEq,
-                                  is_double, "ff", 0, 0));
-      table_rows.push_back(fp_row({"flt", suffix}, 32'hfe00707f, 32'ha0001053 | fmt, FpuLt,
-                                  is_double, "ff", 0, 0));
-      table_rows.push_back(fp_row({"fle", suffix}, 32'hfe00707f, 32'ha0000053 | fmt, FpuLe,
-                                  is_double, "ff", 0, 0));
+      table_rows.push_back(
+          fp_row({"fmadd", suffix}, 32'h0600007f, 32'h43 | fmt, FpuMadd, is_double, "fff", 1, 1));
+      table_rows.push_back(
+          fp_row({"fmsub", suffix}, 32'h0600007f, 32'h47 | fmt, FpuMsub, is_double, "fff", 1, 1));
+      table_rows.push_back(
+          fp_row({"fnmsub", suffix}, 32'h0600007f, 32'h4b | fmt, FpuNmsub, is_double, "fff", 1, 1));
+      table_rows.push_back(
+          fp_row({"fnmadd", suffix}, 32'h0600007f, 32'h4f | fmt, FpuNmadd, is_double, "fff", 1, 1));
+      table_rows.push_back(
+          fp_row({"fadd", suffix}, 32'hfe00007f, 32'h00000053 | fmt, FpuAdd, is_double, "ff", 1, 1
+          ));
+      table_rows.push_back(
+          fp_row({"fsub", suffix}, 32'hfe00007f, 32'h08000053 | fmt, FpuSub, is_double, "ff", 1, 1
+          ));
+      table_rows.push_back(
+          fp_row({"fmul", suffix}, 32'hfe00007f, 32'h10000053 | fmt, FpuMul, is_double, "ff", 1, 1
+          ));
+      table_rows.push_back(
+          fp_row({"fdiv", suffix}, 32'hfe00007f, 32'h18000053 | fmt, FpuDiv, is_double, "ff", 1, 1
+          ));
+      table_rows.push_back(
+          fp_row({"fsqrt", suffix}, 32'hfff0007f, 32'h58000053 | fmt, FpuSqrt, is_double, "f", 1, 1
+          ));
+      table_rows.push_back(
+          fp_row({"fsgnj", suffix}, 32'hfe00707f, 32'h20000053 | fmt, FpuSgnj, is_double, "ff", 1, 0
+          ));
+      table_rows.push_back(
+          fp_row(
+          {"fsgnjn", suffix}, 32'hfe00707f, 32'h20001053 | fmt, FpuSgnjn, is_double, "ff", 1, 0));
+      table_rows.push_back(
+          fp_row(
+          {"fsgnjx", suffix}, 32'hfe00707f, 32'h20002053 | fmt, FpuSgnjx, is_double, "ff", 1, 0));
+      table_rows.push_back(
+          fp_row({"fmin", suffix}, 32'hfe00707f, 32'h28000053 | fmt, FpuMin, is_double, "ff", 1, 0
+          ));
+      table_rows.push_back(
+          fp_row({"fmax", suffix}, 32'hfe00707f, 32'h28001053 | fmt, FpuMax, is_double, "ff", 1, 0
+          ));
+      table_rows.push_back(fp_row(
+                           is_double ? "fcvt.d.s" : "fcvt.s.d",
+                           32'hfff0007f,
+                           (is_double ? 32'h42000053 : 32'h40100053),
+                           FpuCvtFF,
+                           is_double,
+                           "f",
+                           1,
+                           1
+                           ));
+      table_rows.push_back(
+          fp_row({"feq", suffix}, 32'hfe00707f, 32'ha0002053 | fmt, FpuEq, is_double, "ff", 0, 0));
+      table_rows.push_back(
+          fp_row({"flt", suffix}, 32'hfe00707f, 32'ha0001053 | fmt, FpuLt, is_double, "ff", 0, 0));
+      table_rows.push_back(
+          fp_row({"fle", suffix}, 32'hfe00707f, 32'ha0000053 | fmt, FpuLe, is_double, "ff", 0, 0));
       for (int kind = 0; kind < 4; kind++) begin
         bit [31:0] type_bits = 32'(kind) << 20;
-        row = fp_row({"fcvt.", integer_names[kind], suffix}, 32'hfff0007f,
-                     32'hc0000053 | fmt | type_bits, FpuCvtFI, is_double, "f", 0, 1);
+        row = fp_row(
+            {
+              "fcvt.", integer_names[kind], suffix
+            },
+            32'hfff0007f,
+            32'hc0000053 | fmt | type_bits,
+            FpuCvtFI,
+            is_double,
+            "f",
+            0,
+            1
+        );
         row.word = (kind < 2);
         row.mem_unsigned = kind[0];
         table_rows.push_back(row);
-        row = fp_row({"fcvt", suffix, ".", integer_names[kind]}, 32'hfff0007f,
-                     32'hd0000053 | fmt | type_bits, FpuCvtIF, is_double, "x", 1, 1);
+        row = fp_row(
+            {
+              "fcvt", suffix, ".", integer_names[kind]
+            },
+            32'hfff0007f,
+            32'hd0000053 | fmt | type_bits,
+            FpuCvtIF,
+            is_double,
+            "x",
+            1,
+            1
+        );
         row.word = (kind < 2);
         row.mem_unsigned = kind[0];
         table_rows.push_back(row);
       end
-      table_rows.push_back(fp_row(is_double ? "fmv.x.d" : "fmv.x.w", 32'hfff0707f,
-                                  32'he0000053 | fmt, FpuMvXF, is_double, "f", 0, 0));
-      table_rows.push_back(fp_row({"fclass", suffix}, 32'hfff0707f, 32'he0001053 | fmt, FpuClass,
-                                  is_double, "f", 0, 0));
-      table_rows.push_back(fp_row(is_double ? "fmv.d.x" : "fmv.w.x", 32'hfff0707f,
-                                  32'hf0000053 | fmt, FpuMvFX, is_double, "x", 1, 0));
+      table_rows.push_back(fp_row(
+                           is_double ? "fmv.x.d" : "fmv.x.w",
+                           32'hfff0707f,
+                           32'he0000053 | fmt,
+                           FpuMvXF,
+                           is_double,
+                           "f",
+                           0,
+                           0
+                           ));
+      table_rows.push_back(
+          fp_row(
+          {"fclass", suffix}, 32'hfff0707f, 32'he0001053 | fmt, FpuClass, is_double, "f", 0, 0));
+      table_rows.push_back(fp_row(
+                           is_double ? "fmv.d.x" : "fmv.w.x",
+                           32'hfff0707f,
+                           32'hf0000053 | fmt,
+                           FpuMvFX,
+                           is_double,
+                           "x",
+                           1,
+                           0
+                           ));
     end
   endfunction
 
