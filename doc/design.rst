@@ -349,7 +349,8 @@ Pipeline
      - Other operations
    * - 1
      - Unpack and classify, special results, exponent difference and addend
-       shift amount, eight 27 x 14 partial products of the 53 x 53 multiply.
+       shift amount, eight partial products of up to 27 x 14 bits for the
+       53 x 53 multiply.
        Conversions take the integer magnitude or the source mantissa here.
      - Compare, ``fmin``/``fmax``, sign injection, ``fclass`` and the moves
        finish here and ride along. FP to integer shifts the mantissa against
