@@ -2,12 +2,12 @@
 
 `include "mln_assert.svh"
 
-// Every pipelined operation takes exactly four stages. The multiply-add
+// Every pipelined operation takes exactly four stages: the multiply-add
 // datapath also serves fadd, fsub, fmul and the conversions to FP, a short
-// pipeline converts to integer, and the remaining operations finish in stage
-// 1 and ride along to stage 4. Here we keep the valid bits and tags of the
-// four stages and pick each result at the last stage. Divide and square root
-// run in their own iterative unit with a valid/ready port.
+// pipeline converts to integer, and the other operations finish in stage 1 and
+// ride along. Here we keep the valid bits and tags of the four stages and pick
+// each result at the last one. Divide and square root run in their own
+// iterative unit behind a valid/ready port.
 module mln_fpu (
     input  logic              clk_i,
     input  logic              rst_ni,

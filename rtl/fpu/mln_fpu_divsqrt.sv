@@ -2,12 +2,11 @@
 
 `include "mln_assert.svh"
 
-// One operation at a time. After acceptance, one cycle normalises subnormal
-// mantissas and works out the result exponent, then a radix-2 restoring
-// recurrence produces one quotient or root bit per cycle (55 for double, 26
-// for single), and a last cycle rounds through the shared rounder. Special
-// operands take the same number of cycles, so the latency depends only on the
-// format.
+// One operation at a time. After acceptance, one cycle normalizes subnormal
+// mantissas and works out the result exponent, a radix-2 restoring recurrence
+// then produces one quotient or root bit per cycle (55 for double, 26 for
+// single), and a last cycle rounds. Special operands take the same number of
+// cycles, so the latency depends only on the format.
 module mln_fpu_divsqrt (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -63,7 +62,7 @@ module mln_fpu_divsqrt (
   assign is_double = request_q.fp_double;
   assign is_sqrt   = (request_q.op == FpuSqrt);
 
-  // Normalise the operands
+  // Normalize the operands
   fp_operand_t operand_a;
   fp_operand_t operand_b;
   logic [NormWidth-1:0] zeros_a;
@@ -330,7 +329,7 @@ module mln_fpu_divsqrt (
               rst_ni)
   `MLN_ASSERT(request_held, valid_i && !ready_o && !flush_i |=> valid_i || flush_i, clk_i, rst_ni)
   `MLN_ASSERT(
-      quotient_normalised,
+      quotient_normalized,
       state_q == StateRound && !special_q.valid |-> quotient_aligned[QuotientWidth-1-:2] != '0,
       clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)

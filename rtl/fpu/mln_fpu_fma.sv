@@ -3,11 +3,10 @@
 `include "mln_assert.svh"
 
 // Stage 1 unpacks the operands, forms eight partial products of the 53 x 53
-// multiply and works out the addend alignment from the exponents. Stage 2
-// sums the partial products and shifts the addend into the 3p + 5 bit sum
-// window. Stage 3 adds or subtracts (computing both differences so that no
-// negation follows the adder) and counts leading zeros, and stage 4 is the
-// rounder. Conversions from integer or from the other format skip the
+// multiply and works out the addend alignment from the exponents. Stage 2 sums
+// the partial products and shifts the addend into the 3p + 5 bit sum window.
+// Stage 3 adds, or forms both differences so that no negation follows the
+// adder, and counts leading zeros; stage 4 rounds. Conversions to FP skip the
 // multiply and enter the window in stage 3.
 module mln_fpu_fma (
     input  logic                     clk_i,

@@ -15,7 +15,7 @@ package mln_fpu_pkg;
   localparam int unsigned SingleExpFieldWidth = 8;
 
   // Internal exponents are signed and wide enough for a product of two
-  // largest doubles and for the normalisation offsets below
+  // largest doubles and for the offsets of the rounder
   localparam int unsigned ExpWidth = 14;
 
   localparam int unsigned DoubleBias = 1023;

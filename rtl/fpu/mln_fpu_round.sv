@@ -1,14 +1,13 @@
-// Normalise, round and pack one result
+// Normalize, round and pack one result
 
 `include "mln_assert.svh"
 
 // The sum window is extended by p + 1 zero bits on top and shifted left once:
 // by the leading-zero count for a normal result, or by the exponent for a
-// subnormal one, so that the bit of the minimum exponent lands on the hidden
-// bit. A window below the subnormal range shifts by nothing, which leaves
-// every bit in the sticky. Rounding adds into exponent and fraction together,
-// so a carry moves a subnormal to the minimum normal or a mantissa to the
-// next binade by itself.
+// subnormal one, which puts the bit of the minimum exponent on the hidden bit.
+// A window below the subnormal range is not shifted and leaves every bit in
+// the sticky. Rounding adds into exponent and fraction together, so a carry
+// moves a subnormal to the minimum normal or a mantissa to the next binade.
 module mln_fpu_round (
     input  logic                                                check_i,
     input  mln_fpu_pkg::sum_t                                   sum_i,

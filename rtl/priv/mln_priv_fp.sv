@@ -2,13 +2,12 @@
 
 `include "mln_assert.svh"
 
-// fflags, frm and fcsr are decoded here like any CSR block. The FS field of
-// mstatus is kept here as well and returned, with SD, as extra read bits on
-// mstatus and sstatus (and the F and D bits on misa), which the status and
-// control blocks OR into their own value without a hit. Retired FP work
-// accrues flags and sets FS to Dirty; a CSR write in the same cycle is younger
-// and wins. Without Present everything reads 0 and nothing hits, so F and D
-// stay absent.
+// fflags, frm and fcsr are decoded here like in any CSR block. mstatus.FS is
+// kept here too and read, with SD, as extra bits on mstatus and sstatus (and
+// F and D on misa) that are ORed into the owning block's value without a hit.
+// Retired FP work accrues flags and sets FS to Dirty, and a CSR write in the
+// same cycle wins because it is younger. Without Present nothing hits and
+// everything reads 0.
 module mln_priv_fp #(
     parameter bit Present = 1'b0
 ) (
