@@ -513,8 +513,8 @@ the three CSRs are unknown and FS reads 0.
    * - State
      - Behaviour
    * - ``fflags``
-     - Five flags. ORed with the flags of retired FP operations; written by
-       ``fflags`` and ``fcsr``.
+     - Five flags. ORed with the flags of retired FP operations and written
+       through ``fflags`` and ``fcsr``.
    * - ``frm``
      - Three bits, every value writable. Read by issue for dynamic rounding.
    * - ``mstatus.FS``

@@ -447,7 +447,7 @@ FPU
 ---
 
 ``mln_fpu`` is the execution unit of the F and D extensions. It sits inside
-the core, so its ports are not seen at the boundary of ``mln_core``; they are
+the core, so its ports are not seen at the boundary of ``mln_core``. They are
 given here because the FPU has its own testbench. Every operation except
 divide and square root enters the pipelined port and returns exactly
 ``FpuLatency`` (4) non-hold cycles later on ``pipe_valid_o``. Divide and square
@@ -541,7 +541,7 @@ Request fields
 
 ``rm`` is the resolved rounding mode (0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM) and
 is used only by the operations that round. Operands are whole register values.
-A single-precision FP operand must be NaN-boxed (bits 63 to 32 all ones);
+A single-precision FP operand must be NaN-boxed (bits 63 to 32 all ones),
 otherwise it reads as the canonical NaN ``0x7FC00000``. ``tag`` is returned
 unchanged with the result.
 
