@@ -55,11 +55,12 @@ elab-%: $(RTL_SOURCES) syn/elab.tcl
 	TMPDIR=/tmp MLN_BUILD="$(build_enum_$*)" MLN_FILELIST=$(RTL_FILELIST) \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 
+# The FPU is also linted and elaborated as its own top
+include rtl/fpu/fpu.mk
+
 # ---------------------------------------------------------------------------
 # test: unit smoke tests, top-level programs and target measurements
 # ---------------------------------------------------------------------------
-
-include rtl/fpu/fpu.mk
 
 UNIT_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
