@@ -13,9 +13,6 @@ module mln_fpu_tb;
 
 `ifdef MLN_FPU_TB_MOCK
   mln_fpu_tb_mock dut (
-`else
-  mln_fpu dut (
-`endif
       .clk_i          (clk),
       .rst_ni         (fpu_if.rst_n),
       .hold_i         (fpu_if.hold),
@@ -32,6 +29,25 @@ module mln_fpu_tb;
       .div_rsp_ready_i(fpu_if.div_rsp_ready),
       .div_rsp_o      (fpu_if.div_rsp)
   );
+`else
+  mln_fpu dut (
+      .clk_i          (clk),
+      .rst_ni         (fpu_if.rst_n),
+      .hold_i         (fpu_if.hold),
+      .flush_i        (fpu_if.flush),
+      .kill_e1_i      (fpu_if.kill_e1),
+      .pipe_valid_i   (fpu_if.pipe_valid),
+      .pipe_req_i     (fpu_if.pipe_req),
+      .pipe_valid_o   (fpu_if.pipe_rsp_valid),
+      .pipe_rsp_o     (fpu_if.pipe_rsp),
+      .div_valid_i    (fpu_if.div_valid),
+      .div_ready_o    (fpu_if.div_ready),
+      .div_req_i      (fpu_if.div_req),
+      .div_rsp_valid_o(fpu_if.div_rsp_valid),
+      .div_rsp_ready_i(fpu_if.div_rsp_ready),
+      .div_rsp_o      (fpu_if.div_rsp)
+  );
+`endif
 
   initial begin
     fpu_env             env;

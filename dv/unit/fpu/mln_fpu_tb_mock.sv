@@ -49,7 +49,8 @@ module mln_fpu_tb_mock
       $display("mln_fpu_tb_mock: request not in the table: %s", request_key(req));
       rsp.result = 'x;
     end
-    if (fault == FaultResultBit && req.op == FpuMul && req.rm == 3'd3) rsp.result[0] = !rsp.result[0];
+    if (fault == FaultResultBit && req.op == FpuMul && req.rm == 3'd3)
+      rsp.result[0] = !rsp.result[0];
     if (fault == FaultFlag && req.op == FpuCvtIF) rsp.flags.inexact = 1'b0;
     return rsp;
   endfunction
@@ -67,20 +68,20 @@ module mln_fpu_tb_mock
       valid_q[0] <= pipe_valid_i;
       if (pipe_valid_i) rsp_q[0] <= answer(pipe_req_i);
       valid_q[1] <= valid_q[0] && (!kill_e1_i || fault == FaultKillIgnored);
-      rsp_q[1] <= rsp_q[0];
+      rsp_q[1]   <= rsp_q[0];
       for (int s = 2; s < FpuLatency; s++) begin
         valid_q[s] <= valid_q[s-1];
-        rsp_q[s] <= rsp_q[s-1];
+        rsp_q[s]   <= rsp_q[s-1];
       end
     end else if (fault == FaultHoldIgnored && valid_q[1] && !valid_q[2]) begin
       valid_q[2] <= 1'b1;
       valid_q[1] <= 1'b0;
-      rsp_q[2] <= rsp_q[1];
+      rsp_q[2]   <= rsp_q[1];
     end
   end
 
   assign pipe_valid_o = valid_q[FpuLatency-1];
-  assign pipe_rsp_o = rsp_q[FpuLatency-1];
+  assign pipe_rsp_o   = rsp_q[FpuLatency-1];
 
   // Divide and square root, one at a time with a random latency
   logic        busy_q;

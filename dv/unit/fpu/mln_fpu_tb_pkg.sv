@@ -57,15 +57,30 @@ package mln_fpu_tb_pkg;
         integer_type = req.int_word ? " word" : " long";
         if (req.int_unsigned) integer_type = {integer_type, " unsigned"};
       end
-      return {req.op.name(), req.fp_double ? " d" : " s", " rm=", rm_name(req.rm), integer_type,
-              $sformatf(" a=%016h b=%016h c=%016h", req.operand_a, req.operand_b, req.operand_c)};
+      return {
+        req.op.name(),
+        req.fp_double ? " d" : " s",
+        " rm=",
+        rm_name(req.rm),
+        integer_type,
+        $sformatf(" a=%016h b=%016h c=%016h", req.operand_a, req.operand_b, req.operand_c)
+      };
     endfunction
   endclass
 
   // Requests without their tag, as keys of the reference table
   function automatic string request_key(fpu_req_t req);
-    return $sformatf("%0d %0d %0d %0d %0d %h %h %h", req.op, req.fp_double, req.int_word, req.int_unsigned, req.rm,
-                     req.operand_a, req.operand_b, req.operand_c);
+    return $sformatf(
+        "%0d %0d %0d %0d %0d %h %h %h",
+        req.op,
+        req.fp_double,
+        req.int_word,
+        req.int_unsigned,
+        req.rm,
+        req.operand_a,
+        req.operand_b,
+        req.operand_c
+    );
   endfunction
 
   // Expected results by request, for the stand-in FPU of the self-test
@@ -82,7 +97,7 @@ package mln_fpu_tb_pkg;
       rsp.tag = req.tag;
       if (!entries.exists(key)) return 1'b0;
       rsp.result = entries[key].expected_result;
-      rsp.flags = entries[key].expected_flags;
+      rsp.flags  = entries[key].expected_flags;
       return 1'b1;
     endfunction
   endclass
@@ -93,8 +108,8 @@ package mln_fpu_tb_pkg;
   // ---------------------------------------------------------------------------
 
   class fpu_vector_pool;
-    fpu_vector   pipe[$];
-    fpu_vector   iterative[$];
+    fpu_vector pipe[$];
+    fpu_vector iterative[$];
     int unsigned total;
     int unsigned limit;
 
@@ -126,9 +141,22 @@ package mln_fpu_tb_pkg;
       end
       forever begin
         fpu_vector vector;
-        fpu_op_e op;
-        count = $fscanf(file, "%s %d %d %d %d %h %h %h %h %h %s\n", op_name, fields[0], fields[1], fields[2],
-                        fields[3], operands[0], operands[1], operands[2], result, flags, kind);
+        fpu_op_e   op;
+        count = $fscanf(
+            file,
+            "%s %d %d %d %d %h %h %h %h %h %s\n",
+            op_name,
+            fields[0],
+            fields[1],
+            fields[2],
+            fields[3],
+            operands[0],
+            operands[1],
+            operands[2],
+            result,
+            flags,
+            kind
+        );
         if (count <= 0) break;
         if (count != 11 || !parse_op(op_name, op) || fields[3] > 4) begin
           $display("mln_fpu_tb: error: line %0d of %s cannot be parsed", total + 1, path);
@@ -225,7 +253,8 @@ package mln_fpu_tb_pkg;
     }
 
     constraint c_phase {
-      phase == PhaseStream -> valid_percent == 100 && hold_percent == 0 && kill_percent == 0 &&
+      phase == PhaseStream ->
+      valid_percent == 100 && hold_percent == 0 && kill_percent == 0 &&
           flush_per_mille == 0 && rsp_ready_percent == 100;
       phase == PhaseMixed -> hold_percent <= 20 && kill_percent <= 10 && flush_per_mille <= 5;
       phase == PhaseHold -> hold_percent >= 30 && flush_per_mille == 0;
@@ -280,13 +309,15 @@ package mln_fpu_tb_pkg;
     endfunction
 
     function void trace(fpu_cycle c);
-      $display("mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b kill=%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
-               c.cycle, c.rst_n, c.hold, c.flush, c.kill_e1, c.pipe_valid, c.pipe_req.op.name(), c.pipe_req.tag,
-               c.pipe_rsp_valid, c.pipe_rsp.tag, c.pipe_rsp.result, c.div_valid, c.div_ready, c.div_req.op.name(),
-               c.div_req.tag, c.div_rsp_valid, c.div_rsp_ready, c.div_rsp.tag, c.div_rsp.result);
+      $display(
+          "mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b kill=%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
+          c.cycle, c.rst_n, c.hold, c.flush, c.kill_e1, c.pipe_valid, c.pipe_req.op.name(),
+          c.pipe_req.tag, c.pipe_rsp_valid, c.pipe_rsp.tag, c.pipe_rsp.result, c.div_valid,
+          c.div_ready, c.div_req.op.name(), c.div_req.tag, c.div_rsp_valid, c.div_rsp_ready,
+          c.div_rsp.tag, c.div_rsp.result);
     endfunction
 
-    function fpu_cycle sample();
+    function fpu_cycle sample ();
       fpu_cycle sampled = new();
       sampled.cycle = cycle++;
       sampled.rst_n = vif.rst_n;
@@ -320,7 +351,7 @@ package mln_fpu_tb_pkg;
     fpu_vector_pool pool;
     int             report_file;
 
-    fpu_vector      stage[FpuLatency + 1];
+    fpu_vector      stage                [FpuLatency + 1];
     fpu_vector      outstanding[int];
     bit             rsp_stalled;
     fpu_rsp_t       stalled_rsp;
@@ -331,11 +362,11 @@ package mln_fpu_tb_pkg;
 
     int unsigned    errors;
     int unsigned    mismatches;
-    int unsigned    checked[NumOps][2][2];
-    int unsigned    failed[NumOps][2][2];
-    int unsigned    rm_checked[5];
-    int unsigned    op_rm_checked[NumOps][2][5];
-    int unsigned    flag_seen[NumOps][5];
+    int unsigned    checked              [        NumOps] [2] [2];
+    int unsigned    failed               [        NumOps] [2] [2];
+    int unsigned    rm_checked           [             5];
+    int unsigned    op_rm_checked        [        NumOps] [2] [5];
+    int unsigned    flag_seen            [        NumOps] [5];
     int unsigned    delivered;
 
     // Stimulus that reached the design, for the end-of-run report
@@ -367,15 +398,30 @@ package mln_fpu_tb_pkg;
 
     function void compare(fpu_cycle sampled, fpu_vector vector, fpu_rsp_t rsp, string port);
       if (rsp.tag != vector.req.tag) begin
-        error(sampled, $sformatf("%s: tag %0d where %0d was expected for %s", port, rsp.tag, vector.req.tag,
-                                 vector.describe()));
+        error(sampled, $sformatf(
+              "%s: tag %0d where %0d was expected for %s",
+              port,
+              rsp.tag,
+              vector.req.tag,
+              vector.describe()
+              ));
         vector.reported = 1'b1;
       end else if (rsp.result !== vector.expected_result || rsp.flags !== vector.expected_flags) begin
         if (!vector.reported) begin
           mismatches++;
-          error(sampled, $sformatf("%s: mismatch %s expected=%016h flags=%s actual=%016h flags=%s", port,
-                                   vector.describe(), vector.expected_result, flags_name(vector.expected_flags),
-                                   rsp.result, flags_name(rsp.flags)));
+          error(sampled, $sformatf(
+                "%s: mismatch %s expected=%016h flags=%s actual=%016h flags=%s",
+                port,
+                vector.describe(),
+                vector.expected_result,
+                flags_name(
+                    vector.expected_flags
+                ),
+                rsp.result,
+                flags_name(
+                    rsp.flags
+                )
+                ));
         end
         vector.reported = 1'b1;
       end
@@ -414,14 +460,19 @@ package mln_fpu_tb_pkg;
     endfunction
 
     // pipe_vector and div_vector are what the driver put on the request pins
-    function void check(fpu_cycle sampled, fpu_vector pipe_vector, fpu_vector div_vector, bit after_reset);
+    function void check(fpu_cycle sampled, fpu_vector pipe_vector, fpu_vector div_vector,
+                        bit after_reset);
       if (sampled.unknown) error(sampled, "unknown value on a valid, a ready or a valid result");
 
       // Reset: nothing valid, nothing accepted, every operation lost
       if (!sampled.rst_n) begin
         if (sampled.pipe_rsp_valid !== 1'b0 || sampled.div_ready !== 1'b0 || sampled.div_rsp_valid !== 1'b0) begin
-          error(sampled, $sformatf("valid or ready output high in reset (pipe_valid_o %b, div_ready_o %b, div_rsp_valid_o %b)",
-                                   sampled.pipe_rsp_valid, sampled.div_ready, sampled.div_rsp_valid));
+          error(sampled, $sformatf(
+                "valid or ready output high in reset (pipe_valid_o %b, div_ready_o %b, div_rsp_valid_o %b)",
+                sampled.pipe_rsp_valid,
+                sampled.div_ready,
+                sampled.div_rsp_valid
+                ));
         end
         drop_all();
         rsp_stalled = 1'b0;
@@ -448,8 +499,11 @@ package mln_fpu_tb_pkg;
       // flush may hide it in its own cycle.
       if (sampled.pipe_rsp_valid) begin
         if (last == null) begin
-          error(sampled, $sformatf("pipe result with no operation (tag %0d, result %016h)", sampled.pipe_rsp.tag,
-                                   sampled.pipe_rsp.result));
+          error(sampled, $sformatf(
+                "pipe result with no operation (tag %0d, result %016h)",
+                sampled.pipe_rsp.tag,
+                sampled.pipe_rsp.result
+                ));
         end else begin
           compare(sampled, last, sampled.pipe_rsp, "pipe");
         end
@@ -500,8 +554,8 @@ package mln_fpu_tb_pkg;
       if (outstanding.size() != 0) begin
         div_age++;
         if (sampled.div_rsp_valid && !rsp_stalled && div_age != div_latency) begin
-          error(sampled, $sformatf("divide response after %0d cycles where %0d were expected", div_age,
-                                   div_latency));
+          error(sampled, $sformatf(
+                "divide response after %0d cycles where %0d were expected", div_age, div_latency));
         end
         if (!sampled.div_rsp_valid && div_age == div_latency) begin
           error(sampled, $sformatf("no divide response after %0d cycles", div_latency));
@@ -517,8 +571,11 @@ package mln_fpu_tb_pkg;
         int tag = int'(sampled.div_rsp.tag);
         cycles_since_div_rsp = 0;
         if (!outstanding.exists(tag)) begin
-          error(sampled, $sformatf("divide response with no operation (tag %0d, result %016h)", tag,
-                                   sampled.div_rsp.result));
+          error(sampled, $sformatf(
+                "divide response with no operation (tag %0d, result %016h)",
+                tag,
+                sampled.div_rsp.result
+                ));
         end else begin
           compare(sampled, outstanding[tag], sampled.div_rsp, "div");
           deliver(outstanding[tag]);
@@ -527,8 +584,11 @@ package mln_fpu_tb_pkg;
       end else if (outstanding.size() != 0) begin
         cycles_since_div_rsp++;
         if (cycles_since_div_rsp == DivTimeout) begin
-          error(sampled, $sformatf("no divide response for %0d cycles with %0d outstanding", DivTimeout,
-                                   outstanding.size()));
+          error(sampled, $sformatf(
+                "no divide response for %0d cycles with %0d outstanding",
+                DivTimeout,
+                outstanding.size()
+                ));
           stuck = 1'b1;
         end
       end
@@ -565,18 +625,19 @@ package mln_fpu_tb_pkg;
 
   class fpu_driver;
     virtual mln_fpu_tb_if vif;
-    fpu_vector_pool pool;
-    fpu_scoreboard  scoreboard;
-    fpu_traffic     traffic;
+    fpu_vector_pool       pool;
+    fpu_scoreboard        scoreboard;
+    fpu_traffic           traffic;
 
-    fpu_vector      pipe_vector;
-    fpu_vector      div_vector;
-    bit             pipe_offered;
-    bit             div_offered;
-    fpu_tag_t       pipe_tag;
-    bit             offer_after_reset;
+    fpu_vector            pipe_vector;
+    fpu_vector            div_vector;
+    bit                   pipe_offered;
+    bit                   div_offered;
+    fpu_tag_t             pipe_tag;
+    bit                   offer_after_reset;
 
-    function new(virtual mln_fpu_tb_if vif, fpu_vector_pool pool, fpu_scoreboard scoreboard, fpu_traffic traffic);
+    function new(virtual mln_fpu_tb_if vif, fpu_vector_pool pool, fpu_scoreboard scoreboard,
+                 fpu_traffic traffic);
       this.vif = vif;
       this.pool = pool;
       this.scoreboard = scoreboard;
@@ -650,7 +711,7 @@ package mln_fpu_tb_pkg;
       // A pipe offer may be withdrawn at any time, a divide offer only in a
       // flush cycle. Offers in a flush cycle are dropped by the design.
       pipe_offered = pipe_vector != null && want_pipe;
-      div_offered = div_vector != null && (!flush || chance(50));
+      div_offered  = div_vector != null && (!flush || chance(50));
 
       vif.flush <= flush;
       vif.hold <= hold;
@@ -667,7 +728,7 @@ package mln_fpu_tb_pkg;
       if (pipe_vector != null) pool.give_back(pipe_vector);
       if (div_vector != null) pool.give_back(div_vector);
       pipe_vector = null;
-      div_vector = null;
+      div_vector  = null;
     endfunction
   endclass
 
@@ -677,18 +738,18 @@ package mln_fpu_tb_pkg;
 
   class fpu_env;
     virtual mln_fpu_tb_if vif;
-    fpu_vector_pool pool;
-    fpu_traffic     profiles[PhaseBackpressure + 1][$];
-    fpu_traffic     quiet_traffic;
-    fpu_monitor     monitor;
-    fpu_scoreboard  scoreboard;
-    fpu_driver      driver;
-    string          name;
-    int unsigned    resets;
-    int unsigned    resets_in_traffic;
-    int unsigned    reset_count;
-    int unsigned    phases[PhaseBackpressure + 1];
-    longint unsigned max_cycles;
+    fpu_vector_pool       pool;
+    fpu_traffic           profiles          [PhaseBackpressure + 1] [$];
+    fpu_traffic           quiet_traffic;
+    fpu_monitor           monitor;
+    fpu_scoreboard        scoreboard;
+    fpu_driver            driver;
+    string                name;
+    int unsigned          resets;
+    int unsigned          resets_in_traffic;
+    int unsigned          reset_count;
+    int unsigned          phases            [PhaseBackpressure + 1];
+    longint unsigned      max_cycles;
 
     function new(virtual mln_fpu_tb_if vif, string name, int unsigned limit, int report_file);
       this.vif = vif;
@@ -708,7 +769,8 @@ package mln_fpu_tb_pkg;
           fpu_traffic profile = new();
           profile.phase = phase;
           if (profile.randomize() == 0) begin
-            $display("mln_fpu_tb: error: traffic knobs of phase %s could not be drawn", phase.name());
+            $display("mln_fpu_tb: error: traffic knobs of phase %s could not be drawn",
+                     phase.name());
             scoreboard.errors++;
             profile.quiet();
           end
@@ -725,7 +787,7 @@ package mln_fpu_tb_pkg;
       int unsigned pick = $urandom_range(99);
       phase_e phase = pick < 15 ? PhaseStream : pick < 50 ? PhaseMixed : pick < 65 ? PhaseHold :
           pick < 80 ? PhaseKill : pick < 90 ? PhaseFlush : PhaseBackpressure;
-      driver.traffic = profiles[phase][$urandom_range(ProfilesPerPhase - 1)];
+      driver.traffic = profiles[phase][$urandom_range(ProfilesPerPhase-1)];
       phases[phase]++;
       return $urandom_range(2000, 100);
     endfunction
@@ -754,8 +816,8 @@ package mln_fpu_tb_pkg;
         return;
       end
       draw_profiles();
-      $display("mln_fpu_tb: %0d vectors from %s (%0d pipelined, %0d divide and square root)", pool.total,
-               vector_path, pool.pipe.size(), pool.iterative.size());
+      $display("mln_fpu_tb: %0d vectors from %s (%0d pipelined, %0d divide and square root)",
+               pool.total, vector_path, pool.pipe.size(), pool.iterative.size());
 
       // Resets in traffic, spread over the first half of the expected run
       max_cycles = 64'(pool.total) * 200 + 100000;
@@ -795,7 +857,7 @@ package mln_fpu_tb_pkg;
         driver.drive();
 
         #3;
-        sampled = monitor.sample();
+        sampled  = monitor.sample();
         in_reset = !sampled.rst_n;
         scoreboard.check(sampled, driver.pipe_offered ? driver.pipe_vector : null,
                          driver.div_offered ? driver.div_vector : null, pending_offer);
@@ -821,23 +883,28 @@ package mln_fpu_tb_pkg;
       fpu_scoreboard sb = scoreboard;
       int unsigned total_checked = 0;
       fpu_op_e op;
-      $display("mln_fpu_tb: %-10s %24s %24s   expected flags NV DZ OF UF NX", "operation", "single dir+rnd (fail)",
-               "double dir+rnd (fail)");
+      $display("mln_fpu_tb: %-10s %24s %24s   expected flags NV DZ OF UF NX", "operation",
+               "single dir+rnd (fail)", "double dir+rnd (fail)");
       op = op.first();
       forever begin
         string cells[2];
         for (int d = 0; d < 2; d++) begin
-          cells[d] = $sformatf("%0d+%0d (%0d)", sb.checked[op][d][0], sb.checked[op][d][1],
-                               sb.failed[op][d][0] + sb.failed[op][d][1]);
+          cells[d] = $sformatf(
+              "%0d+%0d (%0d)",
+              sb.checked[op][d][0],
+              sb.checked[op][d][1],
+              sb.failed[op][d][0] + sb.failed[op][d][1]
+          );
           total_checked += sb.checked[op][d][0] + sb.checked[op][d][1];
           if (sb.checked[op][d][0] + sb.checked[op][d][1] == 0) begin
-            $display("mln_fpu_tb: error: no %s vector checked in %s", op.name(), (d != 0) ? "double" : "single");
+            $display("mln_fpu_tb: error: no %s vector checked in %s", op.name(),
+                     (d != 0) ? "double" : "single");
             sb.errors++;
           end
         end
-        $display("mln_fpu_tb: %-10s %24s %24s   %0d %0d %0d %0d %0d", op.name(), cells[0], cells[1],
-                 sb.flag_seen[op][4], sb.flag_seen[op][3], sb.flag_seen[op][2], sb.flag_seen[op][1],
-                 sb.flag_seen[op][0]);
+        $display("mln_fpu_tb: %-10s %24s %24s   %0d %0d %0d %0d %0d", op.name(), cells[0],
+                 cells[1], sb.flag_seen[op][4], sb.flag_seen[op][3], sb.flag_seen[op][2],
+                 sb.flag_seen[op][1], sb.flag_seen[op][0]);
         if (op inside {FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuAdd, FpuSub, FpuMul, FpuDiv, FpuSqrt, FpuCvtFF,
                        FpuCvtFI, FpuCvtIF}) begin
           for (int d = 0; d < 2; d++) begin
@@ -853,15 +920,20 @@ package mln_fpu_tb_pkg;
         if (op == op.last()) break;
         op = op.next();
       end
-      $display("mln_fpu_tb: rounding modes checked rne=%0d rtz=%0d rdn=%0d rup=%0d rmm=%0d", sb.rm_checked[0],
-               sb.rm_checked[1], sb.rm_checked[2], sb.rm_checked[3], sb.rm_checked[4]);
-      $display("mln_fpu_tb: accepted pipe=%0d div=%0d; dropped by kill=%0d flush pipe=%0d flush div=%0d reset=%0d",
-               sb.accepted_pipe, sb.accepted_div, sb.killed, sb.flushed_pipe, sb.flushed_div, sb.reset_dropped);
-      $display("mln_fpu_tb: held results=%0d stalled responses=%0d resets=%0d (%0d in traffic) first-cycle requests=%0d",
-               sb.held_results, sb.stalled_rsps, resets, resets_in_traffic, sb.first_after_reset);
-      $display("mln_fpu_tb: phases stream=%0d mixed=%0d hold=%0d kill=%0d flush=%0d backpressure=%0d",
-               phases[PhaseStream], phases[PhaseMixed], phases[PhaseHold], phases[PhaseKill], phases[PhaseFlush],
-               phases[PhaseBackpressure]);
+      $display("mln_fpu_tb: rounding modes checked rne=%0d rtz=%0d rdn=%0d rup=%0d rmm=%0d",
+               sb.rm_checked[0], sb.rm_checked[1], sb.rm_checked[2], sb.rm_checked[3],
+               sb.rm_checked[4]);
+      $display(
+          "mln_fpu_tb: accepted pipe=%0d div=%0d; dropped by kill=%0d flush pipe=%0d flush div=%0d reset=%0d",
+          sb.accepted_pipe, sb.accepted_div, sb.killed, sb.flushed_pipe, sb.flushed_div,
+          sb.reset_dropped);
+      $display(
+          "mln_fpu_tb: held results=%0d stalled responses=%0d resets=%0d (%0d in traffic) first-cycle requests=%0d",
+          sb.held_results, sb.stalled_rsps, resets, resets_in_traffic, sb.first_after_reset);
+      $display(
+          "mln_fpu_tb: phases stream=%0d mixed=%0d hold=%0d kill=%0d flush=%0d backpressure=%0d",
+          phases[PhaseStream], phases[PhaseMixed], phases[PhaseHold], phases[PhaseKill],
+          phases[PhaseFlush], phases[PhaseBackpressure]);
 
       if (total_checked != pool.total || sb.delivered != pool.total) begin
         $display("mln_fpu_tb: error: %0d of %0d vectors checked", sb.delivered, pool.total);
@@ -875,8 +947,8 @@ package mln_fpu_tb_pkg;
       if (sb.errors == 0) begin
         $display("mln_fpu_tb: PASS %s vectors=%0d cycles=%0d", name, pool.total, cycles);
       end else begin
-        $display("mln_fpu_tb: FAIL %s vectors=%0d cycles=%0d errors=%0d mismatches=%0d", name, pool.total, cycles,
-                 sb.errors, sb.mismatches);
+        $display("mln_fpu_tb: FAIL %s vectors=%0d cycles=%0d errors=%0d mismatches=%0d", name,
+                 pool.total, cycles, sb.errors, sb.mismatches);
       end
     endfunction
   endclass
