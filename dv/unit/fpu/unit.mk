@@ -11,8 +11,8 @@ FPU_VERILATOR := verilator --binary --assert --timing -j $(FPU_JOBS) --x-assign 
                  -Irtl/common rtl/lint/verilator.vlt
 FPU_RUN_ARGS := +verilator+seed+$(FPU_SEED) +verilator+rand+reset+2
 
-FPU_FILELIST := rtl/fpu/mln_fpu.f
-FPU_RTL := $(shell test -f $(FPU_FILELIST) && sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(FPU_FILELIST))
+FPU_TB_FILELIST := rtl/fpu/mln_fpu.f
+FPU_TB_RTL := $(shell test -f $(FPU_TB_FILELIST) && sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(FPU_TB_FILELIST))
 FPU_TB := $(FPU_DIR)/mln_fpu_tb_pkg.sv $(FPU_DIR)/mln_fpu_tb_if.sv $(FPU_DIR)/mln_fpu_tb.sv
 FPU_REFERENCE := $(FPU_DIR)/fpu_reference.py
 
@@ -99,9 +99,9 @@ endef
 $(eval $(call fpu_rtl_run,fpu-rtl-vectors,+resets=0))
 $(eval $(call fpu_rtl_run,fpu-rtl-reset,+resets=8 +limit=30000))
 
-$(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_RTL) $(FPU_FILELIST) $(FPU_TB)
+$(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
 	@mkdir -p $(@D)
-	$(FPU_VERILATOR) -f $(FPU_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb \
+	$(FPU_VERILATOR) -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb \
 	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # Outside CI: FPU_LONG_RANDOM random vectors per operation and format on a second seed
@@ -153,7 +153,7 @@ fpu-coverage: $(FPU_BUILD)/coverage/mln_fpu_tb fpu-reference
 	    printf "fpu-coverage: rtl/fpu lines %.1f%% of %d, branches %.1f%% of %d\n", 100 * covered / total, total, \
 	      btotal ? 100 * bcovered / btotal : 0, btotal}' $(FPU_BUILD)/coverage/coverage.info
 
-$(FPU_BUILD)/coverage/mln_fpu_tb: $(FPU_RTL) $(FPU_FILELIST) $(FPU_TB)
+$(FPU_BUILD)/coverage/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
 	@mkdir -p $(@D)
-	$(FPU_VERILATOR) --coverage-line -f $(FPU_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) \
+	$(FPU_VERILATOR) --coverage-line -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) \
 	  -o mln_fpu_tb > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
