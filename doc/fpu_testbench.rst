@@ -132,8 +132,9 @@ driver, so combinational paths from the inputs to ``div_ready_o`` or
    * - ``fpu_vector_pool``
      - Reads the vector file, splits it into pipelined and divide or square
        root vectors and shuffles both. A vector dropped by a kill, a flush or a
-       reset goes back to a random place in its queue and is offered again,
-       so that every vector is checked exactly once.
+       reset waits in a retry queue, from which a quarter of the requests are
+       drawn, so that every vector is checked exactly once and a retry meets
+       new neighbours.
    * - ``fpu_traffic``
      - Knobs of one traffic phase: valid, hold and kill rates, flush rate per
        thousand cycles, divide request rate and response-ready rate. The
@@ -247,7 +248,7 @@ clean run over 40,000 vectors must pass. Then each planted fault, chosen with
      - divide response dropped or changed
    * - 7
      - flush ignored by the divider
-     - divide response with no operation
+     - divider not ready while idle, or divide response with no operation
    * - 8
      - ``div_ready_o`` high in reset
      - valid or ready output high in reset

@@ -110,6 +110,8 @@ package mln_fpu_tb_pkg;
   class fpu_vector_pool;
     fpu_vector pipe[$];
     fpu_vector iterative[$];
+    fpu_vector retry_pipe[$];
+    fpu_vector retry_iterative[$];
     int unsigned total;
     int unsigned limit;
 
@@ -198,26 +200,30 @@ package mln_fpu_tb_pkg;
       return total != 0;
     endfunction
 
+    // Dropped vectors wait in their own queues and are mixed back in at
+    // random, so that a retry meets new neighbours without an insert into a
+    // queue of millions
     function fpu_vector next(bit want_iterative);
-      if (want_iterative) return (iterative.size() != 0) ? iterative.pop_front() : null;
+      bit retry_first = $urandom_range(3) == 0;
+      if (want_iterative) begin
+        if (retry_iterative.size() != 0 && (retry_first || iterative.size() == 0)) begin
+          return retry_iterative.pop_front();
+        end
+        return (iterative.size() != 0) ? iterative.pop_front() : null;
+      end
+      if (retry_pipe.size() != 0 && (retry_first || pipe.size() == 0))
+        return retry_pipe.pop_front();
       return (pipe.size() != 0) ? pipe.pop_front() : null;
     endfunction
 
-    // Dropped vectors go to a random place so that a retry meets new neighbours
     function void give_back(fpu_vector vector);
-      int unsigned place;
       vector.drops++;
-      if (is_iterative(vector.req.op)) begin
-        place = $urandom_range(iterative.size());
-        iterative.insert(place, vector);
-      end else begin
-        place = $urandom_range(pipe.size());
-        pipe.insert(place, vector);
-      end
+      if (is_iterative(vector.req.op)) retry_iterative.push_back(vector);
+      else retry_pipe.push_back(vector);
     endfunction
 
     function bit empty();
-      return pipe.size() == 0 && iterative.size() == 0;
+      return pipe.size() == 0 && iterative.size() == 0 && retry_pipe.size() == 0 && retry_iterative.size() == 0;
     endfunction
   endclass
 

@@ -24,7 +24,7 @@ fpu_fault_error_3 := pipe result with no operation
 fpu_fault_error_4 := pipe result
 fpu_fault_error_5 := no divide response|divider ready with an operation outstanding
 fpu_fault_error_6 := divide response dropped or changed
-fpu_fault_error_7 := divide response with no operation|div: mismatch|div: tag
+fpu_fault_error_7 := divider not ready while idle|divide response with no operation|div: mismatch|div: tag
 fpu_fault_error_8 := valid or ready output high in reset
 fpu_fault_error_9 := pipe result with no operation
 
