@@ -199,7 +199,10 @@ Checks
      - No X or Z on a valid, a ready, or a result whose valid is high.
    * - Completeness
      - Every vector is checked once. Every operation is checked in both
-       formats. Kills, flushes on both ports, held results, stalled responses,
+       formats, each rounding operation in every rounding mode, and every
+       flag that an operation can raise is expected by at least one of its
+       vectors (underflow only where the result can be inexact and tiny, so
+       not for add and subtract). Kills, flushes on both ports, held results, stalled responses,
        resets in traffic and requests in the first cycle after reset must each
        have happened at least once.
 
@@ -277,8 +280,9 @@ Running
      - ``fpu-rtl-vectors`` (every vector, no reset after the first) and
        ``fpu-rtl-reset`` (30,000 vectors, eight resets in traffic).
    * - ``make fpu-test-long``
-     - Outside CI: seed 2 with ``FPU_LONG_RANDOM`` (100,000) random vectors
-       per operation and format, 4.6 million in all.
+     - Outside CI: ``fpu-rtl-vectors`` on seed 2 with ``FPU_LONG_RANDOM``
+       (100,000) random vectors per operation and format, 4,695,024 vectors
+       in all. One run took 22.4 million cycles and about ten minutes here.
    * - ``make fp-qemu``
      - The FP programs built for RV64GC and run in QEMU with F and D.
    * - ``make fpu-coverage``

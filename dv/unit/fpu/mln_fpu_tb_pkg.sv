@@ -17,6 +17,19 @@ package mln_fpu_tb_pkg;
     return op inside {FpuDiv, FpuSqrt};
   endfunction
 
+  // Flags (fflags bit numbers) that each operation must be seen to raise
+  function automatic bit can_raise(fpu_op_e op, int flag);
+    case (op)
+      FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuMul, FpuCvtFF: return flag != 3;
+      FpuAdd, FpuSub: return flag inside {0, 2, 4};
+      FpuDiv: return 1'b1;
+      FpuSqrt, FpuCvtFI: return flag inside {0, 4};
+      FpuCvtIF: return flag == 0;
+      FpuMin, FpuMax, FpuEq, FpuLt, FpuLe: return flag == 4;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic string rm_name(logic [2:0] rm);
     case (rm)
       3'd0: return "rne";
@@ -911,6 +924,12 @@ package mln_fpu_tb_pkg;
         $display("mln_fpu_tb: %-10s %24s %24s   %0d %0d %0d %0d %0d", op.name(), cells[0],
                  cells[1], sb.flag_seen[op][4], sb.flag_seen[op][3], sb.flag_seen[op][2],
                  sb.flag_seen[op][1], sb.flag_seen[op][0]);
+        for (int flag = 0; flag < 5; flag++) begin
+          if (can_raise(op, flag) && sb.flag_seen[op][flag] == 0) begin
+            $display("mln_fpu_tb: error: no %s vector expects flag bit %0d", op.name(), flag);
+            sb.errors++;
+          end
+        end
         if (op inside {FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuAdd, FpuSub, FpuMul, FpuDiv, FpuSqrt, FpuCvtFF,
                        FpuCvtFI, FpuCvtIF}) begin
           for (int d = 0; d < 2; d++) begin
