@@ -14,11 +14,12 @@ Reference vectors
 
 ``fpu_reference.py`` writes the vectors into the build folder at test time.
 Nothing it writes is committed. It uses the ``softfloatpy`` package from PyPI,
-a binding of Berkeley SoftFloat 3 built with the RISC-V specialization: every
-NaN result is the canonical NaN, a NaN converted to an integer gives the
-largest value of the type, and out-of-range conversions saturate. Tininess is
-detected after rounding, and the script sets that mode explicitly rather than
-relying on the default.
+a binding of Berkeley SoftFloat 3 whose NaN and conversion results follow the
+RISC-V specialization: every NaN result is the canonical NaN, a NaN converted
+to an integer gives the largest value of the type, and out-of-range
+conversions saturate. The script checks these before it uses the package (see
+below). Tininess is detected after rounding, and the script sets that mode
+explicitly rather than relying on the default.
 
 SoftFloat computes the arithmetic, the conversions and their flags. The script
 adds what SoftFloat does not know about the registers:
