@@ -84,7 +84,9 @@ alone:
 The reference simulator is QEMU's RISC-V system emulator (Debian
 `qemu-system-riscv`, QEMU 10.0), because Spike is not served by the package
 registries we can reach. `doc/reference_simulator.rst` says how it is run and
-where it differs from the core.
+where it differs from the core. The FPU testbench takes its expected results
+from Berkeley SoftFloat through the `softfloatpy` package from PyPI, which
+`.ci/run` installs (`doc/fpu_testbench.rst`).
 
 ## Measured results
 
