@@ -86,7 +86,7 @@ The reference simulator is QEMU's RISC-V system emulator (Debian
 registries we can reach. `doc/reference_simulator.rst` says how it is run and
 where it differs from the core. The FPU testbench takes its expected results
 from Berkeley SoftFloat through the `softfloatpy` package from PyPI, which
-`.ci/run` installs (`doc/fpu_testbench.rst`).
+`.ci/run` installs (see the FPU testbench document).
 
 ## Measured results
 
