@@ -31,7 +31,8 @@ ci: lint test elab mutants
 # lint: Verilator -Wall and slang on each build
 # ---------------------------------------------------------------------------
 
-LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_TARGETS := $(foreach b,$(BUILDS),lint-verilator-$(b) lint-slang-$(b)) \
+  lint-verilator-fpu lint-slang-fpu
 
 lint: $(LINT_TARGETS)
 
@@ -47,12 +48,15 @@ lint-slang-%: $(RTL_SOURCES)
 # elab: Yosys reads the whole design and checks the netlist
 # ---------------------------------------------------------------------------
 
-elab: $(foreach b,$(BUILDS),elab-$(b))
+elab: $(foreach b,$(BUILDS),elab-$(b)) elab-fpu
 
 elab-%: $(RTL_SOURCES) syn/elab.tcl
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp MLN_BUILD="$(build_enum_$*)" MLN_FILELIST=$(RTL_FILELIST) \
 	  $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
+
+# The FPU is also linted and elaborated as its own top
+include rtl/fpu/fpu.mk
 
 # ---------------------------------------------------------------------------
 # test: unit smoke tests, top-level programs and target measurements

@@ -12,6 +12,7 @@ Mullion-CPU
    testbench
    formal
    multicore
+   fpu_testbench
    reference_simulator
    mutants
    implementation

@@ -21,6 +21,15 @@ Features not yet built
    * - FPU and FP register state
      - Built after speculation control. F and D encodings are illegal
        instructions.
+       now does. Until then ``mlnspec`` holds the policy but the core always
+       runs with speculation off, and the testbench runs every program under
+       the policy off only.
+   * - FPU integration and FP register state
+     - ``mln_fpu``, the F and D decode and the FP CSRs are built and tested
+       on their own, but the issue stage does not execute ``UnitFpu`` yet and
+       there is no FP register file. ``FpuPresent`` is 0 in ``mln_decode``
+       and ``mln_priv``, so F and D encodings are illegal instructions and
+       ``fflags``, ``frm`` and ``fcsr`` are unknown CSRs.
    * - Debug mode and the four Sdtrig triggers
      - Built last. ``debug_req_i`` is ignored.
    * - Coverage and formal targets in CI
@@ -136,6 +145,15 @@ Weaknesses and open points
      - The shape tables and the choice of macro are written out in both the
        one-port and the 1R1W wrapper. They differ only in their tables; one
        shared package would serve both.
+   * - FPU size
+     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
+       the 40,000-cell layout limit. Most of them are the partial products
+       of the multiply and the wide shifters of the multiply-add.
+   * - FP CSR ordering
+     - A divide writes its result and flags after younger instructions
+       retire. ``mln_priv_fp`` gives a CSR write priority over flags
+       accrued in the same cycle, which is right only if issue holds every
+       CSR instruction until the FPU pipeline and the divider are empty.
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
@@ -242,3 +260,13 @@ Multi-core runs
      - It never evicts for capacity, grants every L1D fill a unique copy, has
        no inter-hart interrupts and no reset in traffic (multi-core testbench
        document, section "What the model leaves out").
+   * - FP programs have no reference commit log
+     - The reference flow runs QEMU with F and D disabled, and its converter
+       accepts RV64IMAC instructions only and records neither FP register
+       writes nor FP stores. The programs in ``dv/tests/cases/fp`` check their
+       own results and pass in QEMU with F and D (``make fp-qemu``), but the
+       core cannot be compared with QEMU on them until the converter learns F
+       and D.
+   * - FPU testbench leaves unused request fields at 0
+     - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
+       decode sends them, so the FPU is not shown to ignore them there.
