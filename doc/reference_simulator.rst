@@ -14,8 +14,8 @@ log").
 Running a program
 -----------------
 
-``dv/ref/run_qemu.sh PROGRAM.elf OUT.commits`` runs one program and converts its
-log. The make fragment ``dv/sw/sw.mk`` calls it for every case (see the testbench
+``dv/ref/run_qemu.sh [--fp] PROGRAM.elf OUT.commits`` runs one program and
+converts its log. ``--fp`` is given for the FP programs only (see CPU model). The make fragment ``dv/sw/sw.mk`` calls it for every case (see the testbench
 document, section "Test programs"). QEMU is started as follows::
 
    qemu-system-riscv64 -machine virt -cpu <model> -m 128M -bios none \
@@ -48,12 +48,16 @@ that anything the core lacks traps in QEMU as well:
 
 With this model ``misa`` reads ``0x8000000000141105`` (RV64 with A, C, I, M, S
 and U). The default ``rv64`` model would add F, D, H, V and many Z extensions.
-When the FPU lands, ``f=true,d=true`` is all that changes.
+
+For the FP programs, ``--fp`` sets ``f=true,d=true`` and adds ``fpu`` to the
+log items, so each register dump also prints ``fcsr`` and f0 to f31. The
+integer programs keep F and D off, so that an FP instruction slipped into one
+of them traps in QEMU too.
 
 Converter
 ---------
 
-``dv/ref/qemu2commits.py LOG --elf PROGRAM.elf [-o OUT] [--expect-pass]``
+``dv/ref/qemu2commits.py LOG --elf PROGRAM.elf [-o OUT] [--fp] [--expect-pass]``
 reads the log once, in order, and keeps one instruction pending:
 
 1. A ``Trace`` line and the register dump after it give the pc, the privilege
@@ -62,9 +66,13 @@ reads the log once, in order, and keeps one instruction pending:
    instruction is then written out.
 2. The register write is taken from the decoded ``rd``, not from the diff
    alone, so an instruction that rewrites a register with its old value is
-   still listed. Any other register that changed is an error.
+   still listed. Any other register that changed is an error. The opcode
+   says which file ``rd`` is in: FP loads, the fused ops and OP-FP write an
+   FP register, except compares, ``fclass``, ``fmv.x`` and the conversions
+   to integer, which write an integer register.
 3. Memory writes are decoded from the instruction. A store writes ``rs2`` at
-   ``rs1`` plus the offset. A successful SC (``rd`` reads 0) writes ``rs2``. An
+   ``rs1`` plus the offset, from the FP file for ``fsw``, ``fsd``, ``c.fsd``
+   and ``c.fsdsp``. A successful SC (``rd`` reads 0) writes ``rs2``. An
    AMO writes the operation applied to the old value, which is the new ``rd``,
    or a shadow copy of RAM when ``rd`` is x0.
 4. A synchronous trap whose ``epc`` is the pending pc turns the pending
@@ -76,7 +84,9 @@ QEMU keeps executing for a few instructions after the finisher write, so the
 converter stops at that write. A ``Stopped execution of TB chain`` line means
 that the block was entered but not run (QEMU stopped to take an interrupt), and
 the pending instruction is dropped. Every other line that the converter does not
-recognise is an error, and so is a retired instruction outside RV64IMAC.
+recognise is an error, and so is a retired instruction outside RV64GC. Without
+``--fp`` an F or D instruction that retires is an error as well, since the log
+then has no FP registers to take its result from.
 
 The shadow RAM is loaded from the ELF and follows every store, AMO, SC and
 load, with Sv39 translation done in the script when ``satp`` is on. Loads

@@ -20,6 +20,7 @@ TRAP_RE = re.compile(
     r"epc:0x([0-9a-f]+), tval:0x([0-9a-f]+), desc=\S+$")
 STOPPED_RE = re.compile(r"^Stopped execution of TB chain before 0x[0-9a-f]+ \[([0-9a-f]+)\]")
 GPR_RE = re.compile(r"x(\d+)/\w+\s+([0-9a-f]{16})")
+FPR_RE = re.compile(r"f(\d+)/\w+\s+([0-9a-f]{16})")
 CSR_RE = re.compile(r"^ (\w+)\s+([0-9a-f]{16})$")
 IGNORED_RE = re.compile(r"^(-+|IN:.*| V\s+=\s+\d|\s*)$")
 
@@ -54,6 +55,9 @@ class Insn:
         self.kind = None
         self.size = 0
         self.amo_op = None
+        self.rd_fp = False
+        self.rs2_fp = False
+        self.fp = False
 
 
 AMO_OPS = {
@@ -95,8 +99,30 @@ def decode32(word):
             insn.rd = rd
     elif opcode in (0x63, 0x0F):
         pass
+    elif opcode == 0x07 and funct3 in (2, 3):
+        insn.fp = True
+        insn.rd = rd
+        insn.rd_fp = True
+        insn.kind = "load"
+        insn.size = 4 if funct3 == 2 else 8
+        insn.imm = sext(bits(word, 31, 20), 12)
+    elif opcode == 0x27 and funct3 in (2, 3):
+        insn.fp = True
+        insn.rs2_fp = True
+        insn.kind = "store"
+        insn.size = 4 if funct3 == 2 else 8
+        insn.imm = sext((bits(word, 31, 25) << 5) | bits(word, 11, 7), 12)
+    elif opcode in (0x43, 0x47, 0x4B, 0x4F):
+        insn.fp = True
+        insn.rd = rd
+        insn.rd_fp = True
+    elif opcode == 0x53:
+        insn.fp = True
+        insn.rd = rd
+        # compares, fclass, fmv.x and conversions to integer write an integer register
+        insn.rd_fp = bits(word, 31, 27) not in (0b10100, 0b11000, 0b11100)
     else:
-        raise ConvertError("instruction %08x retired with an opcode outside RV64IMAC" % word)
+        raise ConvertError("instruction %08x retired with an opcode outside RV64GC" % word)
     return insn
 
 
@@ -126,8 +152,24 @@ def decode16(half):
             insn.kind = "store"
             insn.size = 4 if funct3 == 0b110 else 8
             insn.imm = word_offset if funct3 == 0b110 else double_offset
+        elif funct3 == 0b001:
+            insn.fp = True
+            insn.rd = short_rd
+            insn.rd_fp = True
+            insn.rs1 = short_rs1
+            insn.kind = "load"
+            insn.size = 8
+            insn.imm = double_offset
+        elif funct3 == 0b101:
+            insn.fp = True
+            insn.rs1 = short_rs1
+            insn.rs2 = short_rd
+            insn.rs2_fp = True
+            insn.kind = "store"
+            insn.size = 8
+            insn.imm = double_offset
         else:
-            raise ConvertError("compressed FP or reserved encoding %04x retired" % half)
+            raise ConvertError("reserved compressed encoding %04x retired" % half)
     elif quadrant == 1:
         if funct3 in (0b000, 0b001, 0b010, 0b011):
             insn.rd = full_rd
@@ -136,6 +178,22 @@ def decode16(half):
     elif quadrant == 2:
         if funct3 == 0b000:
             insn.rd = full_rd
+        elif funct3 == 0b001:
+            insn.fp = True
+            insn.rd = full_rd
+            insn.rd_fp = True
+            insn.rs1 = 2
+            insn.kind = "load"
+            insn.size = 8
+            insn.imm = (bits(half, 12, 12) << 5) | (bits(half, 6, 5) << 3) | (bits(half, 4, 2) << 6)
+        elif funct3 == 0b101:
+            insn.fp = True
+            insn.rs1 = 2
+            insn.rs2 = full_rs2
+            insn.rs2_fp = True
+            insn.kind = "store"
+            insn.size = 8
+            insn.imm = (bits(half, 12, 10) << 3) | (bits(half, 9, 7) << 6)
         elif funct3 in (0b010, 0b011):
             insn.rd = full_rd
             insn.rs1 = 2
@@ -162,7 +220,7 @@ def decode16(half):
                 insn.size = 8
                 insn.imm = (bits(half, 12, 10) << 3) | (bits(half, 9, 7) << 6)
         else:
-            raise ConvertError("compressed FP encoding %04x retired" % half)
+            raise ConvertError("reserved compressed encoding %04x retired" % half)
     else:
         raise ConvertError("bad compressed encoding %04x" % half)
     return insn
@@ -238,20 +296,23 @@ class ShadowMemory:
 
 
 class State:
-    def __init__(self, pc, priv):
+    def __init__(self, pc, priv, fp):
         self.pc = pc
         self.priv = priv
+        self.fp = fp
         self.gpr = [None] * 32
+        self.fpr = [None] * 32
         self.csr = {}
 
     def complete(self):
-        return self.gpr[31] is not None
+        return self.gpr[31] is not None and (not self.fp or self.fpr[31] is not None)
 
 
 class Converter:
-    def __init__(self, memory, output):
+    def __init__(self, memory, output, fp):
         self.memory = memory
         self.output = output
+        self.fp = fp
         self.encodings = {}
         self.state = None
         self.pending = None
@@ -303,16 +364,28 @@ class Converter:
         insn = decode16(word) if len(text) == 4 else decode32(word)
         fields = ["I", "%016x" % before.pc, "%08x" % word, PRIV_NAMES[before.priv]]
 
+        if insn.fp and not self.fp:
+            raise ConvertError("FP instruction %s at %x retired, but the log has no FP registers" % (text, before.pc))
+        int_rd = 0 if insn.rd_fp else insn.rd
         changed = [index for index in range(1, 32) if before.gpr[index] != after.gpr[index]]
+        changed_fp = [index for index in range(32) if before.fpr[index] != after.fpr[index]] if self.fp else []
         if after is before:
             changed = []
-        extra = [index for index in changed if index != insn.rd]
+            changed_fp = []
+        extra = [index for index in changed if index != int_rd]
         if extra:
             raise ConvertError("pc %x changed x%d, which it does not write" % (before.pc, extra[0]))
-        if insn.rd != 0:
+        extra = [index for index in changed_fp if not insn.rd_fp or index != insn.rd]
+        if extra:
+            raise ConvertError("pc %x changed f%d, which it does not write" % (before.pc, extra[0]))
+        if int_rd != 0:
             if after is before:
-                raise ConvertError("last instruction at %x writes x%d" % (before.pc, insn.rd))
-            fields.append("x%d=%016x" % (insn.rd, after.gpr[insn.rd]))
+                raise ConvertError("last instruction at %x writes x%d" % (before.pc, int_rd))
+            fields.append("x%d=%016x" % (int_rd, after.gpr[int_rd]))
+        if insn.rd_fp:
+            if after is before:
+                raise ConvertError("last instruction at %x writes f%d" % (before.pc, insn.rd))
+            fields.append("f%d=%016x" % (insn.rd, after.fpr[insn.rd]))
 
         write = self.memory_write(insn, before, after)
         if write is not None:
@@ -335,7 +408,9 @@ class Converter:
         mask = (1 << (8 * size)) - 1
 
         if insn.kind == "load":
-            if insn.rd != 0 and after is not before:
+            if insn.rd_fp and after is not before:
+                self.memory.write(self.translate(before, vaddr), size, after.fpr[insn.rd])
+            elif insn.rd != 0 and after is not before:
                 self.memory.write(self.translate(before, vaddr), size, after.gpr[insn.rd])
             return None
         if insn.kind == "lr":
@@ -349,7 +424,7 @@ class Converter:
                 raise ConvertError("sc at %x with rd=x0 hides its outcome" % before.pc)
             value = before.gpr[insn.rs2] & mask
         elif insn.kind == "store":
-            value = before.gpr[insn.rs2] & mask
+            value = (before.fpr[insn.rs2] if insn.rs2_fp else before.gpr[insn.rs2]) & mask
         else:
             paddr = self.translate(before, vaddr)
             if insn.rd != 0:
@@ -416,6 +491,12 @@ class Converter:
                 if self.state.complete():
                     self.on_state(self.state)
                 return
+            if line.startswith(" f") and self.fp and FPR_RE.match(line, 1):
+                for index, value in FPR_RE.findall(line):
+                    self.state.fpr[int(index)] = int(value, 16)
+                if self.state.complete():
+                    self.on_state(self.state)
+                return
             match = CSR_RE.match(line)
             if match:
                 self.state.csr[match.group(1)] = int(match.group(2), 16)
@@ -431,7 +512,7 @@ class Converter:
             priv = bits(flags, PRIV_SHIFT + 1, PRIV_SHIFT)
             if priv not in PRIV_NAMES:
                 raise ConvertError("unknown privilege %d" % priv)
-            self.state = State(pc, priv)
+            self.state = State(pc, priv, self.fp)
             return
         match = INSN_RE.match(line)
         if match:
@@ -458,13 +539,15 @@ def main():
     parser.add_argument("log", help="QEMU log written with -d cpu,int,exec,nochain,in_asm")
     parser.add_argument("--elf", required=True, help="program image, to seed the shadow RAM")
     parser.add_argument("-o", "--output", default="-", help="commit log (default stdout)")
+    parser.add_argument("--fp", action="store_true",
+                        help="the log also dumps the FP registers (-d fpu); record FP register writes")
     parser.add_argument("--expect-pass", action="store_true",
                         help="fail unless the last event is a pass write to the test finisher")
     args = parser.parse_args()
 
     memory = ShadowMemory()
     output = sys.stdout if args.output == "-" else open(args.output, "w")
-    converter = Converter(memory, output)
+    converter = Converter(memory, output, args.fp)
     try:
         memory.load_elf(args.elf)
         with open(args.log, errors="replace") as log:

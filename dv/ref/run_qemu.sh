@@ -1,7 +1,18 @@
 #!/bin/sh
 # Run a test program in QEMU and write its reference commit log
-# usage: run_qemu.sh PROGRAM.elf OUTPUT.commits
+# usage: run_qemu.sh [--fp] PROGRAM.elf OUTPUT.commits
 set -eu
+
+# With --fp the model has F and D, and the log and commit log carry the FP registers
+fp=false
+log_items=cpu,int,exec,nochain,in_asm
+convert_options=
+if [ "${1:-}" = "--fp" ]; then
+    fp=true
+    log_items=cpu,fpu,int,exec,nochain,in_asm
+    convert_options=--fp
+    shift
+fi
 
 elf=$1
 commits=$2
@@ -12,8 +23,9 @@ log=$stem.qemu.log
 QEMU=${QEMU:-qemu-system-riscv64}
 QEMU_TIMEOUT=${QEMU_TIMEOUT:-60}
 
-# Closest QEMU model of the core: RV64IMAC, Zicsr, Zifencei, S and U, Sv39 only, 16 PMP entries
-cpu=rv64i,m=true,a=true,c=true,f=false,d=false,v=false,h=false
+# Closest QEMU model of the core: RV64IMAC (RV64GC with --fp), Zicsr, Zifencei, S and U, Sv39 only,
+# 16 PMP entries
+cpu=rv64i,m=true,a=true,c=true,f=$fp,d=$fp,v=false,h=false
 cpu=$cpu,zicsr=true,zifencei=true,zicntr=true,zihpm=true,zmmul=false
 cpu=$cpu,s=true,u=true,mmu=true,sv39=true,sv48=false,sv57=false,pmp=true,svadu=true
 cpu=$cpu,sstc=false,smstateen=false,zicbom=false,zicboz=false,zicbop=false
@@ -21,7 +33,7 @@ cpu=$cpu,sstc=false,smstateen=false,zicbom=false,zicboz=false,zicbop=false
 status=0
 timeout "$QEMU_TIMEOUT" "$QEMU" -machine virt -cpu "$cpu" -m 128M -bios none \
     -kernel "$elf" -display none -monitor none -serial "file:$stem.uart" \
-    -accel tcg,one-insn-per-tb=on -d cpu,int,exec,nochain,in_asm -D "$log" || status=$?
+    -accel tcg,one-insn-per-tb=on -d "$log_items" -D "$log" || status=$?
 
 if [ "$status" -ne 0 ]; then
     if [ "$status" -eq 124 ]; then
@@ -32,6 +44,6 @@ if [ "$status" -ne 0 ]; then
     exit 1
 fi
 
-python3 "$here/qemu2commits.py" --elf "$elf" --expect-pass -o "$commits.tmp" "$log"
+python3 "$here/qemu2commits.py" --elf "$elf" --expect-pass $convert_options -o "$commits.tmp" "$log"
 mv "$commits.tmp" "$commits"
 [ -n "${KEEP_QEMU_LOG:-}" ] || rm -f "$log"
