@@ -341,9 +341,12 @@ number.
    * - ``priv``
      - Privilege the instruction executed in.
    * - ``rd_write``, ``rd_fp``, ``rd``, ``rd_wdata``
-     - Register write. Never set for ``x0``.
+     - Register write. ``rd_fp`` selects the FP file, where ``f0`` is an
+       ordinary register. Never set for ``x0``. An ``flw`` result is given
+       NaN-boxed, as the register holds it.
    * - ``rd_late``
-     - The write comes later in ``late`` with the same ``seq`` (divide).
+     - The write comes later in ``late`` with the same ``seq`` (integer
+       divide, and FP operations whose result is written after W).
    * - ``mem_write``, ``mem_vaddr``, ``mem_size``, ``mem_wdata``
      - Memory write of a store, AMO or successful SC: virtual address, size
        and value written.
@@ -377,10 +380,11 @@ program order. With speculation on, the rules are these:
   instruction had before.
 * In scout mode no records are given.
 
-A late record (``late``) gives the value of a divide that retired with
-``rd_late`` set. It arrives in the same cycle as the record or later, and
-possibly after the commit of the divide's epoch. No late record is given for a
-divide whose epoch failed.
+A late record (``late``) gives the value of an operation that retired with
+``rd_late`` set, with the same ``rd_fp`` and ``rd``. It arrives in the same
+cycle as the record or later, and possibly after the commit of the
+operation's epoch. No late record is given for an operation whose epoch
+failed.
 
 ``drain`` reports every store as it is written into the L1D, and every I/O
 store once the device has answered it without an error: the physical address

@@ -11,7 +11,7 @@ prefix.
 
 A retired instruction is written as::
 
-   I <pc:16> <insn:8> <priv> [x<n>=<value:16>]... [m<bytes>@<vaddr:16>=<value:16>]...
+   I <pc:16> <insn:8> <priv> [x<n>=<value:16> | f<n>=<value:16>] [m<bytes>@<vaddr:16>=<value:16>]
 
 .. list-table::
    :header-rows: 1
@@ -29,6 +29,11 @@ A retired instruction is written as::
    * - ``x<n>=<value>``
      - Integer register write, ``n`` in decimal. Writes to x0 are never listed.
        A write is listed even when the value does not change.
+   * - ``f<n>=<value>``
+     - FP register write, ``n`` in decimal, f0 included. The value is the
+       whole 64-bit register, so a single result shows its NaN box
+       (``flw`` of 1.0 gives ``f1=ffffffff3f800000``). Only the FP programs
+       have these lines.
    * - ``m<bytes>@<vaddr>=<value>``
      - Memory write of 1, 2, 4 or 8 bytes at a virtual address, the value
        zero-extended to 16 digits. Stores, AMOs and successful SCs write
@@ -43,9 +48,10 @@ interrupts. ``tval`` is the value written to ``mtval`` or ``stval``. For an
 interrupt, ``pc`` is the instruction that was about to execute. A fault on an
 instruction fetch has no matching fetch, so its ``pc`` is the faulting address.
 
-For example, a load, a store, an AMO and an illegal instruction::
+For example, a load, an ``fmadd.d``, a store, an AMO and an illegal instruction::
 
    I 0000000080000194 00358613 M x12=0000000000000008
+   I 00000000800001d4 12100043 M f0=3fe75c28f5c28f5e
    I 0000000080000096 0062b023 M m8@0000000002004000=ffffffffffffffff
    I 000000008000038c 005aa02f M m4@0000000080000480=0000000000000015
    T 00000000800001a2 0000000000000002 00000000ffffffff
@@ -92,6 +98,14 @@ are linked with ``dv/sw/crt0.S`` and ``dv/sw/link.ld`` and include
 ``dv/sw/mln_test.h``. The toolchain is ``riscv64-unknown-elf-gcc`` with
 ``-march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany -nostdlib
 -nostartfiles -static``.
+
+The FP programs sit in ``dv/tests/cases/fp/``. They are built with
+``-march=rv64gc_zicsr_zifencei`` (still the ``lp64`` ABI) and their reference
+runs QEMU with F and D (``make -f dv/sw/sw.mk SW_FP=1``), so their commit logs
+carry FP register writes and FP stores. The suite builds them in
+``SW_BUILD/fp/`` and runs each one on the large build under every policy and
+on the small build under the exclusive policy. The integer programs keep the
+RV64IMAC flags, so an FP instruction in one of them fails in QEMU as well.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,7 @@ typedef struct {
   bit [31:0]       insn;
   priv_e           priv;
   bit              reg_valid;
+  bit              reg_fp;
   bit [4:0]        reg_index;
   bit [63:0]       reg_value;
   bit              mem_valid;
@@ -72,6 +73,12 @@ class mln_tb_commit_log;
         if (entry.reg_valid || $sscanf(tokens[i], "x%d=%h", index, value) != 2 || index == 0 || index > 31)
           return 0;
         entry.reg_valid = 1;
+        entry.reg_index = 5'(index);
+        entry.reg_value = value;
+      end else if (tokens[i].getc(0) == "f") begin
+        if (entry.reg_valid || $sscanf(tokens[i], "f%d=%h", index, value) != 2 || index > 31) return 0;
+        entry.reg_valid = 1;
+        entry.reg_fp = 1;
         entry.reg_index = 5'(index);
         entry.reg_value = value;
       end else if (tokens[i].getc(0) == "m") begin

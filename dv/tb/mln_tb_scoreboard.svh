@@ -3,6 +3,7 @@
 class mln_tb_scoreboard;
   typedef struct {
     seq_t        seq;
+    bit          rd_fp;
     bit [4:0]    rd;
     bit [63:0]   value;
     bit          compare_value;
@@ -159,7 +160,8 @@ class mln_tb_scoreboard;
                                               format_record(trace.retire[slot])));
     end
     if (trace.late.valid)
-      mln_tb_report::note("retire", $sformatf("late x%0d=%016h (seq %0d)", trace.late.rd, trace.late.wdata, trace.late.seq));
+      mln_tb_report::note("retire", $sformatf("late %s%0d=%016h (seq %0d)", trace.late.rd_fp ? "f" : "x",
+                                                trace.late.rd, trace.late.wdata, trace.late.seq));
     if (trace.spec_event.commit) mln_tb_report::note("retire", $sformatf("commit of epoch %0d", trace.spec_event.epoch));
     if (trace.spec_event.fail)
       mln_tb_report::note("retire", $sformatf("fail of epochs %b (%s)", trace.spec_event.fail_epochs,
@@ -220,7 +222,7 @@ class mln_tb_scoreboard;
       else if (record.priv != entry.priv) what = "privilege";
       else if (entry.reg_valid && !record.rd_write) what = "missing register write";
       else if (!entry.reg_valid && record.rd_write) what = "extra register write";
-      else if (entry.reg_valid && (record.rd_fp || record.rd != entry.reg_index)) what = "destination register";
+      else if (entry.reg_valid && (record.rd_fp != entry.reg_fp || record.rd != entry.reg_index)) what = "destination register";
       else if (entry.reg_valid && !record.rd_late && !is_counter_read(entry.insn)
                && record.rd_wdata != entry.reg_value)
         what = "register value";
@@ -255,6 +257,7 @@ class mln_tb_scoreboard;
       if (record.rd_write && record.rd_late && !record.trap) begin
         late_t late;
         late.seq = record.seq;
+        late.rd_fp = record.rd_fp;
         late.rd = record.rd;
         late.compare_value = 0;
         lates.push_back(late);
@@ -304,6 +307,7 @@ class mln_tb_scoreboard;
     if (entry.reg_valid && record.rd_late) begin
       late_t late;
       late.seq = record.seq;
+      late.rd_fp = entry.reg_fp;
       late.rd = entry.reg_index;
       late.value = entry.reg_value;
       late.compare_value = !is_counter_read(entry.insn);
@@ -319,11 +323,12 @@ class mln_tb_scoreboard;
   local function void accept_late(trace_late_t late);
     foreach (lates[i]) begin
       if (lates[i].seq != late.seq) continue;
-      if (late.rd_fp || late.rd != lates[i].rd || (lates[i].compare_value && late.wdata != lates[i].value))
+      if (late.rd_fp != lates[i].rd_fp || late.rd != lates[i].rd
+          || (lates[i].compare_value && late.wdata != lates[i].value))
         mln_tb_report::error("scoreboard", $sformatf(
-            "first mismatch (late write) in %s, seed %0d, cycle %0d, seq %0d, commit-log line %0d\n  core: %s%0d=%016h\n  ref:  x%0d=%016h",
+            "first mismatch (late write) in %s, seed %0d, cycle %0d, seq %0d, commit-log line %0d\n  core: %s%0d=%016h\n  ref:  %s%0d=%016h",
             options.name, options.seed, mln_tb_report::cycle, late.seq, lates[i].line_number,
-            late.rd_fp ? "f" : "x", late.rd, late.wdata, lates[i].rd, lates[i].value));
+            late.rd_fp ? "f" : "x", late.rd, late.wdata, lates[i].rd_fp ? "f" : "x", lates[i].rd, lates[i].value));
       lates.delete(i);
       return;
     end
@@ -334,8 +339,8 @@ class mln_tb_scoreboard;
         return;
       end
     end
-    mln_tb_report::error("scoreboard", $sformatf("late write for seq %0d (x%0d=%016h) matches no divide",
-                                                 late.seq, late.rd, late.wdata));
+    mln_tb_report::error("scoreboard", $sformatf("late write for seq %0d (%s%0d=%016h) matches no divide",
+                                                 late.seq, late.rd_fp ? "f" : "x", late.rd, late.wdata));
   endfunction
 
   // -------------------------------------------------------------------------
