@@ -62,8 +62,9 @@ Ordinary operation
      - The checkpoint waits only for older long-latency ops; younger ones
        belong to the new epoch and write only the WRF.
      - ``review_o4_divide_pair`` (younger and older ``divu``) under every
-       policy with the hang watchdog, and with forced fails. The FMA and FP
-       divide pairs wait for the FPU.
+       policy with the hang watchdog, and with forced fails.
+       ``review_o4_fp_pair`` (``fld`` with a younger ``fmadd.d``, an older
+       ``fdiv.d``) under every policy, failing until the FPU is wired in.
    * - O5
      - A committed ``sw`` drains as a read-modify-write. A snoop between the
        read and the write finds the line clean and invalidates it; the write

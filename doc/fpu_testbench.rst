@@ -284,8 +284,6 @@ Running
      - Outside CI: ``fpu-rtl-vectors`` on seed 2 with ``FPU_LONG_RANDOM``
        (100,000) random vectors per operation and format, 4,695,024 vectors
        in all. One run took 22.4 million cycles and about ten minutes here.
-   * - ``make fp-qemu``
-     - The FP programs built for RV64GC and run in QEMU with F and D.
    * - ``make fpu-coverage``
      - Outside CI: the CI vectors with eight resets on a build with
        ``--coverage-line``, and the line and branch coverage of each file of
@@ -320,12 +318,12 @@ listed run that passes asks for its line to be removed.
 FP programs
 -----------
 
-The programs in ``dv/tests/cases/fp`` are for the top level once the core
-decodes F and D. They sit in a folder of their own, so the default program list
-does not pick them up yet. Each checks its own results against values worked
-out with the reference script when it was written, and ``make fp-qemu`` builds
-them with ``-march=rv64gc`` and runs them in QEMU with F and D enabled, where
-each must reach its pass.
+The programs in ``dv/tests/cases/fp`` run at the top level in the suite of
+``make test``, against a QEMU commit log that records FP register writes and FP
+stores (testbench document, section "Test programs"). Most of them also check
+their own results against values worked out with the reference script when
+they were written, so each must reach its pass in QEMU before its commit log
+is made.
 
 .. list-table::
    :header-rows: 1
@@ -359,10 +357,12 @@ each must reach its pass.
      - 512 ``fld`` and ``flw`` from lines pushed out of the L1D, each feeding a
        multiply-add chain at once, a missing load feeding a divide, FP stores
        read back through integer loads, and a NaN-boxed ``flw``.
-
-The programs have no reference commit log yet: the reference flow runs QEMU
-with F and D disabled, and its converter accepts RV64IMAC instructions only
-and does not record FP register writes or FP stores (see the known issues).
+   * - ``review_o4_fp_pair``
+     - Design review O4 with FP: a missing ``fld`` paired with a younger,
+       independent ``fmadd.d`` at both pair alignments, a multiply-add chain
+       on the missing value, and an ``fdiv.d`` still running when the next
+       missing ``fld`` takes its checkpoint. It has no self-check and relies
+       on the commit log.
 
 What the testbench leaves out
 -----------------------------

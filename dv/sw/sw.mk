@@ -10,7 +10,15 @@ RISCV_CC     := $(RISCV_PREFIX)gcc
 RISCV_OBJCOPY := $(RISCV_PREFIX)objcopy
 RISCV_OBJDUMP := $(RISCV_PREFIX)objdump
 
+# SW_FP=1 builds a folder of FP programs for RV64GC and runs their reference with F and D
+SW_FP ?= 0
+ifeq ($(SW_FP),1)
+SW_ARCH_FLAGS := -march=rv64gc_zicsr_zifencei -mabi=lp64 -mcmodel=medany
+SW_REF_OPTIONS := --fp
+else
 SW_ARCH_FLAGS := -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany
+SW_REF_OPTIONS :=
+endif
 SW_DEFINES    ?=
 SW_CFLAGS     := $(SW_ARCH_FLAGS) -O2 -g -Wall -ffreestanding -fno-builtin -I$(SW_DIR) $(SW_DEFINES)
 SW_LDFLAGS    := -nostdlib -nostartfiles -static -T $(SW_DIR)/link.ld -Wl,--no-warn-rwx-segments
@@ -47,7 +55,7 @@ $(SW_BUILD)/%.hex: $(SW_BUILD)/%.bin
 	python3 $(SW_REF_DIR)/bin2hex.py $< $@
 
 $(SW_BUILD)/%.commits: $(SW_BUILD)/%.elf $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
-	$(SW_REF_DIR)/run_qemu.sh $< $@
+	$(SW_REF_DIR)/run_qemu.sh $(SW_REF_OPTIONS) $< $@
 
 # Every case must pass in QEMU and convert without an unparsed line
 refcheck: | $(SW_BUILD)

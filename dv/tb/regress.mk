@@ -17,6 +17,21 @@ TB_SELFCHECK_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_SE
 $(TB_SELFCHECK_BUILD)/%.hex: $(TB_SELFCHECK_DIR)/%.S $(SW_KIT)
 	$(TB_SELFCHECK_MAKE) $@
 
+# FP programs are built for RV64GC, and their reference records FP register writes and FP stores
+TB_FP_DIR   := $(SW_CASES_DIR)/fp
+TB_FP_BUILD := $(SW_BUILD)/fp
+TB_FP_NAMES := $(sort $(basename $(notdir $(wildcard $(TB_FP_DIR)/*.S))))
+TB_FP_MAKE   = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_FP_BUILD) SW_CASES_DIR=$(TB_FP_DIR) SW_FP=1
+
+.SECONDARY: $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.elf) $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.hex) \
+            $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.commits)
+
+$(TB_FP_BUILD)/%.hex: $(TB_FP_DIR)/%.S $(SW_KIT)
+	$(TB_FP_MAKE) $@
+
+$(TB_FP_BUILD)/%.commits: $(TB_FP_DIR)/%.S $(SW_KIT) $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
+	$(TB_FP_MAKE) $@
+
 # Runs known to take longest go first, so that make -j8 does not end on one of them
 TB_LONG_NAMES := mem_writeback_256k kernel_dram_loads c_checksum kernel_mispredict mem_forward \
                  review_o3_alias_spacing review_o1_commit_inflight review_o2_cpf_merge \
@@ -187,6 +202,15 @@ $(foreach name,$(TB_GENERATED),\
 $(foreach profile,$(GEN_PROFILES),\
   $(call tb_add,suite,large,$(GEN_BUILD),$(profile)_1,1,fixed,0,off,fixed)\
   $(call tb_add,suite,small,$(GEN_BUILD),$(profile)_1,3,random,20,exclusive,snoop))
+
+# FP programs: large build under each policy, the simultaneous one at random latency with snoops, and the
+# small build under the exclusive policy
+$(foreach name,$(TB_FP_NAMES),\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,off,fixed)\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
+  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
+$(call tb_add,suite,large,$(TB_FP_BUILD),review_o4_fp_pair,1,fixed,0,simultaneous,fixed)
 
 # Speculation programs at fixed latency under the simultaneous policy, where the spacing they sweep matters
 $(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing,\

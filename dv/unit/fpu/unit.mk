@@ -108,36 +108,6 @@ $(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
 fpu-test-long:
 	$(MAKE) --no-print-directory FPU_SEED=2 FPU_RANDOM=$(FPU_LONG_RANDOM) fpu-rtl-vectors
 
-# FP programs for the top level, kept out of the default program list until the
-# core decodes F and D. Their commit logs cannot be made yet, because the
-# reference flow runs QEMU without F and D and its converter takes RV64IMAC
-# only, so each program checks its own results and must reach its pass in
-# QEMU with F and D enabled.
-FP_CASES_DIR := dv/tests/cases/fp
-FP_BUILD := $(FPU_BUILD)/programs
-FP_NAMES := $(sort $(basename $(notdir $(wildcard $(FP_CASES_DIR)/*.S))))
-FP_CFLAGS := -march=rv64gc_zicsr_zifencei -mabi=lp64 -mcmodel=medany -g -Idv/sw -nostdlib -nostartfiles -static \
-             -T dv/sw/link.ld -Wl,--no-warn-rwx-segments
-FP_QEMU_CPU := rv64i,m=true,a=true,c=true,f=true,d=true,v=false,h=false,zicsr=true,zifencei=true,zicntr=true
-FP_QEMU_CPU := $(FP_QEMU_CPU),zihpm=true,s=true,u=true,mmu=true,sv39=true,pmp=true
-
-.PHONY: fp-qemu
-
-fpu-test: fp-qemu
-
-fp-qemu: $(FP_NAMES:%=$(FP_BUILD)/%.elf)
-	@passed=0; failed=0; for name in $(FP_NAMES); do \
-	  if timeout 60 qemu-system-riscv64 -machine virt -cpu $(FP_QEMU_CPU) -m 128M -bios none \
-	    -kernel $(FP_BUILD)/$$name.elf -display none -monitor none -serial file:$(FP_BUILD)/$$name.uart \
-	    2> $(FP_BUILD)/$$name.qemu.err; then passed=$$((passed + 1)); echo "PASS $$name"; \
-	  else status=$$?; failed=$$((failed + 1)); \
-	    echo "FAIL $$name (exit $$status: fail code modulo 256, 124 for a time-out)"; fi; \
-	done; echo "fp-qemu: $$passed passed, $$failed failed"; test $$failed -eq 0
-
-$(FP_BUILD)/%.elf: $(FP_CASES_DIR)/%.S dv/sw/crt0.S dv/sw/link.ld dv/sw/mln_test.h
-	@mkdir -p $(@D)
-	riscv64-unknown-elf-gcc $(FP_CFLAGS) -o $@ dv/sw/crt0.S $<
-
 # Outside CI: line and branch coverage of rtl/fpu over the CI vectors
 .PHONY: fpu-coverage
 
