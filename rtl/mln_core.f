@@ -45,6 +45,7 @@ rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_trace.sv
 rtl/regstate/mln_regstate.sv
 rtl/regstate/mln_regstate_int.sv
+rtl/regstate/mln_regstate_fp.sv
 rtl/spec/mln_spec_dq.sv
 rtl/spec/mln_spec.sv
 rtl/lsu/mln_lsu.sv
