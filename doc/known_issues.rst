@@ -18,18 +18,14 @@ Features not yet built
      - Built after the core runs end to end with speculation off, which it
        now does. The testbench runs every program under every policy of each
        build; the failing runs are listed below.
-   * - FPU and FP register state
-     - Built after speculation control. F and D encodings are illegal
-       instructions.
-       now does. Until then ``mlnspec`` holds the policy but the core always
-       runs with speculation off, and the testbench runs every program under
-       the policy off only.
-   * - FPU integration and FP register state
-     - ``mln_fpu``, the F and D decode and the FP CSRs are built and tested
-       on their own, but the issue stage does not execute ``UnitFpu`` yet and
-       there is no FP register file. ``FpuPresent`` is 0 in ``mln_decode``
-       and ``mln_priv``, so F and D encodings are illegal instructions and
-       ``fflags``, ``frm`` and ``fcsr`` are unknown CSRs.
+   * - FPU integration
+     - ``mln_fpu``, the F and D decode, the FP CSRs and the FP register state
+       (``mln_regstate_fp``) are built, but the issue stage does not execute
+       ``UnitFpu`` yet, the LSU has no FP loads and stores, and
+       ``mln_regstate_fp`` is not instantiated in ``mln_core``.
+       ``FpuPresent`` is 0 in ``mln_decode`` and ``mln_priv``, so F and D
+       encodings are illegal instructions and ``fflags``, ``frm`` and
+       ``fcsr`` are unknown CSRs. The FP programs fail (see Floating point).
    * - Debug mode and the four Sdtrig triggers
      - Built last. ``debug_req_i`` is ignored.
    * - Coverage and formal targets in CI
@@ -145,15 +141,6 @@ Weaknesses and open points
      - The shape tables and the choice of macro are written out in both the
        one-port and the 1R1W wrapper. They differ only in their tables; one
        shared package would serve both.
-   * - FPU size
-     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
-       the 40,000-cell layout limit. Most of them are the partial products
-       of the multiply and the wide shifters of the multiply-add.
-   * - FP CSR ordering
-     - A divide writes its result and flags after younger instructions
-       retire. ``mln_priv_fp`` gives a CSR write priority over flags
-       accrued in the same cycle, which is right only if issue holds every
-       CSR instruction until the FPU pipeline and the divider are empty.
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
@@ -260,13 +247,33 @@ Multi-core runs
      - It never evicts for capacity, grants every L1D fill a unique copy, has
        no inter-hart interrupts and no reset in traffic (multi-core testbench
        document, section "What the model leaves out").
-   * - FP programs have no reference commit log
-     - The reference flow runs QEMU with F and D disabled, and its converter
-       accepts RV64IMAC instructions only and records neither FP register
-       writes nor FP stores. The programs in ``dv/tests/cases/fp`` check their
-       own results and pass in QEMU with F and D (``make fp-qemu``), but the
-       core cannot be compared with QEMU on them until the converter learns F
-       and D.
+
+Floating point
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - Every run of the FP programs fails
+     - The programs in ``dv/tests/cases/fp`` run in the suite against QEMU
+       with F and D, but the core still decodes F and D as illegal
+       instructions, so each run stops at the first mismatch, a trap where
+       the reference retires, at the first access to ``fcsr`` or the first F
+       or D instruction. ``review_o4_fp_pair`` (design review O4 with ``fld``
+       and ``fmadd.d``) fails the same way. The runs are listed in
+       ``dv/tb/known_failures.txt``.
+   * - FPU size
+     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
+       the 40,000-cell layout limit. Most of them are the partial products
+       of the multiply and the wide shifters of the multiply-add.
+   * - FP CSR ordering
+     - A divide writes its result and flags after younger instructions
+       retire. ``mln_priv_fp`` gives a CSR write priority over flags
+       accrued in the same cycle, which is right only if issue holds every
+       CSR instruction until the FPU pipeline and the divider are empty.
    * - FPU testbench leaves unused request fields at 0
      - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
        decode sends them, so the FPU is not shown to ignore them there.
