@@ -177,8 +177,6 @@ package mln_spec_tb_pkg;
     bit   blocked;
     seq_t block_seq;
 
-    // The younger epoch failed alone since its CPF was taken, other than by a mispredict
-    bit   young_refailed;
     seq_t block_restart;
     fail_cause_e block_cause;
     bit   block_from_head;
@@ -206,7 +204,6 @@ package mln_spec_tb_pkg;
       start[0] = '0;
       start[1] = '0;
       blocked = 0;
-      young_refailed = 0;
       block_seq = '0;
       block_restart = '0;
       block_cause = FailNone;
@@ -426,7 +423,8 @@ package mln_spec_tb_pkg;
     int   poison_rate;
     int   external_fail_rate;
     int   fill_max;
-    bit   avoid_scout_at_sync;
+    int   squash_rate;
+    bit   avoid_squash_after_resolve;
 
     longint cycle;
     seq_t   next_seq;
@@ -456,7 +454,8 @@ package mln_spec_tb_pkg;
       poison_rate = 2;
       external_fail_rate = 1;
       fill_max = 40;
-      avoid_scout_at_sync = 0;
+      squash_rate = 2;
+      avoid_squash_after_resolve = 0;
       cycle = 0;
       next_seq = '0;
       na_reader_timer = 0;
@@ -617,6 +616,14 @@ package mln_spec_tb_pkg;
       next_seq++;
     endfunction
 
+    // A replayed mispredict that has resolved in E1 and not yet reached W
+    function bit resolved_in_flight();
+      foreach (replays[index]) begin
+        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 1 < cycle) return 1;
+      end
+      return 0;
+    endfunction
+
     // W and issue for one cycle, from the unit's outputs before W is driven
     function spec_item next(spec_sample status);
       spec_item item = new();
@@ -628,6 +635,16 @@ package mln_spec_tb_pkg;
       // Nothing leaves W in a cycle a fail from outside W kills it
       if (status.fail_external) begin
         if (na_reader_timer > 0) na_reader_timer--;
+        return item;
+      end
+
+      // A pipeline squash kills the replays in flight, which then replay again
+      // from the oldest entry that has not retired. It is raised only in a cycle
+      // with no replay at W, and it also kills the branch in E1 of that cycle.
+      if (replays.size() != 0 && replays[0].due > cycle && model.speculative() && chance(squash_rate) &&
+          !(avoid_squash_after_resolve && resolved_in_flight())) begin
+        item.squash = 1'b1;
+        na_reader_timer = 0;
         return item;
       end
 
@@ -740,9 +757,8 @@ package mln_spec_tb_pkg;
         int room = model.room(cur);
         for (int slot = 0; slot < count; slot++) begin
           if (chance(defer_rate)) begin
-            // A full store queue can meet a thread sync in the same cycle; the
-            // gating runs leave that race out while it is a known failure
-            if (room == 0 || (chance(1) && !(avoid_scout_at_sync && status.spec_ctl.commit))) begin
+            // A full store queue can also turn the thread into a scout
+            if (room == 0 || chance(1)) begin
               item.scout = 1'b1;
               na_reader_timer = 0;
               break;
@@ -774,6 +790,7 @@ package mln_spec_tb_pkg;
         op.target = pc_of(taken.entry.seq + 16'd9);
         replays.push_back(op);
       end
+      if (sample.squash) replays.delete();
       if (sample.replay_fault) replays.pop_front();
       else if (sample.behind_retire[1]) begin
         replays.pop_front();
@@ -801,10 +818,6 @@ package mln_spec_tb_pkg;
     int   errors;
     int   max_errors;
 
-    // A known failure: after a younger-epoch fail from the memory system, the
-    // branch the CPF was taken after fails every epoch when it mispredicts. A run
-    // can accept that so that the other checks still guard the unit.
-    bit   waive_young_refail;
     bit   verbose;
 
     // Counts for the end-of-run report
@@ -819,6 +832,7 @@ package mln_spec_tb_pkg;
     int   double_retires;
     int   commit_wait;
     int   simultaneous_appends;
+    int   squashes;
     int   head_fail_wait;
     int   scout_fail_wait;
     bit   tag_seen[2][MaxDqEntries];
@@ -833,7 +847,6 @@ package mln_spec_tb_pkg;
       this.generator = generator;
       errors = 0;
       max_errors = 20;
-      waive_young_refail = 0;
       verbose = 0;
       commits = 0;
       commits_two_open = 0;
@@ -846,6 +859,7 @@ package mln_spec_tb_pkg;
       double_retires = 0;
       commit_wait = 0;
       simultaneous_appends = 0;
+      squashes = 0;
       head_fail_wait = 0;
       scout_fail_wait = 0;
       expected_instret = 0;
@@ -893,11 +907,12 @@ package mln_spec_tb_pkg;
       int new_epoch_number = -1;
       logic [MaxMshrs-1:0] pending = s.mshr_pending;
 
-      if (verbose && (s.scout || s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
+      if (verbose && (s.squash || s.branch_resolve.valid || s.branch_fail.valid || s.scout || s.take_arf || s.take_cpf || s.append_valid != 0 || s.ahead_retire != 0 ||
                       s.behind_retire != 0 || s.spec_ctl.commit || s.spec_ctl.fail || s.record_valid != 0 ||
                       s.hpm[HpmRedirectLatencyCkpt] != 0 || s.hpm[HpmRedirectLatencyCommitted] != 0)) begin
-        $display("[%0d] scout %0d mode %0d arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
-                 cycle, s.scout, s.spec_ctl.mode, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
+        $display("[%0d] sq %0d res %0d/%h bf %0d/%h scout %0d mode %0d arf %0d cpf %0d app %b new %b ahead %b behind %b rec %b commit %0d/%0d fail %0d/%b lat %0d/%0d instret %0d/%0d open %0d%0d",
+                 cycle, s.squash, s.branch_resolve.valid, s.branch_resolve.seq, s.branch_fail.valid, s.branch_fail.seq,
+                 s.scout, s.spec_ctl.mode, s.take_arf, s.take_cpf, s.append_valid, s.append_new, s.ahead_retire, s.behind_retire,
                  s.record_valid, s.spec_ctl.commit, s.spec_ctl.commit_epoch, s.spec_ctl.fail,
                  s.spec_ctl.fail_epochs, s.hpm[HpmRedirectLatencyCkpt], s.hpm[HpmRedirectLatencyCommitted],
                  model.instret[0], model.instret[1], model.open[0], model.open[1]);
@@ -1131,6 +1146,11 @@ package mln_spec_tb_pkg;
         end
       end
 
+      if (s.squash) begin
+        while (model.inflight.size() != 0) model.queue[model.oldest].push_front(model.inflight.pop_back());
+        squashes++;
+      end
+
       // -----------------------------------------------------------------
       // Commit
       // -----------------------------------------------------------------
@@ -1178,16 +1198,6 @@ package mln_spec_tb_pkg;
         int young = model.younger();
         bit after = model.open_count() == 2 && model.start[young].after_branch &&
             model.start[young].branch_seq == s.branch_fail.seq;
-        if (after && waive_young_refail && model.young_refailed) begin
-          fail_expect_t fallback = empty_candidate();
-          fallback.cause = FailMispredictAll;
-          fallback.kind = ExpectAll;
-          fallback.since = cycle;
-          fallback.deadline = cycle + FailWindow;
-          fallback.cause_seq = int'(s.branch_fail.seq);
-          fallback.resolve_cycle = resolve_cycle.exists(s.branch_fail.seq) ? resolve_cycle[s.branch_fail.seq] : -1;
-          model.add_expect(fallback);
-        end
         candidate.cause = after ? FailMispredictYoung : FailMispredictAll;
         candidate.kind = after ? ExpectYoung : ExpectAll;
         candidate.epoch = young;
@@ -1330,7 +1340,6 @@ package mln_spec_tb_pkg;
         end else begin
           // After a mispredict the younger epoch starts again on the correct path,
           // so a later fail of it goes back to the branch target
-          if (s.trace_event.fail_cause != FailMispredictYoung) model.young_refailed = 1;
           if (match >= 0 && model.expects[match].redirect_target) begin
             model.start[oldest_failed].pc = model.expects[match].target;
             model.start[oldest_failed].history = model.expects[match].history;
@@ -1369,7 +1378,6 @@ package mln_spec_tb_pkg;
         model.start[new_epoch_number] = s.start;
       end
       if (s.take_cpf) begin
-        model.young_refailed = 0;
         model.open[new_epoch_number] = 1;
         model.start[new_epoch_number] = s.start;
       end
@@ -1401,7 +1409,8 @@ package mln_spec_tb_pkg;
     function void report();
       $display("commits %0d (%0d with two epochs open), young-only fails %0d, scout entries %0d",
                commits, commits_two_open, young_fails, scout_entries);
-      $display("ahead-thread appends while replaying under the simultaneous policy %0d", simultaneous_appends);
+      $display("ahead-thread appends while replaying under the simultaneous policy %0d, squashes of replays %0d",
+               simultaneous_appends, squashes);
       $display("appends %0d (%0d double), replays %0d (%0d double retires), ARF takes %0d, CPF takes %0d",
                appends, double_appends, replays, double_retires, generator.takes_arf, generator.takes_cpf);
       for (int cause = 1; cause <= int'(FailScout); cause++) begin
