@@ -680,6 +680,8 @@ module mln_issue (
   // through the write-port choice; the take then waits one cycle longer.
   assign div_older_pending = div_outstanding && !div_behind && (div_retired || w_div[0]);
 
+  logic [1:0] w_behind_retire;
+
   mln_issue_retire u_retire (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -760,8 +762,6 @@ module mln_issue (
   assign decode_flush_o = flush || mispredict;
 
   // A replayed divide leaves its DQ when its result is written
-  logic [1:0] w_behind_retire;
-
   always_comb begin
     behind_retire_o = w_behind_retire;
     if (div_completing && div_behind && !div_discarded) begin
