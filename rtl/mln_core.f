@@ -7,6 +7,7 @@ rtl/spec/mln_spec_pkg.sv
 rtl/lsu/mln_lsu_pkg.sv
 rtl/mmu/mln_mmu_pkg.sv
 rtl/priv/mln_priv_pkg.sv
+rtl/fpu/mln_fpu_pkg.sv
 rtl/common/mln_clock_gate.sv
 rtl/common/mln_ram_1p.sv
 rtl/common/mln_ram_1r1w.sv
@@ -36,6 +37,7 @@ rtl/exu/mln_branch_unit.sv
 rtl/exu/mln_divider.sv
 rtl/exu/mln_exu.sv
 rtl/exu/mln_multiplier.sv
+rtl/issue/mln_issue_fp.sv
 rtl/issue/mln_issue.sv
 rtl/issue/mln_issue_bypass.sv
 rtl/issue/mln_issue_operands.sv
@@ -59,6 +61,14 @@ rtl/lsu/mln_lsu_ptw.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_sq.sv
 rtl/lsu/mln_lsu_uncached.sv
+rtl/fpu/mln_fpu_lzc_tree.sv
+rtl/fpu/mln_fpu_lzc.sv
+rtl/fpu/mln_fpu_round.sv
+rtl/fpu/mln_fpu_misc.sv
+rtl/fpu/mln_fpu_fma.sv
+rtl/fpu/mln_fpu_to_int.sv
+rtl/fpu/mln_fpu_divsqrt.sv
+rtl/fpu/mln_fpu.sv
 rtl/biu/mln_biu.sv
 rtl/biu/mln_biu_read.sv
 rtl/biu/mln_biu_snoop.sv

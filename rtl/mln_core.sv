@@ -98,6 +98,33 @@ module mln_core #(
   logic [31:0] cpf_na;
   na_tag_t [31:0] cpf_tag;
 
+  // FP register state and FPU
+  reg_index_t [2:0] fp_read_addr;
+  xlen_t [2:0] fp_read_data;
+  logic [2:0] fp_read_na;
+  logic fp_write_valid;
+  reg_index_t fp_write_addr;
+  xlen_t fp_write_data;
+  logic [31:0] fp_wrf_na;
+  na_tag_t [31:0] fp_wrf_tag;
+  logic [31:0] fp_cpf_na;
+  na_tag_t [31:0] fp_cpf_tag;
+  logic fpu_flush;
+  logic fpu_pipe_valid_in;
+  fpu_req_t fpu_pipe_req;
+  logic fpu_pipe_valid_out;
+  fpu_rsp_t fpu_pipe_rsp;
+  logic fpu_div_valid;
+  logic fpu_div_ready;
+  fpu_req_t fpu_div_req;
+  logic fpu_div_rsp_valid;
+  logic fpu_div_rsp_ready;
+  fpu_rsp_t fpu_div_rsp;
+  logic [2:0] frm;
+  logic fp_dirty;
+  logic fp_flags_valid;
+  fp_flags_t fp_flags;
+
   // Speculation control
   spec_ctl_t spec_ctl;
   logic spec_allowed;
@@ -320,7 +347,9 @@ module mln_core #(
       .hpm_o            (icache_hpm)
   );
 
-  mln_decode u_decode (
+  mln_decode #(
+      .FpuPresent(1'b1)
+  ) u_decode (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .fetch_insn_i(fetch_insn),
@@ -438,6 +467,26 @@ module mln_core #(
       .irq_cause_i         (irq_cause),
       .wfi_wake_i          (wfi_wake),
       .retire_count_o      (retire_count),
+      .frm_i               (frm),
+      .fp_dirty_o          (fp_dirty),
+      .fp_flags_valid_o    (fp_flags_valid),
+      .fp_flags_o          (fp_flags),
+      .fp_read_addr_o      (fp_read_addr),
+      .fp_read_data_i      (fp_read_data),
+      .fp_write_valid_o    (fp_write_valid),
+      .fp_write_addr_o     (fp_write_addr),
+      .fp_write_data_o     (fp_write_data),
+      .fpu_flush_o         (fpu_flush),
+      .fpu_pipe_valid_o    (fpu_pipe_valid_in),
+      .fpu_pipe_req_o      (fpu_pipe_req),
+      .fpu_pipe_valid_i    (fpu_pipe_valid_out),
+      .fpu_pipe_rsp_i      (fpu_pipe_rsp),
+      .fpu_div_valid_o     (fpu_div_valid),
+      .fpu_div_ready_i     (fpu_div_ready),
+      .fpu_div_req_o       (fpu_div_req),
+      .fpu_div_rsp_valid_i (fpu_div_rsp_valid),
+      .fpu_div_rsp_ready_o (fpu_div_rsp_ready),
+      .fpu_div_rsp_i       (fpu_div_rsp),
       .ic_flush_all_o      (ic_flush_all),
       .pipeline_empty_o    (pipeline_empty),
       .tlb_flush_valid_o   (tlb_flush_valid),
@@ -475,6 +524,63 @@ module mln_core #(
       .wrf_tag_o     (wrf_tag),
       .cpf_na_o      (cpf_na),
       .cpf_tag_o     (cpf_tag)
+  );
+
+  // FP ops write only without speculation for now, so the FP file takes its
+  // copies like the integer one but never holds an NA register
+  mln_regstate_fp #(
+      .Cfg          (Cfg),
+      .NumReadPorts (3),
+      .NumWritePorts(1)
+  ) u_regstate_fp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .read_behind_i (1'b0),
+      .read_addr_i   (fp_read_addr),
+      .read_data_o   (fp_read_data),
+      .read_na_o     (fp_read_na),
+      .write_valid_i (fp_write_valid),
+      .write_addr_i  (fp_write_addr),
+      .write_data_i  (fp_write_data),
+      .write_na_i    (1'b0),
+      .write_tag_i   ('0),
+      .merge_valid_i (1'b0),
+      .merge_addr_i  ('0),
+      .merge_data_i  ('0),
+      .merge_tag_i   ('0),
+      .take_arf_i    (take_arf),
+      .take_cpf_i    (take_cpf),
+      .take_include_i(1'b1),
+      .commit_i      (commit_copy),
+      .restore_arf_i (restore_arf),
+      .restore_cpf_i (restore_cpf),
+      .wrf_na_o      (fp_wrf_na),
+      .wrf_tag_o     (fp_wrf_tag),
+      .cpf_na_o      (fp_cpf_na),
+      .cpf_tag_o     (fp_cpf_tag)
+  );
+
+  logic unused_fp_tags;
+  assign unused_fp_tags = ^{fp_wrf_tag, fp_cpf_tag};
+
+  // The FPU pipeline only ever holds the one FP op in flight, so it never
+  // needs to hold or drop a stage
+  mln_fpu u_fpu (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .hold_i         (1'b0),
+      .flush_i        (fpu_flush),
+      .kill_e1_i      (1'b0),
+      .pipe_valid_i   (fpu_pipe_valid_in),
+      .pipe_req_i     (fpu_pipe_req),
+      .pipe_valid_o   (fpu_pipe_valid_out),
+      .pipe_rsp_o     (fpu_pipe_rsp),
+      .div_valid_i    (fpu_div_valid),
+      .div_ready_o    (fpu_div_ready),
+      .div_req_i      (fpu_div_req),
+      .div_rsp_valid_o(fpu_div_rsp_valid),
+      .div_rsp_ready_i(fpu_div_rsp_ready),
+      .div_rsp_o      (fpu_div_rsp)
   );
 
   mln_spec #(
@@ -698,7 +804,8 @@ module mln_core #(
   assign instret = mln_priv_pkg::instret_t'(retire_count) + commit_instret;
 
   mln_priv #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .FpuPresent(1'b1)
   ) u_priv (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -722,7 +829,11 @@ module mln_core #(
       .wfi_wake_o     (wfi_wake),
       .instret_i      (instret),
       .hpm_i          (hpm_sum),
-      .bus_error_i    ({write_error, fill_store_error})
+      .bus_error_i    ({write_error, fill_store_error}),
+      .fp_dirty_i     (fp_dirty),
+      .fp_flags_valid_i(fp_flags_valid),
+      .fp_flags_i     (fp_flags),
+      .frm_o          (frm)
   );
 
   // ---------------------------------------------------------------------------
@@ -736,6 +847,8 @@ module mln_core #(
     trace_d.drain = trace_drain;
     trace_d.spec_event = spec_event;
   end
+
+  `MLN_ASSERT(fp_never_na, fp_wrf_na == '0 && fp_cpf_na == '0 && fp_read_na == '0, clk_i, rst_n)
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin

@@ -128,6 +128,28 @@ module mln_issue (
     input  logic               [4:0] irq_cause_i,
     input  logic                     wfi_wake_i,
     output logic               [1:0] retire_count_o,
+    input  logic               [2:0] frm_i,
+    output logic                     fp_dirty_o,
+    output logic                     fp_flags_valid_o,
+    output mln_pkg::fp_flags_t       fp_flags_o,
+
+    // FP register file and FPU
+    output mln_pkg::reg_index_t [2:0] fp_read_addr_o,
+    input  mln_pkg::xlen_t      [2:0] fp_read_data_i,
+    output logic                      fp_write_valid_o,
+    output mln_pkg::reg_index_t       fp_write_addr_o,
+    output mln_pkg::xlen_t            fp_write_data_o,
+    output logic                      fpu_flush_o,
+    output logic                      fpu_pipe_valid_o,
+    output mln_pkg::fpu_req_t         fpu_pipe_req_o,
+    input  logic                      fpu_pipe_valid_i,
+    input  mln_pkg::fpu_rsp_t         fpu_pipe_rsp_i,
+    output logic                      fpu_div_valid_o,
+    input  logic                      fpu_div_ready_i,
+    output mln_pkg::fpu_req_t         fpu_div_req_o,
+    input  logic                      fpu_div_rsp_valid_i,
+    output logic                      fpu_div_rsp_ready_o,
+    input  mln_pkg::fpu_rsp_t         fpu_div_rsp_i,
 
     // Caches and TLBs
     output logic                ic_flush_all_o,
@@ -381,9 +403,17 @@ module mln_issue (
     replay_uop.rs2_read = replay_entry_i.uop.rs2_read && replay_entry_i.rs2_na;
   end
 
+  // F and D instructions, checked and made serializing
+  mln_pkg::uop_t [NumSlots-1:0] fp_checked_uop;
+  logic [NumSlots-1:0] fp_uop;
+  logic fp_w_wait;
+  logic fp_w_fpu;
+  logic fp_w_retire;
+  mln_pkg::xlen_t fp_w_value;
+
   always_comb begin
-    issue_uop[0] = issue_uop_i[0];
-    issue_uop[1] = issue_uop_i[1];
+    issue_uop[0] = fp_checked_uop[0];
+    issue_uop[1] = fp_checked_uop[1];
     if (issue_behind) begin
       issue_uop[0] = replay_uop;
       issue_uop[1] = '0;
@@ -522,6 +552,45 @@ module mln_issue (
       .load_use_bubble_o(load_use_bubble)
   );
 
+  mln_issue_fp u_fp (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .uop_i              (issue_uop_i),
+      .uop_o              (fp_checked_uop),
+      .fp_o               (fp_uop),
+      .take_i             (take[0] && !issue_behind),
+      .int_operand_i      (operand_value[0][0]),
+      .fs_i               (csr_ctx_i.fs),
+      .frm_i              (frm_i),
+      .read_addr_o        (fp_read_addr_o),
+      .read_data_i        (fp_read_data_i),
+      .write_valid_o      (fp_write_valid_o),
+      .write_addr_o       (fp_write_addr_o),
+      .write_data_o       (fp_write_data_o),
+      .advance_i          (advance),
+      .flush_i            (flush),
+      .e1_i               (e1_q[0]),
+      .w_i                (w_q[0]),
+      .w_retire_i         (fp_w_retire),
+      .w_wait_o           (fp_w_wait),
+      .w_fpu_o            (fp_w_fpu),
+      .w_value_o          (fp_w_value),
+      .fpu_flush_o        (fpu_flush_o),
+      .fpu_pipe_valid_o   (fpu_pipe_valid_o),
+      .fpu_pipe_req_o     (fpu_pipe_req_o),
+      .fpu_pipe_valid_i   (fpu_pipe_valid_i),
+      .fpu_pipe_rsp_i     (fpu_pipe_rsp_i),
+      .fpu_div_valid_o    (fpu_div_valid_o),
+      .fpu_div_ready_i    (fpu_div_ready_i),
+      .fpu_div_req_o      (fpu_div_req_o),
+      .fpu_div_rsp_valid_i(fpu_div_rsp_valid_i),
+      .fpu_div_rsp_ready_o(fpu_div_rsp_ready_o),
+      .fpu_div_rsp_i      (fpu_div_rsp_i),
+      .fp_dirty_o         (fp_dirty_o),
+      .flags_valid_o      (fp_flags_valid_o),
+      .flags_o            (fp_flags_o)
+  );
+
   assign issue_take_o = ahead_blocked ? '0 : take;
   assign replay_take_o = issue_behind && take[0];
 
@@ -555,7 +624,8 @@ module mln_issue (
       issued[slot].uop = issue_uop[slot];
       issued[slot].late = slot_late[slot];
       issued[slot].barrier = mln_pipe_pkg::is_barrier(issue_uop[slot].unit, issue_uop[slot].lsu_op,
-                                                      issue_uop[slot].exception.valid);
+                                                      issue_uop[slot].exception.valid) ||
+          (!issue_behind && fp_uop[slot]);
       issued[slot].kind = mln_pipe_pkg::result_kind(
           issue_uop[slot].unit, issue_uop[slot].exception.valid, slot_late[slot]);
       issued[slot].next_pc =
@@ -622,16 +692,16 @@ module mln_issue (
     lsu_req_o.rl = issue_uop[lsu_slot].rl;
     lsu_req_o.base = operand_value[lsu_slot][0];
     lsu_req_o.offset = issue_uop[lsu_slot].imm;
-    lsu_req_o.store_data = operand_value[lsu_slot][1];
+    lsu_req_o.store_data = issue_uop[lsu_slot].rs2_fp ? fp_read_data_i[1] : operand_value[lsu_slot][1];
     lsu_req_o.rs1_zero = issue_uop[lsu_slot].rs1 == '0;
-    lsu_req_o.rs2_zero = issue_uop[lsu_slot].rs2 == '0;
+    lsu_req_o.rs2_zero = issue_uop[lsu_slot].rs2 == '0 && !issue_uop[lsu_slot].rs2_fp;
     lsu_req_o.seq = slot_seq[lsu_slot];
     lsu_req_o.epoch = issue_behind ? spec_ctl_i.oldest_epoch : spec_ctl_i.current_epoch;
     lsu_req_o.speculative = issue_behind || speculative;
     lsu_req_o.behind = issue_behind;
     lsu_req_o.scout = !issue_behind && spec_ctl_i.mode == mln_pkg::ModeScout;
     lsu_req_o.base_na = operand_na[lsu_slot][0];
-    lsu_req_o.data_na = operand_na[lsu_slot][1];
+    lsu_req_o.data_na = operand_na[lsu_slot][1] && !issue_uop[lsu_slot].rs2_fp;
     lsu_req_o.sq_index = replay_entry_i.sq_index;
     lsu_req_o.sq_age = replay_entry_i.sq_age;
   end
@@ -706,6 +776,7 @@ module mln_issue (
       .park_release_o      (park_release_o),
       .div_older_pending_i (div_older_pending),
       .div_behind_pending_i(div_outstanding && div_behind && div_retired && !div_discarded),
+      .fp_wait_i           (fp_w_wait),
       .spec_ctl_i          (spec_ctl_i),
       .spec_allowed_i      (spec_allowed_i),
       .cpf_free_i          (cpf_free_i),
@@ -867,7 +938,7 @@ module mln_issue (
   // Register state writes: the ahead thread into the WRF, replays as merges
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      rf_write_valid_o[slot]  = rd_write[slot];
+      rf_write_valid_o[slot]  = rd_write[slot] && !w_q[slot].uop.rd_fp;
       rf_write_addr_o[slot]   = w_q[slot].uop.rd;
       rf_write_data_o[slot]   = rd_value[slot];
       rf_write_na_o[slot]     = rd_na[slot];
@@ -877,6 +948,9 @@ module mln_issue (
       rf_merge_data_o[slot]   = rd_value[slot];
       rf_merge_tag_o[slot]    = w_q[slot].tag;
       rf_take_include_o[slot] = take_include[slot];
+    end
+    if (fp_w_fpu) begin
+      rf_write_data_o[0] = fp_w_value;
     end
     if (div_write_valid && !div_behind) begin
       rf_write_valid_o[div_write_port]  = 1'b1;
@@ -897,6 +971,18 @@ module mln_issue (
   // Trace and events
   // ---------------------------------------------------------------------------
 
+  // FP results and FP load values come from the FP side
+  mln_pkg::xlen_t [NumSlots-1:0] trace_rd_value;
+
+  assign fp_w_retire = retire[0];
+
+  always_comb begin
+    trace_rd_value = rd_value;
+    if (fp_w_fpu || (w_q[0].uop.rd_fp && w_q[0].uop.unit == mln_pkg::UnitLsu)) begin
+      trace_rd_value[0] = fp_w_value;
+    end
+  end
+
   mln_issue_trace u_trace (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -904,7 +990,7 @@ module mln_issue (
       .record_i      (record),
       .speculative_i (record_speculative),
       .epoch_i       (record_epoch),
-      .rd_value_i    (rd_value),
+      .rd_value_i    (trace_rd_value),
       .trap_i        (trap_info),
       .trap_slot_i   (trap_slot),
       .trap_seq_i    (trap_seq),

@@ -40,6 +40,7 @@ module mln_issue_retire (
     output logic               park_release_o,
     input  logic               div_older_pending_i,
     input  logic               div_behind_pending_i,
+    input  logic               fp_wait_i,
 
     // Speculation control
     input  mln_pkg::spec_ctl_t                 spec_ctl_i,
@@ -349,7 +350,8 @@ module mln_issue_retire (
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else if (parked[slot]) begin
-            if (spec_allowed_i && mshr_held[slot] && !div_older_pending_i) begin
+            // An FP load waits for its data, because FP ops never defer yet
+            if (spec_allowed_i && mshr_held[slot] && !div_older_pending_i && !w_i[slot].uop.rd_fp) begin
               take_arf = 1'b1;
               take_slot = 1'(slot);
               spec_here = 1'b1;
@@ -364,7 +366,7 @@ module mln_issue_retire (
           end else if (exception[slot].valid) begin
             act_trap[slot] = 1'b1;
             stopped = 1'b1;
-          end else if (slot == 0 && wfi_wait) begin
+          end else if (slot == 0 && (wfi_wait || fp_wait_i)) begin
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else begin

@@ -43,7 +43,8 @@ module mln_issue_trace (
     logic is_div;
     logic is_store;
 
-    assign writes_rd = w_entry_i[slot].uop.rd_write && w_entry_i[slot].uop.rd != '0;
+    assign writes_rd = w_entry_i[slot].uop.rd_write &&
+        (w_entry_i[slot].uop.rd_fp || w_entry_i[slot].uop.rd != '0);
     assign is_div = w_entry_i[slot].uop.unit == mln_pkg::UnitDiv;
     assign is_store = mln_pipe_pkg::is_memory(
         w_entry_i[slot].uop.unit, w_entry_i[slot].uop.exception.valid
@@ -70,6 +71,7 @@ module mln_issue_trace (
         record[slot].insn      = w_entry_i[slot].uop.insn;
         record[slot].rd_write  = writes_rd;
         record[slot].rd_late   = is_div && writes_rd;
+        record[slot].rd_fp     = writes_rd && w_entry_i[slot].uop.rd_fp;
         record[slot].rd        = writes_rd ? w_entry_i[slot].uop.rd : '0;
         record[slot].rd_wdata  = writes_rd && !is_div ? rd_value_i[slot] : '0;
         record[slot].mem_write = is_store;

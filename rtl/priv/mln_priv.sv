@@ -34,7 +34,11 @@ module mln_priv #(
     output logic                           wfi_wake_o,
     input  mln_priv_pkg::instret_t         instret_i,
     input  mln_pkg::hpm_increments_t       hpm_i,
-    input  logic                     [1:0] bus_error_i
+    input  logic                     [1:0] bus_error_i,
+    input  logic                           fp_dirty_i,
+    input  logic                           fp_flags_valid_i,
+    input  mln_pkg::fp_flags_t             fp_flags_i,
+    output logic                     [2:0] frm_o
 );
 
   import mln_pkg::*;
@@ -202,10 +206,8 @@ module mln_priv #(
       .pmp_o       (pmp)
   );
 
-  // The FP flags and dirty state have no source until the FPU is integrated
+  // FP flags, dirty state and rounding mode
   logic [1:0] fs;
-  logic [2:0] frm;
-  logic       unused_frm;
 
   mln_priv_fp #(
       .Present(FpuPresent)
@@ -219,14 +221,12 @@ module mln_priv #(
       .csr_hit_o    (fp_hit),
       .csr_blocked_o(fp_blocked),
       .csr_rdata_o  (fp_rdata),
-      .fp_dirty_i   (1'b0),
-      .flags_valid_i(1'b0),
-      .flags_i      ('0),
+      .fp_dirty_i   (fp_dirty_i),
+      .flags_valid_i(fp_flags_valid_i),
+      .flags_i      (fp_flags_i),
       .fs_o         (fs),
-      .frm_o        (frm)
+      .frm_o        (frm_o)
   );
-
-  assign unused_frm = ^frm;
 
   // Context for the other units
   assign csr_ctx_o = '{

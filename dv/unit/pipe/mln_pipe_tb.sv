@@ -1070,7 +1070,11 @@ module mln_pipe_tb;
       .wfi_wake_o     (wfi_wake),
       .instret_i      (mln_priv_pkg::instret_t'(retire_count)),
       .hpm_i          (hpm),
-      .bus_error_i    (2'b00)
+      .bus_error_i    (2'b00),
+      .fp_dirty_i     (1'b0),
+      .fp_flags_valid_i(1'b0),
+      .fp_flags_i     ('0),
+      .frm_o          ()
   );
 
   // ---------------------------------------------------------------------------

@@ -126,7 +126,11 @@ module mln_priv_tb;
       .wfi_wake_o     (wfi_wake),
       .retire_count_i (retire_count),
       .hpm_i          (hpm),
-      .bus_error_i    (bus_error)
+      .bus_error_i    (bus_error),
+      .fp_dirty_i     (1'b0),
+      .fp_flags_valid_i(1'b0),
+      .fp_flags_i     ('0),
+      .frm_o          ()
   );
 
   mln_priv #(
@@ -154,7 +158,11 @@ module mln_priv_tb;
       .wfi_wake_o     (),
       .retire_count_i (retire_count),
       .hpm_i          (hpm),
-      .bus_error_i    (bus_error)
+      .bus_error_i    (bus_error),
+      .fp_dirty_i     (1'b0),
+      .fp_flags_valid_i(1'b0),
+      .fp_flags_i     ('0),
+      .frm_o          ()
   );
 
   initial begin
