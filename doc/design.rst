@@ -755,8 +755,8 @@ Decode
 The decoder fills the FP fields of the micro-op for every F and D encoding,
 the FP loads and stores and ``c.fld``, ``c.fsd``, ``c.fldsp`` and ``c.fsdsp``.
 The parameter ``FpuPresent`` of ``mln_decode`` (default 0) makes all of them
-illegal instructions, which is how the core runs until the issue stage
-executes ``UnitFpu``. The fields mean:
+illegal instructions. The core sets it to 1, and only the decoder's own unit
+test leaves it at the default. The fields mean:
 
 .. list-table::
    :header-rows: 1
@@ -796,8 +796,8 @@ FP control and status registers
 ``fflags`` (0x001), ``frm`` (0x002) and ``fcsr`` (0x003) like the other CSR
 blocks of ``mln_priv``, and returns FS and SD as extra read bits on
 ``mstatus`` and ``sstatus`` and the F and D bits on ``misa``. The parameter
-``FpuPresent`` of ``mln_priv`` (default 0) keeps all of it absent, so today
-the three CSRs are unknown and FS reads 0.
+``FpuPresent`` of ``mln_priv`` (default 0) keeps all of it absent. The core
+sets it to 1.
 
 .. list-table::
    :header-rows: 1
@@ -821,6 +821,53 @@ instruction. A CSR write and retired FP work in the same cycle leave the CSR
 write's value, because the CSR instruction is the younger one. That ordering
 holds only if a CSR instruction also waits for the FPU pipeline and the
 divider to finish, since a divide writes its result and flags after younger
-instructions retire. The inputs ``fp_dirty_i``, ``flags_valid_i`` and
-``flags_i`` of ``mln_priv_fp`` are tied to 0 inside ``mln_priv`` until issue
-drives them. With speculation, the flags of an epoch accrue at its commit.
+instructions retire. With speculation, the flags of an epoch accrue at its
+commit.
+
+Integration in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+As built today, every F and D instruction runs alone and without
+speculation. ``mln_issue_fp`` marks each micro-op with an ``_fp`` flag
+serializing, so it issues from slot 0 only when E1 to W are empty and the core
+is non-speculative, and it is a barrier, so nothing issues behind it until it
+has left W. Under a speculative policy the ahead thread therefore stops in
+front of the first FP instruction until thread sync, like it does for a CSR
+instruction. This is slower than the design above asks for, but it keeps
+every rule of the register state true without FP NA bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - FP work
+   * - Issue
+     - FS Off, or a dynamic rounding mode while ``frm`` holds 5, 6 or 7, turns
+       the micro-op into an illegal instruction. Otherwise the FP file is read
+       for rs1, rs2 and rs3, ``rm`` is resolved from ``frm`` and the request
+       is registered.
+   * - E1
+     - The request goes to the pipelined port, or to the divide port for
+       ``FpuDiv`` and ``FpuSqrt``, as the op moves on to E2.
+   * - W
+     - The op waits until its result is back (two cycles for the pipelined
+       port, the divider latency otherwise), then writes the FP file, or the
+       integer file for compares, ``fclass``, ``fmv.x`` and conversions to
+       integer, and hands its flags to ``mln_priv_fp``. An FP register write
+       or a nonzero flag sets FS to Dirty.
+
+``hold_i`` and ``kill_e1_i`` of the FPU are tied low, because the FPU only
+ever holds the one op in flight. ``flush_i`` follows the pipeline flush, so
+an interrupt taken while the op waits at W also clears the divider.
+
+``flw``, ``fld``, ``fsw`` and ``fsd`` go through the LSU unchanged. The store
+data comes from the FP file at issue, and W writes a load's value into the
+FP file, with the upper half set to ones for ``flw``. An FP load that misses
+waits at W for its data and never takes a checkpoint.
+
+``mln_regstate_fp`` wraps ``mln_regstate`` without a zero register, with
+three read ports and one write port. It takes, commits and restores its
+copies on the same controls as the integer side, so its ARF is always equal
+to its WRF while FP ops stay out of speculation, and an assertion in
+``mln_core`` checks that none of its NA bits is ever set.

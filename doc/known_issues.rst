@@ -18,14 +18,16 @@ Features not yet built
      - Built after the core runs end to end with speculation off, which it
        now does. The testbench runs every program under every policy of each
        build; the failing runs are listed below.
-   * - FPU integration
-     - ``mln_fpu``, the F and D decode, the FP CSRs and the FP register state
-       (``mln_regstate_fp``) are built, but the issue stage does not execute
-       ``UnitFpu`` yet, the LSU has no FP loads and stores, and
-       ``mln_regstate_fp`` is not instantiated in ``mln_core``.
-       ``FpuPresent`` is 0 in ``mln_decode`` and ``mln_priv``, so F and D
-       encodings are illegal instructions and ``fflags``, ``frm`` and
-       ``fcsr`` are unknown CSRs. The FP programs fail (see Floating point).
+   * - FP instructions under speculation
+     - Every F and D instruction is serializing and runs alone (design
+       document, section "Integration in the pipeline"), so it ends
+       speculation and never defers. The NA bits of the FP file are never
+       set, an FP op never pairs with an integer op, multiply-add results
+       are written at W after W waits two cycles instead of one cycle after
+       W, and divide and square root hold W for their whole latency instead
+       of finishing through a completion port. Flags accrue at retire, which
+       is always non-speculative, so the per-epoch flags of the specification
+       are not built. See Floating point for what this leaves untested.
    * - Debug mode and the four Sdtrig triggers
      - Built last. ``debug_req_i`` is ignored.
    * - Coverage and formal targets in CI
@@ -255,14 +257,14 @@ Floating point
 
    * - Item
      - Reason
-   * - Every run of the FP programs fails
-     - The programs in ``dv/tests/cases/fp`` run in the suite against QEMU
-       with F and D, but the core still decodes F and D as illegal
-       instructions, so each run stops at the first mismatch, a trap where
-       the reference retires, at the first access to ``fcsr`` or the first F
-       or D instruction. ``review_o4_fp_pair`` (design review O4 with ``fld``
-       and ``fmadd.d``) fails the same way. The runs are listed in
-       ``dv/tb/known_failures.txt``.
+   * - The FP programs do not exercise speculation
+     - Because an FP instruction waits until the core is non-speculative, a
+       missing ``fld`` or ``flw`` stalls at W like with the policy off, and
+       ``fp_load_miss_fma`` and ``review_o4_fp_pair`` under the exclusive
+       policy ran with no epoch at all, or one. They pass against QEMU under
+       every policy, but the case of design review O4 (a checkpoint taken
+       while a younger ``fmadd.d`` is in flight) cannot arise until FP ops
+       defer.
    * - FPU size
      - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
        the 40,000-cell layout limit. Most of them are the partial products
