@@ -15,7 +15,8 @@ Running a program
 -----------------
 
 ``dv/ref/run_qemu.sh [--fp] PROGRAM.elf OUT.commits`` runs one program and
-converts its log. ``--fp`` is given for the FP programs only (see CPU model). The make fragment ``dv/sw/sw.mk`` calls it for every case (see the testbench
+converts its log. ``--fp`` is given for the FP programs only (see CPU model).
+The make fragment ``dv/sw/sw.mk`` calls it for every case (see the testbench
 document, section "Test programs"). QEMU is started as follows::
 
    qemu-system-riscv64 -machine virt -cpu <model> -m 128M -bios none \
@@ -41,18 +42,21 @@ that anything the core lacks traps in QEMU as well:
 
 .. code-block:: text
 
-   rv64i,m=true,a=true,c=true,f=false,d=false,v=false,h=false,
+   rv64i,m=true,a=true,c=true,f=true,d=true,v=false,h=false,
    zicsr=true,zifencei=true,zicntr=true,zihpm=true,zmmul=false,
    s=true,u=true,mmu=true,sv39=true,sv48=false,sv57=false,pmp=true,svadu=true,
    sstc=false,smstateen=false,zicbom=false,zicboz=false,zicbop=false
 
-With this model ``misa`` reads ``0x8000000000141105`` (RV64 with A, C, I, M, S
-and U). The default ``rv64`` model would add F, D, H, V and many Z extensions.
+With this model ``misa`` reads ``0x800000000014112d`` (RV64 with A, C, D, F,
+I, M, S and U). The default ``rv64`` model would add H, V and many Z
+extensions. Every program runs with F and D, because ``misa`` and the FS field
+of ``mstatus`` must read as they do in the core even in a program without FP
+instructions.
 
-For the FP programs, ``--fp`` sets ``f=true,d=true`` and adds ``fpu`` to the
-log items, so each register dump also prints ``fcsr`` and f0 to f31. The
-integer programs keep F and D off, so that an FP instruction slipped into one
-of them traps in QEMU too.
+For the FP programs, ``--fp`` adds ``fpu`` to the log items, so each register
+dump also prints ``fcsr`` and f0 to f31. Without it an FP instruction that
+retires stops the conversion, so one slipped into an integer program is still
+caught.
 
 Converter
 ---------
@@ -219,5 +223,5 @@ destination. The converter needs the first retired instruction after the last
 one to know its register write, so a program must end with the finisher store,
 which writes no register (the ``mln_pass`` macro does this).
 
-QEMU's ``-d cpu`` dump has no FP registers unless ``fpu`` is added to ``-d``.
-When the FPU lands, the converter will need that flag and FP register writes.
+QEMU's ``-d cpu`` dump has no FP registers unless ``fpu`` is added to ``-d``,
+which is what ``--fp`` does.

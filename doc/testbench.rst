@@ -105,7 +105,8 @@ runs QEMU with F and D (``make -f dv/sw/sw.mk SW_FP=1``), so their commit logs
 carry FP register writes and FP stores. The suite builds them in
 ``SW_BUILD/fp/`` and runs each one on the large build under every policy and
 on the small build under the exclusive policy. The integer programs keep the
-RV64IMAC flags, so an FP instruction in one of them fails in QEMU as well.
+RV64IMAC flags, and their reference has no FP registers, so an FP instruction
+in one of them fails the conversion.
 
 .. list-table::
    :header-rows: 1

@@ -3,12 +3,10 @@
 # usage: run_qemu.sh [--fp] PROGRAM.elf OUTPUT.commits
 set -eu
 
-# With --fp the model has F and D, and the log and commit log carry the FP registers
-fp=false
+# With --fp the log and the commit log also carry the FP registers
 log_items=cpu,int,exec,nochain,in_asm
 convert_options=
 if [ "${1:-}" = "--fp" ]; then
-    fp=true
     log_items=cpu,fpu,int,exec,nochain,in_asm
     convert_options=--fp
     shift
@@ -23,9 +21,8 @@ log=$stem.qemu.log
 QEMU=${QEMU:-qemu-system-riscv64}
 QEMU_TIMEOUT=${QEMU_TIMEOUT:-60}
 
-# Closest QEMU model of the core: RV64IMAC (RV64GC with --fp), Zicsr, Zifencei, S and U, Sv39 only,
-# 16 PMP entries
-cpu=rv64i,m=true,a=true,c=true,f=$fp,d=$fp,v=false,h=false
+# Closest QEMU model of the core: RV64GC, Zicsr, Zifencei, S and U, Sv39 only, 16 PMP entries
+cpu=rv64i,m=true,a=true,c=true,f=true,d=true,v=false,h=false
 cpu=$cpu,zicsr=true,zifencei=true,zicntr=true,zihpm=true,zmmul=false
 cpu=$cpu,s=true,u=true,mmu=true,sv39=true,sv48=false,sv57=false,pmp=true,svadu=true
 cpu=$cpu,sstc=false,smstateen=false,zicbom=false,zicboz=false,zicbop=false
