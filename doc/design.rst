@@ -183,8 +183,8 @@ Register state
 behind-thread file (BRF), the architectural file (ARF) and, in the large build,
 the checkpoint file (CPF), all in flops so that a copy takes one cycle.
 ``mln_regstate_int`` wraps it for the 32 integer registers with ``x0`` tied to
-zero. The FP side will wrap the same module without the zero register, and the
-two place and route as separate units.
+zero, and ``mln_regstate_fp`` for f0 to f31 without a zero register. The two
+place and route as separate units.
 
 .. list-table::
    :header-rows: 1

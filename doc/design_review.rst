@@ -64,7 +64,8 @@ Ordinary operation
      - ``review_o4_divide_pair`` (younger and older ``divu``) under every
        policy with the hang watchdog, and with forced fails.
        ``review_o4_fp_pair`` (``fld`` with a younger ``fmadd.d``, an older
-       ``fdiv.d``) under every policy, failing until the FPU is wired in.
+       ``fdiv.d``) under every policy. It passes, but FP ops do not defer
+       yet, so the FP case cannot arise (known issues).
    * - O5
      - A committed ``sw`` drains as a read-modify-write. A snoop between the
        read and the write finds the line clean and invalidates it; the write

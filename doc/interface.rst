@@ -437,12 +437,13 @@ leaves one.
    * - CSR
      - Behaviour
    * - ``misa``
-     - Reads RV64 with A, C, I, M, S and U. Writes are ignored.
+     - Reads RV64 with A, C, D, F, I, M, S and U. Writes are ignored.
    * - ``mvendorid``, ``marchid``, ``mimpid``, ``mconfigptr``
      - Read 0.
    * - ``mstatus``, ``sstatus``
-     - UXL and SXL read 2. FS and SD read 0 until the FPU is built.
-       MPP holds only legal modes.
+     - UXL and SXL read 2. FS resets to Off and is set to Dirty by retired
+       FP work (design document, section "FP control and status
+       registers"). MPP holds only legal modes.
    * - ``mtvec``, ``stvec``
      - Direct and vectored modes. In vectored mode interrupts go to
        base + 4 x cause.
