@@ -74,6 +74,8 @@ module mln_issue (
     output logic                              replay_fault_o,
     output mln_pkg::seq_t                     replay_fault_seq_o,
     output logic                              squash_o,
+    output logic                              behind_div_pending_o,
+    output mln_pkg::na_tag_t                  behind_div_tag_o,
 
     // Execution units
     output logic                      exu_hold_o,
@@ -458,14 +460,6 @@ module mln_issue (
   logic slot_e2[NumSlots];
   logic slot1_cascade;
   logic slot0_memory_wait;
-  logic e1_na_result[NumSlots];
-  logic e2_na_result[NumSlots];
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_in_flight_na
-    assign e1_na_result[slot] = e1_na[slot];
-    assign e2_na_result[slot] = e2_na[slot];
-  end
-
   assign rf_read_behind_o = issue_behind;
 
   mln_issue_operands u_operands (
@@ -479,8 +473,8 @@ module mln_issue (
       .e1_result_i      (exu_e1_result_i),
       .late_result_i    (exu_late_result_i),
       .behind_i         (issue_behind),
-      .e1_na_i          (e1_na_result),
-      .e2_na_i          (e2_na_result),
+      .e1_na_i          (e1_na),
+      .e2_na_i          (e2_na),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
       .div_rd_write_i   (div_rd_write),
@@ -750,8 +744,6 @@ module mln_issue (
   // through the write-port choice; the take then waits one cycle longer.
   assign div_older_pending = div_outstanding && !div_behind && (div_retired || w_div[0]);
 
-  logic [1:0] w_behind_retire;
-
   mln_issue_retire u_retire (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -775,7 +767,6 @@ module mln_issue (
       .park_i              (park_i),
       .park_release_o      (park_release_o),
       .div_older_pending_i (div_older_pending),
-      .div_behind_pending_i(div_outstanding && div_behind && div_retired && !div_discarded),
       .fp_wait_i           (fp_w_wait),
       .spec_ctl_i          (spec_ctl_i),
       .spec_allowed_i      (spec_allowed_i),
@@ -799,7 +790,7 @@ module mln_issue (
       .append_entry_o      (append_entry_o),
       .scout_o             (scout_o),
       .ahead_retire_o      (ahead_retire_o),
-      .behind_retire_o     (w_behind_retire),
+      .behind_retire_o     (behind_retire_o),
       .branch_fail_o       (branch_fail_o),
       .replay_fault_o      (replay_fault_o),
       .replay_fault_seq_o  (replay_fault_seq_o),
@@ -832,13 +823,10 @@ module mln_issue (
   assign lsu_flush_o = flush;
   assign decode_flush_o = flush || mispredict;
 
-  // A replayed divide leaves its DQ when its result is written
-  always_comb begin
-    behind_retire_o = w_behind_retire;
-    if (div_completing && div_behind && !div_discarded) begin
-      behind_retire_o[0] = 1'b1;
-    end
-  end
+  // A replayed divide that has left its DQ still owes its result, which
+  // holds the commit of its epoch
+  assign behind_div_pending_o = div_outstanding && div_behind && div_retired && !div_discarded;
+  assign behind_div_tag_o = div_tag;
 
   always_comb begin
     redirect_o = w_redirect;
@@ -1207,8 +1195,6 @@ module mln_issue (
     `MLN_ASSERT(behind_never_na, w_q[slot].valid && w_q[slot].behind |->
                 !w_q[slot].na_a && !w_q[slot].na_b, clk_i, rst_ni)
   end
-  `MLN_ASSERT(divide_leaves_alone, div_completing && div_behind |-> w_behind_retire == '0, clk_i,
-              rst_ni)
   `MLN_ASSERT(div_tag_matches,
               exu_div_rsp_valid_i && exu_div_rsp_ready_o |-> exu_div_tag_i == div_rd, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(take_known, issue_take_o, clk_i, rst_ni)
