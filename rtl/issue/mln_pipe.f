@@ -9,4 +9,5 @@ rtl/issue/mln_issue_pairing.sv
 rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_retire.sv
 rtl/issue/mln_issue_trace.sv
+rtl/issue/mln_issue_fp.sv
 rtl/issue/mln_issue.sv
