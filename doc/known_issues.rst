@@ -263,10 +263,12 @@ Floating point
        the 40,000-cell layout limit. Most of them are the partial products
        of the multiply and the wide shifters of the multiply-add.
    * - FP CSR ordering
-     - A divide writes its result and flags after younger instructions
-       retire. ``mln_priv_fp`` gives a CSR write priority over flags
-       accrued in the same cycle, which is right only if issue holds every
-       CSR instruction until the FPU pipeline and the divider are empty.
+     - ``mln_priv_fp`` gives a CSR write priority over flags accrued in the
+       same cycle, which is right only while a CSR instruction cannot issue
+       before the FPU pipeline and the divider are empty. Today that holds
+       because an FP op is a barrier that leaves W only with its result. Once
+       divides finish after younger instructions retire, issue must hold CSR
+       instructions for them explicitly.
    * - FPU testbench leaves unused request fields at 0
      - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
        decode sends them, so the FPU is not shown to ignore them there.

@@ -4,8 +4,8 @@ Mullion-CPU is a dual-issue, in-order RV64 application core with M, S and U
 modes and Sv39 paging, written in SystemVerilog. It is designed to keep working
 past L1 data-cache misses through checkpoints, deferred queues, ahead and
 behind threads and hardware scout, and pairs dependent ALU operations through
-a cascaded late ALU. This release runs RV64IMAC programs end to end with
-speculation off; the speculation machinery, the FPU and debug follow (see
+a cascaded late ALU. This release runs RV64GC programs end to end, with F and
+D instructions executed one at a time outside speculation; debug follows (see
 `doc/known_issues.rst`).
 
 ```
@@ -37,7 +37,7 @@ speculation off; the speculation machinery, the FPU and debug follow (see
 
 ## Features
 
-- RV64IMAC with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB, 2 MiB
+- RV64GC (IMAFDC) with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB, 2 MiB
   and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
 - Dual issue with a cascaded late ALU for dependent pairs; branches resolved in
   E1; 3-stage pipelined multiplier; iterative divider with a completion port.
