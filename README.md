@@ -37,8 +37,8 @@ D instructions executed one at a time outside speculation; debug follows (see
 
 ## Features
 
-- RV64GC (IMAFDC) with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB, 2 MiB
-  and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
+- RV64GC (IMAFDC) with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB,
+  2 MiB and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
 - Dual issue with a cascaded late ALU for dependent pairs; branches resolved in
   E1; 3-stage pipelined multiplier; iterative divider with a completion port.
 - Fetch: 16-byte blocks, bi-mode predictor with 4K counters, 2K-entry 4-way
