@@ -185,6 +185,11 @@ Weaknesses and open points
        retire of the instruction that caused it, with *L* the fill latency.
        ``mln_spec`` asserts 2048 cycles, because the testbench's bus latency
        is random and has no fixed *L*.
+   * - ``unit-priv`` fails one check
+     - The privilege testbench still connected the old ``retire_count_i``
+       port and did not build. With ``instret_i`` connected it runs, and
+       2,440 checks pass, but ``mhpmcounter3 counts its event`` reads 9
+       where the test expects 12. This has not been looked into.
 
 Speculation control unit test and proofs
 ----------------------------------------
