@@ -65,8 +65,8 @@ ratio has moved.
 Failing top-level runs
 ----------------------
 
-These runs of ``make test`` fail on the RTL as it stands, all under the
-exclusive or simultaneous policy; no run with speculation off fails. Each run
+These runs of ``make test`` fail on the RTL as it stands, both under the
+simultaneous policy; no run with speculation off fails. Each run
 is listed with its reason in ``dv/tb/known_failures.txt``, and the table gives
 the first error of the runs, how many fail with it and one of them.
 
@@ -76,19 +76,8 @@ the first error of the runs, how many fail with it and one of them.
 
    * - First error
      - Runs
-   * - Late write of a divide with no record before it or whose epoch failed
-     - 5 runs, for example ``defer_1.large.simultaneous.snoop.s3``
-   * - RTL assertion div_waits_for_rd of mln_issue fails
-     - 3 runs, for example ``defer_2.large.exclusive.fixed.s1``
    * - RTL assertion retire_after_replay of mln_spec_dq fails
      - 2 runs, for example ``defer_2.large.simultaneous.snoop.s3``
-   * - RTL assertion recovery_bounded of mln_spec fails
-     - 1 run, for example ``dcache_evict_reread.large.simultaneous.snoop.s3``
-
-The late writes break the retire-trace rule that a late record comes with or
-after the record of its divide. In ``defer_3`` under the simultaneous policy
-(seed 3), the late write for sequence number 361 arrives while the last record
-given is number 335.
 
 Weaknesses and open points
 --------------------------
@@ -214,11 +203,11 @@ Speculation control unit test and proofs
        unit test only requires it to hold the commit of the current epoch
        and does not check that the older epoch commits while a reader of the
        younger one is in flight.
-   * - The NA proof uses a harness in place of speculation control
-     - ``mln_formal_na`` drives the register state and two deferred queues
-       with its own epoch control, so the wiring of ``mln_spec`` to the
-       register state is checked by the unit test and the top-level runs
-       only.
+   * - The NA proof through speculation control leaves cases out
+     - ``mln_formal_spec_na`` has no scout, interrupts, poisoned entries,
+       squashes or MSHR waits, and checks NA bits and tags but not register
+       values. Values after take, restore and commit are proved only with
+       ``mln_formal_na``, which plays speculation control itself.
 
 Multi-core runs
 ---------------
@@ -229,18 +218,6 @@ Multi-core runs
 
    * - Item
      - Reason
-   * - ``mc_lock`` hangs on the lock line (five runs of ``mc-suite``)
-     - A hart takes the lock line with ``lr.w.aq``, finds the lock taken and
-       goes back to waiting with plain loads, without an SC. The snoop that
-       the lock holder's release needs is then held and never acknowledged,
-       because the hold after an LR does not run out while loads keep the LSU
-       busy. The interface specification bounds the hold at 128 cycles. The
-       rule in the protocol models document (section "Rules for the RTL",
-       rule 7) counts only stalled cycles of a constrained LR/SC loop and
-       does not say when the hold ends after an LR that no SC follows.
-   * - ``mc_lock.large.simultaneous.random.s3`` fails ``recovery_bounded``
-     - The assertion of speculation control fires in core 1 during the lock
-       loop under the simultaneous policy.
    * - Limits of the multi-core L2 model
      - It never evicts for capacity, grants every L1D fill a unique copy, has
        no inter-hart interrupts and no reset in traffic (multi-core testbench
