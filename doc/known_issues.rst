@@ -13,13 +13,22 @@ Features not yet built
 
    * - Item
      - Reason
-   * - FPU and FP register state
-     - Not in this release. F and D encodings are illegal instructions.
+   * - FP instructions under speculation
+     - Every F and D instruction is serializing and runs alone (design
+       document, section "Integration in the pipeline"), so it ends
+       speculation and never defers. The NA bits of the FP file are never
+       set, an FP op never pairs with an integer op, multiply-add results
+       are written at W after W waits two cycles instead of one cycle after
+       W, and divide and square root hold W for their whole latency instead
+       of finishing through a completion port. Flags accrue at retire, which
+       is always non-speculative, so the per-epoch flags of the specification
+       are not built. See Floating point for what this leaves untested.
    * - Debug mode and the four Sdtrig triggers
      - Not built. ``debug_req_i`` is registered at the core boundary and
        otherwise ignored.
    * - Coverage in CI
-     - Not built. It joins CI with formal once the FPU runs at the top level.
+     - Not built. It joins CI with formal once FP instructions run under
+       speculation.
    * - Formal in CI
      - ``make formal`` runs three full proofs and their simulation (formal
        document) but is not part of ``make ci`` yet, for the same reason.
@@ -226,3 +235,35 @@ Multi-core runs
      - It never evicts for capacity, grants every L1D fill a unique copy, has
        no inter-hart interrupts and no reset in traffic (multi-core testbench
        document, section "What the model leaves out").
+
+Floating point
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - The FP programs do not exercise speculation
+     - Because an FP instruction waits until the core is non-speculative, a
+       missing ``fld`` or ``flw`` stalls at W like with the policy off, and
+       ``fp_load_miss_fma`` and ``review_o4_fp_pair`` under the exclusive
+       policy ran with no epoch at all, or one. They pass against QEMU under
+       every policy, but the case of design review O4 (a checkpoint taken
+       while a younger ``fmadd.d`` is in flight) cannot arise until FP ops
+       defer.
+   * - FPU size
+     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
+       the 40,000-cell layout limit. Most of them are the partial products
+       of the multiply and the wide shifters of the multiply-add.
+   * - FP CSR ordering
+     - ``mln_priv_fp`` gives a CSR write priority over flags accrued in the
+       same cycle, which is right only while a CSR instruction cannot issue
+       before the FPU pipeline and the divider are empty. Today that holds
+       because an FP op is a barrier that leaves W only with its result. Once
+       divides finish after younger instructions retire, issue must hold CSR
+       instructions for them explicitly.
+   * - FPU testbench leaves unused request fields at 0
+     - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
+       decode sends them, so the FPU is not shown to ignore them there.

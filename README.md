@@ -4,10 +4,11 @@ Mullion-CPU is a dual-issue, in-order RV64 application core with M, S and U
 modes and Sv39 paging, written in SystemVerilog. It is designed to keep working
 past L1 data-cache misses through checkpoints, deferred queues, ahead and
 behind threads and hardware scout, and pairs dependent ALU operations through
-a cascaded late ALU. This release runs RV64IMAC programs end to end under all
+a cascaded late ALU. This release runs RV64GC programs end to end under all
 three speculation policies (off, exclusive and simultaneous), with the
 checkpointed register state, deferred queues, replay, commit, fail and scout
-in place. The FPU and debug follow (see `doc/known_issues.rst`).
+in place. F and D instructions run one at a time outside speculation, and
+debug follows (see `doc/known_issues.rst`).
 
 ```
                  +-----------------------------------------------------------+
@@ -38,13 +39,16 @@ in place. The FPU and debug follow (see `doc/known_issues.rst`).
 
 ## Features
 
-- RV64IMAC with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB, 2 MiB
-  and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
+- RV64GC (IMAFDC) with Zicsr and Zifencei; M, S and U modes; Sv39 with 4 KiB,
+  2 MiB and 1 GiB pages, ASIDs and hardware A/D update; 16 PMP entries.
 - Speculation past L1D misses: two checkpoints (one in the small build), two
   64-entry deferred queues (one of 32), ahead and behind threads with thread
   sync, hardware scout, and the exclusive and simultaneous policies selected at
   run time by the custom CSR `mlnspec`. The store queue is tagged by epoch, and
   every L1D line has speculative-read and deferred-alias bits per epoch.
+- FPU for IEEE 754 single and double: four-stage fused multiply-add, iterative
+  divide and square root, conversions, all rounding modes and flags. F and D
+  instructions issue alone and only when the core is not speculating.
 - Dual issue with a cascaded late ALU for dependent pairs; branches resolved in
   E1; 3-stage pipelined multiplier; iterative divider with a completion port.
 - Fetch: 16-byte blocks, bi-mode predictor with 4K counters, 2K-entry 4-way
@@ -102,7 +106,9 @@ implementation document gives their sizes and the results of the runs made.
 The reference simulator is QEMU's RISC-V system emulator (Debian
 `qemu-system-riscv`, QEMU 10.0), because Spike is not served by the package
 registries we can reach. `doc/reference_simulator.rst` says how it is run and
-where it differs from the core.
+where it differs from the core. The FPU testbench takes its expected results
+from Berkeley SoftFloat through the `softfloatpy` package from PyPI, which
+`.ci/run` installs (see the FPU testbench document).
 
 ## Measured results
 
