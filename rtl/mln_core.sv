@@ -569,6 +569,8 @@ module mln_core #(
 
   // The FPU pipeline only ever holds the one FP op in flight, so it never
   // needs to hold or drop a stage
+  // F and D ops issue alone and W waits for their result, so nothing holds the
+  // FPU pipeline or kills an op in its first stage until FP ops pair and defer
   mln_fpu u_fpu (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
