@@ -44,10 +44,18 @@ Features not yet built
        I-cache (48,911 cells from ``make synth-unit``) have no layout split
        yet. Fetch (37,478) and the MMU sub-units are within the limit.
    * - Layout of every unit
-     - ``make pnr`` has been run on ``mln_biu`` only (implementation
-       document, "Layout"). The other units, the small build, the flow's
-       finish stage, DRC and LVS, and the gate-level simulation of a netlist
-       have not been run.
+     - ``make pnr PNR_UNIT=biu`` has been run on ``mln_biu`` only: 54,256
+       instances, every net routed, no router violation, hold met at both
+       corners, and one failing setup endpoint at the slow corner (total
+       -3.3 ps) on the combinational path from ``dc_fill_req_i`` to
+       ``dc_fill_req_ready_o`` against the port budgets. The other units,
+       the small build, the flow's finish stage, DRC and LVS, and the
+       gate-level simulation of a netlist have not been run.
+   * - The layout report can say pass with a failing endpoint
+     - ``syn/pnr_report.tcl`` printed ``result: pass`` for the run above
+       although its timing table lists one failing setup endpoint, because
+       the worst slack it checks comes from the asynchronous (reset) path
+       group. The verdict must use every path group.
 
 Targets not met
 ---------------
