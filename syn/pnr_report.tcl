@@ -75,11 +75,16 @@ proc corner_slack {corner delay} {
   foreach path $paths {
     set total [expr {$total + [get_property $path slack]}]
   }
+  # One path per group comes back, so the worst is the least of them
   set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
   if {[llength $worst] == 0} {
     error "no constrained $delay path at corner $corner"
   }
-  return [list [get_property [lindex $worst 0] slack] $total [llength $paths]]
+  set worst_slack [get_property [lindex $worst 0] slack]
+  foreach path $worst {
+    set worst_slack [expr {min($worst_slack, [get_property $path slack])}]
+  }
+  return [list $worst_slack $total [llength $paths]]
 }
 
 section "Timing per corner"
