@@ -57,6 +57,32 @@ Features not yet built
        it took the worst slack of the first path group only (the reset
        recovery checks). It now takes the least slack over every group; the
        layout has not been run again since.
+
+Targets not met
+---------------
+
+None in the last run of ``make test``. ``target-mlp`` measured a cycle ratio
+of 0.302 (140,298 cycles under the exclusive policy, 464,921 with speculation
+off) and 7.15 MSHRs busy on average over 127,488 cycles with a miss
+outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (48
+redirects) and 4.00 cycles at the committed PC (83 redirects) on the large
+build, and 4.00 cycles at the committed PC (255 redirects) on the small build.
+Note that with speculation off the kernel took about half the cycles it took
+before speculation control was wired in (891,929 then), so the baseline of the
+ratio has moved.
+
+Failing top-level runs
+----------------------
+
+These runs of ``make test`` fail on the RTL as it stands, both under the
+simultaneous policy; no run with speculation off fails. Each run
+is listed with its reason in ``dv/tb/known_failures.txt``, and the table gives
+the first error of the runs, how many fail with it and one of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
    * - First error
      - Runs
    * - RTL assertion retire_after_replay of mln_spec_dq fails
