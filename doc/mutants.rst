@@ -34,7 +34,7 @@ row's line by its text within ten lines of the recorded number, applies the
 change, builds the row's test and runs it. A test that fails kills the mutant.
 A mutant that does not build, or whose test does not finish in time, counts as
 not killed, and so does one that survives. Any mutant that is not killed and
-not listed in ``dv/mutants/waivers.tsv`` fails the target. No mutant is waived.
+not listed in ``dv/mutants/waivers.tsv`` fails the target. One mutant is waived: M39 changes a line that only feeds a lint sink with no load (``unused_cpf`` in the register state), so it cannot change any output.
 
 History of the table
 --------------------
@@ -69,7 +69,7 @@ History of the table
      - Drawn for speculation control and the checkpointed register state
        when their tests first passed. Speculation-control rows are caught by
        its unit test (``unit-spec``). Register-state and new issue rows are
-       caught by ``mutant-spec``, which runs six programs under the exclusive
+       caught by ``mutant-spec``, which runs eight programs under the exclusive
        and simultaneous policies with random latency and snoops.
 
 Results

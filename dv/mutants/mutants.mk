@@ -34,7 +34,8 @@ mutant-top: mutant-top-build
 # Top-level check of the speculation logic: deferral, replay, commit and fail
 # under both speculating policies, with random latency and snoops
 MUTANT_SPEC_CASES := kernel_dram_loads spec_branch_second_checkpoint review_l5_merge_restore \
-                     review_o2_pair_take ldst_forward c_checksum
+                     review_o2_pair_take spec_page_fault_ahead spec_scout_load_fault ldst_forward \
+                     c_checksum
 
 mutant-spec-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_SPEC_CASES:%=$(SW_BUILD)/%.hex) \
                    $(MUTANT_SPEC_CASES:%=$(SW_BUILD)/%.commits)
