@@ -155,6 +155,41 @@ the violation count cannot be read from the routing log, or when the result
 is not ``pass``. A layout of 20,000 cells takes about 5 GB of memory in
 detailed routing, so we run one layout or one synthesis at a time.
 
+Layout of the bus interface
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr PNR_UNIT=biu NUM_CORES=2`` laid out ``mln_biu`` (18,452 cells after
+synthesis, 54,256 instances after placement with buffers, tap and fill
+cells). Every net is routed and the router reports no violation, but the unit
+fails setup at the slow corner by 3 ps on one path from input to output,
+``dc_fill_req_i`` to ``dc_fill_req_ready_o``. That path is combinational
+through the BIU's read-request arbitration, and the SDC leaves it 500 ps
+between the two port budgets. Hold is met at both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Corner
+     - Setup WNS (ps)
+     - Setup TNS (ps)
+     - Failing setup endpoints
+     - Worst hold slack (ps)
+   * - Slow (``WC``)
+     - -3.3
+     - -3.3
+     - 1
+     - 35.9
+   * - Fast (``BC``)
+     - 267.8
+     - 0
+     - 0
+     - 36.4
+
+The run took 3 hours 7 minutes on two threads, 2 hours 32 minutes of it in
+detailed routing, which needed four iterations and peaked at 6.8 GB of
+memory. Global routing took 22 minutes and everything before it 10 minutes.
+
 RAM macros
 ----------
 
@@ -1377,8 +1412,8 @@ Paths from the inputs
 What was not run
 ----------------
 
-Only ``mln_biu`` has been laid out. The other units, the MMU sub-units and
-the small build have not been placed and routed. ``make synth`` of the whole
+Only ``mln_biu`` has been laid out, and it does not pass. The other units,
+the MMU sub-units and the small build have not been placed and routed. ``make synth`` of the whole
 core has not been run on this revision, because the layout held the machine's
 one slot for a memory-hungry job until the end, so no flop-to-flop path that
 crosses units has been timed since the changes above. The flow's ``finish``

@@ -75,11 +75,16 @@ proc corner_slack {corner delay} {
   foreach path $paths {
     set total [expr {$total + [get_property $path slack]}]
   }
-  set worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
-  if {[llength $worst] == 0} {
+  # One path per path group (clock and asynchronous), so take the least
+  set group_worst [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
+  if {[llength $group_worst] == 0} {
     error "no constrained $delay path at corner $corner"
   }
-  return [list [get_property [lindex $worst 0] slack] $total [llength $paths]]
+  set worst [get_property [lindex $group_worst 0] slack]
+  foreach path $group_worst {
+    set worst [expr {min($worst, [get_property $path slack])}]
+  }
+  return [list $worst $total [llength $paths]]
 }
 
 section "Timing per corner"
@@ -90,17 +95,17 @@ foreach corner $::env(CORNERS) {
   lassign [corner_slack $corner min] hold_wns hold_tns hold_failing
   puts $report [format "%-7s %12.1f %12.1f %9d %12.1f %12.1f %9d" $corner $setup_wns $setup_tns \
     $setup_failing $hold_wns $hold_tns $hold_failing]
-  if {$setup_wns < 0} {
+  if {$setup_wns < 0 || $setup_failing > 0} {
     lappend failures "setup at $corner"
   }
-  if {$hold_wns < 0} {
+  if {$hold_wns < 0 || $hold_failing > 0} {
     lappend failures "hold at $corner"
   }
 }
 
 proc worst_path {corner delay} {
   sta::redirect_string_begin
-  report_checks -path_delay $delay -scenes $corner -group_path_count 1 \
+  report_checks -path_delay $delay -scenes $corner -group_path_count 1 -sort_by_slack \
     -fields {fanout cap slew} -digits 1
   return [sta::redirect_string_end]
 }
