@@ -44,19 +44,14 @@ Features not yet built
        I-cache (48,911 cells from ``make synth-unit``) have no layout split
        yet. Fetch (37,478) and the MMU sub-units are within the limit.
    * - Layout of every unit
-     - ``make pnr PNR_UNIT=biu`` has been run on ``mln_biu`` only: 54,256
-       instances, every net routed, no router violation, hold met at both
-       corners, and one failing setup endpoint at the slow corner (total
-       -3.3 ps) on the combinational path from ``dc_fill_req_i`` to
-       ``dc_fill_req_ready_o`` against the port budgets. The other units,
-       the small build, the flow's finish stage, DRC and LVS, and the
-       gate-level simulation of a netlist have not been run.
-   * - The layout report said pass with a failing endpoint
-     - ``syn/pnr_report.tcl`` printed ``result: pass`` for the run above
-       although its timing table listed one failing setup endpoint, because
-       it took the worst slack of the first path group only (the reset
-       recovery checks). It now takes the least slack over every group; the
-       layout has not been run again since.
+     - ``make pnr PNR_UNIT=biu`` has been run on ``mln_biu`` only: every net
+       routed with no router violation and hold met at both corners, but
+       setup fails at the slow corner by 3.3 ps on one combinational path
+       from ``dc_fill_req_i`` to ``dc_fill_req_ready_o``, which gets 500 ps
+       between its two port budgets (implementation document, "Layout").
+       The path needs a change in the bus interface. The other units, the
+       small build, the flow's finish stage, DRC and LVS, and the gate-level
+       simulation of a netlist have not been run.
 
 Targets not met
 ---------------
