@@ -69,10 +69,9 @@ ratio has moved.
 Failing top-level runs
 ----------------------
 
-These runs of ``make test`` fail on the RTL as it stands, both under the
-simultaneous policy; no run with speculation off fails. Each run
-is listed with its reason in ``dv/tb/known_failures.txt``, and the table gives
-the first error of the runs, how many fail with it and one of them.
+This run of ``make test`` fails on the RTL as it stands, under the
+simultaneous policy; no run with speculation off fails. It is listed with its
+reason in ``dv/tb/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -80,8 +79,12 @@ the first error of the runs, how many fail with it and one of them.
 
    * - First error
      - Runs
-   * - RTL assertion retire_after_replay of mln_spec_dq fails
-     - 2 runs, for example ``defer_2.large.simultaneous.snoop.s3``
+   * - The scoreboard sees a late register write for a sequence number that
+       has no divide record (``late write for seq 811 (x6=0000000000000000)
+       matches no divide``). It was first seen in the last run of the suite
+       and has not been analysed, so a divide result written for a failed
+       epoch is not ruled out.
+     - ``mem_2.large.simultaneous.snoop.s3``
 
 Weaknesses and open points
 --------------------------
