@@ -59,8 +59,8 @@ Targets not met
 None in the last run of ``make test``. ``target-mlp`` measured a cycle ratio
 of 0.302 (140,298 cycles under the exclusive policy, 464,921 with speculation
 off) and 7.15 MSHRs busy on average over 127,488 cycles with a miss
-outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (48
-redirects) and 4.00 cycles at the committed PC (83 redirects) on the large
+outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (35
+redirects) and 4.00 cycles at the committed PC (96 redirects) on the large
 build, and 4.00 cycles at the committed PC (255 redirects) on the small build.
 Note that with speculation off the kernel took about half the cycles it took
 before speculation control was wired in (891,929 then), so the baseline of the

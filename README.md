@@ -119,8 +119,8 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 |---|---|---|---|
 | Four-loads kernel, cycles under the exclusive policy relative to off | 0.302 (140,298 and 464,921 cycles) | at most 0.6 | `make target-mlp` |
 | Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.15 | at least 6 | `make target-mlp` |
-| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (48 redirects) | at most 10 cycles | `make target-redirect` |
-| Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (83 redirects; small build 4.00 over 255) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (96 redirects; small build 4.00 over 255) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Worst interrupt latency in the latency tests, exclusive policy | 3 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 
