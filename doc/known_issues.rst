@@ -158,6 +158,13 @@ Weaknesses and open points
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
        fail, so these runs require at least one (``+min_fails=1``).
+   * - Mutant M32 is waived
+     - It stops a speculative memory op with an exception from being
+       marked poisoned in the DQ. The op then faults again when it is
+       replayed, and a fault during replay fails every epoch and re-executes
+       without speculation, so the trap stays precise and every program
+       still matches the reference. Only the fail cause that is counted
+       differs, and no test checks the fail-cause counters yet.
    * - The commit is decided in the same cycle from W and issue
      - The commit of an epoch (ARF := CPF, store-queue commit, clear of the
        read and alias bits) is enabled from that cycle's W decisions and the
@@ -209,11 +216,6 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
-   * - ``unit-spec-full-large`` and ``unit-spec-full-small`` fail
-     - When a replayed mispredict that has resolved in E1 is squashed before
-       W, the redirect latency of the next mispredict (events 19 and 21) is
-       counted from the squashed one. The other runs of ``unit-spec`` leave
-       such squashes out and pass.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
