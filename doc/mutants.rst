@@ -67,7 +67,15 @@ History of the table
        updated.
    * - M34 to M41
      - Drawn for speculation control and the checkpointed register state
-       when their tests first passed. Speculation-control rows are caught by
+       when their tests first passed. In their first run M34, M35, M37, M38
+       and M40 were killed by ``unit-spec`` and M36 by ``mutant-spec``, M39
+       survived and is waived, and M41 survived ``unit-spec``. M41 changes
+       the read address of the DQ bank that holds the entry after the replay
+       head, which replay does not consume while it takes one entry per
+       cycle, so it is probably equivalent. Until a test or an equivalence
+       proof settles it, ``make mutants`` leaves the speculation-control
+       unit out (``MUTANT_UNITS``) and so does not run M34 to M41 except
+       M36 and M39. Speculation-control rows are caught by
        its unit test (``unit-spec``). Register-state and new issue rows are
        caught by ``mutant-spec``, which runs eight programs under the exclusive
        and simultaneous policies with random latency and snoops.

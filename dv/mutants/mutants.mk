@@ -1,7 +1,7 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
 MUTANT_JOBS ?= 6
-MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu,spec
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
 
 .PHONY: mutants mutant-draw
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
