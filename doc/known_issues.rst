@@ -69,9 +69,9 @@ ratio has moved.
 Failing top-level runs
 ----------------------
 
-This run of ``make test`` fails on the RTL as it stands, under the
-simultaneous policy; no run with speculation off fails. It is listed with its
-reason in ``dv/tb/known_failures.txt``.
+These runs of ``make test`` fail on the RTL as it stands; no run with
+speculation off fails. Each is listed with its reason in
+``dv/tb/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -85,6 +85,11 @@ reason in ``dv/tb/known_failures.txt``.
        and has not been analysed, so a divide result written for a failed
        epoch is not ruled out.
      - ``mem_2.large.simultaneous.snoop.s3``
+   * - The FPU's rounding check ``normal_has_hidden_bit`` fails at time 0,
+       before reset, in core 0 of a multi-core run. By reading, the check
+       is gated only by the stage's valid flop, which holds a random value
+       until reset, so the check itself is at fault; not yet confirmed.
+     - ``mc_handoff.large.exclusive.snoops.s7``
 
 Weaknesses and open points
 --------------------------
