@@ -9,7 +9,7 @@ STA ?= sta
 SYN_RESULTS := $(SYN_DIR)/results/asap7/mln_core/base
 SYN_REPORT := $(SYN_DIR)/mln_core_synth.txt
 SYN_DETAIL := $(SYN_DIR)/mln_core_paths.txt
-SYN_UNITS := u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_lsu u_mmu u_priv u_biu
+SYN_UNITS := u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_regstate_fp u_fpu u_spec u_lsu u_mmu u_priv u_biu
 
 # Yosys's abc hangs when TMPDIR is long, so the flow runs with /tmp.
 SYN_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
