@@ -798,16 +798,17 @@ unit reports, not a timing of the whole core.
 Synthesis of the whole core
 ---------------------------
 
-The figures in this section come from ``make synth`` on the RTL before the
-changes listed above, and the issue stage and the LSU were synthesized before
-their rework for speculation. ``make synth`` has not been run on this
-revision.
+The figures in this section come from ``make synth`` on the revision in which
+speculation control, the FP register state and the FPU were first complete,
+with FP operations still serialized. Debug mode, the triggers, FP deferral and
+the LSU, I-cache and FPU sub-units came later and have not been synthesized
+together with the rest.
 
-The large build synthesizes to 461,129 standard cells (49,584 of them
-flops) and 50 macros. Cell area is 57,251 um\ :sup:`2` and macro area
-34,398 um\ :sup:`2`. Areas are the Liberty cell areas, without placement
-density or halos. The ``mln_core`` row holds the reset synchronizer and the
-glue left at the top.
+The large build synthesizes to 690,071 standard cells (66,616 of them flops)
+and 108 macros. Cell area is 83,746 um\ :sup:`2` and macro area
+39,472 um\ :sup:`2`. Areas are the Liberty cell areas, without placement
+density or halos. The ``mln_core`` row holds the reset synchronizer, the
+counter sums and the registered trace.
 
 .. list-table::
    :header-rows: 1
@@ -820,58 +821,76 @@ glue left at the top.
      - Cell area (um\ :sup:`2`)
      - Macro area (um\ :sup:`2`)
    * - ``u_fetch``
-     - 79,704
-     - 11,524
-     - 10
-     - 10,440
-     - 6,880
+     - 36,697
+     - 3,438
+     - 12
+     - 4,331
+     - 7,338
    * - ``u_icache``
-     - 47,891
+     - 48,152
      - 4,213
      - 10
-     - 5,706
+     - 5,739
      - 11,696
    * - ``u_decode``
-     - 5,909
-     - 724
+     - 6,138
+     - 754
      - 0
-     - 736
+     - 764
      - 0
    * - ``u_issue``
-     - 27,065
-     - 4,084
+     - 45,666
+     - 6,032
      - 0
-     - 3,620
+     - 5,744
      - 0
    * - ``u_exu``
-     - 40,413
+     - 40,414
      - 1,146
      - 0
-     - 4,480
+     - 4,490
      - 0
    * - ``u_regstate_int``
-     - 28,597
-     - 1,984
+     - 109,393
+     - 8,432
      - 0
-     - 3,333
+     - 12,638
      - 0
+   * - ``u_regstate_fp``
+     - 83,330
+     - 8,704
+     - 0
+     - 10,503
+     - 0
+   * - ``u_fpu``
+     - 50,094
+     - 2,063
+     - 0
+     - 5,583
+     - 0
+   * - ``u_spec``
+     - 22,672
+     - 2,817
+     - 56
+     - 2,800
+     - 4,615
    * - ``u_lsu``
-     - 122,573
-     - 14,848
+     - 140,554
+     - 17,653
      - 18
-     - 15,384
+     - 17,817
      - 11,696
    * - ``u_mmu``
-     - 63,729
-     - 5,986
+     - 58,343
+     - 5,154
      - 12
-     - 7,884
+     - 7,116
      - 4,128
    * - ``u_priv``
-     - 22,482
-     - 2,161
+     - 23,727
+     - 2,303
      - 0
-     - 2,733
+     - 2,832
      - 0
    * - ``u_biu``
      - 18,723
@@ -880,32 +899,63 @@ glue left at the top.
      - 2,496
      - 0
    * - ``mln_core``
-     - 4,043
-     - 2
+     - 6,168
+     - 995
      - 0
-     - 438
+     - 893
      - 0
    * - Total
-     - 461,129
-     - 49,584
-     - 50
-     - 57,251
-     - 34,398
+     - 690,071
+     - 66,616
+     - 108
+     - 83,746
+     - 39,472
 
-Three units are over the 40,000 cells that one layout run can take: the LSU
-(123 thousand), fetch (80 thousand) and the MMU (64 thousand), with the
-I-cache and the integer execution unit close behind. Much of that is flops.
-For example, fetch keeps its three bi-mode counter tables (8,192 bits together)
-in flops, because each table is 4,096 bits or less.
+The MMU's layout sub-units:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Sub-unit
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_mmu/u_dtlb``
+     - 18,542
+     - 2,797
+     - 0
+   * - ``u_mmu/u_l2tlb``
+     - 14,838
+     - 1,543
+     - 12
+   * - ``u_mmu/u_walker``
+     - 21,015
+     - 252
+     - 0
+   * - ``u_mmu/u_walk_cache``
+     - 3,813
+     - 562
+     - 0
+
+At this revision seven units are over the 40,000 cells that one layout run can
+take: the LSU (140,554), the integer register state (109,393), the FP register
+state (83,330), the MMU (58,343, which is laid out as its four sub-units), the
+FPU (50,094), the I-cache (48,152) and the issue stage (45,666). The integer
+execution unit is at 40,414. Each register state holds four copies of its 32
+registers (WRF, BRF, ARF and, in the large build, CPF) in flops, with the
+single-cycle copies between them and the read multiplexers, so it grew from
+28,597 cells to 109,393 when the checkpoints came in. It has no layout split yet.
 
 Timing
 ~~~~~~
 
 Setup is checked at the slow corner against the 2,500 ps clock, with ideal
-clocks and no wire load, so these slacks are optimistic by the wire delay that
-placement will add. An endpoint is a flop data pin or a macro input of the
-unit (for ``mln_core``, the output ports). The summary counts every path into
-the unit, from registers and from the inputs.
+clocks and no wire load, on a netlist that has not been buffered or sized, so
+high-fanout nets are slower here than they will be after placement and wires
+are missing. An endpoint is a flop data pin or a macro input of the unit (for
+``mln_core``, the output ports). The summary counts every path into the unit,
+from registers and from the inputs.
 
 .. list-table::
    :header-rows: 1
@@ -917,80 +967,101 @@ the unit, from registers and from the inputs.
      - WNS (ps)
      - TNS (ps)
    * - ``u_fetch``
-     - 14,820
-     - 2,454
-     - -437
-     - -695,310
+     - 7,026
+     - 2,512
+     - -1,349
+     - -2,924,711
    * - ``u_icache``
-     - 7,695
-     - 2,675
-     - -482
-     - -1,067,644
+     - 7,713
+     - 2,743
+     - -783
+     - -360,702
    * - ``u_decode``
-     - 2,172
-     - 245
-     - -47
-     - -4,739
+     - 2,262
+     - 754
+     - -934
+     - -677,677
    * - ``u_issue``
-     - 4,310
-     - 49
-     - -58
-     - -996
+     - 6,316
+     - 5,962
+     - -875
+     - -3,114,223
    * - ``u_exu``
      - 1,174
-     - 0
-     - 0
-     - 0
+     - 142
+     - -777
+     - -97,289
    * - ``u_regstate_int``
-     - 1,984
-     - 0
-     - 0
-     - 0
+     - 9,424
+     - 7,700
+     - -1,092
+     - -3,386,527
+   * - ``u_regstate_fp``
+     - 9,728
+     - 4,608
+     - -1,154
+     - -3,272,234
+   * - ``u_fpu``
+     - 2,093
+     - 150
+     - -117,325
+     - -16,779,135
+   * - ``u_spec``
+     - 9,379
+     - 632
+     - -1,192
+     - -404,802
    * - ``u_lsu``
-     - 33,840
-     - 5,001
-     - -509
-     - -1,249,615
+     - 42,289
+     - 11,890
+     - -1,816
+     - -11,751,041
    * - ``u_mmu``
-     - 11,654
-     - 5,602
-     - -896
-     - -1,909,839
+     - 9,006
+     - 3,904
+     - -854
+     - -243,647
    * - ``u_priv``
-     - 6,483
-     - 889
-     - -890
-     - -434,238
+     - 6,909
+     - 445
+     - -894
+     - -55,934
    * - ``u_biu``
      - 4,640
      - 0
      - 0
      - 0
    * - ``mln_core``
-     - 1,279
-     - 757
-     - -1,327
-     - -367,660
+     - 4,262
+     - 115
+     - -1,082
+     - -104,360
 
-Most failing endpoints sit behind one long cone. The worst path into fetch
-starts at the PMP configuration flops (``u_priv/u_pmp.pmp_o``), runs through
-37 cells of LSU logic, then through ``u_issue`` and ``u_decode`` into the fetch
-queue (``u_queue.entry_q``). The worst paths into the MMU (the L2 TLB macro
-inputs) and into the counters start at ``u_lsu/u_pipe.e3_valid_q`` and go through
-``u_issue`` and ``u_priv`` in the same cycle. The interrupt inputs enter the
-same cone without a register, so ``irq_sext_i`` reaches ``trace_o`` in one
-cycle, and every one of the twenty worst input paths starts at it. The outputs
-(``trace_o``) also fail from flops inside the core, because the trace leaves
-the core without a register.
+Nearly every failing endpoint sits behind one cone. The worst path of every
+unit except the BIU starts at the tail pointer of the second deferred queue
+(``u_spec/gen_dq[1].gen_queue.u_dq.tail_o``). It computes the free room of the
+queue that the ahead thread appends to (a subtraction and two compares in
+``mln_spec``), passes the defer decision of the W stage in ``u_issue``, returns
+to ``u_spec`` and comes back to ``u_issue`` as the hold of the pipeline, which
+then reaches decode and the fetch queue. The worst path into fetch arrives at
+3,829 ps. The hold of the whole pipeline therefore still depends on decisions
+that W makes in the same cycle, against the rule that a hold must come from
+flops, and the room check adds a level in front of it.
+
+The FPU's worst path (-117,325 ps) comes from the unbuffered netlist, but its
+cause is real: the divider's ready output was ANDed with the synchronized
+reset, which put the reset net (22,197 loads, not yet buffered) into a data
+path. The ready output no longer uses the reset. The paths from the inputs
+all have positive slack (the worst is 531 ps, from ``hart_id_i``) now that the
+interrupt inputs are registered.
 
 Worst paths per unit
 ~~~~~~~~~~~~~~~~~~~~
 
 Each table lists the ten worst setup paths that start at a flop or macro and
-end in the unit, one row per pair of buses (the bits of one bus share a row,
-with the worst slack). A flop is named by its RTL register, with the
-submodule path inside the unit joined by dots. The full timing of the worst
-path of every unit is in ``build/syn/mln_core_paths.txt``.
+end in the unit. A flop is named by its RTL register, with the submodule path
+inside the unit joined by dots. The full timing of the worst path of every
+unit is written to ``build/syn/mln_core_paths.txt``.
 
 ``u_fetch``
 ~~~~~~~~~~~
@@ -1002,30 +1073,33 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -65
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_fetch/u_queue.entry_q[923]/D``
-   * - -58
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_fetch/u_queue.block1[9]/D``
-   * - -49
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_fetch/u_queue.block0[128]/D``
-   * - -48
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -1,349
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_queue.entry_q[726]/D``
+   * - -1,346
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_queue.block0[177]/D``
+   * - -1,344
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_fetch/u_queue.fetch_insn_o[74]/D``
-   * - 61
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -1,341
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_queue.block1[157]/D``
+   * - -1,210
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_fetch/u_queue.count_o[2]/D``
-   * - 210
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_fetch/u_ras.entry_q[319]/D``
-   * - 246
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -1,163
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_ras.entry_q[593]/D``
+   * - -1,007
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_fetch/u_queue.head_position_q[1]/D``
-   * - 280
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_fetch/u_predictor.queue_q[42]/D``
+   * - -991
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_queue.head_fresh_q/D``
+   * - -906
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fetch/u_predictor.queue_q[45]/D``
 
 ``u_icache``
 ~~~~~~~~~~~~
@@ -1037,12 +1111,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 192
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_icache/u_itlb.entry_q[2035]/D``
-   * - 209
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_icache/u_itlb.valid_q[5]/D``
+   * - -783
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.error_q[1]/D``
+   * - -774
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.state_q[0]/D``
+   * - -772
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.line_o[14]/D``
+   * - -772
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.set_o[6]/D``
+   * - -770
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.no_alloc_q[0]/D``
+   * - -768
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.way_o[0]/D``
+   * - -768
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.prefetch_q[0]/D``
+   * - -742
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/u_mshr.has_data_o[0]/D``
+   * - -693
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/probe_set_q[1]/D``
+   * - -693
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_icache/probe_line_q[8]/D``
 
 ``u_decode``
 ~~~~~~~~~~~~
@@ -1054,9 +1152,9 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 326
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_decode/issue_uop_o[580]/D``
+   * - -934
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_decode/issue_uop_o[276]/D``
 
 ``u_issue``
 ~~~~~~~~~~~
@@ -1068,36 +1166,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 474
-     - ``u_lsu/u_pipe.e3_vaddr_q[0]/QN``
-     - ``u_issue/w_payload_q[0][61]/D``
-   * - 615
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_issue/u_retire.next_pc_q[59]/D``
-   * - 651
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/u_scoreboard.rd_o[0]/D``
-   * - 651
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/u_scoreboard.rd_write_q/D``
-   * - 665
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -875
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/w_payload_q[0][1265]/D``
+   * - -687
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.seq_o[14]/D``
+   * - -677
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.epoch_q/D``
+   * - -671
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.recorded_o/D``
+   * - -671
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.speculative_q/D``
+   * - -632
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_fp.fpu_div_req_o[100]/D``
+   * - -622
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.tag_o[4]/D``
+   * - -611
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/seq_q[15]/D``
+   * - -603
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_issue/u_scoreboard.behind_o/D``
+   * - -599
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_issue/u_scoreboard.outstanding_o/D``
-   * - 674
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_issue/w_payload_q[0][22]/D``
-   * - 683
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/u_scoreboard.retired_q/D``
-   * - 689
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/exu_e1_entry_o[844]/D``
-   * - 692
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/w_payload_q[0][1118]/D``
-   * - 692
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_issue/e2_payload_q[0][1300]/D``
 
 ``u_exu``
 ~~~~~~~~~
@@ -1109,36 +1207,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 420
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_exu/u_divider.divisor_q[10]/D``
-   * - 478
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_exu/u_divider.dividend_q[6]/D``
-   * - 547
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -777
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_exu/u_divider.dividend_q[15]/D``
+   * - -752
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_exu/u_divider.divisor_q[13]/D``
+   * - -638
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_exu/u_divider.op_q[0]/D``
-   * - 547
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -638
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_exu/u_divider.tag_o[0]/D``
-   * - 568
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -624
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_exu/u_divider.word_q/D``
-   * - 604
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - -583
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_exu/u_divider.state_q[0]/D``
-   * - 725
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_exu/u_multiplier.stage1_rows_q[839]/D``
-   * - 770
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_exu/u_multiplier.stage1_word_q/D``
-   * - 801
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
+   * - 202
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_exu/u_multiplier.stage1_rows_q[465]/D``
+   * - 217
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_exu/u_multiplier.high_carry_q[61]/D``
+   * - 226
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_exu/u_multiplier.low_sum_q[3]/D``
+   * - 227
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_exu/u_multiplier.stage1_op_q[0]/D``
-   * - 811
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_exu/u_multiplier.high_sum_q[60]/D``
 
 ``u_regstate_int``
 ~~~~~~~~~~~~~~~~~~
@@ -1150,9 +1248,111 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 856
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_regstate_int/registers_q[0][427]/D``
+   * - -1,092
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_regstate_int/u_regstate.arf_q[835]/D``
+   * - -496
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_regstate_int/u_regstate.wrf_tag_o[138]/D``
+   * - -483
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_regstate_int/u_regstate.wrf_na_o[11]/D``
+
+``u_regstate_fp``
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - -1,154
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_regstate_fp/u_regstate.arf_q[0][116]/D``
+
+``u_fpu``
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - -117,325
+     - ``u_reset_sync.sync_q[1]/QN``
+     - ``u_fpu/u_divsqrt.request_q[198]/D``
+   * - -117,314
+     - ``u_reset_sync.sync_q[1]/QN``
+     - ``u_fpu/u_divsqrt.is_double/D``
+   * - -117,285
+     - ``u_reset_sync.sync_q[1]/QN``
+     - ``u_fpu/u_divsqrt.state_q[3]/D``
+   * - -515
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fpu/valid_q[1]/D``
+   * - -419
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_fpu/u_divsqrt.state_q[4]/D``
+   * - 973
+     - ``u_issue/u_fp.fpu_div_req_o[203]/Q``
+     - ``u_fpu/u_fma.partial_q[239]/D``
+   * - 1,001
+     - ``u_issue/u_fp.fpu_div_req_o[203]/Q``
+     - ``u_fpu/u_fma.s1_q[142]/D``
+   * - 1,009
+     - ``u_fpu/u_divsqrt.exponent_q[2]/Q``
+     - ``u_fpu/u_divsqrt.rsp_o[44]/D``
+   * - 1,012
+     - ``u_fpu/u_fma.s3_q[73]/Q``
+     - ``u_fpu/pipe_rsp_o[31]/D``
+   * - 1,060
+     - ``u_issue/u_fp.fpu_div_req_o[193]/Q``
+     - ``u_fpu/u_to_int.s1_q[0]/D``
+
+``u_spec``
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - -1,192
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/raddr_in[4]``
+   * - -923
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/commit_instret_o[14]/D``
+   * - -912
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/instret_q[6]/D``
+   * - -896
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/open_q[1]/D``
+   * - -822
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/oldest_q/D``
+   * - -796
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.head_valid_o/D``
+   * - -727
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/replaying_q/D``
+   * - -718
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.replay_o[6]/D``
+   * - -631
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/redirect_cycles_q[1]/D``
+   * - -601
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_spec/redirect_young_q/D``
 
 ``u_lsu``
 ~~~~~~~~~
@@ -1164,36 +1364,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -11
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_pipe.e3_forward_q[6]/D``
-   * - 7
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/addr_in[1]``
-   * - 7
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_dcache.u_tag_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/addr_in[0]``
-   * - 14
-     - ``u_priv/u_pmp.pmp_o[229]/QN``
+   * - -1,816
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_park.forward_q[9]/D``
+   * - -1,816
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_pipe.e3_forward_q[9]/D``
+   * - -1,812
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_sq.tail_o[6]/D``
+   * - -1,755
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_sq.retire_q[5]/D``
+   * - -1,740
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_park.forward_index_o[2]/D``
+   * - -1,740
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_pipe.sq_forward_index_o[2]/D``
+   * - -1,484
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_dcache.plru_q[154]/D``
+   * - -1,428
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
      - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/we_in``
-   * - 19
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_dcache.plru_q[233]/D``
-   * - 109
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_pipe.sq_forward_index_o[3]/D``
-   * - 164
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/wd_in[63]``
-   * - 178
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_dcache.dirty_q[465]/D``
-   * - 293
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_lsu/u_sq.entry_q[1833]/D``
-   * - 314
-     - ``u_priv/u_pmp.pmp_o[190]/QN``
-     - ``u_lsu/u_dcache.g_way[3].g_bank[2].u_data_ram.gen_macro.read_q/D``
+   * - -1,384
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/addr_in[1]``
+   * - -1,384
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_lsu/u_dcache.u_tag_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/addr_in[0]``
 
 ``u_mmu``
 ~~~~~~~~~
@@ -1205,36 +1405,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -222
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/addr_in[1]``
-   * - 58
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/ce_in``
-   * - 234
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/we_in``
-   * - 264
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_dtlb.entry_q[2343]/D``
-   * - 292
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_dtlb.valid_q[12]/D``
-   * - 297
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_l2tlb.valid_q[177]/D``
-   * - 299
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_walk_cache.valid_q[7]/D``
-   * - 300
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_l2tlb.global_q[0]/D``
-   * - 310
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_walker.table_ppn_q[23]/D``
-   * - 312
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_mmu/u_walk_cache.entry_q[497]/D``
+   * - -854
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/vaddr_q[62]/D``
+   * - -800
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/access_q[0]/D``
+   * - -800
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/ad_allowed_q/D``
+   * - -675
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/lookup_q/D``
+   * - -125
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_walk_cache/entry_q[42]/D``
+   * - -112
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_walk_cache/valid_q[4]/D``
+   * - -98
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/valid_q[12]/D``
+   * - -88
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/entry_q[1035]/D``
+   * - -66
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_dtlb/victim_q[4]/D``
+   * - -40
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_mmu/u_l2tlb/valid_q[192]/D``
 
 ``u_priv``
 ~~~~~~~~~~
@@ -1246,36 +1446,36 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -217
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_counters.counter_view[511]/D``
-   * - 584
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.mepc_q[34]/D``
-   * - 608
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.sepc_q[2]/D``
-   * - 608
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.scause_q[13]/D``
-   * - 623
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.mtval_q[15]/D``
-   * - 624
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.stval_q[46]/D``
-   * - 657
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.status_q[6]/D``
-   * - 659
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.mcause_q[35]/D``
-   * - 694
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.global_sie_o/D``
-   * - 706
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``u_priv/u_status.global_mie_o/D``
+   * - -894
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_counters.hpm_q[24]/D``
+   * - -610
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_irq.mlnerr_q[0]/D``
+   * - -141
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.stval_q[33]/D``
+   * - -132
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.sepc_q[10]/D``
+   * - -130
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.mtval_q[52]/D``
+   * - -127
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.scause_q[10]/D``
+   * - -120
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.mepc_q[42]/D``
+   * - -111
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_counters.minstret_q[63]/D``
+   * - -88
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.mcause_q[5]/D``
+   * - -78
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``u_priv/u_status.status_q[5]/D``
 
 ``u_biu``
 ~~~~~~~~~
@@ -1287,35 +1487,35 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 1,076
-     - ``u_lsu/u_seq.evict_line_o[2]/QN``
+   * - 1,010
+     - ``u_lsu/u_seq.evict_line_o[14]/QN``
      - ``u_biu/u_read.id_slot_q[43]/D``
-   * - 1,088
-     - ``u_lsu/u_seq.evict_line_o[2]/QN``
+   * - 1,017
+     - ``u_lsu/u_seq.evict_line_o[14]/QN``
      - ``u_biu/u_read.ar_o[0]/D``
-   * - 1,115
-     - ``u_lsu/u_seq.evict_line_o[2]/QN``
+   * - 1,044
+     - ``u_lsu/u_seq.evict_line_o[14]/QN``
      - ``u_biu/u_read.prefer_icache_q/D``
-   * - 1,125
-     - ``u_lsu/u_seq.evict_line_o[2]/QN``
+   * - 1,058
+     - ``u_lsu/u_seq.evict_line_o[14]/QN``
      - ``u_biu/u_read.id_busy_q[2]/D``
-   * - 1,170
-     - ``u_lsu/u_seq.evict_line_o[2]/QN``
+   * - 1,103
+     - ``u_lsu/u_seq.evict_line_o[14]/QN``
      - ``u_biu/u_read.ar_valid_o/D``
-   * - 1,743
-     - ``u_lsu/u_seq.evict_line_o[22]/QN``
+   * - 1,746
+     - ``u_lsu/u_seq.evict_line_o[12]/QN``
      - ``u_biu/u_write.wb_line_o[30]/D``
-   * - 1,750
-     - ``u_lsu/u_seq.evict_line_o[22]/QN``
+   * - 1,754
+     - ``u_lsu/u_seq.evict_line_o[12]/QN``
      - ``u_biu/u_write.entry_data_q[519]/D``
-   * - 1,751
-     - ``u_lsu/u_seq.evict_line_o[22]/QN``
+   * - 1,754
+     - ``u_lsu/u_seq.evict_line_o[12]/QN``
      - ``u_biu/u_write.next_entry[1]/D``
-   * - 1,751
-     - ``u_lsu/u_seq.evict_line_o[22]/QN``
+   * - 1,754
+     - ``u_lsu/u_seq.evict_line_o[12]/QN``
      - ``u_biu/u_write.order_q[2]/D``
-   * - 1,757
-     - ``u_lsu/u_seq.evict_line_o[22]/QN``
+   * - 1,760
+     - ``u_lsu/u_seq.evict_line_o[12]/QN``
      - ``u_biu/u_write.order_count_q[0]/D``
 
 ``mln_core``
@@ -1328,27 +1528,18 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -654
-     - ``u_lsu/u_pipe.e3_valid_q/QN``
-     - ``trace_o[70]``
-   * - 1,223
-     - ``u_priv/u_status.priv_o[1]/QN``
-     - ``trace_o[482]``
+   * - -1,082
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+     - ``trace_o[70]/D``
    * - 1,265
      - ``u_biu/u_snoop.state_q[0]/QN``
      - ``snoop_ready_o``
-   * - 1,279
-     - ``u_issue/u_scoreboard.rd_o[3]/QN``
-     - ``trace_o[187]``
    * - 1,306
      - ``u_biu/u_read.ar_o[4]/QN``
      - ``axi_req_o[14]``
    * - 1,306
      - ``u_biu/u_write.aw_o[14]/QN``
      - ``axi_req_o[220]``
-   * - 1,331
-     - ``u_issue/u_trace.seq_q[7]/QN``
-     - ``trace_o[586]``
    * - 1,333
      - ``u_biu/u_read.r_ready_o/QN``
      - ``axi_req_o[0]``
@@ -1358,6 +1549,15 @@ path of every unit is in ``build/syn/mln_core_paths.txt``.
    * - 1,347
      - ``u_biu/u_write.w_valid_o/QN``
      - ``axi_req_o[214]``
+   * - 1,355
+     - ``u_biu/u_read.ar_valid_o/QN``
+     - ``axi_req_o[67]``
+   * - 1,362
+     - ``u_biu/u_snoop.state_q[3]/QN``
+     - ``snoop_ack_o``
+   * - 1,365
+     - ``u_biu/u_write.w_o[31]/QN``
+     - ``axi_req_o[100]``
 
 Paths from the inputs
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1369,53 +1569,37 @@ Paths from the inputs
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,327
-     - ``irq_sext_i``
-     - ``trace_o[70]``
-   * - -896
-     - ``irq_sext_i``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/addr_in[1]``
-   * - -890
-     - ``irq_sext_i``
-     - ``u_priv/u_counters.counter_view[511]/D``
-   * - -615
-     - ``irq_sext_i``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/ce_in``
-   * - -509
-     - ``irq_sext_i``
-     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/wd_in[63]``
-   * - -482
-     - ``irq_sext_i``
-     - ``u_icache/u_itlb.entry_q[2035]/D``
-   * - -465
-     - ``irq_sext_i``
-     - ``u_icache/u_itlb.valid_q[5]/D``
-   * - -439
-     - ``irq_sext_i``
-     - ``u_mmu/u_l2tlb.gen_way[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_256x32.u_macro/we_in``
-   * - -437
-     - ``irq_sext_i``
-     - ``u_fetch/u_queue.entry_q[923]/D``
-   * - -430
-     - ``irq_sext_i``
-     - ``u_fetch/u_queue.block1[9]/D``
-   * - -421
-     - ``irq_sext_i``
-     - ``u_fetch/u_queue.block0[128]/D``
-   * - -420
-     - ``irq_sext_i``
-     - ``u_fetch/u_queue.fetch_insn_o[74]/D``
-   * - -410
-     - ``irq_sext_i``
-     - ``u_mmu/u_dtlb.entry_q[2343]/D``
+   * - 531
+     - ``hart_id_i[38]``
+     - ``u_mmu/u_walk_cache/entry_q[2]/D``
+   * - 554
+     - ``hart_id_i[14]``
+     - ``u_icache/u_itlb.entry_q[995]/D``
+   * - 559
+     - ``hart_id_i[38]``
+     - ``u_mmu/u_dtlb/entry_q[1490]/D``
+   * - 566
+     - ``hart_id_i[14]``
+     - ``u_mmu/u_walk_cache/valid_q[4]/D``
+   * - 567
+     - ``hart_id_i[14]``
+     - ``u_icache/u_itlb.valid_q[12]/D``
+   * - 569
+     - ``hart_id_i[38]``
+     - ``u_mmu/u_dtlb/valid_q[12]/D``
+   * - 589
+     - ``hart_id_i[38]``
+     - ``u_mmu/u_dtlb/victim_q[4]/D``
+   * - 612
+     - ``hart_id_i[38]``
+     - ``u_mmu/u_l2tlb/valid_q[192]/D``
 
 What was not run
 ----------------
 
 Only ``mln_biu`` has been laid out, and it does not pass. The other units,
-the MMU sub-units and the small build have not been placed and routed. ``make synth`` of the whole
-core has not been run on this revision, because the layout held the machine's
-one slot for a memory-hungry job until the end, so no flop-to-flop path that
-crosses units has been timed since the changes above. The flow's ``finish``
-stage, DRC and LVS in KLayout, and a gate-level simulation of any netlist
-have not been run.
+the sub-units and the small build have not been placed and routed. ``make
+synth`` of the whole core was last run on the revision named at the start of
+its section, so debug mode, the triggers, FP deferral and the new sub-units
+have not been timed together. The flow's ``finish`` stage, DRC and LVS in
+KLayout, and a gate-level simulation of any netlist have not been run.
