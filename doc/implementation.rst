@@ -1048,10 +1048,12 @@ then reaches decode and the fetch queue. The worst path into fetch arrives at
 that W makes in the same cycle, against the rule that a hold must come from
 flops, and the room check adds a level in front of it.
 
-The FPU's worst path (-117,325 ps) comes from the unbuffered netlist, but its
-cause is real: the divider's ready output was ANDed with the synchronized
-reset, which put the reset net (22,197 loads, not yet buffered) into a data
-path. The ready output no longer uses the reset. The paths from the inputs
+The FPU's worst path (-117,325 ps) comes from the unbuffered netlist. The
+divider's ready output is ANDed with the synchronized reset, because the FPU
+port rules ask for a low ready in reset and a request accepted in the first
+cycle after it, so the reset net (22,197 loads, not yet buffered) lies in a
+data path here. Placement buffers that net; if its delay still matters, the
+port rule has to give up the first cycle. The paths from the inputs
 all have positive slack (the worst is 531 ps, from ``hart_id_i``) now that the
 interrupt inputs are registered.
 
