@@ -81,8 +81,11 @@ module mln_issue_scoreboard (
   assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
   assign divider_flush_o = dropped && flush_i;
   // A replayed divide has left its DQ at W, so it is replayed again only
-  // when its epoch fails; a rewind of the DQ does not reach it
-  assign discard = fail_i && retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q];
+  // when its epoch fails; a rewind of the DQ does not reach it. A replay
+  // still retires at W in the cycle of a fail found outside W, so the divide
+  // retiring now is caught too.
+  assign discard = fail_i && ((retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q]) ||
+                              (div_retire_i && retire_speculative_i && fail_epochs_i[retire_epoch_i]));
   assign discarded_o = discard_q;
   assign recorded_o = recorded_q;
 
