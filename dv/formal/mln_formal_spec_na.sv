@@ -200,6 +200,10 @@ module mln_formal_spec_na (
   logic ahead_w;
   logic room_one;
   logic room_two;
+  // In a thread-sync cycle W holds back anything that would defer into the
+  // closing epoch, as issue does
+  logic sync_now;
+  assign sync_now = spec_ctl.commit && spec_ctl.commit_epoch == spec_ctl.current_epoch;
   assign ahead_w = !(|retire) && !fail_external;
   assign room_one = dq_room[0];
   assign room_two = dq_room[1];
@@ -208,7 +212,7 @@ module mln_formal_spec_na (
       write_defer_i[0] && write_addr_i[0] != '0 && !write_branch_i[0];
   assign take_cpf = ahead_w && take_req_i && speculating && cpf_free && !ahead_stop &&
       take_after_first_i && write_req_i[0] && write_defer_i[0] &&
-      (write_addr_i[0] != '0 || write_branch_i[0]) && room_one;
+      (write_addr_i[0] != '0 || write_branch_i[0]) && room_one && !sync_now;
 
   always_comb begin
     port_new = '0;
@@ -228,6 +232,15 @@ module mln_formal_spec_na (
         if (slot_valid[port] && write_defer_i[port] && (write_addr_i[port] != '0 || write_branch_i[port]) &&
             (speculating || port_new[port])) begin
           defer[port] = 1'b1;
+        end
+      end
+      if (sync_now) begin
+        if (defer[0]) begin
+          slot_valid = '0;
+          defer = '0;
+        end else if (defer[1]) begin
+          slot_valid[1] = 1'b0;
+          defer[1] = 1'b0;
         end
       end
       // Deferrals to the current epoch need room in its DQ; a take opens an empty one

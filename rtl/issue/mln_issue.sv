@@ -843,7 +843,8 @@ module mln_issue (
   end
 
   // Records that end a block after a fail, and in-flight NA readers that hold
-  // a commit back
+  // a commit back. The readers come from the stage registers only; a pair
+  // issuing now is seen in E1 in the cycle the commit would take effect.
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_spec_records
     assign record_valid_o[slot] = (record[slot] && !record_speculative[slot]) ||
         (trap_info.valid && 1'(slot) == trap_slot);
@@ -855,7 +856,6 @@ module mln_issue (
     inflight_na_o = 1'b0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       inflight_na_o = inflight_na_o ||
-          (take[slot] && !issue_behind && (operand_na[slot][0] || operand_na[slot][1])) ||
           (e1_q[slot].valid && !e1_q[slot].behind && e1_na[slot]) ||
           (e2_q[slot].valid && !e2_q[slot].behind && e2_na[slot]) ||
           (e3_q[slot].valid && !e3_q[slot].behind && e3_na[slot]) ||

@@ -128,9 +128,12 @@ module mln_issue_retire (
   // Mode
   logic speculative;
   logic scout;
+  logic sync_now;
 
   assign speculative = spec_ctl_i.mode != ModeNonSpeculative;
   assign scout = spec_ctl_i.mode == ModeScout;
+  // Thread sync in this cycle, decided by speculation control from its flops
+  assign sync_now = spec_ctl_i.commit && spec_ctl_i.commit_epoch == spec_ctl_i.current_epoch;
 
   // Slot classes
   logic w0_csr;
@@ -389,6 +392,12 @@ module mln_issue_retire (
             end else begin
               act_wait[slot] = 1'b1;
             end
+            stopped = 1'b1;
+          end else if (sync_now && ((is_store[slot] && w_i[slot].sq_full) || na_read[slot] ||
+                                    parked[slot] || poisoned_here)) begin
+            // The epoch closes this cycle, so the slot is decided again
+            // without speculation in the next one
+            act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else if (is_store[slot] && w_i[slot].sq_full) begin
             // A store without a store-queue entry can never replay, so the
@@ -772,8 +781,7 @@ module mln_issue_retire (
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{park_i.data, park_i.exception, spec_ctl_i.commit,
-                           spec_ctl_i.commit_epoch, spec_ctl_i.fail, spec_ctl_i.fail_epochs};
+  assign unused_inputs = ^{park_i.data, park_i.exception, spec_ctl_i.fail, spec_ctl_i.fail_epochs};
 
   `MLN_ASSERT(serializing_in_slot0, w_i[1].valid |-> !mln_pipe_pkg::is_serializing(
                                     w_i[1].uop.exec_class, w_i[1].uop.exception.valid), clk_i,

@@ -260,16 +260,27 @@ module mln_spec #(
   // ---------------------------------------------------------------------------
 
   logic commit_ready;
+  logic commit_pending_q;
+  logic commit_pending_d;
+  logic oldest_append;
   logic commit;
   logic thread_sync;
 
+  assign oldest_append = |dq_append_valid[oldest_q];
   assign commit_ready = open_q[oldest_q] && committable_q[oldest_q] && dq_empty[oldest_q] &&
-      !(oldest_q == current_q && inflight_na_i) && !behind_div_pending_i;
-  // A scout request drops the instruction that asked, so the epoch it
-  // belongs to must not commit in that cycle
-  assign commit = commit_ready && !fail_o && !take_arf_i && !take_cpf_i && !(|append_valid_i) &&
-      !scout_i &&
-      !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
+      !behind_div_pending_i;
+
+  // The commit is decided one cycle ahead and enabled from this flop, so the
+  // copies and the store-queue commit never wait on W or issue. A queue that
+  // was empty with nothing appended stays empty, and W holds back anything
+  // that would defer into the epoch in the commit cycle itself.
+  assign commit_pending_d = commit_ready && !oldest_append && !take_arf_i && !take_cpf_i &&
+      !scout_i && !fail_o && !commit && !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
+
+  // In-flight NA readers are read from the stage registers, which include
+  // the pair that issued in the cycle the commit was decided
+  assign commit = commit_pending_q && !lsu_fail_i.valid && !irq_q && !behind_div_pending_i &&
+      !(oldest_q == current_q && inflight_na_i);
   assign thread_sync = commit && !two_open;
   assign commit_copy_o = commit && two_open;
 
@@ -496,6 +507,7 @@ module mln_spec #(
       block_seq_q      <= '0;
       lsu_fail_q       <= '0;
       irq_q            <= 1'b0;
+      commit_pending_q <= 1'b0;
       commit_instret_q <= '0;
       for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
         start_q[epoch]   <= '0;
@@ -512,6 +524,7 @@ module mln_spec #(
       block_seq_q      <= block_seq_d;
       lsu_fail_q       <= lsu_fail_d;
       irq_q            <= irq_pending_i && speculative && !fail_o;
+      commit_pending_q <= commit_pending_d;
       commit_instret_q <= commit ? instret_next[oldest_q] : '0;
       for (int unsigned epoch = 0; epoch < NumEpochs; epoch++) begin
         if ((take_arf_i || take_cpf_i) && new_epoch == epoch_t'(epoch)) begin
@@ -706,7 +719,9 @@ module mln_spec #(
   end
 
   `MLN_ASSERT(recovery_bounded, 32'(recovery_cycles_q) < RecoveryBound, clk_i, rst_ni)
-  `MLN_ASSERT(commit_clears_queue, commit |-> dq_empty[oldest_q] && !(|append_valid_i), clk_i, rst_ni)
+  `MLN_ASSERT(commit_clears_queue, commit |-> dq_empty[oldest_q] && !oldest_append, clk_i, rst_ni)
+  `MLN_ASSERT(commit_without_take, commit |-> !take_arf_i && !take_cpf_i, clk_i, rst_ni)
+  `MLN_ASSERT(thread_sync_without_scout, thread_sync |-> !scout_i && !(|append_valid_i), clk_i, rst_ni)
   `MLN_ASSERT(fail_clears_queue, fail_all |=> dq_empty[0] && dq_empty[NumEpochs-1], clk_i, rst_ni)
   `MLN_ASSERT(thread_sync_idle, thread_sync |=> !speculative, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(fail_known, fail_o, clk_i, rst_ni)

@@ -713,6 +713,14 @@ package mln_spec_tb_pkg;
         return item;
       end
 
+      // Thread sync in this cycle: W holds back anything that would defer into
+      // the closing epoch, and no NA reader can issue
+      if (status.spec_ctl.commit && status.spec_ctl.commit_epoch == status.spec_ctl.current_epoch) begin
+        int count = $urandom_range(2);
+        for (int slot = 0; slot < count; slot++) retire_ahead(item, slot, 1, 0);
+        return item;
+      end
+
       // An NA reader reaching W defers into the current epoch
       if (na_reader_timer == 1) begin
         na_reader_timer = 0;
