@@ -92,16 +92,23 @@ module mln_spec_dq #(
   logic [1:0] bank_write;
   logic [RowWidth-1:0] bank_write_row[2];
   mln_pkg::dq_entry_t bank_write_entry[2];
-  logic [RowWidth-1:0] bank_read_row[2];
   logic [EntryWidth-1:0] bank_rdata[2];
   logic head_bank_q;
 
   assign write_position[0] = tail_q;
   assign write_position[1] = tail_q + pointer_t'(1);
 
+  // Replay takes one entry a cycle, so only the bank that holds the entry at
+  // the replay pointer is read
+  logic [RowWidth-1:0] read_row;
+  logic unused_replay_lap;
+
+  assign read_row = replay_d[IndexWidth-1:1];
+  assign unused_replay_lap = replay_d[PointerWidth-1];
+
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
     logic first_here;
-    pointer_t read_position;
+    logic bank_read;
 
     // The two appends always land in different banks
     assign first_here = write_position[0][0] == 1'(bank);
@@ -110,11 +117,7 @@ module mln_spec_dq #(
         write_position[1][IndexWidth-1:1];
     assign bank_write_entry[bank] = first_here ? append_entry_i[0] : append_entry_i[1];
 
-    assign read_position = (replay_d[0] == 1'(bank)) ? replay_d : replay_d + pointer_t'(1);
-    assign bank_read_row[bank] = read_position[IndexWidth-1:1];
-
-    logic unused_read_position;
-    assign unused_read_position = ^{read_position[PointerWidth-1:IndexWidth], read_position[0]};
+    assign bank_read = replay_d[0] == 1'(bank);
 
     mln_ram_1r1w #(
         .Depth(BankDepth),
@@ -122,8 +125,8 @@ module mln_spec_dq #(
     ) u_ram (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .read_i      (1'b1),
-        .read_addr_i (bank_read_row[bank]),
+        .read_i      (bank_read),
+        .read_addr_i (read_row),
         .rdata_o     (bank_rdata[bank]),
         .write_i     (bank_write[bank]),
         .write_addr_i(bank_write_row[bank]),
