@@ -377,6 +377,8 @@ module mln_issue (
   logic replay_store_in_e3;
   logic issue_behind;
   logic ahead_blocked;
+  logic fault_issue;
+  logic fault_halt_q;
 
   assign replay_is_load = replay_entry_i.uop.unit == mln_pkg::UnitLsu &&
       replay_entry_i.uop.lsu_op == mln_pkg::LsuLoad;
@@ -388,7 +390,7 @@ module mln_issue (
 
   // The behind thread goes first whenever its head is ready
   assign issue_behind = replay_valid_i;
-  assign ahead_blocked = issue_behind || ahead_stop_i;
+  assign ahead_blocked = issue_behind || ahead_stop_i || fault_halt_q;
 
   mln_pkg::uop_t issue_uop[NumSlots];
   mln_pkg::uop_t replay_uop;
@@ -419,7 +421,7 @@ module mln_issue (
     if (issue_behind) begin
       issue_uop[0] = replay_uop;
       issue_uop[1] = '0;
-    end else if (ahead_stop_i) begin
+    end else if (ahead_stop_i || fault_halt_q) begin
       issue_uop[0].valid = 1'b0;
       issue_uop[1].valid = 1'b0;
     end
@@ -535,6 +537,7 @@ module mln_issue (
       .stop_i           (stop),
       .pipe_busy_i      (pipe_busy),
       .serial_ok_i      (!speculative),
+      .fault_ok_i       (speculative && !issue_behind),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
       .div_rd_write_i   (div_rd_write),
@@ -588,6 +591,24 @@ module mln_issue (
   assign issue_take_o = ahead_blocked ? '0 : take;
   assign replay_take_o = issue_behind && take[0];
 
+  // A fault from fetch or decode, an ecall or an ebreak of the ahead thread
+  // goes down the pipeline poisoned and defers at W. Nothing younger issues
+  // until a flush, because replay of the poisoned entry fails every epoch.
+  assign fault_issue = take[0] && !issue_behind && speculative &&
+      mln_pipe_pkg::is_deferred_fault(
+      issue_uop[0].unit, issue_uop[0].sys_op, issue_uop[0].exception.valid
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_halt_q <= 1'b0;
+    end else if (flush || mispredict) begin
+      fault_halt_q <= 1'b0;
+    end else if (fault_issue) begin
+      fault_halt_q <= 1'b1;
+    end
+  end
+
   // Next sequence number to give
   always_comb begin
     seq_d = seq_q;
@@ -633,6 +654,7 @@ module mln_issue (
       issued[slot].behind = issue_behind;
       issued[slot].seq = slot_seq[slot];
       issued[slot].tag = replay_tag_i;
+      issued[slot].poisoned = slot == 0 && fault_issue;
 
       // ALU operand select
       if (issue_uop[slot].unit == mln_pkg::UnitAlu) begin
@@ -1170,6 +1192,7 @@ module mln_issue (
               (!take[0] || issue_uop[0].valid) && (!take[1] || issue_uop[1].valid),
               clk_i, rst_ni)
   `MLN_ASSERT(replay_alone, replay_take_o |-> !take[1], clk_i, rst_ni)
+  `MLN_ASSERT(fault_halts_ahead, fault_halt_q |-> !(|issue_take_o), clk_i, rst_ni)
   `MLN_ASSERT(one_thread_per_stage, e1_valid_q[1] |-> e1_q[0].behind == e1_q[1].behind, clk_i,
               rst_ni)
   `MLN_ASSERT(one_memory_op, !(mln_pipe_pkg::is_memory(

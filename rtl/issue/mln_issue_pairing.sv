@@ -22,6 +22,7 @@ module mln_issue_pairing (
     input logic stop_i,
     input logic pipe_busy_i,
     input logic serial_ok_i,
+    input logic fault_ok_i,
 
     // Divide in flight, from issue until its result is written
     input logic                div_outstanding_i,
@@ -37,6 +38,7 @@ module mln_issue_pairing (
 );
 
   logic serializing[mln_pipe_pkg::NumSlots];
+  logic fault      [mln_pipe_pkg::NumSlots];
   logic is_alu     [mln_pipe_pkg::NumSlots];
   logic is_memory  [mln_pipe_pkg::NumSlots];
   logic is_branch  [mln_pipe_pkg::NumSlots];
@@ -47,6 +49,9 @@ module mln_issue_pairing (
   for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_class
     assign serializing[slot] = mln_pipe_pkg::is_serializing(
         uop_i[slot].exec_class, uop_i[slot].exception.valid
+    );
+    assign fault[slot] = mln_pipe_pkg::is_deferred_fault(
+        uop_i[slot].unit, uop_i[slot].sys_op, uop_i[slot].exception.valid
     );
     assign is_alu[slot] = uop_i[slot].unit == mln_pkg::UnitAlu && !uop_i[slot].exception.valid;
     assign is_memory[slot] = mln_pipe_pkg::is_memory(uop_i[slot].unit, uop_i[slot].exception.valid);
@@ -63,7 +68,9 @@ module mln_issue_pairing (
           (div_outstanding_i || !div_ready_i));
 
     always_comb begin
-      if (serializing[slot]) begin
+      if (fault[slot] && fault_ok_i) begin
+        operands_ok[slot] = 1'b1;
+      end else if (serializing[slot]) begin
         operands_ok[slot] = ready_now_i[slot] && !pipe_busy_i && serial_ok_i;
       end else if (is_memory[slot]) begin
         operands_ok[slot] = ready_now_i[slot];

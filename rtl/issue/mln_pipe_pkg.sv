@@ -111,6 +111,14 @@ package mln_pipe_pkg;
     return exec_class == mln_pkg::ClassSerializing || exception;
   endfunction
 
+  // A fault from fetch or decode, ecall or ebreak: with speculation it issues
+  // without waiting for the pipeline and defers poisoned
+  function automatic logic is_deferred_fault(mln_pkg::unit_e unit, mln_pkg::sys_op_e sys_op,
+                                              logic exception);
+    return exception ||
+        (unit == mln_pkg::UnitSys && sys_op inside {mln_pkg::SysEcall, mln_pkg::SysEbreak});
+  endfunction
+
   // Serializing ops that end in a trap or a refetch, so nothing issues behind them
   function automatic logic is_barrier(mln_pkg::unit_e unit, mln_pkg::lsu_op_e lsu_op,
                                       logic exception);
