@@ -269,6 +269,15 @@ $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclu
 $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,simultaneous,random,+bad_lines=80a00000)
 $(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclusive,fixed,+bad_lines=80a00000)
 
+# Faults of fetch and decode found by the ahead thread defer poisoned, so every run fails speculation at
+# least once before the precise trap
+TB_FAULT_AHEAD_CASES := spec_fetch_access_ahead spec_fetch_page_ahead spec_illegal_ahead spec_ecall_ahead \
+                        spec_ebreak_ahead
+$(foreach name,$(TB_FAULT_AHEAD_CASES),\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,poison,+min_fails=1)\
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,poison,+min_fails=1)\
+  $(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,exclusive,poison,+min_fails=1))
+
 # -----------------------------------------------------------------------------
 # Sweep of make tb-sweep, outside CI: every program under every policy of each build, at fixed latency,
 # random latency and random latency with snoops (small build: fixed and with snoops), and every bus mode
