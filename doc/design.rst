@@ -142,7 +142,8 @@ when they do not need the same unit: one memory operation, one branch and one
 multiply or divide per pair. CSR instructions, fences, ``fence.i``,
 ``sfence.vma``, AMOs, LR, SC, ``ecall``, ``ebreak``, ``mret``, ``sret``,
 ``wfi`` and any instruction that already carries an exception issue alone and
-only when E1 to W are empty.
+only when E1 to W are empty (with speculation, the ones that carry an
+exception and ``ecall`` and ``ebreak`` defer instead, see Speculation).
 
 When slot 1 reads the result of slot 0 and both are simple integer operations,
 the pair still issues together: slot 1 is steered to the late ALU, which runs
@@ -260,8 +261,9 @@ Each DQ (``mln_spec_dq``) sits in two 1R1W RAM banks, even entries in one and
 odd ones in the other, so that W can append two entries in a cycle. It keeps
 three pointers: the tail, the replay pointer (next entry to issue) and the
 head (oldest entry whose replay has not retired). The entry at the replay
-pointer is read one cycle ahead. An entry appended in one cycle can therefore
-be replayed two cycles later at the earliest.
+pointer is read one cycle ahead, from the one bank that holds it. An entry
+appended in one cycle can therefore be replayed two cycles later at the
+earliest.
 
 An epoch is named by its DQ number, so the large build has epochs 0 and 1 and
 the small build only epoch 0. ``oldest_epoch`` says which one is older. The
@@ -298,14 +300,30 @@ for its data. The checkpoint waits for an older divide to write its result,
 but not for younger ones, which belong to the new epoch.
 
 In speculative mode an ahead-thread instruction at W defers when it read an NA
-operand, when it is a load still waiting for its line, or when the LSU
-reports a fault or an access that needs non-speculative mode (the entry is
-poisoned). Up to two instructions defer per cycle, in program order, decided
-from the W registers only. Serializing instructions (CSR accesses, fences,
-AMOs, LR, SC, system instructions) and any instruction that carries an
-exception from fetch or decode wait at issue until the core is
-non-speculative and the pipeline is empty, which also halts the ahead thread
-behind a fetch fault, illegal instruction, ``ecall`` or ``ebreak``.
+operand, when it is a load still waiting for its line, or when it carries a
+fault (the entry is poisoned). Up to two instructions defer per cycle, in
+program order, decided from the W registers only. Serializing instructions
+(CSR accesses, fences, AMOs, LR, SC, ``xret``, ``wfi``) wait at issue until the
+core is non-speculative and the pipeline is empty.
+
+A fault can come from three places. The LSU reports faults of loads and
+stores, and accesses that need non-speculative mode (I/O, A/D updates). An
+instruction that carries a fetch fault (page or access fault, or a trigger
+hit delivered as one) or an illegal-instruction exception from decode, and
+``ecall`` and ``ebreak``, are poisoned at issue instead. Such an instruction
+issues alone from slot 0 without waiting for the pipeline to drain, and from
+then on the ahead thread issues nothing until the next flush. Fetch stops by
+itself after a fetch fault and otherwise stalls once the fetch queue is full.
+When replay reaches the poisoned entry every epoch fails, and the core runs
+from the committed checkpoint without speculation until the poisoned
+instruction has retired, so it traps precisely. If the epoch commits before
+the instruction reaches W, W finds it poisoned without speculation and fetches
+it again, so it issues as an ordinary serializing instruction and traps. For
+example, in ``ld a0,0(s0)`` (miss), ``addi s3,s3,1``, ``ecall``, the ``ecall``
+enters DQ 0 behind the load with no destination, the ahead thread stops, and
+once the load has replayed the ``ecall`` at the head fails every open epoch. The
+load and the ``addi`` then run again without speculation, and the ``ecall``
+traps with ``mepc`` pointing at it.
 
 The second checkpoint, when the CPF is free, is taken just after a deferred
 branch or indirect jump whose prediction was of low confidence (weak counter
@@ -342,12 +360,27 @@ Commit and fail
 
 The oldest epoch commits when its DQ is empty (every replay has retired), no
 replayed divide still owes its result (it leaves the DQ at W like any replay,
-and its register stays NA until the divider writes), it is not a scout epoch, nothing defers into it in the same cycle, and, when it
-is also the current epoch, no ahead instruction between issue and W read an
-NA operand. At the commit the LSU makes the epoch's stores committed, the
-retired-instruction count of the epoch is added to ``minstret``, and if a
-younger epoch is open the ARF takes the CPF. The commit of the last epoch is
-thread sync.
+and its register stays NA until the divider writes), it is not a scout epoch,
+nothing defers into it, and, when it is also the current epoch, no ahead
+instruction between E1 and W read an NA operand. At the commit the LSU makes
+the epoch's stores committed, the retired-instruction count of the epoch is
+added to ``minstret``, and if a younger epoch is open the ARF takes the CPF.
+The commit of the last epoch is thread sync.
+
+The commit is a wide one-cycle operation (the ARF copy, the store-queue
+commit and the clear of a column of read and alias bits), so its enable comes
+from flops. A commit is decided in the cycle before it takes effect, when the
+DQ is already empty and W appends nothing to the epoch, takes no checkpoint
+and raises no scout request, and nothing fails. In the commit cycle only
+flops are added: no fail request of the LSU, no registered interrupt, no
+replayed divide pending, and no NA reader in the stage registers E1 to W. A
+pair that issues in the deciding cycle is caught in E1. No NA reader can
+issue in the commit cycle itself, because the epoch has no NA register left
+and no in-flight producer with an NA result. W can still meet an instruction
+of the closing epoch that would defer without an NA operand (a poisoned op,
+or a store that found the store queue full). In a thread-sync cycle it holds
+such a slot for one cycle, and the slot is decided again without speculation.
+The commit thus comes one cycle later than a decision from W would give.
 
 .. list-table:: Fail causes
    :header-rows: 1
@@ -391,9 +424,16 @@ the head, because the flush kills replays in flight. The oldest instruction
 after a fail of every epoch runs without speculation, so with a fill latency
 of *L* cycles it retires within 2 *L* + 12 cycles of the fail: one
 instruction fill, one data fill, the eight stages, the redirect and the cycle
-W takes the parked data. ``mln_spec`` checks this with
-an assertion at 2048 cycles, a margin for the randomized latency of the
-testbench bus model.
+W takes the parked data. That figure assumes that the instruction finds a free
+MSHR, needs no page-table walk and reads no line whose write-back is still
+waiting for its B response. Otherwise it can wait for one fill of a failed
+epoch to free an MSHR, for up to three walk reads on each of the ITLB and the
+DTLB side, and for the write response. ``mln_spec`` asserts that the first
+record after such a fail comes within 2048 cycles. The assertion cannot use
+2 *L* + 12, because the testbench draws a new latency for every read (up to
+600 cycles) and delays write responses, so no single *L* applies. Note that
+2048 cycles is not a proven worst case either: six reads at the longest random
+latency would exceed it.
 
 Scout
 ~~~~~
@@ -403,7 +443,8 @@ finds the store queue full (even one that would defer, since it has no entry
 to fill in at replay), the current epoch is marked not committable and
 the ahead thread becomes a scout. It keeps running: what it would defer is
 dropped with its destination marked NA, stores are dropped, misses go out as
-prefetches and faults are ignored. Scout gives no retire records. It ends with
+prefetches and faults are ignored, except that a fault poisoned at issue stops
+it like the ahead thread. Scout gives no retire records. It ends with
 a fail once the scout epoch is the oldest and its DQ head is ready (or its DQ
 is empty), which in the small build is when the first miss returns.
 
