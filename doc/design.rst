@@ -321,9 +321,9 @@ the instruction reaches W, W finds it poisoned without speculation and fetches
 it again, so it issues as an ordinary serializing instruction and traps. For
 example, in ``ld a0,0(s0)`` (miss), ``addi s3,s3,1``, ``ecall``, the ``ecall``
 enters DQ 0 behind the load with no destination, the ahead thread stops, and
-once the load has replayed the ``ecall`` at the head fails every open epoch. The
-load and the ``addi`` then run again without speculation, and the ``ecall``
-traps with ``mepc`` pointing at it.
+once the load has replayed the ``ecall`` at the head fails every open epoch.
+The load and the ``addi`` then run again without speculation, and the
+``ecall`` traps with ``mepc`` pointing at it.
 
 The second checkpoint, when the CPF is free, is taken just after a deferred
 branch or indirect jump whose prediction was of low confidence (weak counter
