@@ -188,12 +188,13 @@ plays issue and W around them. Deferrals take their tags from
 copies on ``restore_arf_o``, ``restore_cpf_o`` and ``commit_copy_o``, so the
 bookkeeping is checked the way the core uses it. The harness obeys
 ``spec_allowed_o``, ``ahead_stop_o``, ``cpf_free_o``, ``dq_room_o`` and
-``fail_external_o`` as issue does. It takes the ARF for a deferral in slot 0
-and the CPF just after a deferral in slot 0, which may be a branch. Up to two
-replays retire at W in a cycle, and the last of them may be a mispredicted
-branch. Snoop fails can name either epoch, and the policy is exclusive or
-simultaneous. Scout, interrupts, poisoned entries, squashes and MSHR waits
-are left out.
+``fail_external_o`` as issue does, and like W it defers nothing into an
+epoch in the cycle that epoch closes with thread sync. It takes the ARF for a
+deferral in slot 0 and the CPF just after a deferral in slot 0, which may be a
+branch. Up to two replays retire at W in a cycle, and the last of them may be
+a mispredicted branch. Snoop fails can name either epoch, and the policy is
+exclusive or simultaneous. Scout, interrupts, poisoned entries, squashes and
+MSHR waits are left out.
 
 The reference keeps the youngest writer of each register with its tag, the
 same for the CPF copy, and the set of tags whose producer has been appended
@@ -261,24 +262,27 @@ were running, so the times are wall-clock times under load.
      - 12 s, covers at steps 2 to 5
    * - ``formal-na-prove``
      - PASS
-     - 461 s
+     - 420 s (321 s of processor time)
    * - ``formal-na-cover``
      - PASS, 4 of 4 reached
-     - 22 s, covers at steps 1 to 5
+     - 83 s, covers at steps 1 to 5
    * - ``formal-spec_na-prove``
      - PASS
-     - 512 s
+     - 1,542 s (444 s of processor time)
    * - ``formal-spec_na-cover``
      - PASS, 3 of 3 reached
-     - 41 s, covers at steps 5 and 6
+     - 263 s, covers at steps 5 to 7
    * - ``formal-sim``
      - PASS
-     - three seeds of 200,000 cycles, about 2.5 s each after the build
+     - three seeds of 200,000 cycles, about 13 s each after the build
 
-The whole target took about 20 minutes. The two ``spec_na`` rows and
-``formal-sim`` come from a rerun of those targets after the last change to
-``mln_spec``. Other runs of the same proofs took between half and twice these
-times, depending on the load on the machine.
+The ``sq`` rows come from an earlier run, since neither ``mln_lsu_sq`` nor its
+harness has changed since. The other rows come from runs after the commit was
+moved to flops (which delays it by a cycle, so the CPF-copy cover is reached
+one step later) and after the deferred queue was changed to read one bank. The
+machine had a load average of about 30 during these runs.
+One earlier run of ``formal-na-prove`` stopped at its 1,500 s time-out while
+the machine was busier still; the rerun above passed.
 
 What the proofs leave out
 -------------------------
