@@ -48,10 +48,13 @@ module mln_spec_dq #(
   pointer_t head_q, head_d;
   logic head_valid_q;
 
-  pointer_t used;
+  // Free entries kept in a flop, so that the room check at W starts from a
+  // register rather than from the pointer difference
+  typedef logic [IndexWidth:0] count_t;
 
-  assign used = tail_q - head_q;
-  assign free_o = (IndexWidth + 1)'(Entries) - used;
+  count_t free_q, free_d;
+
+  assign free_o = free_q;
   assign empty_o = tail_q == head_q;
   assign replay_empty_o = tail_q == replay_q;
   assign tail_o = tail_q;
@@ -73,17 +76,27 @@ module mln_spec_dq #(
     end
   end
 
+  always_comb begin
+    free_d = free_q - count_t'(append_valid_i[0]) - count_t'(append_valid_i[1]) +
+        count_t'(retire_count_i);
+    if (clear_i) begin
+      free_d = count_t'(Entries);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q       <= '0;
       replay_q     <= '0;
       head_q       <= '0;
       head_valid_q <= 1'b0;
+      free_q       <= count_t'(Entries);
     end else begin
       tail_q       <= tail_d;
       replay_q     <= replay_d;
       head_q       <= head_d;
       head_valid_q <= !clear_i && (replay_d != tail_q);
+      free_q       <= free_d;
     end
   end
 
@@ -147,13 +160,16 @@ module mln_spec_dq #(
 
   // Queue checks
   `MLN_ASSERT(append_in_order, append_valid_i[1] |-> append_valid_i[0], clk_i, rst_ni)
+  `MLN_ASSERT(free_matches_pointers, free_q == count_t'(Entries) - count_t'(tail_q - head_q),
+              clk_i, rst_ni)
   `MLN_ASSERT(no_overflow, !clear_i |-> (32'(append_valid_i[0]) + 32'(append_valid_i[1]) <= 32'(free_o)),
               clk_i, rst_ni)
   `MLN_ASSERT(replay_after_append, replay_take_i |-> head_valid_q && !replay_empty_o, clk_i, rst_ni)
   `MLN_ASSERT(retire_after_replay, !clear_i |-> 32'(retire_count_i) <= 32'(pointer_t'(replay_q - head_q)),
               clk_i, rst_ni)
-  `MLN_ASSERT(replay_inside, pointer_t'(replay_q - head_q) <= used, clk_i, rst_ni)
-  `MLN_ASSERT(used_bounded, 32'(used) <= Entries, clk_i, rst_ni)
+  `MLN_ASSERT(replay_inside, pointer_t'(replay_q - head_q) <= pointer_t'(tail_q - head_q), clk_i,
+              rst_ni)
+  `MLN_ASSERT(used_bounded, 32'(pointer_t'(tail_q - head_q)) <= Entries, clk_i, rst_ni)
   `MLN_ASSERT(head_valid_means_written, head_valid_q |-> replay_q != tail_q, clk_i, rst_ni)
 
 endmodule
