@@ -95,6 +95,8 @@ module mln_fpu (
   fp_flags_t to_int_flags;
 
   mln_fpu_misc u_misc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .check_i (pipe_valid_i),
       .req_i   (pipe_req_i),
       .result_o(misc_result),

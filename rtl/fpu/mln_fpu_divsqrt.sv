@@ -296,6 +296,8 @@ module mln_fpu_divsqrt (
   assign leading_zeros = quotient_aligned[QuotientWidth-1] ? LzWidth'(1) : LzWidth'(2);
 
   mln_fpu_round u_round (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
       .check_i    (state_q == StateRound && !special_q.valid),
       .sum_i      (window),
       .lz_i       (leading_zeros),

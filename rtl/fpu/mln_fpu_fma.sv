@@ -427,6 +427,8 @@ module mln_fpu_fma (
   fp_flags_t rounded_flags;
 
   mln_fpu_round u_round (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
       .check_i    (stage_valid_i[3] && !s3_q.special.valid),
       .sum_i      (sum_q),
       .lz_i       (s3_q.leading_zeros),

@@ -3,6 +3,8 @@
 `include "mln_assert.svh"
 
 module mln_fpu_misc (
+    input  logic               clk_i,
+    input  logic               rst_ni,
     input  logic               check_i,
     input  mln_pkg::fpu_req_t  req_i,
     output mln_pkg::xlen_t     result_o,
@@ -156,19 +158,10 @@ module mln_fpu_misc (
     endcase
   end
 
-`ifndef SYNTHESIS
-  // No clock here, so the checks are deferred immediate assertions
-  always_comb begin
-    if (check_i) begin
-      compare_is_bit :
-      assert final (!(req_i.op inside {FpuEq, FpuLt, FpuLe}) || result_o[XLen-1:1] == '0)
-      else $error("mln_fpu_misc: compare result wider than one bit");
-      lt_excludes_eq :
-      assert final (any_nan || !(less && equal))
-      else $error("mln_fpu_misc: operands both less and equal");
-    end
-  end
-`endif
+  `MLN_ASSERT(compare_is_bit,
+              check_i && req_i.op inside {FpuEq, FpuLt, FpuLe} |-> result_o[XLen-1:1] == '0,
+              clk_i, rst_ni)
+  `MLN_ASSERT(lt_excludes_eq, check_i |-> any_nan || !(less && equal), clk_i, rst_ni)
 
   logic unused_check;
   assign unused_check = check_i;

@@ -9,6 +9,8 @@
 // the sticky. Rounding adds into exponent and fraction together, so a carry
 // moves a subnormal to the minimum normal or a mantissa to the next binade.
 module mln_fpu_round (
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     input  logic                                                check_i,
     input  mln_fpu_pkg::sum_t                                   sum_i,
     input  logic                     [mln_fpu_pkg::LzWidth-1:0] lz_i,
@@ -158,19 +160,11 @@ module mln_fpu_round (
     end
   end
 
-`ifndef SYNTHESIS
-  // No clock here, so the checks are deferred immediate assertions on the
-  // cycles that carry an operation
-  always_comb begin
-    if (check_i && !result_zero) begin
-      normal_has_hidden_bit :
-      assert final (!normal || shifted[Top])
-      else $error("mln_fpu_round: normal result without its leading one");
-      subnormal_below_hidden_bit :
-      assert final (normal || !shifted[Top])
-      else $error("mln_fpu_round: subnormal result with its hidden bit set");
-    end
-  end
-`endif
+  // Checked on clock edges out of reset only, because before reset the stage
+  // valid bits that drive check_i hold random values
+  `MLN_ASSERT(normal_has_hidden_bit, check_i && !result_zero |-> !normal || shifted[Top], clk_i,
+              rst_ni)
+  `MLN_ASSERT(subnormal_below_hidden_bit, check_i && !result_zero |-> normal || !shifted[Top], clk_i,
+              rst_ni)
 
 endmodule
