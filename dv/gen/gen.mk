@@ -12,8 +12,15 @@ GEN_NAMES    := $(foreach profile,$(GEN_PROFILES),$(foreach seed,$(GEN_SEEDS),$(
 # The program flow is the one of the directed cases, pointed at this folder
 GEN_SW_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(GEN_BUILD) SW_CASES_DIR=$(GEN_BUILD)
 
+# The FP profile is kept apart from the profiles above: its programs are built for RV64GC and their
+# reference runs with F and D
+GEN_FP_SEEDS := 1 2 3 4 5 6 7 8
+GEN_FP_NAMES := $(GEN_FP_SEEDS:%=fp_%)
+GEN_FP_SW_MAKE = $(GEN_SW_MAKE) SW_FP=1
+
 .PHONY: gen-tool gen-refcheck
-.SECONDARY: $(GEN_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_NAMES:%=$(GEN_BUILD)/%.elf)
+.SECONDARY: $(GEN_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_NAMES:%=$(GEN_BUILD)/%.elf) \
+            $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.elf)
 
 gen-tool: $(GEN_TOOL)
 
@@ -29,6 +36,12 @@ $(GEN_BUILD)/%.S: $(GEN_TOOL)
 $(GEN_BUILD)/%.elf: $(GEN_BUILD)/%.S dv/sw/crt0.S dv/sw/link.ld dv/sw/mln_test.h
 	$(GEN_SW_MAKE) $@
 
+$(GEN_BUILD)/fp_%.elf: $(GEN_BUILD)/fp_%.S dv/sw/crt0.S dv/sw/link.ld dv/sw/mln_test.h
+	$(GEN_FP_SW_MAKE) $@
+
+$(GEN_BUILD)/fp_%.commits: $(GEN_BUILD)/fp_%.elf
+	$(GEN_FP_SW_MAKE) $@
+
 $(GEN_BUILD)/%.hex: $(GEN_BUILD)/%.elf
 	$(GEN_SW_MAKE) $@
 
@@ -43,7 +56,7 @@ $(GEN_BUILD)/%.commits: $(GEN_BUILD)/%.elf
 gen-refcheck: export QEMU_TIMEOUT ?= 20
 gen-refcheck: $(GEN_TOOL)
 	@passed=0; failed=0; \
-	for name in $(GEN_NAMES); do \
+	for name in $(GEN_NAMES) $(GEN_FP_NAMES); do \
 	    if $(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -s $(GEN_BUILD)/$$name.commits $(GEN_BUILD)/$$name.hex > $(GEN_BUILD)/$$name.refcheck.txt 2>&1; then \
 	        passed=$$((passed + 1)); echo "PASS $$name $$(wc -l < $(GEN_BUILD)/$$name.commits) commits"; \
 	    else \

@@ -1,4 +1,4 @@
-// Constrained-random RV64IMAC test program generator
+// Constrained-random RV64IMAC and RV64GC test program generator
 package mln_gen_pkg;
 
   // Categories, profiles and modes
@@ -19,11 +19,19 @@ package mln_gen_pkg;
     CatMissChain,
     CatMissBranch,
     CatStoreAlias,
-    CatMissSerial
+    CatMissSerial,
+    CatFpArith,
+    CatFpChain,
+    CatFpMiss,
+    CatFpLocal,
+    CatFpCsr,
+    CatFpDivide
   } category_e;
 
-  localparam int unsigned NumCategories = 17;
+  localparam int unsigned NumCategories = 23;
   localparam int unsigned NumBaseCategories = 13;
+  localparam int unsigned NumDeferredCategories = 4;
+  localparam int unsigned NumFpCategories = 6;
 
   typedef enum int unsigned {
     ProfileAlu,
@@ -34,7 +42,8 @@ package mln_gen_pkg;
     ProfilePriv,
     ProfileMix,
     ProfileDefer,
-    ProfileSerial
+    ProfileSerial,
+    ProfileFp
   } profile_e;
 
   typedef enum int unsigned {
@@ -171,13 +180,14 @@ package mln_gen_pkg;
       ProfilePriv: return "priv";
       ProfileDefer: return "defer";
       ProfileSerial: return "serial";
+      ProfileFp: return "fp";
       default: return "mix";
     endcase
   endfunction
 
   function automatic bit parse_profile(string name, output profile_e profile);
     profile = ProfileMix;
-    for (int index = 0; index <= int'(ProfileSerial); index++) begin
+    for (int index = 0; index <= int'(ProfileFp); index++) begin
       if (profile_name(profile_e'(index)) == name) begin
         profile = profile_e'(index);
         return 1'b1;
@@ -461,7 +471,7 @@ package mln_gen_pkg;
   // Knobs of the deferred-execution profiles. They replace both constraint blocks, so the programs of the
   // other profiles stay as they were.
   class mln_gen_deferred_knobs extends mln_gen_knobs;
-    rand int unsigned deferred_weight[NumCategories - NumBaseCategories];
+    rand int unsigned deferred_weight[NumDeferredCategories];
 
     constraint sizes_c {
       if (profile == ProfileDefer) target_instructions inside {[2400 : 3600]};
@@ -527,7 +537,73 @@ package mln_gen_pkg;
     }
 
     virtual function int unsigned weight_of(category_e category);
-      return (category < NumBaseCategories) ? weight[category] : deferred_weight[category - NumBaseCategories];
+      if (category < NumBaseCategories) return weight[category];
+      if (category < NumBaseCategories + NumDeferredCategories) return deferred_weight[category - NumBaseCategories];
+      return 0;
+    endfunction
+  endclass
+
+  // Knobs of the FP profile: FP blocks with integer work and chains on integer misses between them, in
+  // M-mode. Like the deferred knobs, they replace both constraint blocks.
+  class mln_gen_fp_knobs extends mln_gen_knobs;
+    rand int unsigned fp_weight[NumFpCategories];
+    rand int unsigned miss_chain_weight;
+    rand int unsigned single_percent;
+    rand int unsigned dynamic_percent;
+    rand int unsigned special_percent;
+    rand int unsigned fp_miss_percent;
+
+    constraint sizes_c {
+      target_instructions inside {[1500 : 2800]};
+      miss_footprint_kib inside {64, 128};
+      miss_stride inside {64, 128, 192};
+      miss_loads_per_iteration inside {[1 : 4]};
+      mispredict_percent inside {[30 : 90]};
+      alias_percent inside {[10 : 70]};
+      pte_edit_percent inside {[10 : 40]};
+      function_count inside {[3 : 8]};
+      asid inside {[0 : 255]};
+      single_percent inside {[20 : 60]};
+      dynamic_percent inside {[20 : 80]};
+      special_percent inside {[5 : 25]};
+      fp_miss_percent inside {[50 : 90]};
+      foreach (weight[index]) weight[index] <= 60;
+      foreach (fp_weight[index]) fp_weight[index] <= 60;
+      miss_chain_weight <= 60;
+    }
+
+    constraint profile_c {
+      fp_weight[CatFpArith - CatFpArith] inside {[10 : 25]};
+      fp_weight[CatFpChain - CatFpArith] inside {[10 : 25]};
+      fp_weight[CatFpMiss - CatFpArith] inside {[20 : 40]};
+      fp_weight[CatFpLocal - CatFpArith] inside {[5 : 15]};
+      fp_weight[CatFpCsr - CatFpArith] inside {[5 : 15]};
+      fp_weight[CatFpDivide - CatFpArith] inside {[4 : 10]};
+      miss_chain_weight inside {[2 : 10]};
+      weight[CatAlu] inside {[2 : 8]};
+      weight[CatChain] inside {[0 : 5]};
+      weight[CatPair] inside {[0 : 5]};
+      weight[CatLocal] inside {[2 : 8]};
+      weight[CatMiss] inside {[0 : 5]};
+      weight[CatBranch] == 0;
+      weight[CatCall] == 0;
+      weight[CatAmo] == 0;
+      weight[CatCsr] == 0;
+      weight[CatTrap] == 0;
+      weight[CatVm] == 0;
+      weight[CatPhase] == 0;
+      weight[CatIrq] == 0;
+      use_vm == 1'b0;
+      use_delegation == 1'b0;
+      allow_s == 1'b0;
+      allow_u == 1'b0;
+    }
+
+    virtual function int unsigned weight_of(category_e category);
+      if (category < NumBaseCategories) return weight[category];
+      if (category == CatMissChain) return miss_chain_weight;
+      if (category >= CatFpArith) return fp_weight[category - CatFpArith];
+      return 0;
     endfunction
   endclass
 
@@ -1641,6 +1717,516 @@ package mln_gen_pkg;
     endfunction
   endclass
 
+  // Values, registers and single operations of the FP blocks
+  class mln_gen_fp;
+    static function mln_gen_fp_knobs knobs_of(mln_gen_context state);
+      mln_gen_fp_knobs knobs;
+      void'($cast(knobs, state.knobs));
+      return knobs;
+    endfunction
+
+    static function string name(int unsigned index);
+      return $sformatf("f%0d", index);
+    endfunction
+
+    static function int unsigned any(mln_gen_context state);
+      return state.random.below(32);
+    endfunction
+
+    static function int unsigned any_except(mln_gen_context state, int unsigned avoid);
+      int unsigned choice;
+      do choice = any(state); while (choice == avoid);
+      return choice;
+    endfunction
+
+    // Doubles near one with the specials over-represented
+    static function longint unsigned double_value(mln_gen_random random, int unsigned special_percent);
+      if (random.chance(special_percent)) begin
+        case (random.below(12))
+          0: return 64'h0;
+          1: return 64'h8000_0000_0000_0000;
+          2: return 64'h7ff0_0000_0000_0000;
+          3: return 64'hfff0_0000_0000_0000;
+          4: return 64'h7ff8_0000_0000_0000;
+          5: return 64'h7ff0_0000_0000_0001;
+          6: return 64'h0000_0000_0000_0001;
+          7: return 64'h000f_ffff_ffff_ffff;
+          8: return 64'h0010_0000_0000_0000;
+          9: return 64'h7fef_ffff_ffff_ffff;
+          10: return 64'h3ff0_0000_0000_0000;
+          default: return random.next();
+        endcase
+      end
+      return (64'(random.below(2)) << 63) | (64'(1023 + random.range(-20, 20)) << 52) | (random.next() >> 12);
+    endfunction
+
+    static function int unsigned single_value(mln_gen_random random, int unsigned special_percent);
+      if (random.chance(special_percent)) begin
+        case (random.below(12))
+          0: return 32'h0;
+          1: return 32'h8000_0000;
+          2: return 32'h7f80_0000;
+          3: return 32'hff80_0000;
+          4: return 32'h7fc0_0000;
+          5: return 32'h7f80_0001;
+          6: return 32'h0000_0001;
+          7: return 32'h007f_ffff;
+          8: return 32'h0080_0000;
+          9: return 32'h7f7f_ffff;
+          10: return 32'h3f80_0000;
+          default: return 32'(random.next());
+        endcase
+      end
+      return (32'(random.below(2)) << 31) | (32'(127 + random.range(-10, 10)) << 23) | 32'(random.next() >> 41);
+    endfunction
+
+    // A register value: a NaN-boxed single or a double
+    static function longint unsigned register_value(mln_gen_random random, mln_gen_fp_knobs knobs);
+      if (random.chance(knobs.single_percent)) begin
+        return 64'hffff_ffff_0000_0000 | 64'(single_value(random, knobs.special_percent));
+      end
+      return double_value(random, knobs.special_percent);
+    endfunction
+
+    // A doubleword of memory: a double or two singles
+    static function longint unsigned memory_value(mln_gen_random random, mln_gen_fp_knobs knobs);
+      if (random.chance(knobs.single_percent)) begin
+        return {single_value(random, knobs.special_percent), single_value(random, knobs.special_percent)};
+      end
+      return double_value(random, knobs.special_percent);
+    endfunction
+
+    static function string format_of(bit single);
+      return single ? ".s" : ".d";
+    endfunction
+
+    static function bit pick_single(mln_gen_context state);
+      return state.random.chance(knobs_of(state).single_percent);
+    endfunction
+
+    // Rounding-mode operand: none (frm) or a static mode
+    static function string rounding(mln_gen_context state, bit dynamic_only = 1'b0);
+      static string modes[5] = '{"rne", "rtz", "rdn", "rup", "rmm"};
+      if (dynamic_only || state.random.chance(knobs_of(state).dynamic_percent)) return "";
+      return {", ", modes[state.random.below(5)]};
+    endfunction
+
+    static function void load_register(mln_gen_context state, int unsigned freg);
+      state.li(RegScratch0, register_value(state.random, knobs_of(state)));
+      state.text("fmv.d.x", $sformatf("%s, t4", name(freg)));
+    endfunction
+
+    static function void divide(mln_gen_context state, bit single, int unsigned rd, int unsigned rs1,
+                                int unsigned rs2, bit dynamic_only = 1'b0);
+      string format = format_of(single);
+      if (state.random.chance(30)) begin
+        state.text({"fsqrt", format}, $sformatf("%s, %s%s", name(rd), name(rs1), rounding(state, dynamic_only)));
+      end else begin
+        state.text({"fdiv", format}, $sformatf("%s, %s, %s%s", name(rd), name(rs1), name(rs2),
+                                               rounding(state, dynamic_only)));
+      end
+    endfunction
+
+    // One pipelined operation, conversion, compare or move. Results that are integers go to the pool.
+    static function void operation(mln_gen_context state, bit single, int unsigned rd, int unsigned rs1,
+                                   int unsigned rs2, int unsigned rs3, bit dynamic_only = 1'b0);
+      static string arith_ops[3] = '{"fadd", "fsub", "fmul"};
+      static string fused_ops[4] = '{"fmadd", "fmsub", "fnmadd", "fnmsub"};
+      static string sign_ops[3] = '{"fsgnj", "fsgnjn", "fsgnjx"};
+      static string compare_ops[3] = '{"feq", "flt", "fle"};
+      static string integer_types[4] = '{"w", "wu", "l", "lu"};
+      mln_gen_random random = state.random;
+      string format = format_of(single);
+      string fd = name(rd);
+      string fs1 = name(rs1);
+      string fs2 = name(rs2);
+      string fs3 = name(rs3);
+      case (random.below(15))
+        0, 1, 2: state.text({arith_ops[random.below(3)], format},
+                            $sformatf("%s, %s, %s%s", fd, fs1, fs2, rounding(state, dynamic_only)));
+        3, 4, 5: state.text({fused_ops[random.below(4)], format},
+                            $sformatf("%s, %s, %s, %s%s", fd, fs1, fs2, fs3, rounding(state, dynamic_only)));
+        6: state.text({random.chance(50) ? "fmin" : "fmax", format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
+        7: state.text({sign_ops[random.below(3)], format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
+        8: state.text({compare_ops[random.below(3)], format},
+                      $sformatf("%s, %s, %s", reg_name(state.destination()), fs1, fs2));
+        9: state.text({"fclass", format}, $sformatf("%s, %s", reg_name(state.destination()), fs1));
+        10: state.text({"fcvt.", integer_types[random.below(4)], format},
+                       $sformatf("%s, %s%s", reg_name(state.destination()), fs1, rounding(state, dynamic_only)));
+        11: begin
+          string source = integer_types[random.below(4)];
+          // the exact word conversions to double take no rounding operand in the assembler
+          string mode = (!single && (source == "w" || source == "wu")) ? "" : rounding(state, dynamic_only);
+          state.text({"fcvt", format, ".", source}, $sformatf("%s, %s%s", fd, reg_name(state.pool()), mode));
+        end
+        12: begin
+          if (single) state.text("fcvt.s.d", $sformatf("%s, %s%s", fd, fs1, rounding(state, dynamic_only)));
+          else state.text("fcvt.d.s", $sformatf("%s, %s", fd, fs1));
+        end
+        13: begin
+          if (random.chance(50)) begin
+            state.text(single ? "fmv.x.w" : "fmv.x.d", $sformatf("%s, %s", reg_name(state.destination()), fs1));
+          end else begin
+            state.text(single ? "fmv.w.x" : "fmv.d.x", $sformatf("%s, %s", fd, reg_name(state.pool())));
+          end
+        end
+        default: load_register(state, rd);
+      endcase
+    endfunction
+
+    static function void integer_work(mln_gen_context state, int unsigned count);
+      for (int unsigned op = 0; op < count; op++) begin
+        mln_gen_alu_sequence::random_op(state, state.pool(), state.pool(), state.pool());
+      end
+    endfunction
+  endclass
+
+  // Random FP operations on random registers, with a few divides and integer operations among them
+  class mln_gen_fp_arith_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      int unsigned count = state.random.range(4, 16);
+      state.comment("FP operations");
+      for (int unsigned index = 0; index < count; index++) begin
+        bit single = mln_gen_fp::pick_single(state);
+        if (state.random.chance(8)) begin
+          mln_gen_fp::divide(state, single, mln_gen_fp::any(state), mln_gen_fp::any(state), mln_gen_fp::any(state));
+        end else if (state.random.chance(15)) begin
+          mln_gen_fp::integer_work(state, 1);
+        end else begin
+          mln_gen_fp::operation(state, single, mln_gen_fp::any(state), mln_gen_fp::any(state),
+                                mln_gen_fp::any(state), mln_gen_fp::any(state));
+        end
+      end
+    endfunction
+  endclass
+
+  // A dependent chain, mostly multiply-adds, through format changes, divides and the integer file, with
+  // independent integer work between the links
+  class mln_gen_fp_chain_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    static function void link(mln_gen_context state, ref bit single, int unsigned previous, int unsigned next);
+      static string fused_ops[4] = '{"fmadd", "fmsub", "fnmadd", "fnmsub"};
+      mln_gen_random random = state.random;
+      // now and then the other format, so that a register of the wrong width reads as the canonical NaN
+      bit as_single = random.chance(5) ? !single : single;
+      string format = mln_gen_fp::format_of(as_single);
+      string fd = mln_gen_fp::name(next);
+      string fp = mln_gen_fp::name(previous);
+      string other = mln_gen_fp::name(mln_gen_fp::any(state));
+      string third = mln_gen_fp::name(mln_gen_fp::any(state));
+      case (random.below(12))
+        0, 1, 2, 3: state.text({fused_ops[random.below(4)], format},
+                               $sformatf("%s, %s, %s, %s%s", fd, fp, other, third, mln_gen_fp::rounding(state)));
+        4, 5: state.text({fused_ops[random.below(4)], format},
+                         $sformatf("%s, %s, %s, %s%s", fd, other, third, fp, mln_gen_fp::rounding(state)));
+        6: state.text({random.chance(50) ? "fadd" : "fmul", format},
+                      $sformatf("%s, %s, %s%s", fd, other, fp, mln_gen_fp::rounding(state)));
+        7: mln_gen_fp::divide(state, as_single, next, previous, mln_gen_fp::any(state));
+        8: begin
+          if (single) state.text("fcvt.d.s", $sformatf("%s, %s", fd, fp));
+          else state.text("fcvt.s.d", $sformatf("%s, %s%s", fd, fp, mln_gen_fp::rounding(state)));
+          single = !single;
+        end
+        9: begin
+          int unsigned bits = state.pool();
+          int unsigned changed = state.pool();
+          state.text(single ? "fmv.x.w" : "fmv.x.d", $sformatf("%s, %s", reg_name(bits), fp));
+          state.i("xori", changed, bits, random.range(1, 255));
+          state.text(single ? "fmv.w.x" : "fmv.d.x", $sformatf("%s, %s", fd, reg_name(changed)));
+        end
+        10: begin
+          int unsigned whole = state.pool();
+          state.text({"fcvt.l", format}, $sformatf("%s, %s, rtz", reg_name(whole), fp));
+          state.i("addi", whole, whole, random.range(-100, 100));
+          state.text({"fcvt", format, ".l"}, $sformatf("%s, %s%s", fd, reg_name(whole), mln_gen_fp::rounding(state)));
+        end
+        default: begin
+          state.text({random.chance(50) ? "flt" : "fle", format},
+                     $sformatf("%s, %s, %s", reg_name(state.destination()), fp, other));
+          state.text({"fsgnjx", format}, $sformatf("%s, %s, %s", fd, fp, other));
+        end
+      endcase
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      int unsigned count = state.random.range(6, 20);
+      int unsigned previous = mln_gen_fp::any(state);
+      bit single = mln_gen_fp::pick_single(state);
+      state.comment("FP dependent chain");
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned next = state.random.chance(40) ? previous : mln_gen_fp::any(state);
+        link(state, single, previous, next);
+        if (state.random.chance(50)) mln_gen_fp::integer_work(state, state.random.range(1, 3));
+        previous = next;
+      end
+    endfunction
+  endclass
+
+  // A loop of FP loads at the miss pointer (or integer loads moved into the FP file), each feeding
+  // multiply-adds, with integer work running ahead, FP stores of the results, compares that branch and
+  // addresses taken from FP results
+  class mln_gen_fp_miss_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    static function void missing_load(mln_gen_context state, bit single, int unsigned loaded);
+      mln_gen_fp_knobs knobs = mln_gen_fp::knobs_of(state);
+      if (state.random.chance(knobs.fp_miss_percent)) begin
+        if (single) state.text("flw", $sformatf("%s, %0d(s1)", mln_gen_fp::name(loaded), state.random.below(16) * 4));
+        else state.text("fld", $sformatf("%s, %0d(s1)", mln_gen_fp::name(loaded), state.random.below(8) * 8));
+      end else begin
+        int unsigned bits = state.pool();
+        state.load("ld", bits, RegMissPointer, state.random.below(8) * 8);
+        if (state.random.chance(50)) state.text("fmv.d.x", $sformatf("%s, %s", mln_gen_fp::name(loaded), reg_name(bits)));
+        else state.text(single ? "fcvt.s.l" : "fcvt.d.l", $sformatf("%s, %s%s", mln_gen_fp::name(loaded),
+                                                                     reg_name(bits), mln_gen_fp::rounding(state)));
+      end
+      state.missing_loads += state.repeat_factor;
+      state.li(RegScratch2, knobs.miss_stride);
+      state.r("add", RegMissPointer, RegMissPointer, RegScratch2);
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      static string fused_ops[4] = '{"fmadd", "fmsub", "fnmadd", "fnmsub"};
+      static string compare_ops[3] = '{"feq", "flt", "fle"};
+      mln_gen_random random = state.random;
+      string name = state.new_label();
+      int unsigned iterations = random.range(2, 8);
+      int unsigned loads = random.range(1, 2);
+      state.comment("FP loads that miss, feeding FP work");
+      mln_gen_missing_load::guard(state, iterations * loads);
+      state.loop_begin(name, iterations);
+      for (int unsigned load = 0; load < loads; load++) begin
+        bit single = mln_gen_fp::pick_single(state);
+        string format = mln_gen_fp::format_of(single);
+        int unsigned loaded = mln_gen_fp::any(state);
+        int unsigned sum = mln_gen_fp::any_except(state, loaded);
+        missing_load(state, single, loaded);
+        for (int unsigned step = random.range(2, 8); step > 0; step--) begin
+          if (random.chance(70)) begin
+            state.text({fused_ops[random.below(4)], format},
+                       $sformatf("%s, %s, %s, %s%s", mln_gen_fp::name(sum),
+                                 mln_gen_fp::name(random.chance(50) ? loaded : sum),
+                                 mln_gen_fp::name(mln_gen_fp::any(state)), mln_gen_fp::name(sum),
+                                 mln_gen_fp::rounding(state)));
+          end else if (random.chance(30)) begin
+            mln_gen_fp::divide(state, single, sum, loaded, mln_gen_fp::any(state));
+          end else begin
+            mln_gen_fp::operation(state, single, sum, loaded, sum, mln_gen_fp::any(state));
+          end
+          mln_gen_fp::integer_work(state, random.range(0, 3));
+        end
+
+        // a deferred FP store, read back at once as an integer
+        if (random.chance(40)) begin
+          int unsigned offset = random.below(LocalBytes / 8) * 8;
+          if (single) state.text("fsw", $sformatf("%s, %0d(s0)", mln_gen_fp::name(sum), offset));
+          else state.text("fsd", $sformatf("%s, %0d(s0)", mln_gen_fp::name(sum), offset));
+          state.load(single ? "lw" : "ld", state.pool(), RegLocalBase, offset);
+        end
+
+        // a branch on a compare of the missing value
+        if (random.chance(40)) begin
+          string skip = state.new_label();
+          int unsigned flag = state.pool();
+          state.text({compare_ops[random.below(3)], format}, $sformatf("%s, %s, %s", reg_name(flag),
+                     mln_gen_fp::name(loaded), mln_gen_fp::name(mln_gen_fp::any(state))));
+          state.branch(random.chance(50) ? "beq" : "bne", flag, RegZero, skip);
+          for (int unsigned op = random.range(1, 3); op > 0; op--) begin
+            if (random.chance(50)) mln_gen_fp::integer_work(state, 1);
+            else mln_gen_fp::operation(state, single, mln_gen_fp::any(state), mln_gen_fp::any(state),
+                                       mln_gen_fp::any(state), mln_gen_fp::any(state));
+          end
+          state.label(skip);
+        end
+
+        // a load whose address comes from an FP result
+        if (random.chance(20)) begin
+          int unsigned whole = state.pool();
+          state.text({"fcvt.l", format}, $sformatf("%s, %s, rtz", reg_name(whole), mln_gen_fp::name(sum)));
+          state.i("andi", RegScratch0, whole, LocalBytes - 8);
+          state.r("add", RegScratch0, RegScratch0, RegLocalBase);
+          state.text("fld", $sformatf("%s, 0(t4)", mln_gen_fp::name(mln_gen_fp::any(state))));
+        end
+      end
+      state.loop_end(name);
+    endfunction
+  endclass
+
+  // FP loads and stores in the local region, most of them on bytes stored just before in the same or the
+  // other width, or by integer stores
+  class mln_gen_fp_local_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      int unsigned count = state.random.range(4, 12);
+      state.comment("FP loads and stores");
+      for (int unsigned index = 0; index < count; index++) begin
+        int unsigned offset = state.random.below(LocalBytes / 8) * 8;
+        int unsigned word = offset + state.random.below(2) * 4;
+        string first = mln_gen_fp::name(mln_gen_fp::any(state));
+        string second = mln_gen_fp::name(mln_gen_fp::any(state));
+        case (state.random.below(7))
+          0: begin
+            state.text("fsd", $sformatf("%s, %0d(s0)", first, offset));
+            state.text("fld", $sformatf("%s, %0d(s0)", second, offset));
+          end
+          1: begin
+            state.text("fsw", $sformatf("%s, %0d(s0)", first, word));
+            state.text("flw", $sformatf("%s, %0d(s0)", second, word));
+          end
+          // two singles read back as one double, and a double read back as a single
+          2: begin
+            state.text("fsw", $sformatf("%s, %0d(s0)", first, word));
+            state.text("fld", $sformatf("%s, %0d(s0)", second, offset));
+          end
+          3: begin
+            state.text("fsd", $sformatf("%s, %0d(s0)", first, offset));
+            state.text("flw", $sformatf("%s, %0d(s0)", second, word));
+          end
+          4: begin
+            if (state.random.chance(50)) state.store("sd", state.pool(), RegLocalBase, offset);
+            else state.store("sw", state.pool(), RegLocalBase, word);
+            state.text("flw", $sformatf("%s, %0d(s0)", second, word));
+          end
+          5: begin
+            if (state.random.chance(50)) begin
+              state.text("fsd", $sformatf("%s, %0d(s0)", first, offset));
+              state.load("ld", state.pool(), RegLocalBase, offset);
+            end else begin
+              state.text("fsw", $sformatf("%s, %0d(s0)", first, word));
+              state.load(state.random.chance(50) ? "lw" : "lwu", state.pool(), RegLocalBase, word);
+            end
+          end
+          default: begin
+            if (state.random.chance(50)) state.text("fld", $sformatf("%s, %0d(s0)", second, offset));
+            else state.text("flw", $sformatf("%s, %0d(s0)", second, word));
+          end
+        endcase
+      end
+    endfunction
+  endclass
+
+  // Flag and rounding-mode accesses, each followed by operations in the dynamic mode, and now and then a
+  // dynamic operation under an invalid frm, which traps
+  class mln_gen_fp_csr_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      mln_gen_random random = state.random;
+      int unsigned count = random.range(1, 4);
+      state.comment("FP flags and rounding mode");
+      for (int unsigned index = 0; index < count; index++) begin
+        case (random.below(9))
+          0, 1: state.text("frflags", reg_name(state.pool()));
+          2: begin
+            if (random.chance(50)) begin
+              state.text("fsflags", "zero");
+            end else begin
+              state.li(RegScratch0, random.below(32));
+              state.text("fsflags", $sformatf("%s, t4", reg_name(state.pool())));
+            end
+          end
+          3: state.csr_imm(random.chance(50) ? "csrrsi" : "csrrci", state.destination(), "fflags", random.below(32));
+          4: state.text("frrm", reg_name(state.pool()));
+          5: begin
+            if (random.chance(50)) begin
+              state.text("fsrmi", $sformatf("%0d", random.below(5)));
+            end else begin
+              state.li(RegScratch0, random.below(5));
+              state.text("fsrm", $sformatf("%s, t4", reg_name(state.pool())));
+            end
+          end
+          6: state.text("frcsr", reg_name(state.pool()));
+          7: begin
+            state.li(RegScratch0, (random.below(5) << 5) | random.below(32));
+            state.text("fscsr", "t4");
+          end
+          default: begin
+            if (random.chance(30)) begin
+              state.text("fsrmi", $sformatf("%0d", random.range(5, 7)));
+              state.text(random.chance(50) ? "fadd.d" : "fmul.s", $sformatf("%s, %s, %s",
+                         mln_gen_fp::name(mln_gen_fp::any(state)), mln_gen_fp::name(mln_gen_fp::any(state)),
+                         mln_gen_fp::name(mln_gen_fp::any(state))));
+              state.expect_trap(CauseIllegal);
+              state.text("fsrmi", $sformatf("%0d", random.below(5)));
+            end else begin
+              state.text("frflags", reg_name(state.pool()));
+            end
+          end
+        endcase
+        for (int unsigned op = random.range(1, 4); op > 0; op--) begin
+          mln_gen_fp::operation(state, mln_gen_fp::pick_single(state), mln_gen_fp::any(state),
+                                mln_gen_fp::any(state), mln_gen_fp::any(state), mln_gen_fp::any(state), 1'b1);
+        end
+      end
+    endfunction
+  endclass
+
+  // Divides and square roots: back to back with their consumers later, on their own destination, read by
+  // the flag registers while running, and overtaken by a younger write of the same register
+  class mln_gen_fp_divide_sequence extends mln_gen_sequence;
+    virtual function bit allowed(mln_gen_context state);
+      return 1'b1;
+    endfunction
+
+    virtual function void build(mln_gen_context state);
+      mln_gen_random random = state.random;
+      state.comment("FP divides and square roots");
+      case (random.below(4))
+        0: begin
+          int unsigned results[$];
+          for (int unsigned index = random.range(1, 4); index > 0; index--) begin
+            int unsigned result = mln_gen_fp::any(state);
+            mln_gen_fp::divide(state, mln_gen_fp::pick_single(state), result, mln_gen_fp::any(state),
+                               mln_gen_fp::any(state));
+            results.push_back(result);
+          end
+          mln_gen_fp::integer_work(state, random.range(0, 6));
+          foreach (results[index]) begin
+            state.text("fadd.d", $sformatf("%s, %s, %s", mln_gen_fp::name(mln_gen_fp::any(state)),
+                                           mln_gen_fp::name(results[index]), mln_gen_fp::name(mln_gen_fp::any(state))));
+          end
+        end
+        1: begin
+          int unsigned result = mln_gen_fp::any(state);
+          bit single = mln_gen_fp::pick_single(state);
+          for (int unsigned index = random.range(2, 3); index > 0; index--) begin
+            mln_gen_fp::divide(state, single, result, result, mln_gen_fp::any(state));
+          end
+        end
+        2: begin
+          mln_gen_fp::divide(state, mln_gen_fp::pick_single(state), mln_gen_fp::any(state),
+                             mln_gen_fp::any(state), mln_gen_fp::any(state));
+          mln_gen_fp::integer_work(state, random.range(0, 2));
+          state.text("frflags", reg_name(state.pool()));
+        end
+        default: begin
+          int unsigned result = mln_gen_fp::any(state);
+          bit single = mln_gen_fp::pick_single(state);
+          mln_gen_fp::divide(state, single, result, mln_gen_fp::any(state), mln_gen_fp::any(state));
+          mln_gen_fp::integer_work(state, random.range(0, 2));
+          mln_gen_fp::operation(state, single, result, mln_gen_fp::any(state), mln_gen_fp::any(state),
+                                mln_gen_fp::any(state));
+          state.text(single ? "fmv.x.w" : "fmv.x.d", $sformatf("%s, %s", reg_name(state.pool()),
+                                                              mln_gen_fp::name(result)));
+        end
+      endcase
+    endfunction
+  endclass
+
   // One program: knobs, set-up, weighted blocks and the final checks
   class mln_gen_program;
     profile_e profile;
@@ -1671,6 +2257,12 @@ package mln_gen_pkg;
       mln_gen_miss_branch_sequence miss_branch = new();
       mln_gen_store_alias_sequence store_alias = new();
       mln_gen_miss_serial_sequence miss_serial = new();
+      mln_gen_fp_arith_sequence fp_arith = new();
+      mln_gen_fp_chain_sequence fp_chain = new();
+      mln_gen_fp_miss_sequence fp_miss = new();
+      mln_gen_fp_local_sequence fp_local = new();
+      mln_gen_fp_csr_sequence fp_csr = new();
+      mln_gen_fp_divide_sequence fp_divide = new();
       this.profile = profile;
       this.seed = seed;
       sequences[CatAlu] = alu;
@@ -1690,12 +2282,21 @@ package mln_gen_pkg;
       sequences[CatMissBranch] = miss_branch;
       sequences[CatStoreAlias] = store_alias;
       sequences[CatMissSerial] = miss_serial;
+      sequences[CatFpArith] = fp_arith;
+      sequences[CatFpChain] = fp_chain;
+      sequences[CatFpMiss] = fp_miss;
+      sequences[CatFpLocal] = fp_local;
+      sequences[CatFpCsr] = fp_csr;
+      sequences[CatFpDivide] = fp_divide;
     endfunction
 
     function bit build();
       if (profile == ProfileDefer || profile == ProfileSerial) begin
         mln_gen_deferred_knobs deferred = new();
         knobs = deferred;
+      end else if (profile == ProfileFp) begin
+        mln_gen_fp_knobs fp = new();
+        knobs = fp;
       end else begin
         knobs = new();
       end
@@ -1704,7 +2305,10 @@ package mln_gen_pkg;
       if (knobs.randomize() == 0) return 1'b0;
       random = new({32'(profile), seed});
       state = new(random, knobs);
-      foreach (local_data[index]) local_data[index] = random.value();
+      foreach (local_data[index]) begin
+        if (profile == ProfileFp) local_data[index] = mln_gen_fp::memory_value(random, mln_gen_fp::knobs_of(state));
+        else local_data[index] = random.value();
+      end
       foreach (amo_data[index]) amo_data[index] = random.value();
 
       build_functions();
@@ -1803,9 +2407,20 @@ package mln_gen_pkg;
       end
 
       if (knobs.use_vm) build_page_tables();
+      if (profile == ProfileFp) build_fp_setup();
       if (profile == ProfileVm) begin
         mln_gen_phase_sequence::switch_to(state, knobs.allow_u && random.chance(30) ? ModeU : ModeS);
       end
+    endfunction
+
+    // FS on, flags and rounding mode cleared, and every FP register written, since the core and QEMU may
+    // start them differently
+    function void build_fp_setup();
+      state.comment("FP state");
+      state.li(RegScratch0, 64'h2000);
+      state.csr("csrrs", RegZero, "mstatus", RegScratch0);
+      state.text("fscsr", "zero");
+      for (int unsigned index = 0; index < 32; index++) mln_gen_fp::load_register(state, index);
     endfunction
 
     function void build_page_tables();
@@ -1849,6 +2464,10 @@ package mln_gen_pkg;
       string bad = state.new_label();
       string good = state.new_label();
       mln_gen_phase_sequence::switch_to(state, ModeM);
+      if (profile == ProfileFp) begin
+        state.comment("final flags and rounding mode");
+        state.text("frcsr", reg_name(state.pool()));
+      end
       state.comment("trap counts");
       state.la(RegScratch2, "mln_trap_frame");
       state.text("ld", "t5, MLN_TF_COUNT(t6)");
@@ -1868,7 +2487,7 @@ package mln_gen_pkg;
       $fdisplay(file, "// Generated program, profile %s, seed %0d", profile_name(profile), seed);
       $fdisplay(file, "// about %0d instructions, %0d traps to M and %0d to S",
                 state.dynamic, state.machine_traps, state.supervisor_traps);
-      if (profile == ProfileDefer || profile == ProfileSerial)
+      if (profile == ProfileDefer || profile == ProfileSerial || profile == ProfileFp)
         $fdisplay(file, "// %0d loads at the miss pointer, which moves on by the miss stride after each", state.missing_loads);
       $fdisplay(file, "#include \"mln_test.h\"");
       $fdisplay(file, "");
@@ -1914,6 +2533,16 @@ package mln_gen_pkg;
       $fdisplay(file, "gen_amo:");
       foreach (amo_data[index]) $fdisplay(file, "    .dword  0x%016h", amo_data[index]);
 
+      // FP loads at the miss pointer read FP values, so the miss region of the FP profile is data
+      if (profile == ProfileFp) begin
+        mln_gen_fp_knobs fp_knobs = mln_gen_fp::knobs_of(state);
+        $fdisplay(file, "    .balign 64");
+        $fdisplay(file, "gen_miss:");
+        for (int unsigned index = 0; index < knobs.miss_footprint_kib * 128; index++) begin
+          $fdisplay(file, "    .dword  0x%016h", mln_gen_fp::memory_value(random, fp_knobs));
+        end
+      end
+
       $fdisplay(file, "");
       $fdisplay(file, "    .bss");
       $fdisplay(file, "    .balign 8");
@@ -1928,8 +2557,10 @@ package mln_gen_pkg;
       $fdisplay(file, "    .skip   4096");
       $fdisplay(file, "gen_window:");
       $fdisplay(file, "    .skip   %0d", WindowPages * 4096);
-      $fdisplay(file, "gen_miss:");
-      $fdisplay(file, "    .skip   %0d", knobs.miss_footprint_kib * 1024);
+      if (profile != ProfileFp) begin
+        $fdisplay(file, "gen_miss:");
+        $fdisplay(file, "    .skip   %0d", knobs.miss_footprint_kib * 1024);
+      end
     endfunction
   endclass
 

@@ -16,7 +16,7 @@ module mln_gen_top;
       out_path = $sformatf("%s_%0d.S", profile_text, seed);
     end
     if (!parse_profile(profile_text, profile)) begin
-      $fatal(1, "unknown profile %s (alu, mem, branch, amo, vm, priv, mix, defer or serial)", profile_text);
+      $fatal(1, "unknown profile %s (alu, mem, branch, amo, vm, priv, mix, defer, serial or fp)", profile_text);
     end
 
     program_gen = new(profile, seed);
