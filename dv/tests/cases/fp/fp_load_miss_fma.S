@@ -1,8 +1,19 @@
-// FP loads that miss the L1D feeding multiply-add chains, FP stores read back as integers
+// FP loads that miss the L1D feeding multiply-add chains, FP stores read back as integers, and long chains
+// on one missing load with independent integer work between the links
 #include "mln_test.h"
 
 #define ENTRIES 512
 #define STRIDE  64
+#define CHAINS  16
+
+// One link of a dependent chain, then integer work that does not wait for it
+.macro link op, acc, loaded, scale
+    \op    \acc, \acc, \scale, \loaded
+    addi    s3, s3, 1
+    xor     s4, s4, s3
+    ld      t2, 0(s5)
+    add     s4, s4, t2
+.endm
 
     .text
     .globl main
@@ -78,6 +89,42 @@ main:
     mln_check a0, 0x100, 6
     frflags a0
     mln_check a0, 0x01, 7
+
+    // One missing fld and one missing flw each feed a chain of 24 multiply-adds, while the integer work
+    // between the links runs ahead of them
+    fsflags zero
+    li      a1, 0x3ff0000000000000
+    fmv.d.x f12, a1
+    li      a1, 0x3f800000
+    fmv.w.x f13, a1
+    fmv.d.x f14, zero
+    fmv.w.x f15, zero
+    la      s0, chain_lines
+    la      s5, far_value
+    li      s2, CHAINS
+    li      s3, 0
+    li      s4, 0
+4:
+    fld     f16, 0(s0)
+    flw     f17, 32(s0)
+    .rept 6
+    link    fmadd.d, f14, f16, f12
+    link    fmadd.s, f15, f17, f13
+    link    fmsub.d, f14, f16, f12
+    link    fnmsub.s, f15, f17, f13
+    .endr
+    fadd.d  f14, f14, f16
+    fsd     f14, 8(s0)
+    fsw     f15, 40(s0)
+    addi    s0, s0, STRIDE
+    addi    s2, s2, -1
+    bnez    s2, 4b
+    la      s0, chain_lines
+    ld      a0, 8(s0)
+    lwu     a2, 40(s0)
+    fmv.x.d a3, f14
+    fmv.x.w a4, f15
+    frflags a5
     mln_pass
 
     .data
@@ -85,6 +132,18 @@ main:
 far_value:
     .dword  0x40eff00000000000
     .dword  0, 0, 0
+
+    // A double in [1, 2) at offset 0 and a single in [1, 2) at offset 32 of each cold line
+    .balign 64
+chain_lines:
+    .set .Lseed, 71
+    .rept CHAINS
+    .dword 0x3ff0000000000000 | (.Lseed << 21)
+    .skip 24
+    .word 0x3f800000 | (.Lseed & 0x7fffff)
+    .skip 28
+    .set .Lseed, (.Lseed * 1103515245 + 12345) & 0x7fffffff
+    .endr
 
     .bss
     .balign 64

@@ -1,5 +1,7 @@
 // Design review O4 with FP: a missing fld paired with a younger fmadd.d, a multiply-add chain on the
-// missing value, and an older fdiv.d still running when the next miss takes its checkpoint
+// missing value, an older fdiv.d still running when the next miss takes its checkpoint, and a missing fld
+// paired with a younger fdiv.d that divides its own destination, so that a result captured by the
+// checkpoint would be divided twice after a fail. The epochs read the snooped line for forced fails.
 #include "mln_test.h"
 
 #define ROUNDS 32
@@ -25,6 +27,22 @@
     fmadd.d f11, f9, f3, f10
     fsd     f11, 8(s0)
     addi    s0, s0, 128
+.endm
+
+.macro fp_divide_case offset
+    ld      t5, 8(s6)
+    fence
+    .balign 16
+    .if \offset
+    addi    s5, s5, 1
+    .endif
+    fld     f0, 0(s1)
+    fdiv.d  f12, f12, f5
+    ld      t3, 0(s6)
+    fmadd.d f13, f0, f2, f13
+    add     s3, s3, t3
+    fsd     f12, 8(s1)
+    addi    s1, s1, 64
 .endm
 
     .text
@@ -56,6 +74,19 @@ main:
     addi    s2, s2, -1
     bnez    s2, 1b
 
+    la      s1, cold_divide
+    li      a1, 0x4202a05f20000000
+    fmv.d.x f12, a1
+    fmv.d.x f13, zero
+    li      s2, ROUNDS / 2
+2:
+    fp_divide_case 0
+    fp_divide_case 1
+    addi    s2, s2, -1
+    bnez    s2, 2b
+    fmv.x.d a2, f12
+    fmv.x.d a3, f13
+
     li      a0, 0
     ret
 
@@ -63,3 +94,5 @@ main:
     .balign 64
 cold:
     mln_cold_lines 2 * ROUNDS, 41
+cold_divide:
+    mln_cold_lines ROUNDS, 43
