@@ -102,9 +102,19 @@ module mln_core #(
   reg_index_t [2:0] fp_read_addr;
   xlen_t [2:0] fp_read_data;
   logic [2:0] fp_read_na;
+  logic fp_read_behind;
   logic fp_write_valid;
   reg_index_t fp_write_addr;
   xlen_t fp_write_data;
+  logic fp_write_na;
+  na_tag_t fp_write_tag;
+  logic fp_merge_valid;
+  reg_index_t fp_merge_addr;
+  xlen_t fp_merge_data;
+  na_tag_t fp_merge_tag;
+  logic fp_take_include;
+  logic fpu_hold;
+  logic fpu_kill_e1;
   logic [31:0] fp_wrf_na;
   na_tag_t [31:0] fp_wrf_tag;
   logic [31:0] fp_cpf_na;
@@ -475,12 +485,23 @@ module mln_core #(
       .fp_dirty_o          (fp_dirty),
       .fp_flags_valid_o    (fp_flags_valid),
       .fp_flags_o          (fp_flags),
+      .fp_read_behind_o    (fp_read_behind),
       .fp_read_addr_o      (fp_read_addr),
       .fp_read_data_i      (fp_read_data),
+      .fp_read_na_i        (fp_read_na),
       .fp_write_valid_o    (fp_write_valid),
       .fp_write_addr_o     (fp_write_addr),
       .fp_write_data_o     (fp_write_data),
+      .fp_write_na_o       (fp_write_na),
+      .fp_write_tag_o      (fp_write_tag),
+      .fp_merge_valid_o    (fp_merge_valid),
+      .fp_merge_addr_o     (fp_merge_addr),
+      .fp_merge_data_o     (fp_merge_data),
+      .fp_merge_tag_o      (fp_merge_tag),
+      .fp_take_include_o   (fp_take_include),
+      .fpu_hold_o          (fpu_hold),
       .fpu_flush_o         (fpu_flush),
+      .fpu_kill_e1_o       (fpu_kill_e1),
       .fpu_pipe_valid_o    (fpu_pipe_valid_in),
       .fpu_pipe_req_o      (fpu_pipe_req),
       .fpu_pipe_valid_i    (fpu_pipe_valid_out),
@@ -530,8 +551,6 @@ module mln_core #(
       .cpf_tag_o     (cpf_tag)
   );
 
-  // FP ops write only without speculation for now, so the FP file takes its
-  // copies like the integer one but never holds an NA register
   mln_regstate_fp #(
       .Cfg          (Cfg),
       .NumReadPorts (3),
@@ -539,22 +558,22 @@ module mln_core #(
   ) u_regstate_fp (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .read_behind_i (1'b0),
+      .read_behind_i (fp_read_behind),
       .read_addr_i   (fp_read_addr),
       .read_data_o   (fp_read_data),
       .read_na_o     (fp_read_na),
       .write_valid_i (fp_write_valid),
       .write_addr_i  (fp_write_addr),
       .write_data_i  (fp_write_data),
-      .write_na_i    (1'b0),
-      .write_tag_i   ('0),
-      .merge_valid_i (1'b0),
-      .merge_addr_i  ('0),
-      .merge_data_i  ('0),
-      .merge_tag_i   ('0),
+      .write_na_i    (fp_write_na),
+      .write_tag_i   (fp_write_tag),
+      .merge_valid_i (fp_merge_valid),
+      .merge_addr_i  (fp_merge_addr),
+      .merge_data_i  (fp_merge_data),
+      .merge_tag_i   (fp_merge_tag),
       .take_arf_i    (take_arf),
       .take_cpf_i    (take_cpf),
-      .take_include_i(1'b1),
+      .take_include_i(fp_take_include),
       .commit_i      (commit_copy),
       .restore_arf_i (restore_arf),
       .restore_cpf_i (restore_cpf),
@@ -564,19 +583,12 @@ module mln_core #(
       .cpf_tag_o     (fp_cpf_tag)
   );
 
-  logic unused_fp_tags;
-  assign unused_fp_tags = ^{fp_wrf_tag, fp_cpf_tag};
-
-  // The FPU pipeline only ever holds the one FP op in flight, so it never
-  // needs to hold or drop a stage
-  // F and D ops issue alone and W waits for their result, so nothing holds the
-  // FPU pipeline or kills an op in its first stage until FP ops pair and defer
   mln_fpu u_fpu (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .hold_i         (1'b0),
+      .hold_i         (fpu_hold),
       .flush_i        (fpu_flush),
-      .kill_e1_i      (1'b0),
+      .kill_e1_i      (fpu_kill_e1),
       .pipe_valid_i   (fpu_pipe_valid_in),
       .pipe_req_i     (fpu_pipe_req),
       .pipe_valid_o   (fpu_pipe_valid_out),
@@ -856,7 +868,12 @@ module mln_core #(
     trace_d.spec_event = spec_event;
   end
 
-  `MLN_ASSERT(fp_never_na, fp_wrf_na == '0 && fp_cpf_na == '0 && fp_read_na == '0, clk_i, rst_n)
+  // FP NA bits live only while an epoch is open, as on the integer side
+  `MLN_ASSERT(fp_na_only_speculative, spec_ctl.mode == ModeNonSpeculative |->
+              fp_wrf_na == '0 && fp_cpf_na == '0, clk_i, rst_n)
+
+  logic unused_fp_tags;
+  assign unused_fp_tags = ^{fp_wrf_tag, fp_cpf_tag};
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin

@@ -136,12 +136,23 @@ module mln_issue (
     output mln_pkg::fp_flags_t       fp_flags_o,
 
     // FP register file and FPU
+    output logic                      fp_read_behind_o,
     output mln_pkg::reg_index_t [2:0] fp_read_addr_o,
     input  mln_pkg::xlen_t      [2:0] fp_read_data_i,
+    input  logic                [2:0] fp_read_na_i,
     output logic                      fp_write_valid_o,
     output mln_pkg::reg_index_t       fp_write_addr_o,
     output mln_pkg::xlen_t            fp_write_data_o,
+    output logic                      fp_write_na_o,
+    output mln_pkg::na_tag_t          fp_write_tag_o,
+    output logic                      fp_merge_valid_o,
+    output mln_pkg::reg_index_t       fp_merge_addr_o,
+    output mln_pkg::xlen_t            fp_merge_data_o,
+    output mln_pkg::na_tag_t          fp_merge_tag_o,
+    output logic                      fp_take_include_o,
+    output logic                      fpu_hold_o,
     output logic                      fpu_flush_o,
+    output logic                      fpu_kill_e1_o,
     output logic                      fpu_pipe_valid_o,
     output mln_pkg::fpu_req_t         fpu_pipe_req_o,
     input  logic                      fpu_pipe_valid_i,
@@ -280,11 +291,17 @@ module mln_issue (
   logic cascade_na;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_na
-    assign w_na[slot]  = mln_pipe_pkg::result_na(w_q[slot].na_a, w_q[slot].na_b, w_q[slot].deferred);
-    assign e3_na[slot] = mln_pipe_pkg::result_na(e3_q[slot].na_a, e3_q[slot].na_b, e3_q[slot].deferred);
+    assign w_na[slot] = mln_pipe_pkg::result_na(
+        w_q[slot].na_a, w_q[slot].na_b, w_q[slot].na_c, w_q[slot].deferred
+    );
+    assign e3_na[slot] = mln_pipe_pkg::result_na(
+        e3_q[slot].na_a, e3_q[slot].na_b, e3_q[slot].na_c, e3_q[slot].deferred
+    );
   end
 
-  assign cascade_na = mln_pipe_pkg::result_na(e2_q[0].na_a, e2_q[0].na_b, e2_q[0].deferred);
+  assign cascade_na = mln_pipe_pkg::result_na(
+      e2_q[0].na_a, e2_q[0].na_b, e2_q[0].na_c, e2_q[0].deferred
+  );
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_pickup
     assign e1_operand_a[slot] = pick_in_e1(
@@ -319,8 +336,8 @@ module mln_issue (
     assign e2_na_b[slot] = pick_na_in_e2(
         e2_q[slot].src_b, e2_q[slot].na_b, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
     );
-    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot];
-    assign e2_na[slot] = e2_na_a[slot] || e2_na_b[slot];
+    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot] || e1_q[slot].na_c;
+    assign e2_na[slot] = e2_na_a[slot] || e2_na_b[slot] || e2_q[slot].na_c;
   end
 
   // E1 mispredict, oldest slot first. An ahead branch with an NA operand
@@ -405,13 +422,27 @@ module mln_issue (
     replay_uop.rs2_read = replay_entry_i.uop.rs2_read && replay_entry_i.rs2_na;
   end
 
-  // F and D instructions, checked and made serializing
+  // F and D instructions
   mln_pkg::uop_t [NumSlots-1:0] fp_checked_uop;
   logic [NumSlots-1:0] fp_uop;
-  logic fp_w_wait;
-  logic fp_w_fpu;
-  logic fp_w_retire;
-  mln_pkg::xlen_t fp_w_value;
+  logic [NumSlots-1:0] fp_ready;
+  mln_pkg::xlen_t fp_operand[3];
+  logic fp_na[3];
+  logic [NumSlots-1:0] fp_w_wait;
+  logic [NumSlots-1:0] fp_w_fpu;
+  logic [NumSlots-1:0] fp_w_has_value;
+  mln_pkg::xlen_t [NumSlots-1:0] fp_w_value;
+
+  // W decisions, also seen by the FP side
+  logic [NumSlots-1:0] retire;
+  logic [NumSlots-1:0] rd_write;
+  logic [NumSlots-1:0] rd_na;
+  mln_pkg::na_tag_t [NumSlots-1:0] rd_tag;
+  logic [NumSlots-1:0] merge;
+  logic [NumSlots-1:0] record;
+  logic [NumSlots-1:0] record_speculative;
+  mln_pkg::epoch_t [NumSlots-1:0] record_epoch;
+  logic [1:0] take_include;
 
   always_comb begin
     issue_uop[0] = fp_checked_uop[0];
@@ -460,12 +491,29 @@ module mln_issue (
   logic slot_e2[NumSlots];
   logic slot1_cascade;
   logic slot0_memory_wait;
+  logic int_now[NumSlots];
+  logic int_e1[NumSlots];
+  logic int_e2[NumSlots];
+  mln_pkg::uop_t int_uop[NumSlots];
   assign rf_read_behind_o = issue_behind;
+
+  // The integer bypass sees only the integer operands
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_int_uop
+    always_comb begin
+      int_uop[slot] = issue_uop[slot];
+      int_uop[slot].rs1_read = issue_uop[slot].rs1_read && !issue_uop[slot].rs1_fp;
+      int_uop[slot].rs2_read = issue_uop[slot].rs2_read && !issue_uop[slot].rs2_fp;
+    end
+
+    assign slot_now[slot] = int_now[slot] && fp_ready[slot];
+    assign slot_e1[slot]  = int_e1[slot] && fp_ready[slot];
+    assign slot_e2[slot]  = int_e2[slot] && fp_ready[slot];
+  end
 
   mln_issue_operands u_operands (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .uop_i            (issue_uop),
+      .uop_i            (int_uop),
       .e1_i             (e1_q),
       .e2_i             (e2_q),
       .e3_i             (e3_q),
@@ -487,9 +535,9 @@ module mln_issue (
       .value_o          (bypass_value),
       .na_o             (bypass_na),
       .source_o         (bypass_source),
-      .ready_now_o      (slot_now),
-      .ready_e1_o       (slot_e1),
-      .ready_e2_o       (slot_e2),
+      .ready_now_o      (int_now),
+      .ready_e1_o       (int_e1),
+      .ready_e2_o       (int_e2),
       .cascade_o        (slot1_cascade),
       .memory_wait_o    (slot0_memory_wait)
   );
@@ -527,6 +575,7 @@ module mln_issue (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .uop_i            (issue_uop),
+      .fp_i             (fp_uop),
       .ready_now_i      (slot_now),
       .ready_e1_i       (slot_e1),
       .ready_e2_i       (slot_e2),
@@ -547,42 +596,75 @@ module mln_issue (
   );
 
   mln_issue_fp u_fp (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .uop_i              (issue_uop_i),
-      .uop_o              (fp_checked_uop),
-      .fp_o               (fp_uop),
-      .take_i             (take[0] && !issue_behind),
-      .int_operand_i      (operand_value[0][0]),
-      .fs_i               (csr_ctx_i.fs),
-      .frm_i              (frm_i),
-      .read_addr_o        (fp_read_addr_o),
-      .read_data_i        (fp_read_data_i),
-      .write_valid_o      (fp_write_valid_o),
-      .write_addr_o       (fp_write_addr_o),
-      .write_data_o       (fp_write_data_o),
-      .advance_i          (advance),
-      .flush_i            (flush),
-      .e1_i               (e1_q[0]),
-      .w_i                (w_q[0]),
-      .w_retire_i         (fp_w_retire),
-      .w_wait_o           (fp_w_wait),
-      .w_fpu_o            (fp_w_fpu),
-      .w_value_o          (fp_w_value),
-      .fpu_flush_o        (fpu_flush_o),
-      .fpu_pipe_valid_o   (fpu_pipe_valid_o),
-      .fpu_pipe_req_o     (fpu_pipe_req_o),
-      .fpu_pipe_valid_i   (fpu_pipe_valid_i),
-      .fpu_pipe_rsp_i     (fpu_pipe_rsp_i),
-      .fpu_div_valid_o    (fpu_div_valid_o),
-      .fpu_div_ready_i    (fpu_div_ready_i),
-      .fpu_div_req_o      (fpu_div_req_o),
-      .fpu_div_rsp_valid_i(fpu_div_rsp_valid_i),
-      .fpu_div_rsp_ready_o(fpu_div_rsp_ready_o),
-      .fpu_div_rsp_i      (fpu_div_rsp_i),
-      .fp_dirty_o         (fp_dirty_o),
-      .flags_valid_o      (fp_flags_valid_o),
-      .flags_o            (fp_flags_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .uop_i               (issue_uop_i),
+      .uop_o               (fp_checked_uop),
+      .fs_i                (csr_ctx_i.fs),
+      .frm_i               (frm_i),
+      .issue_uop_i         (issue_uop),
+      .behind_i            (issue_behind),
+      .replay_entry_i      (replay_entry_i),
+      .take_i              (take),
+      .int_read_data_i     ('{rf_read_data_i[0], rf_read_data_i[2]}),
+      .int_read_na_i       ('{rf_read_na_i[0], rf_read_na_i[2]}),
+      .int_div_pending_i   (div_outstanding && div_rd_write),
+      .int_div_rd_i        (div_rd),
+      .fp_o                (fp_uop),
+      .ready_o             (fp_ready),
+      .operand_o           (fp_operand),
+      .na_o                (fp_na),
+      .read_behind_o       (fp_read_behind_o),
+      .read_addr_o         (fp_read_addr_o),
+      .read_data_i         (fp_read_data_i),
+      .read_na_i           (fp_read_na_i),
+      .write_valid_o       (fp_write_valid_o),
+      .write_addr_o        (fp_write_addr_o),
+      .write_data_o        (fp_write_data_o),
+      .write_na_o          (fp_write_na_o),
+      .write_tag_o         (fp_write_tag_o),
+      .merge_valid_o       (fp_merge_valid_o),
+      .merge_addr_o        (fp_merge_addr_o),
+      .merge_data_o        (fp_merge_data_o),
+      .merge_tag_o         (fp_merge_tag_o),
+      .take_include_o      (fp_take_include_o),
+      .advance_i           (advance),
+      .flush_i             (flush),
+      .kill_e1_slot1_i     (kill_e1_slot1),
+      .e1_i                (e1_q),
+      .e2_i                (e2_q),
+      .e3_i                (e3_q),
+      .w_i                 (w_q),
+      .retire_i            (retire),
+      .rd_write_i          (rd_write),
+      .rd_na_i             (rd_na),
+      .rd_tag_i            (rd_tag),
+      .merge_i             (merge),
+      .take_include_i      (take_include),
+      .record_i            (record),
+      .record_speculative_i(record_speculative),
+      .record_epoch_i      (record_epoch),
+      .w_wait_o            (fp_w_wait),
+      .w_fpu_o             (fp_w_fpu),
+      .w_fp_value_o        (fp_w_has_value),
+      .w_value_o           (fp_w_value),
+      .fpu_hold_o          (fpu_hold_o),
+      .fpu_flush_o         (fpu_flush_o),
+      .fpu_kill_e1_o       (fpu_kill_e1_o),
+      .fpu_pipe_valid_o    (fpu_pipe_valid_o),
+      .fpu_pipe_req_o      (fpu_pipe_req_o),
+      .fpu_pipe_valid_i    (fpu_pipe_valid_i),
+      .fpu_pipe_rsp_i      (fpu_pipe_rsp_i),
+      .fpu_div_valid_o     (fpu_div_valid_o),
+      .fpu_div_ready_i     (fpu_div_ready_i),
+      .fpu_div_req_o       (fpu_div_req_o),
+      .fpu_div_rsp_valid_i (fpu_div_rsp_valid_i),
+      .fpu_div_rsp_ready_o (fpu_div_rsp_ready_o),
+      .fpu_div_rsp_i       (fpu_div_rsp_i),
+      .spec_ctl_i          (spec_ctl_i),
+      .fp_dirty_o          (fp_dirty_o),
+      .flags_valid_o       (fp_flags_valid_o),
+      .flags_o             (fp_flags_o)
   );
 
   assign issue_take_o = ahead_blocked ? '0 : take;
@@ -618,8 +700,7 @@ module mln_issue (
       issued[slot].uop = issue_uop[slot];
       issued[slot].late = slot_late[slot];
       issued[slot].barrier = mln_pipe_pkg::is_barrier(issue_uop[slot].unit, issue_uop[slot].lsu_op,
-                                                      issue_uop[slot].exception.valid) ||
-          (!issue_behind && fp_uop[slot]);
+                                                      issue_uop[slot].exception.valid);
       issued[slot].kind = mln_pipe_pkg::result_kind(
           issue_uop[slot].unit, issue_uop[slot].exception.valid, slot_late[slot]);
       issued[slot].next_pc =
@@ -633,6 +714,22 @@ module mln_issue (
       issued[slot].behind = issue_behind;
       issued[slot].seq = slot_seq[slot];
       issued[slot].tag = replay_tag_i;
+
+      // FP operands, and the integer source of an FPU op, come from the FP side
+      if (fp_uop[slot] && (issue_uop[slot].rs1_fp || issue_uop[slot].unit == mln_pkg::UnitFpu)) begin
+        issued[slot].operand_a = fp_operand[0];
+        issued[slot].src_a     = mln_pipe_pkg::OperandReady;
+        issued[slot].na_a      = fp_na[0];
+      end
+      if (fp_uop[slot] && issue_uop[slot].rs2_fp) begin
+        issued[slot].operand_b = fp_operand[1];
+        issued[slot].src_b     = mln_pipe_pkg::OperandReady;
+        issued[slot].na_b      = fp_na[1];
+      end
+      if (fp_uop[slot] && issue_uop[slot].rs3_fp) begin
+        issued[slot].operand_c = fp_operand[2];
+        issued[slot].na_c      = fp_na[2];
+      end
 
       // ALU operand select
       if (issue_uop[slot].unit == mln_pkg::UnitAlu) begin
@@ -686,7 +783,7 @@ module mln_issue (
     lsu_req_o.rl = issue_uop[lsu_slot].rl;
     lsu_req_o.base = operand_value[lsu_slot][0];
     lsu_req_o.offset = issue_uop[lsu_slot].imm;
-    lsu_req_o.store_data = issue_uop[lsu_slot].rs2_fp ? fp_read_data_i[1] : operand_value[lsu_slot][1];
+    lsu_req_o.store_data = issue_uop[lsu_slot].rs2_fp ? fp_operand[1] : operand_value[lsu_slot][1];
     lsu_req_o.rs1_zero = issue_uop[lsu_slot].rs1 == '0;
     lsu_req_o.rs2_zero = issue_uop[lsu_slot].rs2 == '0 && !issue_uop[lsu_slot].rs2_fp;
     lsu_req_o.seq = slot_seq[lsu_slot];
@@ -695,7 +792,7 @@ module mln_issue (
     lsu_req_o.behind = issue_behind;
     lsu_req_o.scout = !issue_behind && spec_ctl_i.mode == mln_pkg::ModeScout;
     lsu_req_o.base_na = operand_na[lsu_slot][0];
-    lsu_req_o.data_na = operand_na[lsu_slot][1] && !issue_uop[lsu_slot].rs2_fp;
+    lsu_req_o.data_na = issue_uop[lsu_slot].rs2_fp ? fp_na[1] : operand_na[lsu_slot][1];
     lsu_req_o.sq_index = replay_entry_i.sq_index;
     lsu_req_o.sq_age = replay_entry_i.sq_age;
   end
@@ -711,15 +808,7 @@ module mln_issue (
   // Retire
   // ---------------------------------------------------------------------------
 
-  logic [NumSlots-1:0] retire;
-  logic [NumSlots-1:0] rd_write;
-  logic [NumSlots-1:0] rd_na;
-  mln_pkg::na_tag_t [NumSlots-1:0] rd_tag;
-  logic [NumSlots-1:0] merge;
   mln_pkg::xlen_t [NumSlots-1:0] rd_value;
-  logic [NumSlots-1:0] record;
-  logic [NumSlots-1:0] record_speculative;
-  mln_pkg::epoch_t [NumSlots-1:0] record_epoch;
   mln_pkg::seq_t trap_seq;
   mln_pipe_pkg::trap_info_t trap_info;
   logic trap_slot;
@@ -727,7 +816,6 @@ module mln_issue (
   mln_pkg::redirect_t w_redirect;
   logic [NumSlots-1:0] w_keep;
   logic [NumSlots-1:0] w_park_done;
-  logic [1:0] take_include;
   logic div_older_pending;
   logic [NumSlots-1:0] w_div;
 
@@ -856,6 +944,7 @@ module mln_issue (
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       inflight_na_o = inflight_na_o ||
           (take[slot] && !issue_behind && (operand_na[slot][0] || operand_na[slot][1])) ||
+          (take[slot] && !issue_behind && fp_uop[slot] && (fp_na[0] || fp_na[1] || fp_na[2])) ||
           (e1_q[slot].valid && !e1_q[slot].behind && e1_na[slot]) ||
           (e2_q[slot].valid && !e2_q[slot].behind && e2_na[slot]) ||
           (e3_q[slot].valid && !e3_q[slot].behind && e3_na[slot]) ||
@@ -928,17 +1017,14 @@ module mln_issue (
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       rf_write_valid_o[slot]  = rd_write[slot] && !w_q[slot].uop.rd_fp;
       rf_write_addr_o[slot]   = w_q[slot].uop.rd;
-      rf_write_data_o[slot]   = rd_value[slot];
+      rf_write_data_o[slot]   = fp_w_fpu[slot] ? fp_w_value[slot] : rd_value[slot];
       rf_write_na_o[slot]     = rd_na[slot];
       rf_write_tag_o[slot]    = rd_tag[slot];
-      rf_merge_valid_o[slot]  = merge[slot];
+      rf_merge_valid_o[slot]  = merge[slot] && !w_q[slot].uop.rd_fp;
       rf_merge_addr_o[slot]   = w_q[slot].uop.rd;
-      rf_merge_data_o[slot]   = rd_value[slot];
+      rf_merge_data_o[slot]   = fp_w_fpu[slot] ? fp_w_value[slot] : rd_value[slot];
       rf_merge_tag_o[slot]    = w_q[slot].tag;
       rf_take_include_o[slot] = take_include[slot];
-    end
-    if (fp_w_fpu) begin
-      rf_write_data_o[0] = fp_w_value;
     end
     if (div_write_valid && !div_behind) begin
       rf_write_valid_o[div_write_port]  = 1'b1;
@@ -962,13 +1048,8 @@ module mln_issue (
   // FP results and FP load values come from the FP side
   mln_pkg::xlen_t [NumSlots-1:0] trace_rd_value;
 
-  assign fp_w_retire = retire[0];
-
-  always_comb begin
-    trace_rd_value = rd_value;
-    if (fp_w_fpu || (w_q[0].uop.rd_fp && w_q[0].uop.unit == mln_pkg::UnitLsu)) begin
-      trace_rd_value[0] = fp_w_value;
-    end
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_trace_value
+    assign trace_rd_value[slot] = fp_w_has_value[slot] ? fp_w_value[slot] : rd_value[slot];
   end
 
   mln_issue_trace u_trace (

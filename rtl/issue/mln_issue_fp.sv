@@ -2,56 +2,94 @@
 
 `include "mln_assert.svh"
 
-// For now every F and D instruction runs alone and without speculation: issue
-// treats it as serializing and as a barrier, so it leaves W before anything
-// behind it issues and never defers. Here we check FS and the dynamic rounding
-// mode, read the FP file at issue, send the FPU request as the op leaves E1, and
-// hold W until the result is back. FP loads and stores go through the LSU like
-// integer ones, with their data from and to the FP file.
+// F and D instructions issue like integer ones, at most one per pair. An FP
+// operand is read from the FP file (BRF for the NA operands of a replay) once no
+// older FP op in flight writes it, and a pipelined FPU op enters stage 1 of the
+// FPU in the issue cycle, so its result is registered by the time it reaches W.
+// An op that read an NA operand skips the FPU and defers at W like any other.
+// Divide and square root start from E1 and hold W until their result is back.
+// Flags of speculative ops are kept per epoch and reach fflags at the commit.
 module mln_issue_fp (
     input logic clk_i,
     input logic rst_ni,
 
-    // Issue
+    // Decode check
     input  mln_pkg::uop_t [mln_pipe_pkg::NumSlots-1:0] uop_i,
     output mln_pkg::uop_t [mln_pipe_pkg::NumSlots-1:0] uop_o,
-    output logic          [mln_pipe_pkg::NumSlots-1:0] fp_o,
-    input  logic                                       take_i,
-    input  mln_pkg::xlen_t                             int_operand_i,
-    input  logic                                 [1:0] fs_i,
-    input  logic                                 [2:0] frm_i,
+    input  logic          [                       1:0] fs_i,
+    input  logic          [                       2:0] frm_i,
 
-    // FP register file, read at issue for slot 0 and written at W from slot 0
+    // Issuing pair after thread select
+    input  mln_pkg::uop_t                           issue_uop_i   [mln_pipe_pkg::NumSlots],
+    input  logic                                    behind_i,
+    input  mln_pkg::dq_entry_t                      replay_entry_i,
+    input  logic          [mln_pipe_pkg::NumSlots-1:0] take_i,
+    input  mln_pkg::xlen_t                          int_read_data_i [mln_pipe_pkg::NumSlots],
+    input  logic                                    int_read_na_i   [mln_pipe_pkg::NumSlots],
+    input  logic                                    int_div_pending_i,
+    input  mln_pkg::reg_index_t                     int_div_rd_i,
+    output logic          [mln_pipe_pkg::NumSlots-1:0] fp_o,
+    output logic          [mln_pipe_pkg::NumSlots-1:0] ready_o,
+    output mln_pkg::xlen_t                          operand_o     [3],
+    output logic                                    na_o          [3],
+
+    // FP register file
+    output logic                      read_behind_o,
     output mln_pkg::reg_index_t [2:0] read_addr_o,
     input  mln_pkg::xlen_t      [2:0] read_data_i,
+    input  logic                [2:0] read_na_i,
     output logic                      write_valid_o,
     output mln_pkg::reg_index_t       write_addr_o,
     output mln_pkg::xlen_t            write_data_o,
+    output logic                      write_na_o,
+    output mln_pkg::na_tag_t          write_tag_o,
+    output logic                      merge_valid_o,
+    output mln_pkg::reg_index_t       merge_addr_o,
+    output mln_pkg::xlen_t            merge_data_o,
+    output mln_pkg::na_tag_t          merge_tag_o,
+    output logic                      take_include_o,
 
     // Pipeline
-    input  logic                      advance_i,
-    input  logic                      flush_i,
-    input  mln_pipe_pkg::pipe_entry_t e1_i,
-    input  mln_pipe_pkg::pipe_entry_t w_i,
-    input  logic                      w_retire_i,
-    output logic                      w_wait_o,
-    output logic                      w_fpu_o,
-    output mln_pkg::xlen_t            w_value_o,
+    input logic                      advance_i,
+    input logic                      flush_i,
+    input logic                      kill_e1_slot1_i,
+    input mln_pipe_pkg::pipe_entry_t e1_i[mln_pipe_pkg::NumSlots],
+    input mln_pipe_pkg::pipe_entry_t e2_i[mln_pipe_pkg::NumSlots],
+    input mln_pipe_pkg::pipe_entry_t e3_i[mln_pipe_pkg::NumSlots],
+    input mln_pipe_pkg::pipe_entry_t w_i [mln_pipe_pkg::NumSlots],
+
+    // W decisions and results
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] retire_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] rd_write_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] rd_na_i,
+    input  mln_pkg::na_tag_t [mln_pipe_pkg::NumSlots-1:0] rd_tag_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] merge_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] take_include_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] record_i,
+    input  logic             [mln_pipe_pkg::NumSlots-1:0] record_speculative_i,
+    input  mln_pkg::epoch_t  [mln_pipe_pkg::NumSlots-1:0] record_epoch_i,
+    output logic             [mln_pipe_pkg::NumSlots-1:0] w_wait_o,
+    output logic             [mln_pipe_pkg::NumSlots-1:0] w_fpu_o,
+    output logic             [mln_pipe_pkg::NumSlots-1:0] w_fp_value_o,
+    output mln_pkg::xlen_t   [mln_pipe_pkg::NumSlots-1:0] w_value_o,
 
     // FPU
-    output logic                fpu_flush_o,
-    output logic                fpu_pipe_valid_o,
-    output mln_pkg::fpu_req_t   fpu_pipe_req_o,
-    input  logic                fpu_pipe_valid_i,
-    input  mln_pkg::fpu_rsp_t   fpu_pipe_rsp_i,
-    output logic                fpu_div_valid_o,
-    input  logic                fpu_div_ready_i,
-    output mln_pkg::fpu_req_t   fpu_div_req_o,
-    input  logic                fpu_div_rsp_valid_i,
-    output logic                fpu_div_rsp_ready_o,
-    input  mln_pkg::fpu_rsp_t   fpu_div_rsp_i,
+    output logic              fpu_hold_o,
+    output logic              fpu_flush_o,
+    output logic              fpu_kill_e1_o,
+    output logic              fpu_pipe_valid_o,
+    output mln_pkg::fpu_req_t fpu_pipe_req_o,
+    input  logic              fpu_pipe_valid_i,
+    input  mln_pkg::fpu_rsp_t fpu_pipe_rsp_i,
+    output logic              fpu_div_valid_o,
+    input  logic              fpu_div_ready_i,
+    output mln_pkg::fpu_req_t fpu_div_req_o,
+    input  logic              fpu_div_rsp_valid_i,
+    output logic              fpu_div_rsp_ready_o,
+    input  mln_pkg::fpu_rsp_t fpu_div_rsp_i,
 
-    // Privilege unit
+    // Speculation control and the privilege unit
+    input  mln_pkg::spec_ctl_t spec_ctl_i,
     output logic               fp_dirty_o,
     output logic               flags_valid_o,
     output mln_pkg::fp_flags_t flags_o
@@ -60,132 +98,405 @@ module mln_issue_fp (
   import mln_pkg::*;
 
   localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
+  localparam int unsigned NumOperands = 3;
   localparam logic [2:0] RmDynamic = 3'd7;
   localparam logic [2:0] RmLargest = 3'd4;
   localparam logic [1:0] FsOff = 2'd0;
+
+  typedef mln_pipe_pkg::pipe_entry_t entry_t;
 
   function automatic logic is_divide(fpu_op_e op);
     return op inside {FpuDiv, FpuSqrt};
   endfunction
 
-  // FS and rounding-mode checks, and the serializing class
+  function automatic logic is_fpu(unit_e unit, logic exception);
+    return unit == UnitFpu && !exception;
+  endfunction
+
+  // In-flight destinations and divides, from the stage registers
+  typedef struct packed {
+    logic       valid;
+    logic       rd_fp;
+    logic       rd_write;
+    reg_index_t rd;
+  } writer_t;
+
+  function automatic logic writes_fp(writer_t writer, reg_index_t register);
+    return writer.valid && writer.rd_fp && writer.rd_write && writer.rd == register;
+  endfunction
+
+  function automatic logic writes_int(writer_t writer, reg_index_t register);
+    return writer.valid && !writer.rd_fp && writer.rd_write && writer.rd == register;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Decode check: FS and the dynamic rounding mode
+  // ---------------------------------------------------------------------------
+
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_check
+    logic has_fp;
     logic illegal;
 
-    assign fp_o[slot] = uop_i[slot].valid &&
+    assign has_fp = uop_i[slot].valid &&
         (uop_i[slot].rs1_fp || uop_i[slot].rs2_fp || uop_i[slot].rs3_fp || uop_i[slot].rd_fp);
     assign illegal = fs_i == FsOff ||
         (uop_i[slot].unit == UnitFpu && uop_i[slot].fp_rm == RmDynamic && frm_i > RmLargest);
 
     always_comb begin
       uop_o[slot] = uop_i[slot];
-      if (fp_o[slot]) begin
-        uop_o[slot].exec_class = ClassSerializing;
-        if (!uop_i[slot].exception.valid && illegal) begin
-          uop_o[slot].exception.valid = 1'b1;
-          uop_o[slot].exception.cause = ExcIllegalInstr;
-          uop_o[slot].exception.tval  = xlen_t'(uop_i[slot].insn);
-        end
+      if (has_fp && !uop_i[slot].exception.valid && illegal) begin
+        uop_o[slot].exception.valid = 1'b1;
+        uop_o[slot].exception.cause = ExcIllegalInstr;
+        uop_o[slot].exception.tval  = xlen_t'(uop_i[slot].insn);
       end
     end
   end
 
-  // Register read for slot 0, the only slot an FP op issues from
-  assign read_addr_o[0] = uop_i[0].rs1;
-  assign read_addr_o[1] = uop_i[0].rs2;
-  assign read_addr_o[2] = uop_i[0].rs3;
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
 
-  // Request, built at issue and sent as the op leaves E1
-  fpu_req_t request_q;
-  fpu_req_t request_d;
+  entry_t stage_entry[4*NumSlots];
+  writer_t in_flight[4*NumSlots];
+  logic [4*NumSlots-1:0] divide_at;
 
-  always_comb begin
-    request_d = '0;
-    request_d.op = uop_o[0].fpu_op;
-    request_d.fp_double = uop_o[0].fp_double;
-    request_d.int_word = uop_o[0].word;
-    request_d.int_unsigned = uop_o[0].mem_unsigned;
-    request_d.rm = uop_o[0].fp_rm == RmDynamic ? frm_i : uop_o[0].fp_rm;
-    request_d.operand_a = uop_o[0].rs1_fp ? read_data_i[0] : int_operand_i;
-    request_d.operand_b = read_data_i[1];
-    request_d.operand_c = read_data_i[2];
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_stage_entry
+    assign stage_entry[slot] = e1_i[slot];
+    assign stage_entry[NumSlots+slot] = e2_i[slot];
+    assign stage_entry[2*NumSlots+slot] = e3_i[slot];
+    assign stage_entry[3*NumSlots+slot] = w_i[slot];
   end
 
+  for (genvar index = 0; index < 4 * NumSlots; index++) begin : gen_in_flight
+    assign in_flight[index] = '{
+            valid: stage_entry[index].valid,
+            rd_fp: stage_entry[index].uop.rd_fp,
+            rd_write: stage_entry[index].uop.rd_write,
+            rd: stage_entry[index].uop.rd
+        };
+    assign divide_at[index] = stage_entry[index].valid &&
+        is_fpu(stage_entry[index].uop.unit, stage_entry[index].uop.exception.valid) &&
+        is_divide(stage_entry[index].uop.fpu_op);
+  end
+
+  logic divide_in_flight;
+
+  assign divide_in_flight = |divide_at;
+
+  // An operand waits until no op in flight writes it and is then read from its
+  // register file. The FPU starts on it in the issue cycle, so it takes no
+  // bypass, not even for the integer source of a move or conversion.
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ready
+    uop_t uop;
+    logic [NumOperands-1:0] reads_fp;
+    logic reads_int;
+    reg_index_t source[NumOperands];
+    logic blocked;
+
+    assign uop = issue_uop_i[slot];
+    assign fp_o[slot] = uop.valid && (uop.rs1_fp || uop.rs2_fp || uop.rs3_fp || uop.rd_fp);
+    assign source[0] = uop.rs1;
+    assign source[1] = uop.rs2;
+    assign source[2] = uop.rs3;
+    assign reads_fp[0] = uop.rs1_fp && uop.rs1_read && (!behind_i || replay_entry_i.rs1_na);
+    assign reads_fp[1] = uop.rs2_fp && uop.rs2_read && (!behind_i || replay_entry_i.rs2_na);
+    assign reads_fp[2] = uop.rs3_fp && uop.rs3_read && (!behind_i || replay_entry_i.rs3_na);
+    assign reads_int = is_fpu(uop.unit, uop.exception.valid) && !uop.rs1_fp && uop.rs1_read && uop.rs1 != '0 &&
+        (!behind_i || replay_entry_i.rs1_na);
+
+    always_comb begin
+      blocked = 1'b0;
+      for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
+        for (int unsigned operand = 0; operand < NumOperands; operand++) begin
+          blocked = blocked || (reads_fp[operand] && writes_fp(in_flight[index], source[operand]));
+        end
+      end
+      for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
+        blocked = blocked || (reads_int && writes_int(in_flight[index], uop.rs1));
+      end
+      blocked = blocked || (reads_int && int_div_pending_i && int_div_rd_i == uop.rs1);
+      if (is_fpu(uop.unit, uop.exception.valid) && is_divide(uop.fpu_op)) begin
+        blocked = blocked || divide_in_flight || !fpu_div_ready_i;
+      end
+    end
+
+    assign ready_o[slot] = !fp_o[slot] || !blocked;
+
+    logic unused_uop;
+    assign unused_uop = ^uop;
+  end
+
+  // The one FP instruction of the pair reads the FP file
+  logic fp_slot;
+  uop_t fp_uop;
+
+  assign fp_slot = !fp_o[0] && !behind_i;
+  assign fp_uop = issue_uop_i[fp_slot];
+  assign read_behind_o = behind_i;
+  assign read_addr_o[0] = fp_uop.rs1;
+  assign read_addr_o[1] = fp_uop.rs2;
+  assign read_addr_o[2] = fp_uop.rs3;
+
+  logic unused_fp_uop;
+  assign unused_fp_uop = ^fp_uop;
+
+  xlen_t fp_value[NumOperands];
+  logic fp_na[NumOperands];
+  logic [NumOperands-1:0] fp_used;
+  logic [NumOperands-1:0] entry_ready;
+  xlen_t entry_value[NumOperands];
+
+  assign fp_used[0] = fp_uop.rs1_fp && fp_uop.rs1_read;
+  assign fp_used[1] = fp_uop.rs2_fp && fp_uop.rs2_read;
+  assign fp_used[2] = fp_uop.rs3_fp && fp_uop.rs3_read;
+  assign entry_ready[0] = behind_i && !replay_entry_i.rs1_na;
+  assign entry_ready[1] = behind_i && !replay_entry_i.rs2_na;
+  assign entry_ready[2] = behind_i && !replay_entry_i.rs3_na;
+  assign entry_value[0] = replay_entry_i.rs1_value;
+  assign entry_value[1] = replay_entry_i.rs2_value;
+  assign entry_value[2] = replay_entry_i.rs3_value;
+
+  for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_operand
+    assign fp_value[operand] = entry_ready[operand] ? entry_value[operand] : read_data_i[operand];
+    assign fp_na[operand] = fp_used[operand] && read_na_i[operand];
+  end
+
+  // Operand a is the integer source for moves and conversions to FP
+  xlen_t int_value;
+  logic int_na;
+
+  assign int_value = (behind_i && !replay_entry_i.rs1_na) ? replay_entry_i.rs1_value :
+      int_read_data_i[fp_slot];
+  assign int_na = fp_uop.rs1_read && fp_uop.rs1 != '0 && int_read_na_i[fp_slot];
+  assign operand_o[0] = fp_uop.rs1_fp ? fp_value[0] : int_value;
+  assign na_o[0] = fp_uop.rs1_fp ? fp_na[0] : int_na;
+  assign operand_o[1] = fp_value[1];
+  assign na_o[1] = fp_na[1];
+  assign operand_o[2] = fp_value[2];
+  assign na_o[2] = fp_na[2];
+
+  fpu_req_t request;
+
+  always_comb begin
+    request = '0;
+    request.op = fp_uop.fpu_op;
+    request.fp_double = fp_uop.fp_double;
+    request.int_word = fp_uop.word;
+    request.int_unsigned = fp_uop.mem_unsigned;
+    request.rm = fp_uop.fp_rm == RmDynamic ? frm_i : fp_uop.fp_rm;
+    request.operand_a = operand_o[0];
+    request.operand_b = operand_o[1];
+    request.operand_c = operand_o[2];
+  end
+
+  logic issue_fpu;
+  logic issue_na;
+
+  assign issue_fpu = take_i[fp_slot] && is_fpu(fp_uop.unit, fp_uop.exception.valid);
+  assign issue_na = na_o[0] || na_o[1] || na_o[2];
+
+  // Pipelined ops enter stage 1 now, which runs alongside the E1 register
+  assign fpu_hold_o = !advance_i;
+  assign fpu_flush_o = flush_i;
+  assign fpu_pipe_valid_o = issue_fpu && !is_divide(fp_uop.fpu_op) && !issue_na;
+  assign fpu_pipe_req_o = request;
+  assign fpu_kill_e1_o = kill_e1_slot1_i && e1_i[1].valid &&
+      is_fpu(e1_i[1].uop.unit, e1_i[1].uop.exception.valid);
+
+  // Divide and square root leave from E1, from a registered request
+  fpu_req_t divide_request_q;
+
   always_ff @(posedge clk_i) begin
-    if (take_i && uop_o[0].unit == UnitFpu) begin
-      request_q <= request_d;
+    if (issue_fpu && is_divide(fp_uop.fpu_op)) begin
+      divide_request_q <= request;
     end
   end
 
-  logic e1_fpu;
-  logic send;
+  logic [NumSlots-1:0] e1_divide;
 
-  assign e1_fpu = e1_i.valid && e1_i.uop.unit == UnitFpu && !e1_i.uop.exception.valid;
-  assign send = e1_fpu && advance_i && !flush_i;
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_e1_divide
+    assign e1_divide[slot] = divide_at[slot] &&
+        !(e1_i[slot].na_a || e1_i[slot].na_b || e1_i[slot].na_c) &&
+        !(slot == 1 && kill_e1_slot1_i);
+  end
 
-  assign fpu_flush_o = flush_i;
-  assign fpu_pipe_valid_o = send && !is_divide(request_q.op);
-  assign fpu_pipe_req_o = request_q;
-  assign fpu_div_valid_o = send && is_divide(request_q.op);
-  assign fpu_div_req_o = request_q;
+  assign fpu_div_valid_o = (|e1_divide) && advance_i && !flush_i;
+  assign fpu_div_req_o = divide_request_q;
   assign fpu_div_rsp_ready_o = 1'b1;
 
-  // Result, held until W retires the op
-  logic done_q;
-  xlen_t result_q;
-  fp_flags_t flags_q;
+  // ---------------------------------------------------------------------------
+  // W
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlots-1:0] w_divide;
+  logic [NumSlots-1:0] w_fp_load;
+  logic [NumSlots-1:0] w_na;
+  logic divide_done_q;
+  xlen_t divide_result_q;
+  fp_flags_t divide_flags_q;
+  fp_flags_t w_flags[NumSlots];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= 1'b0;
-    end else if (flush_i || (w_retire_i && w_fpu_o)) begin
-      done_q <= 1'b0;
-    end else if (fpu_pipe_valid_i || fpu_div_rsp_valid_i) begin
-      done_q <= 1'b1;
+      divide_done_q <= 1'b0;
+    end else if (flush_i || (|(retire_i & w_divide))) begin
+      divide_done_q <= 1'b0;
+    end else if (fpu_div_rsp_valid_i) begin
+      divide_done_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fpu_pipe_valid_i) begin
-      result_q <= fpu_pipe_rsp_i.result;
-      flags_q  <= fpu_pipe_rsp_i.flags;
-    end else if (fpu_div_rsp_valid_i) begin
-      result_q <= fpu_div_rsp_i.result;
-      flags_q  <= fpu_div_rsp_i.flags;
+    if (fpu_div_rsp_valid_i) begin
+      divide_result_q <= fpu_div_rsp_i.result;
+      divide_flags_q  <= fpu_div_rsp_i.flags;
     end
   end
 
-  // Only a few fields of the stage entries are needed here
-  logic unused_fields;
-  assign unused_fields = ^{fpu_pipe_rsp_i.tag, fpu_div_rsp_i.tag, e1_i, w_i};
+  // A single-format load is NaN-boxed here
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_w
+    assign w_fpu_o[slot] = w_i[slot].valid && is_fpu(w_i[slot].uop.unit, w_i[slot].uop.exception.valid);
+    assign w_divide[slot] = w_fpu_o[slot] && is_divide(w_i[slot].uop.fpu_op);
+    assign w_fp_load[slot] = w_i[slot].valid && w_i[slot].uop.unit == UnitLsu &&
+        w_i[slot].uop.rd_fp;
+    assign w_na[slot] = w_i[slot].na_a || w_i[slot].na_b || w_i[slot].na_c;
+    assign w_wait_o[slot] = w_divide[slot] && !w_na[slot] && !divide_done_q;
+    assign w_fp_value_o[slot] = w_fpu_o[slot] || w_fp_load[slot];
 
-  // W: wait for the result, then write the FP file or hand the value to the
-  // integer write. A single-format load is NaN-boxed here.
-  logic w_fp_load;
+    always_comb begin
+      if (w_fp_load[slot]) begin
+        w_value_o[slot] = w_i[slot].uop.mem_size == Size4 ?
+            {32'hFFFF_FFFF, w_i[slot].result[31:0]} : w_i[slot].result;
+      end else if (w_divide[slot]) begin
+        w_value_o[slot] = divide_result_q;
+      end else begin
+        w_value_o[slot] = fpu_pipe_rsp_i.result;
+      end
+      w_flags[slot] = w_divide[slot] ? divide_flags_q : fpu_pipe_rsp_i.flags;
+    end
+  end
 
-  assign w_fpu_o = w_i.valid && w_i.uop.unit == UnitFpu && !w_i.uop.exception.valid;
-  assign w_fp_load = w_i.valid && w_i.uop.unit == UnitLsu && w_i.uop.rd_fp;
-  assign w_wait_o = w_fpu_o && !done_q;
+  // The FP register port serves the one W slot with an FP destination
+  logic w_slot;
+
+  assign w_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
+  assign write_valid_o = rd_write_i[w_slot] && w_i[w_slot].uop.rd_fp;
+  assign write_addr_o = w_i[w_slot].uop.rd;
+  assign write_data_o = w_value_o[w_slot];
+  assign write_na_o = rd_na_i[w_slot];
+  assign write_tag_o = rd_tag_i[w_slot];
+  assign merge_valid_o = merge_i[w_slot] && w_i[w_slot].uop.rd_fp;
+  assign merge_addr_o = w_i[w_slot].uop.rd;
+  assign merge_data_o = w_value_o[w_slot];
+  assign merge_tag_o = w_i[w_slot].tag;
+  assign take_include_o = take_include_i[w_slot];
+
+  // ---------------------------------------------------------------------------
+  // Accrued flags and FS, per epoch while speculative
+  // ---------------------------------------------------------------------------
+
+  logic [NumSlots-1:0] slot_work;
+  fp_flags_t slot_flags[NumSlots];
+  logic now_valid;
+  fp_flags_t now_flags;
+  logic now_dirty;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_work
+    logic flags_here;
+
+    assign flags_here = retire_i[slot] && w_fpu_o[slot];
+    assign slot_flags[slot] = flags_here ? w_flags[slot] : '0;
+    assign slot_work[slot] = record_i[slot] &&
+        ((w_i[slot].uop.rd_fp && w_i[slot].uop.rd_write) || slot_flags[slot] != '0);
+  end
 
   always_comb begin
-    w_value_o = result_q;
-    if (w_fp_load) begin
-      w_value_o = w_i.uop.mem_size == Size4 ? {32'hFFFF_FFFF, w_i.result[31:0]} : w_i.result;
+    now_valid = 1'b0;
+    now_flags = '0;
+    now_dirty = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (record_i[slot] && !record_speculative_i[slot]) begin
+        now_valid = now_valid || w_fpu_o[slot];
+        now_flags = now_flags | slot_flags[slot];
+        now_dirty = now_dirty || slot_work[slot];
+      end
     end
   end
 
-  assign write_valid_o = w_retire_i && w_i.uop.rd_fp && w_i.uop.rd_write && !w_i.uop.exception.valid;
-  assign write_addr_o = w_i.uop.rd;
-  assign write_data_o = w_value_o;
+  fp_flags_t epoch_flags_q[NumEpochs];
+  fp_flags_t epoch_flags_next[NumEpochs];
+  logic [NumEpochs-1:0] epoch_dirty_q;
+  logic [NumEpochs-1:0] epoch_dirty_next;
 
-  // Flags accrue at retire, which is never speculative for an FP op
-  assign flags_valid_o = w_retire_i && w_fpu_o;
-  assign flags_o = flags_q;
-  assign fp_dirty_o = write_valid_o || (flags_valid_o && flags_q != '0);
+  for (genvar epoch = 0; epoch < NumEpochs; epoch++) begin : gen_epoch
+    always_comb begin
+      epoch_flags_next[epoch] = epoch_flags_q[epoch];
+      epoch_dirty_next[epoch] = epoch_dirty_q[epoch];
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        if (record_i[slot] && record_speculative_i[slot] &&
+            record_epoch_i[slot] == epoch_t'(epoch)) begin
+          epoch_flags_next[epoch] = epoch_flags_next[epoch] | slot_flags[slot];
+          epoch_dirty_next[epoch] = epoch_dirty_next[epoch] || slot_work[slot];
+        end
+      end
+    end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        epoch_flags_q[epoch] <= '0;
+        epoch_dirty_q[epoch] <= 1'b0;
+      end else if ((spec_ctl_i.fail && spec_ctl_i.fail_epochs[epoch]) ||
+                   (spec_ctl_i.commit && spec_ctl_i.commit_epoch == epoch_t'(epoch))) begin
+        epoch_flags_q[epoch] <= '0;
+        epoch_dirty_q[epoch] <= 1'b0;
+      end else begin
+        epoch_flags_q[epoch] <= epoch_flags_next[epoch];
+        epoch_dirty_q[epoch] <= epoch_dirty_next[epoch];
+      end
+    end
+  end
+
+  // The commit of an epoch reaches fflags one cycle later, long before a CSR
+  // instruction behind it can read them
+  logic commit_valid_q;
+  fp_flags_t commit_flags_q;
+  logic commit_dirty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_flags_q <= '0;
+      commit_dirty_q <= 1'b0;
+    end else begin
+      commit_valid_q <= spec_ctl_i.commit;
+      commit_flags_q <= spec_ctl_i.commit ? epoch_flags_next[spec_ctl_i.commit_epoch] : '0;
+      commit_dirty_q <= spec_ctl_i.commit && epoch_dirty_next[spec_ctl_i.commit_epoch];
+    end
+  end
+
+  assign flags_valid_o = now_valid || commit_valid_q;
+  assign flags_o = now_flags | commit_flags_q;
+  assign fp_dirty_o = now_dirty || commit_dirty_q;
+
+  // Only a few fields of the responses are needed here
+  logic unused_fields;
+  assign unused_fields = ^{fpu_pipe_rsp_i.tag, fpu_div_rsp_i.tag, spec_ctl_i.mode,
+                           spec_ctl_i.oldest_epoch, spec_ctl_i.current_epoch,
+                           replay_entry_i.uop, replay_entry_i.sq_index, replay_entry_i.sq_age,
+                           replay_entry_i.poisoned, replay_entry_i.poison_cause,
+                           replay_entry_i.seq, replay_entry_i.mshr_wait,
+                           replay_entry_i.mshr_index};
+
+  `MLN_ASSERT(one_fp_per_pair, !(fp_o[0] && fp_o[1] && take_i[1]), clk_i, rst_ni)
+  `MLN_ASSERT(one_fp_writer_at_w, !(w_i[0].valid && w_i[0].uop.rd_fp && w_i[1].valid &&
+              w_i[1].uop.rd_fp), clk_i, rst_ni)
   `MLN_ASSERT(divider_idle_at_send, fpu_div_valid_o |-> fpu_div_ready_i, clk_i, rst_ni)
-  `MLN_ASSERT(one_result_per_op, fpu_pipe_valid_i |-> !fpu_div_rsp_valid_i, clk_i, rst_ni)
-  `MLN_ASSERT(result_only_when_waited_for, fpu_pipe_valid_i || fpu_div_rsp_valid_i |-> !done_q, clk_i,
-              rst_ni)
+  `MLN_ASSERT(replay_from_slot0, behind_i |-> !take_i[1], clk_i, rst_ni)
+  `MLN_ASSERT(divide_result_waited_for, fpu_div_rsp_valid_i |-> !divide_done_q, clk_i, rst_ni)
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_check
+    `MLN_ASSERT(pipe_result_at_w,
+                w_fpu_o[slot] && !w_divide[slot] && !w_na[slot] |-> fpu_pipe_valid_i,
+                clk_i, rst_ni)
+  end
 
 endmodule

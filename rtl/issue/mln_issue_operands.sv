@@ -90,7 +90,9 @@ module mln_issue_operands (
     // E3 results, load and multiply picked up from W in E1
     assign in_flight[2*NumSlots+slot] = e3_i[Index];
     assign in_flight_value[2*NumSlots+slot] = e3_i[Index].result;
-    assign in_flight_na[2*NumSlots+slot] = mln_pipe_pkg::result_na(e3_i[Index].na_a, e3_i[Index].na_b, e3_i[Index].deferred);
+    assign in_flight_na[2*NumSlots+slot] = mln_pipe_pkg::result_na(
+        e3_i[Index].na_a, e3_i[Index].na_b, e3_i[Index].na_c, e3_i[Index].deferred
+    );
     assign in_flight_ready[2*NumSlots+slot] =
         e3_i[Index].kind inside {mln_pipe_pkg::ResultEarly, mln_pipe_pkg::ResultLate};
     assign in_flight_source[2*NumSlots+slot] =
@@ -99,7 +101,9 @@ module mln_issue_operands (
     // W results except CSR reads
     assign in_flight[3*NumSlots+slot] = w_i[Index];
     assign in_flight_value[3*NumSlots+slot] = w_i[Index].result;
-    assign in_flight_na[3*NumSlots+slot] = mln_pipe_pkg::result_na(w_i[Index].na_a, w_i[Index].na_b, w_i[Index].deferred);
+    assign in_flight_na[3*NumSlots+slot] = mln_pipe_pkg::result_na(
+        w_i[Index].na_a, w_i[Index].na_b, w_i[Index].na_c, w_i[Index].deferred
+    );
     assign in_flight_ready[3*NumSlots+slot] = w_i[Index].kind != mln_pipe_pkg::ResultNone;
     assign in_flight_source[3*NumSlots+slot] = mln_pipe_pkg::OperandReady;
   end
@@ -107,7 +111,7 @@ module mln_issue_operands (
   always_comb begin
     // Slot 0 of the issuing pair, for slot 1 only
     producers[mln_pipe_pkg::ProducerIssue] = '{
-        write: uop_i[0].valid && uop_i[0].rd_write && uop_i[0].rd != '0,
+        write: uop_i[0].valid && uop_i[0].rd_write && !uop_i[0].rd_fp && uop_i[0].rd != '0,
         rd: uop_i[0].rd,
         ready: 1'b0,
         source:
@@ -129,6 +133,8 @@ module mln_issue_operands (
           in_flight[position].valid
           &&
           in_flight[position].uop.rd_write
+          &&
+          !in_flight[position].uop.rd_fp
           &&
           in_flight[position].uop.rd
           != '0,

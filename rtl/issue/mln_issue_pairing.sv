@@ -12,6 +12,9 @@ module mln_issue_pairing (
 
     input mln_pkg::uop_t uop_i[mln_pipe_pkg::NumSlots],
 
+    // The slot holds an instruction with an FP operand or destination
+    input logic [mln_pipe_pkg::NumSlots-1:0] fp_i,
+
     // Operand readiness of each slot, both operands together
     input logic ready_now_i[mln_pipe_pkg::NumSlots],
     input logic ready_e1_i[mln_pipe_pkg::NumSlots],
@@ -65,7 +68,7 @@ module mln_issue_pairing (
     always_comb begin
       if (serializing[slot]) begin
         operands_ok[slot] = ready_now_i[slot] && !pipe_busy_i && serial_ok_i;
-      end else if (is_memory[slot]) begin
+      end else if (is_memory[slot] || fp_i[slot]) begin
         operands_ok[slot] = ready_now_i[slot];
       end else if (is_alu[slot]) begin
         operands_ok[slot] = ready_e2_i[slot];
@@ -81,7 +84,7 @@ module mln_issue_pairing (
 
   assign pair_allowed = !serializing[0] && !serializing[1] && !(is_memory[0] && is_memory[1]) &&
       !(is_branch[0] && is_branch[1]) && !(is_muldiv[0] && is_muldiv[1]) &&
-      !(late_o[0] && late_o[1]);
+      !(late_o[0] && late_o[1]) && !(fp_i[0] && fp_i[1]);
 
   assign div_write_after_write = uop_i[0].unit == mln_pkg::UnitDiv && uop_i[0].rd_write &&
       uop_i[1].rd_write && uop_i[1].rd == uop_i[0].rd;

@@ -39,7 +39,7 @@ module mln_issue_retire (
     input  mln_pkg::lsu_park_t park_i,
     output logic               park_release_o,
     input  logic               div_older_pending_i,
-    input  logic               fp_wait_i,
+    input  logic [mln_pipe_pkg::NumSlots-1:0] fp_wait_i,
 
     // Speculation control
     input  mln_pkg::spec_ctl_t                 spec_ctl_i,
@@ -175,7 +175,7 @@ module mln_issue_retire (
         !w_i[slot].poisoned && !w_i[slot].mem_exception.valid && !(scout && !behind[slot]);
     assign mshr_held[slot] = w_i[slot].mshr_wait || park_i.mshr_held;
     assign mshr_index[slot] = w_i[slot].mshr_wait ? w_i[slot].mshr_index : park_i.mshr_index;
-    assign na_read[slot] = w_i[slot].na_a || w_i[slot].na_b;
+    assign na_read[slot] = w_i[slot].na_a || w_i[slot].na_b || w_i[slot].na_c;
     assign is_store[slot] = memory[slot] && w_i[slot].uop.lsu_op == LsuStore;
     assign is_branch[slot] = w_i[slot].uop.unit == UnitBranch &&
         (w_i[slot].uop.branch_op != BrJal);
@@ -330,6 +330,9 @@ module mln_issue_retire (
           end else if (w_i[slot].poisoned || exception[slot].valid) begin
             fault_fail = 1'b1;
             stopped = 1'b1;
+          end else if (fp_wait_i[slot]) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
           end else begin
             act_retire[slot] = 1'b1;
             if (w_i[slot].mispredicted) begin
@@ -349,8 +352,7 @@ module mln_issue_retire (
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else if (parked[slot]) begin
-            // An FP load waits for its data, because FP ops never defer yet
-            if (spec_allowed_i && mshr_held[slot] && !div_older_pending_i && !w_i[slot].uop.rd_fp) begin
+            if (spec_allowed_i && mshr_held[slot] && !div_older_pending_i) begin
               take_arf = 1'b1;
               take_slot = 1'(slot);
               spec_here = 1'b1;
@@ -365,7 +367,7 @@ module mln_issue_retire (
           end else if (exception[slot].valid) begin
             act_trap[slot] = 1'b1;
             stopped = 1'b1;
-          end else if (slot == 0 && (wfi_wait || fp_wait_i)) begin
+          end else if ((slot == 0 && wfi_wait) || fp_wait_i[slot]) begin
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else begin
@@ -422,6 +424,9 @@ module mln_issue_retire (
                 stopped = 1'b1;
               end
             end
+          end else if (fp_wait_i[slot]) begin
+            act_wait[slot] = 1'b1;
+            stopped = 1'b1;
           end else begin
             act_retire[slot] = 1'b1;
           end
@@ -486,7 +491,7 @@ module mln_issue_retire (
 
     // A divide writes its value later through the completion port, but marks
     // its destination NA at once when it defers
-    assign writes_rd[slot] = w_i[slot].uop.rd_write && w_i[slot].uop.rd != '0;
+    assign writes_rd[slot] = w_i[slot].uop.rd_write && (w_i[slot].uop.rd != '0 || w_i[slot].uop.rd_fp);
     assign link_now = act_defer[slot] && w_i[slot].uop.unit == UnitBranch && !parked[slot];
     assign rd_write_o[slot] = writes_rd[slot] && !behind[slot] &&
         ((act_retire[slot] && w_i[slot].uop.unit != UnitDiv) || act_defer[slot] ||
@@ -554,6 +559,8 @@ module mln_issue_retire (
       append_entry_o[slot].rs2_value = w_i[slot].operand_b;
       append_entry_o[slot].rs1_na = w_i[slot].na_a;
       append_entry_o[slot].rs2_na = w_i[slot].na_b;
+      append_entry_o[slot].rs3_value = w_i[slot].operand_c;
+      append_entry_o[slot].rs3_na = w_i[slot].na_c;
       append_entry_o[slot].sq_index = w_i[slot].sq_index;
       append_entry_o[slot].sq_age = w_i[slot].sq_age;
       append_entry_o[slot].poisoned = w_i[slot].poisoned || (memory[slot] && exception[slot].valid);

@@ -71,6 +71,10 @@ package mln_pipe_pkg;
     logic                 sq_full;
     mln_pkg::sq_index_t   sq_index;
     mln_pkg::sq_pointer_t sq_age;
+
+    // Third operand of a fused multiply-add
+    mln_pkg::xlen_t       operand_c;
+    logic                 na_c;
   } pipe_entry_t;
 
   // An in-flight instruction as seen by the bypass select of one operand
@@ -135,8 +139,8 @@ package mln_pipe_pkg;
 
   // The result of an in-flight entry is NA: an operand it read was NA, or it
   // is a load that deferred
-  function automatic logic result_na(logic na_a, logic na_b, logic deferred);
-    return na_a || na_b || deferred;
+  function automatic logic result_na(logic na_a, logic na_b, logic na_c, logic deferred);
+    return na_a || na_b || na_c || deferred;
   endfunction
 
   function automatic mln_pkg::pc_t fallthrough(mln_pkg::pc_t pc, logic compressed);
