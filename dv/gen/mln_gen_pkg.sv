@@ -2002,7 +2002,8 @@ package mln_gen_pkg;
       int unsigned iterations = random.range(2, 8);
       int unsigned loads = random.range(1, 2);
       state.comment("FP loads that miss, feeding FP work");
-      mln_gen_missing_load::guard(state, iterations * loads);
+      // one line more, for the FP stores at the next miss line
+      mln_gen_missing_load::guard(state, iterations * loads + 1);
       state.loop_begin(name, iterations);
       for (int unsigned load = 0; load < loads; load++) begin
         bit single = mln_gen_fp::pick_single(state);
@@ -2023,6 +2024,12 @@ package mln_gen_pkg;
             mln_gen_fp::operation(state, single, sum, loaded, sum, mln_gen_fp::any(state));
           end
           mln_gen_fp::integer_work(state, random.range(0, 3));
+        end
+
+        // an FP store that misses, to the line the next load will read
+        if (random.chance(25)) begin
+          if (single) state.text("fsw", $sformatf("%s, %0d(s1)", mln_gen_fp::name(sum), random.below(16) * 4));
+          else state.text("fsd", $sformatf("%s, %0d(s1)", mln_gen_fp::name(sum), random.below(8) * 8));
         end
 
         // a deferred FP store, read back at once as an integer
