@@ -203,15 +203,6 @@ $(foreach profile,$(GEN_PROFILES),\
   $(call tb_add,suite,large,$(GEN_BUILD),$(profile)_1,1,fixed,0,off,fixed)\
   $(call tb_add,suite,small,$(GEN_BUILD),$(profile)_1,3,random,20,exclusive,snoop))
 
-# FP programs: large build under each policy, the simultaneous one at random latency with snoops, and the
-# small build under the exclusive policy
-$(foreach name,$(TB_FP_NAMES),\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,off,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
-$(call tb_add,suite,large,$(TB_FP_BUILD),review_o4_fp_pair,1,fixed,0,simultaneous,fixed)
-
 # Speculation programs at fixed latency under the simultaneous policy, where the spacing they sweep matters
 $(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing,\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,fixed))
@@ -308,6 +299,72 @@ $(foreach core,large small,\
     $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),$(name),2,random,0))\
   $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,+bad_lines=80a00000))
 
+# =============================================================================
+# FP programs: the directed ones of dv/tests/cases/fp and the generated fp profile. The suite takes a
+# fixed-seed subset, and tb-sweep and tb-fp take every program under every policy of both builds.
+# =============================================================================
+
+TB_FP_GENERATED := $(GEN_FP_NAMES)
+TB_FP_SUITE_GENERATED := fp_1 fp_2
+TB_FP_FORCED_FAIL_CASES := fp_epoch_flags fp_divsqrt_fail review_o4_fp_pair
+TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
+
+# Suite: directed programs on the large build under each policy (the simultaneous one at random latency with
+# snoops) and on the small build under the exclusive policy, forced fails, and two generated seeds
+$(foreach name,$(TB_FP_NAMES),\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,off,fixed)\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
+  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
+$(call tb_add,suite,large,$(TB_FP_BUILD),review_o4_fp_pair,1,fixed,0,simultaneous,fixed)
+$(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
+  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
+$(foreach name,$(TB_FP_SUITE_GENERATED),\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,off,fixed)\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed)\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop)\
+  $(call tb_add,suite,small,$(GEN_BUILD),$(name),3,random,20,exclusive,snoop))
+
+# Sweep and tb-fp: every program under every policy of each build, at fixed latency, random latency and
+# random latency with snoops (small build: fixed and with snoops), and the forced fails.
+# set, mode label, core, folder, name, seed, latency, snoops, plusargs
+tb_fp_policies = $(foreach policy,$(TB_POLICIES_$(3)),$(call tb_add,$(1),$(3),$(4),$(5),$(6),$(7),$(8),$(policy),$(2),$(9)))
+
+# set, folder, name
+tb_fp_modes = $(call tb_fp_policies,$(1),fixed,large,$(2),$(3),1,fixed,0)\
+  $(call tb_fp_policies,$(1),random,large,$(2),$(3),2,random,0)\
+  $(call tb_fp_policies,$(1),snoop,large,$(2),$(3),3,random,20)\
+  $(call tb_fp_policies,$(1),fixed,small,$(2),$(3),1,fixed,0)\
+  $(call tb_fp_policies,$(1),snoop,small,$(2),$(3),3,random,20)
+
+$(foreach set,sweep fp,\
+  $(foreach name,$(TB_FP_NAMES),$(call tb_fp_modes,$(set),$(TB_FP_BUILD),$(name)))\
+  $(foreach name,$(TB_FP_GENERATED),$(call tb_fp_modes,$(set),$(GEN_BUILD),$(name)))\
+  $(foreach core,large small,\
+    $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
+      $(call tb_fp_policies,$(set),forced_fail,$(core),$(TB_FP_BUILD),$(name),12,random,0,$(TB_FP_FORCED_FAIL_ARGS)))))
+
+# IPC of the FP and integer pairs of fp_int_pairs with speculation off; the requirements set no figure
+$(call tb_add,suite,large,$(TB_FP_BUILD),fp_int_pairs,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+TB_FP_PAIRS_RUN := $(TB_SUITE)/fp_int_pairs.large.off.target.s1
+
+$(TB_SUITE)/measure-fp-pairs.result: $(TB_FP_PAIRS_RUN).result | tb-suite-inputs
+	@$(TB_COUNTERS); cycles=$$(tb_delta $(TB_FP_PAIRS_RUN).log b00); insns=$$(tb_delta $(TB_FP_PAIRS_RUN).log b02); \
+	if ! grep -q '^PASS' $(TB_FP_PAIRS_RUN).result || [ -z "$$cycles" ] || [ -z "$$insns" ] || [ "$$cycles" -eq 0 ]; then \
+	  echo "FAIL measure-fp-pairs: fp_int_pairs did not run to a pass with four counter reads, see $(TB_FP_PAIRS_RUN).log"; \
+	else \
+	  awk -v i=$$insns -v c=$$cycles 'BEGIN { printf "PASS measure-fp-pairs: IPC %.3f (%d instructions in %d cycles) on FP and integer pairs, no figure required\n", \
+	    i / c, i, c }'; \
+	fi | tee $@
+
+TB_suite_RUNS += measure-fp-pairs
+
+.PHONY: measure-fp-pairs
+measure-fp-pairs: %: $(TB_SUITE)/%.result
+	@grep -q '^PASS' $<
+
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
 # -----------------------------------------------------------------------------
@@ -339,6 +396,7 @@ endef
 
 $(eval $(call tb_set,suite))
 $(eval $(call tb_set,sweep))
+$(eval $(call tb_set,fp))
 
 # The target results are not made through the inputs rule, so they are removed with the runs
 $(TB_SUITE)/target-mlp.result $(TB_SUITE)/target-redirect.result $(TB_SUITE)/target-ipc.result \
