@@ -90,12 +90,28 @@ Programs and checks
    * - FPU
      - ``make fpu-test``: SoftFloat reference vectors for every operation on
        the FPU's own testbench, with random hold, kill, flush, reset and
-       divide backpressure (FPU testbench document); FP programs in
-       ``dv/tests/cases/fp`` for the top level, self-checking until the
-       reference flow handles F and D
+       divide backpressure (FPU testbench document)
      - every operation in both formats; every rounding mode of each rounding
        operation; kill, flush on both ports, held result, stalled divide
        response, reset in traffic, request in the first cycle after reset
+   * - F and D at the top level
+     - the FP programs of ``dv/tests/cases/fp`` and the ``fp`` generator
+       profile, compared with QEMU (every FP register write, FP stores, and
+       flags through ``frflags`` and ``frcsr``); dynamic rounding after each
+       way of writing ``frm``; an invalid ``frm`` or rm traps
+     - every F and D instruction retired; each rounding mode static and
+       dynamic; each flag raised; NaN-boxed and unboxed single operands;
+       illegal-instruction trap for ``frm`` 5 to 7 and rm 5 and 6
+   * - FP under speculation
+     - ``fp_load_miss_fma`` (long chains on missing FP loads with integer work
+       ahead), ``fp_epoch_flags`` (flags of a wrong path run ahead),
+       ``fp_divsqrt_fail`` (divides across a checkpoint and a fail),
+       ``review_o4_fp_pair``, the ``fp`` profile, each under every policy and
+       with forced fails; ``measure-fp-pairs`` for pairing
+     - FP load miss taking a checkpoint; FP op deferred and replayed; NA FP
+       operand at issue; FP op paired with an integer op; divide result
+       written after younger instructions retire; divide in flight at a
+       checkpoint and at a fail; flags added at a commit and dropped at a fail
    * - Speculation (planned)
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
@@ -155,9 +171,15 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
+   * - 10 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+       under forced fails, and the FP pair measurement
+     - 60
+     - 249
+     - as for directed programs, and forced fails under every policy of both
+       builds; ``make tb-fp`` runs the same 249 alone
    * - Total
-     - 455
-     - 1,596
+     - 515
+     - 1,845
      -
 
 Performance targets
@@ -187,6 +209,10 @@ requirement next to it.
    * - Front-end IPC on straight-line code and on a hot loop
      - no figure
      - ``make measure-fetch``
+   * - IPC of a loop of FP ops each paired with an integer op, speculation
+       off
+     - no figure
+     - ``make measure-fp-pairs``
    * - Deferred mispredict to first correct-path fetch
      - at most 10 cycles
      - ``make target-redirect``

@@ -103,10 +103,9 @@ The FP programs sit in ``dv/tests/cases/fp/``. They are built with
 ``-march=rv64gc_zicsr_zifencei`` (still the ``lp64`` ABI) and their reference
 runs QEMU with F and D (``make -f dv/sw/sw.mk SW_FP=1``), so their commit logs
 carry FP register writes and FP stores. The suite builds them in
-``SW_BUILD/fp/`` and runs each one on the large build under every policy and
-on the small build under the exclusive policy. The integer programs keep the
-RV64IMAC flags, and their reference has no FP registers, so an FP instruction
-in one of them fails the conversion.
+``SW_BUILD/fp/`` (section "FP programs" lists them and their runs). The
+integer programs keep the RV64IMAC flags, and their reference has no FP
+registers, so an FP instruction in one of them fails the conversion.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +395,83 @@ whatever the access size. The test system returns every byte of a wider UART
 read, so programs read the UART a byte at a time except at offset 0, and use
 only word and doubleword CLINT accesses.
 
+FP programs
+-----------
+
+The FP programs check the F and D instructions at the top level. Every FP
+register write is in the commit log, so each result is compared with QEMU bit
+for bit, NaN box included. Flags are seen only where a program reads them
+(``frflags``, ``frcsr`` or another CSR instruction on ``fflags``), so every
+program reads them after the work it checks. The speculation cases repeat over
+cold lines, so that FP loads miss or FP work waits on an integer miss, and
+most of them also read the line at 0x8071_0000 in every round, which the
+forced-fail runs snoop (section "Snoops").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Program
+     - Checks
+   * - ``fp_fma_chain``
+     - Dependent multiply-add chains in both formats and every rounding mode.
+   * - ``fp_convert``
+     - Conversions, moves, compares, ``fclass``, minimum and maximum, sign
+       injection.
+   * - ``fp_divsqrt``
+     - Divide and square-root chains in every mode, back to back, special
+       operands, and an operand that is not NaN-boxed.
+   * - ``fp_flags_frm``
+     - ``frm``, ``fflags`` and ``fcsr`` through every CSR form, ties in each
+       mode, and flags read right after their producer and while a divide
+       still runs.
+   * - ``fp_load_miss_fma``
+     - 512 ``fld`` and ``flw`` that miss, each feeding a multiply-add at once,
+       a missing load feeding a divide, NaN boxing of loaded singles. Then 16
+       rounds in which one missing ``fld`` and one missing ``flw`` each feed
+       a chain of 24 multiply-adds, with three integer ops and a load between
+       the links, so that the integer work can run ahead of the chain.
+   * - ``fp_epoch_flags``
+     - A deferred branch on a missing load chooses between two paths whose
+       FP ops raise different flags (overflow on one, divide by zero on the
+       other), next to an inexact divide run ahead and an underflow on the
+       missing value. Then a loop in which only one path has FP ops (invalid,
+       inexact). The flags are read after each round, so flags of the wrong
+       path, run ahead in an epoch that fails, must not show, and those of
+       the older work must.
+   * - ``fp_divsqrt_fail``
+     - An older ``fdiv.d`` running when a miss takes its checkpoint, a
+       younger ``fsqrt.d`` and ``fdiv.d`` in the new epoch, a single divide on
+       the missing value, and a divide or square root on the wrong path of a
+       deferred branch, started after a delay that shrinks by four every
+       round so that some are still running when the branch fails. Divides
+       that matter read their own destination, and the correct path writes
+       the register that the wrong-path divide targets.
+   * - ``fp_frm_dynamic``
+     - Each way of writing ``frm`` followed at once by every kind of rounding
+       operation in the dynamic mode, a dynamic add on a missing value with a
+       ``frm`` write right behind it, and the illegal-instruction cases: a
+       dynamic operation under ``frm`` 5, 6 and 7 (``fcvt.d.s`` and
+       ``fcvt.d.w`` with rm 7 included) and rm 5 and 6 in the encoding, while
+       operations without rounding and with a static mode do not trap.
+   * - ``fp_int_pairs``
+     - A loop of 16 independent FP ops, each next to an integer op, between
+       two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
+       its IPC.
+   * - ``review_o4_fp_pair``
+     - Design review O4 with FP (section "Design-review programs").
+
+The suite runs each program on the large build under each policy (the
+simultaneous one at random latency with snoops, seed 3) and on the small
+build under the exclusive policy, ``review_o4_fp_pair`` also under the
+simultaneous policy at fixed latency, and ``fp_epoch_flags``,
+``fp_divsqrt_fail`` and ``review_o4_fp_pair`` with forced fails
+(``+snoop_speculative=200 +min_fails=1``) on the large build under the
+exclusive and simultaneous policies and on the small build. ``make tb-fp``
+runs every FP program and every generated ``fp`` seed under every policy of
+both builds, in the modes of ``tb-sweep``, together with the forced fails.
+The same runs are part of ``tb-sweep``.
+
 Performance kernels
 -------------------
 
@@ -431,8 +507,9 @@ For shorter runs, ``ITERATIONS`` of ``kernel_dram_loads`` and
 Program generator
 -----------------
 
-The generator in ``dv/gen`` writes random RV64IMAC programs that link with the
-same start-up code and pass through the same QEMU flow as the directed cases.
+The generator in ``dv/gen`` writes random RV64IMAC programs, and RV64GC
+programs in its ``fp`` profile, that link with the same start-up code and pass
+through the same QEMU flow as the directed cases.
 It is a small set of SystemVerilog classes run in Verilator. The knobs of a
 program are drawn in one ``randomize()`` call under the constraints of its
 profile, and everything below them comes from a seeded xorshift generator,
@@ -440,7 +517,8 @@ because ``randomize()`` is too slow to call per instruction. A program is fixed
 by its profile and seed, so the same Verilator and z3 always write the same
 file. The ``defer`` and ``serial`` profiles draw their knobs from a subclass
 with its own constraints and the weights of their four categories, so that
-the solver writes the same programs as before for the other profiles.
+the solver writes the same programs as before for the other profiles. The
+``fp`` profile has a subclass of its own for the same reason.
 
 A program sets up its registers, runs weighted blocks until its length
 estimate reaches the target, returns to M-mode, checks its trap counts and
@@ -607,6 +685,93 @@ Profiles
      - Serializing instructions behind missing loads, chains on misses,
        aliasing stores, AMOs and page-window work with PTE edits, in M-mode
        and S-mode under Sv39.
+   * - ``fp``
+     - The FP categories below, with ALU, local, miss and integer
+       chain-on-miss blocks between them, in M-mode (subsection "FP
+       profile").
+
+FP profile
+~~~~~~~~~~
+
+The ``fp`` profile writes RV64GC programs for the FP flow of section "Test
+programs". Its set-up turns ``mstatus.FS`` on, clears ``fcsr`` and writes all
+32 FP registers, because QEMU and the core need not start them alike. Its miss
+region (64 or 128 KiB) is in ``.data`` and holds FP values, so that FP loads
+at the miss pointer read doubles and pairs of singles instead of zeros, and
+its local region holds FP values too. Values are doubles within 2^20 of one
+or singles within 2^10, and a share of them (``special_percent``) are zeros,
+infinities, quiet and signaling NaNs, subnormals, the extreme normals or any
+bit pattern. Every FP register is data, and integer results of FP
+instructions go to the integer pool. The last instruction before the trap
+check reads ``fcsr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Category
+     - Block
+   * - ``fp_arith``
+     - 4 to 16 random FP operations on random registers: add, subtract,
+       multiply, the four multiply-adds, minimum and maximum, sign injection,
+       compares, ``fclass``, conversions to and from every integer type and
+       between the formats, moves both ways, a register reloaded through
+       ``fmv.d.x``, some divides and square roots, and integer ops.
+   * - ``fp_chain``
+     - 6 to 20 dependent links, mostly multiply-adds with the previous result
+       as multiplicand or addend, and also divides, format changes, a trip
+       through the integer file (``fmv.x.d``, ``xori``, ``fmv.d.x``) or through a
+       conversion to integer and back, and compares. One link in 20 uses the
+       other format, so that a register of the wrong width reads as the
+       canonical NaN. One to three integer ops follow half the links.
+   * - ``fp_miss``
+     - A loop of 2 to 8 iterations with one or two ``fld`` or ``flw`` at the
+       miss pointer (or an ``ld`` moved in with ``fmv.d.x`` or a conversion),
+       each feeding 2 to 8 multiply-adds, divides or other operations on an
+       accumulator, with up to three integer ops after each. Then, at random,
+       FP stores of the result (one that misses, to the next line of the miss
+       region, and one read back at once by an integer load), a branch on a
+       compare of the loaded value over a few FP or integer ops, and a load
+       whose address is an FP result converted to an integer.
+   * - ``fp_local``
+     - FP loads and stores in the local region: a store read back in the
+       same width, two singles read as a double, a double read as a single,
+       integer stores read by ``flw`` and FP stores read by integer loads.
+   * - ``fp_csr``
+     - ``frflags``, ``fsflags``, ``csrrsi`` and ``csrrci`` on ``fflags``,
+       ``frrm``, ``fsrm``, ``fsrmi``, ``frcsr`` and ``fscsr``, each followed
+       by one to four operations in the dynamic mode. Now and then ``frm`` is
+       set to 5, 6 or 7 for one dynamic operation, which must trap as an
+       illegal instruction, and is then set to a valid mode again.
+   * - ``fp_divide``
+     - Up to four divides and square roots back to back with their
+       consumers after some integer work, two or three divides of a register
+       into itself, a divide followed by ``frflags``, or a divide whose
+       destination a younger operation writes again before it is read.
+
+.. list-table:: Knobs of the ``fp`` profile
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Knob
+     - Meaning
+   * - ``fp_weight``
+     - Weight of each FP category: ``fp_arith`` and ``fp_chain`` 10 to 25,
+       ``fp_miss`` 20 to 40, ``fp_local`` and ``fp_csr`` 5 to 15,
+       ``fp_divide`` 4 to 10. ``alu`` and ``local`` weigh 2 to 8, ``chain``,
+       ``pair`` and ``miss`` 0 to 5 and ``miss_chain`` 2 to 10.
+   * - ``single_percent``
+     - Share of single-precision operations and values, 20 to 60.
+   * - ``dynamic_percent``
+     - Share of rounding operations that use ``frm``, 20 to 80. The others
+       take one of the five static modes.
+   * - ``special_percent``
+     - Share of special values, 5 to 25.
+   * - ``fp_miss_percent``
+     - Share of loads at the miss pointer in ``fp_miss`` that are FP loads,
+       50 to 90.
+   * - ``target_instructions``
+     - 1500 to 2800.
 
 Translation and traps
 ~~~~~~~~~~~~~~~~~~~~~
@@ -636,7 +801,8 @@ misaligned on purpose. Every SC writes a real register. Counters are never
 read, and the interrupt blocks clear ``mstatus.MIE`` before they make the
 interrupt pending. Access faults use 0x0000_0000 to 0x0000_0FFF, 0x8800_0000
 and up (loads and fetches only), and (in M-mode) 0x100_0000_0000. The miss and window regions are in
-``.bss``, so the programs also rely on RAM beyond the image reading zero.
+``.bss``, except the miss region of the ``fp`` profile, so the programs also
+rely on RAM beyond the image reading zero.
 
 Running the generator
 ~~~~~~~~~~~~~~~~~~~~~
@@ -655,8 +821,8 @@ The generator can also be run alone, for example
 lines of a generated file give its profile, seed, length estimate and trap
 counts.
 
-``make -f dv/gen/gen.mk gen-refcheck`` generates seeds 1 to 5 of every profile,
-runs each in QEMU to a pass and converts its log. It prints one ``PASS`` or
+``make -f dv/gen/gen.mk gen-refcheck`` generates seeds 1 to 5 of every profile
+and seeds 1 to 8 of ``fp``, runs each in QEMU to a pass and converts its log. It prints one ``PASS`` or
 ``FAIL`` line per program and ``gen-refcheck: N passed, N failed``. With nine
 profiles it took 5.5 minutes with the generator build on a busy machine (1.7
 minutes of CPU). Each QEMU run is cut at 20 s (``QEMU_TIMEOUT``),
@@ -1019,6 +1185,14 @@ Running
    * - ``make target-ipc``, ``target-mlp``, ``target-redirect``
      - One target measurement, printed with its requirement and ``PASS`` or
        ``FAIL`` (section "Targets").
+   * - ``make measure-fp-pairs``
+     - IPC of ``fp_int_pairs`` with speculation off, between its counter
+       reads. No figure is required, so it fails only when it cannot be
+       measured.
+   * - ``make tb-fp``
+     - Every FP program and generated ``fp`` seed under every policy of both
+       builds and the FP forced fails (section "FP programs"), with the
+       summary of ``tb-sweep``.
 
 Each run leaves its log in ``build/tb/runs``. The last line of a log is the
 verdict, for example::
@@ -1159,6 +1333,13 @@ snoops.
    * - ``review_o4_divide_pair``
      - O4: a missing load paired with a younger ``divu``, and one behind an
        older ``divu`` still running.
+   * - ``fp/review_o4_fp_pair``
+     - O4 with FP: a missing ``fld`` in slot 0 with a younger ``fmadd.d`` in
+       slot 1 (and in the other alignment), a multiply-add chain on the
+       missing value, an older ``fdiv.d`` still running when the next miss
+       takes its checkpoint, and a missing ``fld`` paired with a younger
+       ``fdiv.d f12, f12, f5``, which a checkpoint that captured it would
+       divide twice after a fail.
    * - ``review_l1_amo``, ``review_l1_csr``, ``review_l1_io_load``,
        ``review_l1_clean_page``
      - L1: an AMO, a CSR write, a UART status read and the first store to a
@@ -1212,6 +1393,9 @@ the suite does not end on one of them. The suite is made of these runs:
        ``review_l1_csr``, ``review_l1_clean_page``
      - forced fails (``+snoop_speculative=200`` at the program's line):
        large build exclusive and simultaneous, small build exclusive
+   * - FP programs and generated ``fp`` seeds 1 and 2
+     - the runs of section "FP programs", and the generated seeds in the runs
+       of seed 1 of the other profiles
    * - ``spec_snoop_replay``
      - snoops during replay (``+snoop_replay=300``), the same three
        configurations
@@ -1232,7 +1416,8 @@ the suite does not end on one of them. The suite is made of these runs:
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
    * - Targets
-     - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``
+     - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``,
+       ``measure-fp-pairs``
 
 The end prints ``tb-suite: N passed, N failed``. A run named in
 ``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
