@@ -153,10 +153,6 @@ module mln_fpu (
   always_comb begin
     response_d.tag = last.tag;
     unique case (last.path)
-      PathFma: begin
-        response_d.result = fma_result;
-        response_d.flags  = fma_flags;
-      end
       PathToInt: begin
         response_d.result = to_int_result;
         response_d.flags  = to_int_flags;
@@ -168,14 +164,25 @@ module mln_fpu (
     endcase
   end
 
+  // The multiply-add registers its own result
+  path_e last_path_q;
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      response_q <= response_d;
+      response_q  <= response_d;
+      last_path_q <= last.path;
+    end
+  end
+
+  always_comb begin
+    pipe_rsp_o = response_q;
+    if (last_path_q == PathFma) begin
+      pipe_rsp_o.result = fma_result;
+      pipe_rsp_o.flags  = fma_flags;
     end
   end
 
   assign pipe_valid_o = valid_q[NumStages];
-  assign pipe_rsp_o   = response_q;
 
   // Divide and square root
   mln_fpu_divsqrt u_divsqrt (

@@ -442,8 +442,20 @@ module mln_fpu_fma (
       .flags_o    (rounded_flags)
   );
 
-  assign result_o = s3_q.special.valid ? s3_q.special.result : rounded_result;
-  assign flags_o  = s3_q.special.valid ? s3_q.special.flags : rounded_flags;
+  // The result is registered here rather than in mln_fpu, so that the
+  // multiply-add can be laid out alone with flops on both of its edges
+  xlen_t     result_q;
+  fp_flags_t flags_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      result_q <= s3_q.special.valid ? s3_q.special.result : rounded_result;
+      flags_q  <= s3_q.special.valid ? s3_q.special.flags : rounded_flags;
+    end
+  end
+
+  assign result_o = result_q;
+  assign flags_o  = flags_q;
 
   // The addend wins a subtraction only when none of its bits were shifted out
   `MLN_ASSERT(addend_exceeds_only_exact, stage_valid_i[2] && sum_negative |-> !s2_q.addend_sticky,
