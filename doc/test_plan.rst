@@ -106,12 +106,14 @@ Programs and checks
      - ``fp_load_miss_fma`` (long chains on missing FP loads with integer work
        ahead), ``fp_epoch_flags`` (flags of a wrong path run ahead),
        ``fp_divsqrt_fail`` (divides across a checkpoint and a fail),
+       ``fp_divide_miss`` (a miss right behind a divide),
        ``review_o4_fp_pair``, the ``fp`` profile, each under every policy and
        with forced fails; ``measure-fp-pairs`` for pairing
      - FP load miss taking a checkpoint; FP op deferred and replayed; NA FP
        operand at issue; FP op paired with an integer op; divide result
        written after younger instructions retire; divide in flight at a
-       checkpoint and at a fail; flags added at a commit and dropped at a fail
+       checkpoint, at a fail and at a miss; flags added at a commit and
+       dropped at a fail
    * - Speculation (planned)
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
@@ -171,15 +173,15 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
-   * - 10 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+   * - 11 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, and the FP pair measurement
-     - 60
-     - 249
+     - 64
+     - 262
      - as for directed programs, and forced fails under every policy of both
-       builds; ``make tb-fp`` runs the same 249 alone
+       builds; ``make tb-fp`` runs the same 262 alone
    * - Total
-     - 515
-     - 1,845
+     - 519
+     - 1,858
      -
 
 Performance targets

@@ -454,6 +454,10 @@ forced-fail runs snoop (section "Snoops").
        dynamic operation under ``frm`` 5, 6 and 7 (``fcvt.d.s`` and
        ``fcvt.d.w`` with rm 7 included) and rm 5 and 6 in the encoding, while
        operations without rounding and with a static mode do not trap.
+   * - ``fp_divide_miss``
+     - A load of a cold line right behind an ``fdiv.d``, and another right
+       behind an ``fsqrt.d``, with every operand ready, so that the divider
+       finishes while the miss is outstanding.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
