@@ -31,9 +31,10 @@ export ABC_AREA = 1
 # reported per unit and each unit can later be laid out alone.
 MLN_UNITS = fetch icache decode issue exu regstate_int regstate_fp fpu spec lsu mmu priv biu
 # The MMU is laid out as four sub-units, each placed and routed alone, and the
-# FPU as its multiply-add, its divider and its conversion to integer
+# FPU as the two halves of its multiply-add, its divider and its conversion to
+# integer
 MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache \
-  fpu/fma fpu/divsqrt fpu/to_int
+  fpu/fma_front fpu/fma_back fpu/divsqrt fpu/to_int
 mln_subunit_module = mln_$(subst /,_,$(1))$$mln_core.u_$(subst /,.u_,$(1))
 ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \

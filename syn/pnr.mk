@@ -1,7 +1,7 @@
 # make pnr: layout of one unit with the OpenROAD flow
 
 PNR_UNITS := fetch icache decode issue exu regstate_int lsu priv biu \
-  mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache fpu_fma fpu_divsqrt fpu_to_int
+  mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache fpu_fma_front fpu_fma_back fpu_divsqrt fpu_to_int
 PNR_DIR ?= $(SYN_ROOT)/build/pnr
 PNR_JOBS ?= $(or $(NUM_CORES),2)
 

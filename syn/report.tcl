@@ -2,7 +2,7 @@
 
 set units {u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_regstate_fp u_fpu u_spec u_lsu u_mmu u_priv u_biu}
 set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache
-  u_fpu/u_fma u_fpu/u_divsqrt u_fpu/u_to_int}
+  u_fpu/u_fma_front u_fpu/u_fma_back u_fpu/u_divsqrt u_fpu/u_to_int}
 set top_bucket mln_core
 set paths_per_unit 10
 

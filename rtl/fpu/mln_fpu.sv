@@ -14,6 +14,7 @@ module mln_fpu (
     input  logic              hold_i,
     input  logic              flush_i,
     input  logic              kill_e1_i,
+    input  logic              div_flush_i,
     input  logic              pipe_valid_i,
     input  mln_pkg::fpu_req_t pipe_req_i,
     output logic              pipe_valid_o,
@@ -27,6 +28,7 @@ module mln_fpu (
 );
 
   import mln_pkg::*;
+  import mln_fpu_pkg::*;
 
   localparam int unsigned NumStages = FpuLatency;
 
@@ -103,12 +105,26 @@ module mln_fpu (
       .flags_o (misc_flags)
   );
 
-  mln_fpu_fma u_fma (
+  // The multiply-add in two halves that meet at its stage-1 register
+  fma_stage1_t fma_stage1;
+  partial_t [NumPartials-1:0] fma_partials;
+
+  mln_fpu_fma_front u_fma_front (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .advance_i(advance),
+      .req_i    (pipe_req_i),
+      .s1_o     (fma_stage1),
+      .partial_o(fma_partials)
+  );
+
+  mln_fpu_fma_back u_fma_back (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .advance_i    (advance),
       .stage_valid_i(valid_q[NumStages-1:1]),
-      .req_i        (pipe_req_i),
+      .s1_i         (fma_stage1),
+      .partial_i    (fma_partials),
       .result_o     (fma_result),
       .flags_o      (fma_flags)
   );
@@ -188,7 +204,7 @@ module mln_fpu (
   mln_fpu_divsqrt u_divsqrt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (flush_i),
+      .flush_i    (div_flush_i),
       .valid_i    (div_valid_i),
       .ready_o    (div_ready_o),
       .req_i      (div_req_i),
@@ -200,6 +216,7 @@ module mln_fpu (
   // Checks
   `MLN_ASSERT_KNOWN(hold_known, hold_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(flush_known, flush_i, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(div_flush_known, div_flush_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(pipe_valid_known, pipe_valid_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(div_valid_known, div_valid_i, clk_i, rst_ni)
   `MLN_ASSERT(pipe_not_div_sqrt, pipe_valid_i |-> !(pipe_req_i.op inside {FpuDiv, FpuSqrt}), clk_i,

@@ -72,6 +72,32 @@ package mln_fpu_pkg;
     fp_flags_t flags;
   } special_t;
 
+  // Multiply-add: eight partial products of the 53 x 53 multiply, and the
+  // stage-1 register that passes from the front half to the back half
+  localparam int unsigned ProductLowWidth = 27;
+  localparam int unsigned ChunkWidth = 14;
+  localparam int unsigned NumChunks = 4;
+  localparam int unsigned PartialWidth = ProductLowWidth + ChunkWidth;
+  localparam int unsigned NumPartials = 2 * NumChunks;
+  localparam int unsigned AlignedWidth = SumTop + 1;
+  localparam int unsigned ShamtWidth = $clog2(AlignedWidth + 1);
+
+  typedef logic [PartialWidth-1:0] partial_t;
+
+  typedef struct packed {
+    logic                  is_double;
+    round_mode_e           rm;
+    logic                  convert;
+    xlen_t                 convert_value;
+    exp_t                  exponent_top;
+    logic                  sign;
+    logic                  addend_sign;
+    logic                  effective_subtraction;
+    mantissa_t             addend_mantissa;
+    logic [ShamtWidth-1:0] addend_shamt;
+    special_t              special;
+  } fma_stage1_t;
+
   function automatic xlen_t unbox(xlen_t value, logic is_double);
     if (is_double || value[63:32] == SingleBox) begin
       return value;
