@@ -625,9 +625,14 @@ root go through the iterative port, one at a time.
    * - ``flush_i``
      - in
      - logic
-     - Drops every operation in the pipeline and in the divider, a request
-       offered in the same cycle on either port, and a divide result that
-       has not been taken. Wins over ``hold_i``.
+     - Drops every operation in the pipeline and a request offered in the
+       same cycle on the pipelined port. Wins over ``hold_i``.
+   * - ``div_flush_i``
+     - in
+     - logic
+     - Drops the operation in the divider, a request offered in the same
+       cycle on the divide port, and a divide result that has not been
+       taken.
    * - ``kill_e1_i``
      - in
      - logic
@@ -659,7 +664,7 @@ root go through the iterative port, one at a time.
      - out
      - logic
      - High while the divider is idle and out of reset. A request is
-       accepted in a cycle with valid and ready high and ``flush_i`` low.
+       accepted in a cycle with valid and ready high and ``div_flush_i`` low.
    * - ``div_req_i``
      - in
      - ``fpu_req_t``
@@ -681,7 +686,7 @@ root go through the iterative port, one at a time.
 A divide or square root accepted at clock edge 0 raises ``div_rsp_valid_o``
 at edge 57 for double and at edge 28 for single, whatever the operands. The requester must hold ``div_valid_i`` and ``div_req_i`` until
 ready, and the FPU holds ``div_rsp_valid_o`` and ``div_rsp_o`` until ready,
-except that ``flush_i`` may drop either.
+except that ``div_flush_i`` may drop either.
 
 Request fields
 ~~~~~~~~~~~~~~

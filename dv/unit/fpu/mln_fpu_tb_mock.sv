@@ -8,6 +8,7 @@ module mln_fpu_tb_mock
     input  logic     rst_ni,
     input  logic     hold_i,
     input  logic     flush_i,
+    input  logic     div_flush_i,
     input  logic     kill_e1_i,
     input  logic     pipe_valid_i,
     input  fpu_req_t pipe_req_i,
@@ -100,7 +101,7 @@ module mln_fpu_tb_mock
       done_q <= 1'b0;
       countdown_q <= 0;
       answered_q <= 0;
-    end else if (flush_i && fault != FaultDivFlushIgnored) begin
+    end else if (div_flush_i && fault != FaultDivFlushIgnored) begin
       busy_q <= 1'b0;
       done_q <= 1'b0;
     end else if (div_valid_i && div_ready_o) begin
