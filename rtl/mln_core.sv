@@ -115,6 +115,7 @@ module mln_core #(
   logic fp_take_include;
   logic fpu_hold;
   logic fpu_kill_e1;
+  logic fpu_div_flush;
   logic [31:0] fp_wrf_na;
   na_tag_t [31:0] fp_wrf_tag;
   logic [31:0] fp_cpf_na;
@@ -502,6 +503,7 @@ module mln_core #(
       .fpu_hold_o          (fpu_hold),
       .fpu_flush_o         (fpu_flush),
       .fpu_kill_e1_o       (fpu_kill_e1),
+      .fpu_div_flush_o     (fpu_div_flush),
       .fpu_pipe_valid_o    (fpu_pipe_valid_in),
       .fpu_pipe_req_o      (fpu_pipe_req),
       .fpu_pipe_valid_i    (fpu_pipe_valid_out),
@@ -589,6 +591,7 @@ module mln_core #(
       .hold_i         (fpu_hold),
       .flush_i        (fpu_flush),
       .kill_e1_i      (fpu_kill_e1),
+      .div_flush_i    (fpu_div_flush),
       .pipe_valid_i   (fpu_pipe_valid_in),
       .pipe_req_i     (fpu_pipe_req),
       .pipe_valid_o   (fpu_pipe_valid_out),

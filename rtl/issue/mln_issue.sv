@@ -153,6 +153,7 @@ module mln_issue (
     output logic                      fpu_hold_o,
     output logic                      fpu_flush_o,
     output logic                      fpu_kill_e1_o,
+    output logic                      fpu_div_flush_o,
     output logic                      fpu_pipe_valid_o,
     output mln_pkg::fpu_req_t         fpu_pipe_req_o,
     input  logic                      fpu_pipe_valid_i,
@@ -428,7 +429,15 @@ module mln_issue (
   logic [NumSlots-1:0] fp_ready;
   mln_pkg::xlen_t fp_operand[3];
   logic fp_na[3];
-  logic [NumSlots-1:0] fp_w_wait;
+  logic fp_divide_outstanding;
+  logic fp_divide_older_pending;
+  logic fp_divide_behind_pending;
+  mln_pkg::na_tag_t fp_divide_tag;
+  logic fp_divide_complete;
+  mln_pkg::reg_index_t fp_divide_rd;
+  mln_pkg::xlen_t fp_divide_value;
+  mln_pkg::seq_t fp_divide_seq;
+  logic div_write_valid;
   logic [NumSlots-1:0] fp_w_fpu;
   logic [NumSlots-1:0] fp_w_has_value;
   mln_pkg::xlen_t [NumSlots-1:0] fp_w_value;
@@ -582,7 +591,7 @@ module mln_issue (
       .cascade_i        (slot1_cascade),
       .memory_wait_i    (slot0_memory_wait),
       .stop_i           (stop),
-      .pipe_busy_i      (pipe_busy),
+      .pipe_busy_i      (pipe_busy || fp_divide_outstanding),
       .serial_ok_i      (!speculative),
       .div_outstanding_i(div_outstanding),
       .div_rd_i         (div_rd),
@@ -605,6 +614,7 @@ module mln_issue (
       .issue_uop_i         (issue_uop),
       .behind_i            (issue_behind),
       .replay_entry_i      (replay_entry_i),
+      .replay_tag_i        (replay_tag_i),
       .take_i              (take),
       .int_read_data_i     ('{rf_read_data_i[0], rf_read_data_i[2]}),
       .int_read_na_i       ('{rf_read_na_i[0], rf_read_na_i[2]}),
@@ -644,13 +654,22 @@ module mln_issue (
       .record_i            (record),
       .record_speculative_i(record_speculative),
       .record_epoch_i      (record_epoch),
-      .w_wait_o            (fp_w_wait),
       .w_fpu_o             (fp_w_fpu),
       .w_fp_value_o        (fp_w_has_value),
       .w_value_o           (fp_w_value),
+      .int_div_writing_i   (div_write_valid),
+      .divide_outstanding_o(fp_divide_outstanding),
+      .divide_older_pending_o(fp_divide_older_pending),
+      .divide_behind_pending_o(fp_divide_behind_pending),
+      .divide_tag_o        (fp_divide_tag),
+      .divide_complete_o   (fp_divide_complete),
+      .divide_rd_o         (fp_divide_rd),
+      .divide_value_o      (fp_divide_value),
+      .divide_seq_o        (fp_divide_seq),
       .fpu_hold_o          (fpu_hold_o),
       .fpu_flush_o         (fpu_flush_o),
       .fpu_kill_e1_o       (fpu_kill_e1_o),
+      .fpu_div_flush_o     (fpu_div_flush_o),
       .fpu_pipe_valid_o    (fpu_pipe_valid_o),
       .fpu_pipe_req_o      (fpu_pipe_req_o),
       .fpu_pipe_valid_i    (fpu_pipe_valid_i),
@@ -830,7 +849,8 @@ module mln_issue (
 
   // The flag leaves out a divide completing now, which would close a loop
   // through the write-port choice; the take then waits one cycle longer.
-  assign div_older_pending = div_outstanding && !div_behind && (div_retired || w_div[0]);
+  assign div_older_pending = (div_outstanding && !div_behind && (div_retired || w_div[0])) ||
+      fp_divide_older_pending;
 
   mln_issue_retire u_retire (
       .clk_i               (clk_i),
@@ -855,7 +875,6 @@ module mln_issue (
       .park_i              (park_i),
       .park_release_o      (park_release_o),
       .div_older_pending_i (div_older_pending),
-      .fp_wait_i           (fp_w_wait),
       .spec_ctl_i          (spec_ctl_i),
       .spec_allowed_i      (spec_allowed_i),
       .cpf_free_i          (cpf_free_i),
@@ -913,8 +932,11 @@ module mln_issue (
 
   // A replayed divide that has left its DQ still owes its result, which
   // holds the commit of its epoch
-  assign behind_div_pending_o = div_outstanding && div_behind && div_retired && !div_discarded;
-  assign behind_div_tag_o = div_tag;
+  logic int_behind_div_pending;
+
+  assign int_behind_div_pending = div_outstanding && div_behind && div_retired && !div_discarded;
+  assign behind_div_pending_o = int_behind_div_pending || fp_divide_behind_pending;
+  assign behind_div_tag_o = int_behind_div_pending ? div_tag : fp_divide_tag;
 
   always_comb begin
     redirect_o = w_redirect;
@@ -959,7 +981,6 @@ module mln_issue (
   logic [NumSlots-1:0] div_issue;
   logic [NumSlots-1:0] div_retire;
   logic [NumSlots-1:0] div_drop;
-  logic div_write_valid;
   logic div_write_port;
   logic [NumSlots-1:0] e1_div;
   logic div_retire_slot;
@@ -1064,10 +1085,11 @@ module mln_issue (
       .trap_slot_i   (trap_slot),
       .trap_seq_i    (trap_seq),
       .priv_i        (csr_ctx_i.priv),
-      .div_complete_i(div_write_valid && div_recorded),
-      .div_rd_i      (div_rd),
-      .div_value_i   (exu_div_result_i),
-      .div_seq_i     (div_seq),
+      .div_complete_i((div_write_valid && div_recorded) || fp_divide_complete),
+      .div_rd_i      (fp_divide_complete ? fp_divide_rd : div_rd),
+      .div_value_i   (fp_divide_complete ? fp_divide_value : exu_div_result_i),
+      .div_seq_i     (fp_divide_complete ? fp_divide_seq : div_seq),
+      .div_rd_fp_i   (fp_divide_complete),
       .trace_retire_o(trace_retire_o),
       .trace_late_o  (trace_late_o)
   );

@@ -7,8 +7,9 @@
 // older FP op in flight writes it, and a pipelined FPU op enters stage 1 of the
 // FPU in the issue cycle, so its result is registered by the time it reaches W.
 // An op that read an NA operand skips the FPU and defers at W like any other.
-// Divide and square root start from E1 and hold W until their result is back.
-// Flags of speculative ops are kept per epoch and reach fflags at the commit.
+// Divide and square root start from E1, retire at W with their destination
+// still busy, and write later through the FP port when W leaves it free. Flags
+// of speculative ops are kept per epoch and reach fflags at the commit.
 module mln_issue_fp (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +24,7 @@ module mln_issue_fp (
     input  mln_pkg::uop_t                           issue_uop_i   [mln_pipe_pkg::NumSlots],
     input  logic                                    behind_i,
     input  mln_pkg::dq_entry_t                      replay_entry_i,
+    input  mln_pkg::na_tag_t                        replay_tag_i,
     input  logic          [mln_pipe_pkg::NumSlots-1:0] take_i,
     input  mln_pkg::xlen_t                          int_read_data_i [mln_pipe_pkg::NumSlots],
     input  logic                                    int_read_na_i   [mln_pipe_pkg::NumSlots],
@@ -68,15 +70,26 @@ module mln_issue_fp (
     input  logic             [mln_pipe_pkg::NumSlots-1:0] record_i,
     input  logic             [mln_pipe_pkg::NumSlots-1:0] record_speculative_i,
     input  mln_pkg::epoch_t  [mln_pipe_pkg::NumSlots-1:0] record_epoch_i,
-    output logic             [mln_pipe_pkg::NumSlots-1:0] w_wait_o,
     output logic             [mln_pipe_pkg::NumSlots-1:0] w_fpu_o,
     output logic             [mln_pipe_pkg::NumSlots-1:0] w_fp_value_o,
     output mln_pkg::xlen_t   [mln_pipe_pkg::NumSlots-1:0] w_value_o,
+
+    // Divide in flight, and its late register write for the trace
+    input  logic                int_div_writing_i,
+    output logic                divide_outstanding_o,
+    output logic                divide_older_pending_o,
+    output logic                divide_behind_pending_o,
+    output mln_pkg::na_tag_t    divide_tag_o,
+    output logic                divide_complete_o,
+    output mln_pkg::reg_index_t divide_rd_o,
+    output mln_pkg::xlen_t      divide_value_o,
+    output mln_pkg::seq_t       divide_seq_o,
 
     // FPU
     output logic              fpu_hold_o,
     output logic              fpu_flush_o,
     output logic              fpu_kill_e1_o,
+    output logic              fpu_div_flush_o,
     output logic              fpu_pipe_valid_o,
     output mln_pkg::fpu_req_t fpu_pipe_req_o,
     input  logic              fpu_pipe_valid_i,
@@ -156,9 +169,13 @@ module mln_issue_fp (
   // Issue
   // ---------------------------------------------------------------------------
 
+  logic divide_outstanding;
+  logic divide_rd_busy;
+  reg_index_t divide_rd;
+
   entry_t stage_entry[4*NumSlots];
   writer_t in_flight[4*NumSlots];
-  logic [4*NumSlots-1:0] divide_at;
+  logic [NumSlots-1:0] divide_at;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_stage_entry
     assign stage_entry[slot] = e1_i[slot];
@@ -174,14 +191,14 @@ module mln_issue_fp (
             rd_write: stage_entry[index].uop.rd_write,
             rd: stage_entry[index].uop.rd
         };
-    assign divide_at[index] = stage_entry[index].valid &&
-        is_fpu(stage_entry[index].uop.unit, stage_entry[index].uop.exception.valid) &&
-        is_divide(stage_entry[index].uop.fpu_op);
   end
 
-  logic divide_in_flight;
-
-  assign divide_in_flight = |divide_at;
+  // Divides in E1
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_divide_at
+    assign divide_at[slot] = e1_i[slot].valid &&
+        is_fpu(e1_i[slot].uop.unit, e1_i[slot].uop.exception.valid) &&
+        is_divide(e1_i[slot].uop.fpu_op);
+  end
 
   // An operand waits until no op in flight writes it and is then read from its
   // register file. The FPU starts on it in the issue cycle, so it takes no
@@ -204,6 +221,7 @@ module mln_issue_fp (
     assign reads_int = is_fpu(uop.unit, uop.exception.valid) && !uop.rs1_fp && uop.rs1_read && uop.rs1 != '0 &&
         (!behind_i || replay_entry_i.rs1_na);
 
+    // Nothing reads or writes the rd of a divide until its result is in
     always_comb begin
       blocked = 1'b0;
       for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
@@ -211,12 +229,16 @@ module mln_issue_fp (
           blocked = blocked || (reads_fp[operand] && writes_fp(in_flight[index], source[operand]));
         end
       end
+      for (int unsigned operand = 0; operand < NumOperands; operand++) begin
+        blocked = blocked || (reads_fp[operand] && divide_rd_busy && divide_rd == source[operand]);
+      end
+      blocked = blocked || (uop.rd_fp && uop.rd_write && divide_rd_busy && divide_rd == uop.rd);
       for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
         blocked = blocked || (reads_int && writes_int(in_flight[index], uop.rs1));
       end
       blocked = blocked || (reads_int && int_div_pending_i && int_div_rd_i == uop.rs1);
       if (is_fpu(uop.unit, uop.exception.valid) && is_divide(uop.fpu_op)) begin
-        blocked = blocked || divide_in_flight || !fpu_div_ready_i;
+        blocked = blocked || divide_outstanding || !fpu_div_ready_i;
       end
     end
 
@@ -322,7 +344,6 @@ module mln_issue_fp (
 
   assign fpu_div_valid_o = (|e1_divide) && advance_i && !flush_i;
   assign fpu_div_req_o = divide_request_q;
-  assign fpu_div_rsp_ready_o = 1'b1;
 
   // ---------------------------------------------------------------------------
   // W
@@ -331,65 +352,157 @@ module mln_issue_fp (
   logic [NumSlots-1:0] w_divide;
   logic [NumSlots-1:0] w_fp_load;
   logic [NumSlots-1:0] w_na;
-  logic divide_done_q;
-  xlen_t divide_result_q;
-  fp_flags_t divide_flags_q;
   fp_flags_t w_flags[NumSlots];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      divide_done_q <= 1'b0;
-    end else if (flush_i || (|(retire_i & w_divide))) begin
-      divide_done_q <= 1'b0;
-    end else if (fpu_div_rsp_valid_i) begin
-      divide_done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fpu_div_rsp_valid_i) begin
-      divide_result_q <= fpu_div_rsp_i.result;
-      divide_flags_q  <= fpu_div_rsp_i.flags;
-    end
-  end
 
   // A single-format load is NaN-boxed here
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_w
-    assign w_fpu_o[slot] = w_i[slot].valid && is_fpu(w_i[slot].uop.unit, w_i[slot].uop.exception.valid);
+    assign w_fpu_o[slot] = w_i[slot].valid &&
+        is_fpu(w_i[slot].uop.unit, w_i[slot].uop.exception.valid);
     assign w_divide[slot] = w_fpu_o[slot] && is_divide(w_i[slot].uop.fpu_op);
     assign w_fp_load[slot] = w_i[slot].valid && w_i[slot].uop.unit == UnitLsu &&
         w_i[slot].uop.rd_fp;
     assign w_na[slot] = w_i[slot].na_a || w_i[slot].na_b || w_i[slot].na_c;
-    assign w_wait_o[slot] = w_divide[slot] && !w_na[slot] && !divide_done_q;
-    assign w_fp_value_o[slot] = w_fpu_o[slot] || w_fp_load[slot];
+    assign w_fp_value_o[slot] = (w_fpu_o[slot] && !w_divide[slot]) || w_fp_load[slot];
+    assign w_value_o[slot] = w_fp_load[slot] ? (w_i[slot].uop.mem_size == Size4 ?
+        {32'hFFFF_FFFF, w_i[slot].result[31:0]} : w_i[slot].result) : fpu_pipe_rsp_i.result;
+    assign w_flags[slot] = w_divide[slot] ? '0 : fpu_pipe_rsp_i.flags;
+  end
 
-    always_comb begin
-      if (w_fp_load[slot]) begin
-        w_value_o[slot] = w_i[slot].uop.mem_size == Size4 ?
-            {32'hFFFF_FFFF, w_i[slot].result[31:0]} : w_i[slot].result;
-      end else if (w_divide[slot]) begin
-        w_value_o[slot] = divide_result_q;
-      end else begin
-        w_value_o[slot] = fpu_pipe_rsp_i.result;
-      end
-      w_flags[slot] = w_divide[slot] ? divide_flags_q : fpu_pipe_rsp_i.flags;
+  // The FP register port serves the one W slot with an FP destination. A
+  // divide that retires leaves its rd to the completion below.
+  logic w_slot;
+  logic w_write;
+  logic w_merge;
+
+  assign w_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
+  assign w_write = rd_write_i[w_slot] && w_i[w_slot].uop.rd_fp &&
+      !(w_divide[w_slot] && !rd_na_i[w_slot]);
+  assign w_merge = merge_i[w_slot] && w_i[w_slot].uop.rd_fp && !w_divide[w_slot];
+
+  // ---------------------------------------------------------------------------
+  // Divide completion
+  // ---------------------------------------------------------------------------
+
+  logic divide_issue;
+  logic divide_drop;
+  logic divide_retire;
+  logic divide_slot;
+  logic divide_write;
+  logic unused_divide_port;
+  logic divide_retired;
+  logic divide_rd_write;
+  logic divide_behind;
+  logic divide_completing;
+  logic divide_discarded;
+  logic divide_recorded;
+
+  assign divide_issue = issue_fpu && is_divide(fp_uop.fpu_op);
+  assign divide_slot = !w_divide[0];
+  assign divide_retire = retire_i[divide_slot] && w_divide[divide_slot];
+
+  // A divide that read an NA operand was never sent and leaves W by deferring
+  assign divide_drop = w_divide[divide_slot] && rd_write_i[divide_slot] && rd_na_i[divide_slot];
+
+  // The integer divider writes its late value in the same cycle, so wait for
+  // the one trace record
+  mln_issue_scoreboard #(
+      .HasZero(1'b0)
+  ) u_divide_scoreboard (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .div_issue_i         (divide_issue),
+      .issue_rd_i          (fp_uop.rd),
+      .issue_rd_write_i    (fp_uop.rd_write),
+      .issue_behind_i      (behind_i),
+      .issue_tag_i         (replay_tag_i),
+      .kill_e1_i           (kill_e1_slot1_i && divide_at[1]),
+      .flush_i             (flush_i),
+      .drop_i              (divide_drop),
+      .div_retire_i        (divide_retire),
+      .retire_speculative_i(record_speculative_i[divide_slot]),
+      .retire_epoch_i      (record_epoch_i[divide_slot]),
+      .retire_seq_i        (w_i[divide_slot].seq),
+      .retire_recorded_i   (record_i[divide_slot]),
+      .fail_i              (spec_ctl_i.fail),
+      .fail_epochs_i       (spec_ctl_i.fail_epochs),
+      .rsp_valid_i         (fpu_div_rsp_valid_i),
+      .rsp_ready_o         (fpu_div_rsp_ready_o),
+      .port_busy_i         ({1'b1, w_write || w_merge || int_div_writing_i}),
+      .write_valid_o       (divide_write),
+      .write_port_o        (unused_divide_port),
+      .outstanding_o       (divide_outstanding),
+      .retired_o           (divide_retired),
+      .rd_o                (divide_rd),
+      .rd_write_o          (divide_rd_write),
+      .behind_o            (divide_behind),
+      .tag_o               (divide_tag_o),
+      .seq_o               (divide_seq_o),
+      .completing_o        (divide_completing),
+      .discarded_o         (divide_discarded),
+      .recorded_o          (divide_recorded),
+      .divider_flush_o     (fpu_div_flush_o)
+  );
+
+  assign divide_rd_busy = divide_outstanding && divide_rd_write;
+  assign divide_outstanding_o = divide_outstanding;
+  assign divide_rd_o = divide_rd;
+  assign divide_value_o = fpu_div_rsp_i.result;
+  assign divide_complete_o = divide_write && divide_recorded;
+
+  // A checkpoint waits for an older divide, and a replayed one holds the
+  // commit of its epoch until it has merged
+  assign divide_older_pending_o = divide_outstanding && !divide_behind &&
+      (divide_retired || (w_divide[0] && !w_i[0].behind));
+  assign divide_behind_pending_o = divide_outstanding && divide_behind && divide_retired &&
+      !divide_discarded;
+
+  // Register port: the W slot, or the divide result when W leaves it free
+  always_comb begin
+    write_valid_o = w_write;
+    write_addr_o = w_i[w_slot].uop.rd;
+    write_data_o = w_value_o[w_slot];
+    write_na_o = rd_na_i[w_slot];
+    write_tag_o = rd_tag_i[w_slot];
+    take_include_o = take_include_i[w_slot];
+    merge_valid_o = w_merge;
+    merge_addr_o = w_i[w_slot].uop.rd;
+    merge_data_o = w_value_o[w_slot];
+    merge_tag_o = w_i[w_slot].tag;
+    if (divide_write && !divide_behind) begin
+      write_valid_o = 1'b1;
+      write_addr_o = divide_rd;
+      write_data_o = fpu_div_rsp_i.result;
+      write_na_o = 1'b0;
+      write_tag_o = '0;
+      take_include_o = 1'b1;
+    end
+    if (divide_write && divide_behind) begin
+      merge_valid_o = 1'b1;
+      merge_addr_o = divide_rd;
+      merge_data_o = fpu_div_rsp_i.result;
+      merge_tag_o = divide_tag_o;
     end
   end
 
-  // The FP register port serves the one W slot with an FP destination
-  logic w_slot;
+  // Flags of the divide go to the epoch it retired in, or straight to fflags
+  // once that epoch has committed
+  logic divide_speculative_q;
+  epoch_t divide_epoch_q;
+  logic divide_flags;
 
-  assign w_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
-  assign write_valid_o = rd_write_i[w_slot] && w_i[w_slot].uop.rd_fp;
-  assign write_addr_o = w_i[w_slot].uop.rd;
-  assign write_data_o = w_value_o[w_slot];
-  assign write_na_o = rd_na_i[w_slot];
-  assign write_tag_o = rd_tag_i[w_slot];
-  assign merge_valid_o = merge_i[w_slot] && w_i[w_slot].uop.rd_fp;
-  assign merge_addr_o = w_i[w_slot].uop.rd;
-  assign merge_data_o = w_value_o[w_slot];
-  assign merge_tag_o = w_i[w_slot].tag;
-  assign take_include_o = take_include_i[w_slot];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      divide_speculative_q <= 1'b0;
+      divide_epoch_q <= '0;
+    end else if (divide_retire) begin
+      divide_speculative_q <= record_speculative_i[divide_slot];
+      divide_epoch_q <= record_epoch_i[divide_slot];
+    end else if (spec_ctl_i.commit && spec_ctl_i.commit_epoch == divide_epoch_q) begin
+      divide_speculative_q <= 1'b0;
+    end
+  end
+
+  assign divide_flags = divide_completing && divide_recorded && !divide_discarded;
 
   // ---------------------------------------------------------------------------
   // Accrued flags and FS, per epoch while speculative
@@ -421,6 +534,11 @@ module mln_issue_fp (
         now_dirty = now_dirty || slot_work[slot];
       end
     end
+    if (divide_flags && !divide_speculative_q) begin
+      now_valid = 1'b1;
+      now_flags = now_flags | fpu_div_rsp_i.flags;
+      now_dirty = now_dirty || fpu_div_rsp_i.flags != '0;
+    end
   end
 
   fp_flags_t epoch_flags_q[NumEpochs];
@@ -438,6 +556,10 @@ module mln_issue_fp (
           epoch_flags_next[epoch] = epoch_flags_next[epoch] | slot_flags[slot];
           epoch_dirty_next[epoch] = epoch_dirty_next[epoch] || slot_work[slot];
         end
+      end
+      if (divide_flags && divide_speculative_q && divide_epoch_q == epoch_t'(epoch)) begin
+        epoch_flags_next[epoch] = epoch_flags_next[epoch] | fpu_div_rsp_i.flags;
+        epoch_dirty_next[epoch] = epoch_dirty_next[epoch] || fpu_div_rsp_i.flags != '0;
       end
     end
 
@@ -492,7 +614,8 @@ module mln_issue_fp (
               w_i[1].uop.rd_fp), clk_i, rst_ni)
   `MLN_ASSERT(divider_idle_at_send, fpu_div_valid_o |-> fpu_div_ready_i, clk_i, rst_ni)
   `MLN_ASSERT(replay_from_slot0, behind_i |-> !take_i[1], clk_i, rst_ni)
-  `MLN_ASSERT(divide_result_waited_for, fpu_div_rsp_valid_i |-> !divide_done_q, clk_i, rst_ni)
+  `MLN_ASSERT(one_divide_retired, divide_retire |-> !(retire_i[0] && w_divide[0] && retire_i[1] &&
+              w_divide[1]), clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_check
     `MLN_ASSERT(pipe_result_at_w,
                 w_fpu_o[slot] && !w_divide[slot] && !w_na[slot] |-> fpu_pipe_valid_i,

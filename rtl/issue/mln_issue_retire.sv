@@ -39,7 +39,6 @@ module mln_issue_retire (
     input  mln_pkg::lsu_park_t park_i,
     output logic               park_release_o,
     input  logic               div_older_pending_i,
-    input  logic [mln_pipe_pkg::NumSlots-1:0] fp_wait_i,
 
     // Speculation control
     input  mln_pkg::spec_ctl_t                 spec_ctl_i,
@@ -330,9 +329,6 @@ module mln_issue_retire (
           end else if (w_i[slot].poisoned || exception[slot].valid) begin
             fault_fail = 1'b1;
             stopped = 1'b1;
-          end else if (fp_wait_i[slot]) begin
-            act_wait[slot] = 1'b1;
-            stopped = 1'b1;
           end else begin
             act_retire[slot] = 1'b1;
             if (w_i[slot].mispredicted) begin
@@ -367,7 +363,7 @@ module mln_issue_retire (
           end else if (exception[slot].valid) begin
             act_trap[slot] = 1'b1;
             stopped = 1'b1;
-          end else if ((slot == 0 && wfi_wait) || fp_wait_i[slot]) begin
+          end else if (slot == 0 && wfi_wait) begin
             act_wait[slot] = 1'b1;
             stopped = 1'b1;
           end else begin
@@ -424,9 +420,6 @@ module mln_issue_retire (
                 stopped = 1'b1;
               end
             end
-          end else if (fp_wait_i[slot]) begin
-            act_wait[slot] = 1'b1;
-            stopped = 1'b1;
           end else begin
             act_retire[slot] = 1'b1;
           end

@@ -9,7 +9,10 @@
 // NA operand is never sent and is dropped when it defers at W. A retired
 // divide whose epoch fails, or a replayed one caught by any fail, still takes
 // its result from the divider but does not write it.
-module mln_issue_scoreboard (
+module mln_issue_scoreboard #(
+    // The register file has a zero register that is never written
+    parameter bit HasZero = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -66,7 +69,7 @@ module mln_issue_scoreboard (
   assign outstanding_o = outstanding_q;
   assign retired_o = retired_q;
   assign rd_o = rd_q;
-  assign rd_write_o = rd_write_q && rd_q != '0 && !discard_q;
+  assign rd_write_o = rd_write_q && (!HasZero || rd_q != '0) && !discard_q;
   assign behind_o = behind_q;
   assign tag_o = tag_q;
   assign seq_o = seq_q;

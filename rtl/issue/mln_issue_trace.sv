@@ -26,6 +26,7 @@ module mln_issue_trace (
     input mln_pkg::reg_index_t div_rd_i,
     input mln_pkg::xlen_t      div_value_i,
     input mln_pkg::seq_t       div_seq_i,
+    input logic                div_rd_fp_i,
 
     output mln_pkg::trace_retire_t [mln_pipe_pkg::NumSlots-1:0] trace_retire_o,
     output mln_pkg::trace_late_t                                trace_late_o
@@ -45,7 +46,9 @@ module mln_issue_trace (
 
     assign writes_rd = w_entry_i[slot].uop.rd_write &&
         (w_entry_i[slot].uop.rd_fp || w_entry_i[slot].uop.rd != '0);
-    assign is_div = w_entry_i[slot].uop.unit == mln_pkg::UnitDiv;
+    assign is_div = w_entry_i[slot].uop.unit == mln_pkg::UnitDiv ||
+        (w_entry_i[slot].uop.unit == mln_pkg::UnitFpu && !w_entry_i[slot].uop.exception.valid &&
+         w_entry_i[slot].uop.fpu_op inside {mln_pkg::FpuDiv, mln_pkg::FpuSqrt});
     assign is_store = mln_pipe_pkg::is_memory(
         w_entry_i[slot].uop.unit, w_entry_i[slot].uop.exception.valid
     ) && w_entry_i[slot].mem_write;
@@ -99,13 +102,15 @@ module mln_issue_trace (
     trace_late_o       = '0;
     trace_late_o.valid = div_complete_i;
     trace_late_o.seq   = div_seq_i;
+    trace_late_o.rd_fp = div_rd_fp_i;
     trace_late_o.rd    = div_rd_i;
     trace_late_o.wdata = div_value_i;
   end
 
   `MLN_ASSERT(records_packed, trace_retire_o[1].valid |-> trace_retire_o[0].valid, clk_i, rst_ni)
   `MLN_ASSERT(trap_not_retired, !(|(record_trap & record_i)), clk_i, rst_ni)
-  `MLN_ASSERT(late_record_has_rd, trace_late_o.valid |-> trace_late_o.rd != '0, clk_i, rst_ni)
+  `MLN_ASSERT(late_record_has_rd, trace_late_o.valid |-> trace_late_o.rd_fp || trace_late_o.rd != '0,
+              clk_i, rst_ni)
   `MLN_ASSERT(records_in_order,
               record[0].valid && record[1].valid |-> record[1].seq == record[0].seq + 1'b1, clk_i,
               rst_ni)

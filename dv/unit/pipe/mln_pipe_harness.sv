@@ -223,6 +223,7 @@ module mln_pipe_harness (
       .fpu_hold_o          (),
       .fpu_flush_o         (),
       .fpu_kill_e1_o       (),
+      .fpu_div_flush_o     (),
       .fpu_pipe_valid_o    (),
       .fpu_pipe_req_o      (),
       .fpu_pipe_valid_i    (1'b0),
