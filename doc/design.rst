@@ -686,7 +686,14 @@ divider uses the same rounder.
 
 The stage registers hold data only. The valid bits of the four stages are
 reset and move when ``hold_i`` is low. ``kill_e1_i`` clears the stage-1 valid
-bit as it moves on, and ``flush_i`` clears them all together with the divider.
+bit as it moves on, ``flush_i`` clears them all, and ``div_flush_i`` returns
+the divider to idle. The multiply-add is built as two modules that meet at its
+stage-1 register: ``mln_fpu_fma_front`` (stage 1) and ``mln_fpu_fma_back``
+(stages 2 to 4), which registers its own result at the end of stage 4. The
+other paths share one output register. The back half therefore has flops on
+every edge, and the front half on its outputs.
+The FPU can be held with a result in its output register, which then stays
+valid and unchanged.
 
 Divide and square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -820,22 +827,23 @@ sets it to 1.
 While FS is Off an access to ``fflags``, ``frm`` or ``fcsr`` is an illegal
 instruction. A CSR write and retired FP work in the same cycle leave the CSR
 write's value, because the CSR instruction is the younger one. That ordering
-holds only if a CSR instruction also waits for the FPU pipeline and the
-divider to finish, since a divide writes its result and flags after younger
-instructions retire. With speculation, the flags of an epoch accrue at its
-commit.
+holds because a CSR instruction issues only with the pipeline empty and the
+core non-speculative, so every older FP op has retired and every epoch has
+committed its flags.
 
 Integration in the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-As built today, every F and D instruction runs alone and without
-speculation. ``mln_issue_fp`` marks each micro-op with an ``_fp`` flag
-serializing, so it issues from slot 0 only when E1 to W are empty and the core
-is non-speculative, and it is a barrier, so nothing issues behind it until it
-has left W. Under a speculative policy the ahead thread therefore stops in
-front of the first FP instruction until thread sync, like it does for a CSR
-instruction. This is slower than the design above asks for, but it keeps
-every rule of the register state true without FP NA bits.
+F and D instructions issue and speculate like integer ones. A pair holds at
+most one instruction with an FP operand or destination (an FPU op, an FP load
+or an FP store), and it pairs with any integer instruction the other pair
+rules allow. ``mln_issue_fp`` reads the FP file for that slot, three read
+ports for rs1, rs2 and rs3, and sends a pipelined FPU op into stage 1 of the
+FPU in the issue cycle. Stage 1 of the FPU therefore runs alongside the E1
+register, stage 4 in E3, and the result sits in the FPU's output register
+while the op is in W. W writes it through the normal register write port,
+into the FP file or, for compares, ``fclass``, ``fmv.x`` and conversions to
+integer, into the integer file.
 
 .. list-table::
    :header-rows: 1
@@ -845,30 +853,95 @@ every rule of the register state true without FP NA bits.
      - FP work
    * - Issue
      - FS Off, or a dynamic rounding mode while ``frm`` holds 5, 6 or 7, turns
-       the micro-op into an illegal instruction. Otherwise the FP file is read
-       for rs1, rs2 and rs3, ``rm`` is resolved from ``frm`` and the request
-       is registered.
+       the micro-op into an illegal instruction. Otherwise the operands are
+       read, ``rm`` is resolved from ``frm`` and a pipelined op enters FPU
+       stage 1. An op that read an NA operand does not enter the FPU.
    * - E1
-     - The request goes to the pipelined port, or to the divide port for
-       ``FpuDiv`` and ``FpuSqrt``, as the op moves on to E2.
+     - FPU stage 1 result registered. ``fdiv`` and ``fsqrt`` go to the
+       divider from a registered copy of the request as they leave E1.
+   * - E2, E3
+     - FPU stages 2 to 4.
    * - W
-     - The op waits until its result is back (two cycles for the pipelined
-       port, the divider latency otherwise), then writes the FP file, or the
-       integer file for compares, ``fclass``, ``fmv.x`` and conversions to
-       integer, and hands its flags to ``mln_priv_fp``. An FP register write
-       or a nonzero flag sets FS to Dirty.
+     - Retire, defer or merge like any instruction. The result and flags come
+       from the FPU output register. A divide or square root retires here
+       with its destination still busy.
 
-``hold_i`` and ``kill_e1_i`` of the FPU are tied low, because the FPU only
-ever holds the one op in flight. ``flush_i`` follows the pipeline flush, so
-an interrupt taken while the op waits at W also clears the divider.
+Because the FPU starts on its operands in the issue cycle, they come from the
+register files only, never from the bypass. An FP operand waits until no
+instruction between E1 and W writes that FP register, and the integer source
+of ``fmv.w.x``, ``fmv.d.x`` and the conversions to FP waits until no
+instruction in flight (and no outstanding integer divide) writes it. So a
+multiply-add that uses the result of the one before it issues five cycles
+after it, and an FP load feeds an FPU op five cycles after the load issues.
+FP stores read their data the same way. Integer instructions never take an
+FP op's integer result from the bypass either: the result kind of an FPU op
+is none, so a consumer waits until the op has left W.
 
-``flw``, ``fld``, ``fsw`` and ``fsd`` go through the LSU unchanged. The store
-data comes from the FP file at issue, and W writes a load's value into the
-FP file, with the upper half set to ones for ``flw``. An FP load that misses
-waits at W for its data and never takes a checkpoint.
+The pipeline drives the FPU controls directly. ``hold_i`` is the inverse of
+the pipeline advance, so the FPU stages move exactly when E1 to W move and
+the output register stays valid while W holds. ``kill_e1_i`` is the kill of
+slot 1 in E1 by a mispredicted branch in slot 0, and ``flush_i`` is the
+pipeline flush. ``div_flush_i`` comes from the divide scoreboard.
 
-``mln_regstate_fp`` wraps ``mln_regstate`` without a zero register, with
-three read ports and one write port. It takes, commits and restores its
-copies on the same controls as the integer side, so its ARF is always equal
-to its WRF while FP ops stay out of speculation, and an assertion in
-``mln_core`` checks that none of its NA bits is ever set.
+Speculation
+^^^^^^^^^^^
+
+``mln_regstate_fp`` keeps NA bits and producer tags for f0 to f31 in the WRF
+and, in the large build, the CPF, with the same take, restore, commit and
+merge rules as the integer side. It has one write port and one merge port,
+which serve the one W slot with an FP destination. The take includes that
+write when the slot is older than the instruction that takes the checkpoint.
+
+An ahead-thread FP op that read an NA operand, FP or integer, carries the NA
+flag to W and defers there into the DQ, marking its destination NA with its
+tag. An FP load that misses takes a checkpoint or defers like an integer
+load, and its FP destination becomes NA. In scout mode such an op is dropped
+with its destination NA. While an FP op that read an NA operand is between
+issue and W, the current epoch cannot commit, exactly as for an integer op.
+
+The behind thread replays FP ops from slot 0. The operands that were ready at
+deferral come from the DQ entry and the NA ones from the FP BRF (or the
+integer BRF for an integer source). A replayed op merges its result into the
+FP BRF, and into the WRF and CPF where the register is still NA with the
+op's tag.
+
+A multiply-add has three register operands. The DQ entry has room for three
+operand values and three NA flags (``rs3_value`` and ``rs3_na`` next to
+those of rs1 and rs2), so a deferred FMA keeps all three of its ready
+operands in the entry and re-reads only its NA operands from the BRF at
+replay. The entry is written whole into one row of one of the DQ's two 1R1W
+banks, so no extra RAM port or second row is needed. The pipeline registers
+carry the third operand value and its NA flag from issue to W for this.
+
+The FPU flags of a retiring op go straight to ``fflags`` without speculation.
+In speculative mode they are ORed into a flag register of the op's epoch,
+along with whether the epoch did FP work (an FP register write or a nonzero
+flag) that sets FS to Dirty. The commit of the epoch adds both to ``fflags``
+and FS in the next cycle, and a fail clears them, so a failed epoch leaves no
+flag and no change of FS behind. Reads of ``fflags`` and ``fcsr`` and writes
+of ``frm``, ``fflags`` and ``fcsr`` are CSR instructions, which stay
+serializing, so they always see every older flag.
+
+Divide and square root
+^^^^^^^^^^^^^^^^^^^^^^
+
+``fdiv`` and ``fsqrt`` work like the integer divide. Only one is in flight at
+a time: it issues when the divider is idle and no other one is outstanding,
+and it goes to the divider from a registered copy of its request as it leaves
+E1. At W it retires without waiting, with its destination still busy in an
+FP copy of the divide scoreboard (``mln_issue_scoreboard`` without a zero
+register), so no instruction reads or writes that register until the result
+is in. When the divider answers, the result is written on the first cycle in
+which W leaves the FP port free: a WRF write for the ahead thread or a merge
+for a replay. It also waits for a cycle in which the integer divider does not
+complete, because both late writes share one trace record. The divider is
+flushed only with a divide that has not yet retired, so ``mln_fpu`` has its
+own ``div_flush_i`` for it.
+
+A divide that read an NA operand is never sent and defers at W. A retired
+divide whose epoch fails still takes its result from the divider but writes
+nothing. As for the integer divide, a checkpoint waits for an older divide
+that has not written yet, and a replayed divide holds the commit of its epoch
+until it has merged. Its flags go to the epoch it retired in, or straight to
+``fflags`` if that epoch has committed by then. A CSR instruction issues only
+once no FP divide is outstanding, so it always sees these flags.
