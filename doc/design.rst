@@ -756,6 +756,10 @@ Every stage meets 2,500 ps:
 
 The netlist has 55,856 cells, 2,063 of them flops, in 6,117 square microns.
 Nothing was placed or routed.
+Because that is more than one layout run takes, the FPU is now laid out as
+four sub-units, whose figures are given in "Mullion-CPU implementation",
+section "Synthesis of the FPU sub-units". The table above predates that split
+and the move of FPU stage 1 into the issue cycle.
 
 Decode
 ~~~~~~

@@ -795,6 +795,69 @@ unit reports, not a timing of the whole core.
      - ``round_robin_q[2]/D``
 
 
+Synthesis of the FPU sub-units
+------------------------------
+
+The FPU came to about 56,000 cells when it was synthesized whole, more than
+one layout run takes. It is therefore laid out as four sub-units, each a
+module of its own that keeps its hierarchy in ``make synth``: the front half
+of the multiply-add (``fpu_fma_front``, stage 1 with the partial products),
+the back half (``fpu_fma_back``, stages 2 to 4 and the result register), the
+divider (``fpu_divsqrt``) and the conversion to integer (``fpu_to_int``). The
+compare, sign-injection, class and move logic (``mln_fpu_misc``, 1,583 cells
+and no flops) and the FPU's own stage registers stay in ``mln_fpu`` and are
+not a layout unit.
+
+We ran ``make synth-unit PNR_UNIT=<unit>`` on each of the four with the RTL of
+this revision. The slack columns are the worst of each section of the report,
+at the slow corner before placement and without wire load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 10 18 18 18
+
+   * - Unit
+     - Cells
+     - Flops
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+   * - ``fpu_fma_front``
+     - 32,711
+     - 474
+     - 2,310
+     - 230
+     - 1,326
+   * - ``fpu_fma_back``
+     - 16,386
+     - 758
+     - 1,010
+     - 425
+     - 1,390
+   * - ``fpu_divsqrt``
+     - 8,279
+     - 525
+     - 1,141
+     - 416
+     - 416
+   * - ``fpu_to_int``
+     - 3,039
+     - 211
+     - 1,655
+     - 547
+     - 1,391
+
+Every path inside a sub-unit keeps at least 1,010 ps. The input paths are
+timed against the SDC's budget of 1,000 ps for the driving side. For the back
+half that side is the front half's stage-1 register, so its 425 ps is a
+budget artefact. For the front half the inputs are the FPU request, which the
+issue stage builds from the FP register read in the cycle the op issues, and
+230 ps is below the 250 ps we aim to keep on the multiply-add stages. That
+path (FP register read, operand select, unpack and partial products) has not
+been timed inside the core. The divider's input and output figures are
+``rst_ni`` to ``div_ready_o``, which the core reaches from its reset
+synchronizer.
+
 Synthesis of the whole core
 ---------------------------
 
