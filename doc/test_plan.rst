@@ -107,6 +107,8 @@ Programs and checks
        ahead), ``fp_epoch_flags`` (flags of a wrong path run ahead),
        ``fp_divsqrt_fail`` (divides across a checkpoint and a fail),
        ``fp_divide_miss`` (a miss right behind a divide),
+       ``fp_divide_flags_sweep`` (divide flags at the commit or fail of
+       their epoch),
        ``review_o4_fp_pair``, the ``fp`` profile, each under every policy and
        with forced fails; ``measure-fp-pairs`` for pairing
      - FP load miss taking a checkpoint; FP op deferred and replayed; NA FP
@@ -173,15 +175,15 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
-   * - 11 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+   * - 12 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, and the FP pair measurement
-     - 64
-     - 262
+     - 68
+     - 275
      - as for directed programs, and forced fails under every policy of both
-       builds; ``make tb-fp`` runs the same 262 alone
+       builds; ``make tb-fp`` runs the same 275 alone
    * - Total
-     - 519
-     - 1,858
+     - 523
+     - 1,871
      -
 
 Performance targets

@@ -458,6 +458,12 @@ forced-fail runs snoop (section "Snoops").
      - A load of a cold line right behind an ``fdiv.d``, and another right
        behind an ``fsqrt.d``, with every operand ready, so that the divider
        finishes while the miss is outstanding.
+   * - ``fp_divide_flags_sweep``
+     - A division by zero run ahead behind a deferred add, and on one path
+       of a deferred branch (with an invalid square root on the other),
+       started after a delay that grows by four cycles every round from 60,
+       so that the divide finishes about the time its epoch commits or
+       fails. The flags are read after every round.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
