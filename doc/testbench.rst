@@ -461,9 +461,10 @@ forced-fail runs snoop (section "Snoops").
    * - ``fp_divide_flags_sweep``
      - A division by zero run ahead behind a deferred add, and on one path
        of a deferred branch (with an invalid square root on the other),
-       started after a delay that grows by four cycles every round from 60,
-       so that the divide finishes about the time its epoch commits or
-       fails. The flags are read after every round.
+       started after a delay loop that runs 60 times in the first round and
+       eight more in each of the 24 rounds after, so that the divide finishes
+       about the time its epoch commits or fails. The flags are read after
+       every round.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints

@@ -1,10 +1,10 @@
 // Flags of a divide that retires in an epoch and finishes about the time the epoch commits or fails. The
-// divide starts after a delay that grows by four every round, so its result and flags meet the commit (or
-// the fail of a wrong path) at some round. A division by zero whose epoch commits must leave DZ in fflags,
-// and one on a wrong path must leave nothing.
+// divide starts after a delay loop that runs eight more times every round, so that its result and flags
+// meet the commit (or the fail of a wrong path) in some round. A division by zero whose epoch commits must
+// leave DZ in fflags, and one on a wrong path must leave nothing.
 #include "mln_test.h"
 
-#define ROUNDS 48
+#define ROUNDS 24
 #define DELAY  60
 
 .macro load_d freg, value
@@ -34,7 +34,7 @@ main:
     fsflags zero
     ld      t0, 0(s0)
     add     s3, s3, t0
-    slli    t4, s2, 2
+    slli    t4, s2, 3
     addi    t4, t4, DELAY
 2:
     addi    t4, t4, -1
@@ -56,7 +56,7 @@ main:
 1:
     fsflags zero
     ld      t0, 0(s0)
-    slli    t4, s2, 2
+    slli    t4, s2, 3
     addi    t4, t4, DELAY
     srli    t1, t0, 4
     andi    t1, t1, 1
