@@ -919,10 +919,12 @@ carry the third operand value and its NA flag from issue to W for this.
 
 The FPU flags of a retiring op go straight to ``fflags`` without speculation.
 In speculative mode they are ORed into a flag register of the op's epoch,
-along with whether the epoch did FP work (an FP register write or a nonzero
-flag) that sets FS to Dirty. The commit of the epoch adds both to ``fflags``
-and FS in the next cycle, and a fail clears them, so a failed epoch leaves no
-flag and no change of FS behind. Reads of ``fflags`` and ``fcsr`` and writes
+along with whether the epoch did FP work that sets FS to Dirty (an FP
+register write or any retired FPU op, as without speculation). The commit of
+the epoch adds both to ``fflags`` and FS in the next cycle, and a fail clears
+them, so a failed epoch leaves no flag and no change of FS behind. A commit
+sends nothing to ``mln_priv_fp`` when its epoch has neither, which keeps FS
+unchanged in programs that never turn the FPU on. Reads of ``fflags`` and ``fcsr`` and writes
 of ``frm``, ``fflags`` and ``fcsr`` are CSR instructions, which stay
 serializing, so they always see every older flag.
 

@@ -519,8 +519,9 @@ module mln_issue_fp (
 
     assign flags_here = retire_i[slot] && w_fpu_o[slot];
     assign slot_flags[slot] = flags_here ? w_flags[slot] : '0;
+    // Any retired FPU op counts as FP work, as it does without speculation
     assign slot_work[slot] = record_i[slot] &&
-        ((w_i[slot].uop.rd_fp && w_i[slot].uop.rd_write) || slot_flags[slot] != '0);
+        ((w_i[slot].uop.rd_fp && w_i[slot].uop.rd_write) || flags_here);
   end
 
   always_comb begin
@@ -579,7 +580,8 @@ module mln_issue_fp (
   end
 
   // The commit of an epoch reaches fflags one cycle later, long before a CSR
-  // instruction behind it can read them
+  // instruction behind it can read them. An epoch without FP flags sends
+  // nothing, because most epochs run with FS off.
   logic commit_valid_q;
   fp_flags_t commit_flags_q;
   logic commit_dirty_q;
@@ -590,7 +592,7 @@ module mln_issue_fp (
       commit_flags_q <= '0;
       commit_dirty_q <= 1'b0;
     end else begin
-      commit_valid_q <= spec_ctl_i.commit;
+      commit_valid_q <= spec_ctl_i.commit && epoch_flags_next[spec_ctl_i.commit_epoch] != '0;
       commit_flags_q <= spec_ctl_i.commit ? epoch_flags_next[spec_ctl_i.commit_epoch] : '0;
       commit_dirty_q <= spec_ctl_i.commit && epoch_dirty_next[spec_ctl_i.commit_epoch];
     end
