@@ -106,6 +106,7 @@ Programs and checks
      - ``fp_load_miss_fma`` (long chains on missing FP loads with integer work
        ahead), ``fp_epoch_flags`` (flags of a wrong path run ahead),
        ``fp_divsqrt_fail`` (divides across a checkpoint and a fail),
+       ``fp_commit_inflight`` (review O1 with an FP consumer),
        ``fp_divide_miss`` (a miss right behind a divide),
        ``fp_divide_flags_sweep`` (divide flags at the commit or fail of
        their epoch),
@@ -175,15 +176,15 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
-   * - 12 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+   * - 13 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, and the FP pair measurement
-     - 68
-     - 275
+     - 73
+     - 288
      - as for directed programs, and forced fails under every policy of both
-       builds; ``make tb-fp`` runs the same 275 alone
+       builds; ``make tb-fp`` runs the same 288 alone
    * - Total
-     - 523
-     - 1,871
+     - 528
+     - 1,884
      -
 
 Performance targets

@@ -454,6 +454,12 @@ forced-fail runs snoop (section "Snoops").
        dynamic operation under ``frm`` 5, 6 and 7 (``fcvt.d.s`` and
        ``fcvt.d.w`` with rm 7 included) and rm 5 and 6 in the encoding, while
        operations without rounding and with a static mode do not trap.
+   * - ``fp_commit_inflight``
+     - Design review O1 with FP: a multiply-add on the only missing ``fld``
+       issued after a delay swept from 20 to 161 loop iterations in steps of
+       three, so that it is in flight with an NA operand when the deferred
+       queue empties, and the same with an ``fcvt.d.l`` of a missing integer
+       load.
    * - ``fp_divide_miss``
      - A load of a cold line right behind an ``fdiv.d``, and another right
        behind an ``fsqrt.d``, with every operand ready, so that the divider
@@ -474,8 +480,9 @@ forced-fail runs snoop (section "Snoops").
 
 The suite runs each program on the large build under each policy (the
 simultaneous one at random latency with snoops, seed 3) and on the small
-build under the exclusive policy, ``review_o4_fp_pair`` also under the
-simultaneous policy at fixed latency, and ``fp_epoch_flags``,
+build under the exclusive policy, ``review_o4_fp_pair`` and
+``fp_commit_inflight`` also under the simultaneous policy at fixed latency,
+and ``fp_epoch_flags``,
 ``fp_divsqrt_fail`` and ``review_o4_fp_pair`` with forced fails
 (``+snoop_speculative=200 +min_fails=1``) on the large build under the
 exclusive and simultaneous policies and on the small build. ``make tb-fp``

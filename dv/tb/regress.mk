@@ -316,7 +316,8 @@ $(foreach name,$(TB_FP_NAMES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
   $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
-$(call tb_add,suite,large,$(TB_FP_BUILD),review_o4_fp_pair,1,fixed,0,simultaneous,fixed)
+$(foreach name,review_o4_fp_pair fp_commit_inflight,\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,simultaneous,fixed))
 $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
