@@ -439,6 +439,12 @@ forced-fail runs snoop (section "Snoops").
        inexact). The flags are read after each round, so flags of the wrong
        path, run ahead in an epoch that fails, must not show, and those of
        the older work must.
+   * - ``fp_epoch_dirty``
+     - ``mstatus.FS`` set to Clean before each round, then a deferred branch
+       on a missing load that skips an ``fadd.d`` on one path, and
+       ``mstatus`` read at the join. A write run ahead on the wrong path must
+       leave FS Clean. Then an FP write on a missing value must make it
+       Dirty.
    * - ``fp_divsqrt_fail``
      - An older ``fdiv.d`` running when a miss takes its checkpoint, a
        younger ``fsqrt.d`` and ``fdiv.d`` in the new epoch, a single divide on
