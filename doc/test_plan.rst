@@ -105,18 +105,18 @@ Programs and checks
    * - FP under speculation
      - ``fp_load_miss_fma`` (long chains on missing FP loads with integer work
        ahead), ``fp_epoch_flags`` (flags of a wrong path run ahead),
+       ``fp_epoch_dirty`` (``mstatus.FS`` after a wrong path),
        ``fp_divsqrt_fail`` (divides across a checkpoint and a fail),
        ``fp_commit_inflight`` (review O1 with an FP consumer),
        ``fp_divide_miss`` (a miss right behind a divide),
        ``fp_divide_flags_sweep`` (divide flags at the commit or fail of
-       their epoch),
-       ``review_o4_fp_pair``, the ``fp`` profile, each under every policy and
-       with forced fails; ``measure-fp-pairs`` for pairing
+       their epoch), ``review_o4_fp_pair`` and the ``fp`` profile, each under
+       every policy, some with forced fails; ``measure-fp-pairs`` for pairing
      - FP load miss taking a checkpoint; FP op deferred and replayed; NA FP
        operand at issue; FP op paired with an integer op; divide result
        written after younger instructions retire; divide in flight at a
-       checkpoint, at a fail and at a miss; flags added at a commit and
-       dropped at a fail
+       checkpoint, at a fail and at a miss; flags and FS Dirty added at a
+       commit and dropped at a fail
    * - Speculation (planned)
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
@@ -176,15 +176,15 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
-   * - 13 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+   * - 14 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, and the FP pair measurement
-     - 73
-     - 288
+     - 77
+     - 301
      - as for directed programs, and forced fails under every policy of both
-       builds; ``make tb-fp`` runs the same 288 alone
+       builds; ``make tb-fp`` runs the same 301 alone
    * - Total
-     - 528
-     - 1,884
+     - 532
+     - 1,897
      -
 
 Performance targets
