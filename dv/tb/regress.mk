@@ -362,7 +362,7 @@ $(TB_SUITE)/measure-fp-pairs.result: $(TB_FP_PAIRS_RUN).result | tb-suite-inputs
 
 TB_suite_RUNS += measure-fp-pairs
 
-.PHONY: measure-fp-pairs
+.PHONY: measure-fp-pairs tb-fp
 measure-fp-pairs: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
