@@ -85,7 +85,10 @@ module mln_issue_scoreboard #(
   assign divider_flush_o = dropped && flush_i;
   // A replayed divide has left its DQ at W, so it is replayed again only
   // when its epoch fails; a rewind of the DQ does not reach it
-  assign discard = fail_i && retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q];
+  // A fail in the cycle the divide retires catches it too, with the epoch it
+  // retires in
+  assign discard = fail_i && ((retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q]) ||
+      (div_retire_i && (retire_speculative_i || behind_q) && fail_epochs_i[retire_epoch_i]));
   assign discarded_o = discard_q;
   assign recorded_o = recorded_q;
 
