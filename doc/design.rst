@@ -945,8 +945,8 @@ flushed only with a divide that has not yet retired, so ``mln_fpu`` has its
 own ``div_flush_i`` for it.
 
 A divide that read an NA operand is never sent and defers at W. A retired
-divide whose epoch fails still takes its result from the divider but writes
-nothing. As for the integer divide, a checkpoint waits for an older divide
+divide whose epoch fails, even in the cycle it retires, still takes its
+result from the divider but writes nothing. As for the integer divide, a checkpoint waits for an older divide
 that has not written yet, and a replayed divide holds the commit of its epoch
 until it has merged. Its flags go to the epoch it retired in, or straight to
 ``fflags`` if that epoch has committed by then. A CSR instruction issues only
