@@ -473,10 +473,11 @@ forced-fail runs snoop (section "Snoops").
    * - ``fp_divide_flags_sweep``
      - A division by zero run ahead behind a deferred add, and on one path
        of a deferred branch (with an invalid square root on the other),
-       started after a delay loop that runs 60 times in the first round and
-       eight more in each of the 24 rounds after, so that the divide finishes
-       about the time its epoch commits or fails. The flags are read after
-       every round.
+       started after a delay loop that runs once more in each of 32 rounds,
+       and the same again with one more instruction in front of the loop.
+       At fixed latency the divide's late write then lands from 29 cycles
+       before to 31 cycles after the commit or fail of its epoch, the same
+       cycle included. The flags are read after every round.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
