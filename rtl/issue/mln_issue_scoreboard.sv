@@ -9,7 +9,10 @@
 // NA operand is never sent and is dropped when it defers at W. A retired
 // divide whose epoch fails, or a replayed one caught by any fail, still takes
 // its result from the divider but does not write it.
-module mln_issue_scoreboard (
+module mln_issue_scoreboard #(
+    // The register file has a zero register that is never written
+    parameter bit HasZero = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -66,7 +69,7 @@ module mln_issue_scoreboard (
   assign outstanding_o = outstanding_q;
   assign retired_o = retired_q;
   assign rd_o = rd_q;
-  assign rd_write_o = rd_write_q && rd_q != '0 && !discard_q;
+  assign rd_write_o = rd_write_q && (!HasZero || rd_q != '0) && !discard_q;
   assign behind_o = behind_q;
   assign tag_o = tag_q;
   assign seq_o = seq_q;
@@ -81,11 +84,11 @@ module mln_issue_scoreboard (
   assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
   assign divider_flush_o = dropped && flush_i;
   // A replayed divide has left its DQ at W, so it is replayed again only
-  // when its epoch fails; a rewind of the DQ does not reach it. A replay
-  // still retires at W in the cycle of a fail found outside W, so the divide
-  // retiring now is caught too.
+  // when its epoch fails; a rewind of the DQ does not reach it
+  // A fail in the cycle the divide retires catches it too, with the epoch it
+  // retires in
   assign discard = fail_i && ((retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q]) ||
-                              (div_retire_i && retire_speculative_i && fail_epochs_i[retire_epoch_i]));
+      (div_retire_i && (retire_speculative_i || behind_q) && fail_epochs_i[retire_epoch_i]));
   assign discarded_o = discard_q;
   assign recorded_o = recorded_q;
 
