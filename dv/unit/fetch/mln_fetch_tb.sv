@@ -183,6 +183,9 @@ module mln_fetch_tb;
   page_t page_table[longint unsigned];
   bit    translate_on;
 
+  // Words without execute, keyed by physical address bits 39:2
+  bit    pmp_denied[longint unsigned];
+
   function automatic bit in_memory(longint unsigned pa);
     return pa >= MemBase && pa < MemBase + MemBytes;
   endfunction
@@ -220,7 +223,7 @@ module mln_fetch_tb;
     if (pa < MemBase || !in_memory(pa)) begin
       return ExcInstrAccessFault;
     end
-    if (pa[39:2] == PmpWord[39:2]) begin
+    if (pmp_denied.exists(pa[39:2])) begin
       return ExcInstrAccessFault;
     end
     if (pa[39:6] == BadLine[39:6]) begin
@@ -654,6 +657,18 @@ module mln_fetch_tb;
   bit              returns_trained     [longint unsigned];
   int unsigned     count_return_checks;
 
+  // PMP boundary phase: one case per slot and block, and decode pops in pairs
+  typedef struct {
+    longint unsigned start;
+    longint unsigned tval;
+    int unsigned     slot;
+  } pmp_case_t;
+
+  bit              pair_pops;
+  pmp_case_t       pmp_cases           [$];
+  int unsigned     pmp_case_index;
+  int unsigned     count_pmp_slot      [2];
+
   // Global history and return-stack pointer in effect before the next
   // correct-path instruction. Every taken jump or branch shifts the parity of
   // its address bits [5:1] and target bits [5:1] into the history, and the
@@ -817,7 +832,7 @@ module mln_fetch_tb;
       if (!wrong_path) begin
         count_fault++;
         if (expected.tval != insn.pc && expected.straddle_page) count_cross_page_fault++;
-        if (expected.tval[39:2] == PmpWord[39:2] && expected.tval != insn.pc) count_pmp_partial++;
+        if (pmp_denied.exists(expected.tval[39:2]) && expected.tval != insn.pc) count_pmp_partial++;
         if (insn.pc[39:6] == BadLine[39:6]) count_fill_error_fault++;
         if (insn.pc < MemBase) count_io_fault++;
       end
@@ -936,7 +951,10 @@ module mln_fetch_tb;
       if (directed && record.kind == BtbReturn) returns_resolved[record.pc] = 1;
     end
 
-    if (record.fault) begin
+    if (record.fault && pair_pops) begin
+      count_traps++;
+      next_pmp_case();
+    end else if (record.fault) begin
       count_traps++;
       switch_mode_maybe();
       redirect_to(random_target(), RedirectTrap);
@@ -1271,8 +1289,20 @@ module mln_fetch_tb;
       quiet_step();
     end
 
-    // Decode pops at random while nothing redirects this cycle
-    if (!redirect.valid && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
+    // Decode pops at random while nothing redirects this cycle. In the PMP
+    // phase it waits for a full pair, so every case lands in the slot it aims at.
+    if (pair_pops) begin
+      if (!redirect.valid && fetch_insn[0].valid &&
+          (fetch_insn[1].valid || fetch_insn[0].exception.valid)) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (fetch_insn[slot].valid && !stream_fault) begin
+            fetch_pop[slot] = 1'b1;
+            take(fetch_insn[slot]);
+            if (fetch_insn[slot].exception.valid) check_pmp_case(slot, fetch_insn[slot]);
+          end
+        end
+      end
+    end else if (!redirect.valid && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
       int want;
       want = $urandom_range(1, 2);
       if (fetch_insn[0].valid) begin
@@ -1456,6 +1486,112 @@ module mln_fetch_tb;
   endtask
 
   // ---------------------------------------------------------------------------
+  // PMP boundary phase
+  // ---------------------------------------------------------------------------
+
+  // Block k holds c.nop in halfwords 0 to 2k and a 32-bit nop at halfword
+  // 2k+1, whose second half lies in the denied word k+1 of the block. A case
+  // that starts at the block puts the 32-bit nop in slot 1, and one that
+  // starts at the nop itself puts it in slot 0. Random traffic seldom reaches
+  // the slot 1 form because decode must pop exactly the pair before it.
+  localparam int unsigned PmpBlocks = 3;
+  localparam longint unsigned PmpPhaseBase = MemBase + 'h3000;
+  localparam longint unsigned PmpPhaseCycles = 20000;
+
+  task automatic build_pmp_program();
+    pmp_denied.delete();
+    csr_ctx.pmp = '0;
+    for (int unsigned block = 0; block < PmpBlocks; block++) begin
+      longint unsigned base;
+      longint unsigned wide;
+      longint unsigned word;
+      base = PmpPhaseBase + 64 * block;
+      wide = base + 4 * block + 2;
+      word = base + 4 * (block + 1);
+      for (int unsigned halfword = 0; halfword <= 2 * block; halfword++) begin
+        put16(base + 2 * halfword, CompressedNop);
+      end
+      put32(wide, Nop);
+      pmp_denied[word[39:2]] = 1;
+      csr_ctx.pmp.cfg[block] = '{
+          lock: 1'b1,
+          reserved: '0,
+          mode: PmpNa4,
+          execute: 1'b0,
+          write: 1'b1,
+          read: 1'b1
+      };
+      csr_ctx.pmp.addr[block] = word[PaWidth-1:2];
+      pmp_cases.push_back('{start: base, tval: word, slot: 1});
+      pmp_cases.push_back('{start: wide, tval: word, slot: 0});
+    end
+    csr_ctx.pmp.cfg[PmpBlocks] = '{
+        lock: 1'b0,
+        reserved: '0,
+        mode: PmpNapot,
+        execute: 1'b1,
+        write: 1'b1,
+        read: 1'b1
+    };
+    csr_ctx.pmp.addr[PmpBlocks] = '1;
+  endtask
+
+  task automatic check_pmp_case(int unsigned slot, fetch_insn_t insn);
+    pmp_case_t expected;
+    expected = pmp_cases[pmp_case_index];
+    if (slot != expected.slot || insn.pc != expected.tval - 2 ||
+        insn.exception.tval != expected.tval) begin
+      fail($sformatf(
+           "PMP case %0d: fault in slot %0d at %h tval %h, expected slot %0d at %h tval %h",
+           pmp_case_index,
+           slot,
+           insn.pc,
+           insn.exception.tval,
+           expected.slot,
+           expected.tval - 2,
+           expected.tval
+           ));
+    end else begin
+      count_pmp_slot[slot]++;
+    end
+  endtask
+
+  task automatic next_pmp_case();
+    pmp_case_index++;
+    redirect_to(pmp_cases[pmp_case_index%pmp_cases.size()].start, RedirectTrap);
+  endtask
+
+  // Runs after a reset, like the return stack phase
+  task automatic run_pmp_phase();
+    longint unsigned phase_start;
+
+    build_pmp_program();
+    directed = 1;
+    pair_pops = 1;
+    pmp_case_index = 0;
+    boot_pc = pmp_cases[0].start;
+    reset_in_traffic();
+
+    phase_start = cycle;
+    while (pmp_case_index < pmp_cases.size()) begin
+      @(negedge clk);
+      cycle++;
+      traffic_cycle();
+      if (cycle - phase_start > PmpPhaseCycles) begin
+        fail($sformatf("PMP phase stuck in case %0d at %h", pmp_case_index, arch_pc));
+        break;
+      end
+    end
+    pair_pops = 0;
+
+    $display("PMP phase: %0d slot 0 and %0d slot 1 faults checked of %0d each", count_pmp_slot[0],
+             count_pmp_slot[1], PmpBlocks);
+    if (count_pmp_slot[0] != PmpBlocks || count_pmp_slot[1] != PmpBlocks) begin
+      fail("PMP phase did not check every case");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main loop
   // ---------------------------------------------------------------------------
 
@@ -1493,6 +1629,7 @@ module mln_fetch_tb;
         read: 1'b1
     };
     csr_ctx.pmp.addr[0] = PmpWord[PaWidth-1:2];
+    pmp_denied[PmpWord[39:2]] = 1;
     csr_ctx.pmp.cfg[1] = '{
         lock: 1'b0,
         reserved: '0,
@@ -1546,6 +1683,7 @@ module mln_fetch_tb;
     end
 
     run_return_phase();
+    run_pmp_phase();
 
     // Every feature must have been seen
     $display(
