@@ -1,14 +1,46 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
-MUTANT_JOBS ?= 6
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_RESULTS := $(MUTANT_DIR)/results
+MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS)
 
-.PHONY: mutants mutant-draw
+.PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 
-mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+# One make target per row, longest test first, so that make -j runs the rows
+# alongside the other CI targets in its own job slots
+MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
+
+mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
+	@$(MUTANT_RUN) --summary
+
+$(MUTANT_RESULTS)/%.result: mutant-inputs
+	@$(MUTANT_RUN) --ids $* $(MUTANT_SEEDS)
+
+# The programs of the top-level rows and the FPU vectors do not depend on the
+# RTL, so they are made once here and copied into every copy of the tree
+MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
+MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.hex) $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.commits) \
+                 $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.elf) $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.bin),\
+                 --seed $(file)=build/sw/$(notdir $(file))) \
+               --seed $(FPU_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
+
+mutant-inputs:
+	@mkdir -p $(MUTANT_RESULTS)
+	@rm -f $(MUTANT_RESULTS)/*.result
+	@$(MAKE) --no-print-directory -s $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.hex) \
+	  $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.commits) fpu-reference
+
+# Adds rows for the units given as unit=test pairs until the table holds MUTANT_DRAW_COUNT rows
+MUTANT_DRAW_UNITS ?=
+MUTANT_DRAW_COUNT ?=
+
+mutant-draw:
+	@if [ -z "$(MUTANT_DRAW_UNITS)" ] || [ -z "$(MUTANT_DRAW_COUNT)" ]; then \
+	  echo "mutant-draw: give MUTANT_DRAW_UNITS (unit=test pairs) and MUTANT_DRAW_COUNT (rows afterwards)"; exit 1; fi
+	python3 dv/mutants/draw.py --units $(MUTANT_DRAW_UNITS) --count $(MUTANT_DRAW_COUNT)
 
 # Builds alone, so that a mutant that does not compile is told apart from one that is killed
 unit-decode-build: $(DECODE_BUILD)/mln_decode_tb

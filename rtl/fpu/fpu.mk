@@ -15,3 +15,18 @@ lint-slang-fpu: $(FPU_SOURCES)
 elab-fpu: $(FPU_SOURCES) rtl/fpu/elab.tcl
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp MLN_FILELIST=$(FPU_FILELIST) $(YOSYS) -q -l $(BUILD)/elab/fpu.log -c rtl/fpu/elab.tcl
+
+# Mutant hook: both design runs of fpu-test on its vectors. The known-failures
+# list is not read here, so a listed failure still kills a mutant.
+.PHONY: mutant-fpu mutant-fpu-build
+
+mutant-fpu-build:
+	@$(MAKE) --no-print-directory $(FPU_BUILD)/rtl/mln_fpu_tb fpu-reference
+
+mutant-fpu: mutant-fpu-build
+	@for run in "vectors +resets=0" "reset +resets=8 +limit=30000"; do \
+	  set -- $$run; log=$(FPU_BUILD)/mutant_$$1.log; shift; \
+	  $(FPU_BUILD)/rtl/mln_fpu_tb +name=mutant +vectors=$(FPU_VECTORS) $(FPU_RUN_ARGS) "$$@" > $$log 2>&1 || true; \
+	  grep -q '^mln_fpu_tb: PASS' $$log || { echo "FAIL mutant-fpu, see $$log"; exit 1; }; \
+	done; \
+	echo "PASS mutant-fpu"
