@@ -3,7 +3,10 @@
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
-MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS)
+# Wall-clock limit of a row's build and of its test, each
+MUTANT_TIMEOUT ?= 900
+MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
+              --timeout $(MUTANT_TIMEOUT)
 
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
@@ -20,18 +23,20 @@ $(MUTANT_RESULTS)/%.result: mutant-inputs
 	@$(MUTANT_RUN) --ids $* $(MUTANT_SEEDS)
 
 # The programs of the top-level rows and the FPU vectors do not depend on the
-# RTL, so they are made once here and copied into every copy of the tree
+# RTL, so they are made once and copied into every copy of the tree. The
+# programs get a folder of their own, because the suite makes the same ones at
+# the same time in another make.
+MUTANT_SW = $(MUTANT_DIR)/sw
 MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
-MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.hex) $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.commits) \
-                 $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.elf) $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.bin),\
-                 --seed $(file)=build/sw/$(notdir $(file))) \
+MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
+MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
                --seed $(FPU_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
 
-mutant-inputs:
+mutant-inputs: fpu-reference
 	@mkdir -p $(MUTANT_RESULTS)
 	@rm -f $(MUTANT_RESULTS)/*.result
-	@$(MAKE) --no-print-directory -s $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.hex) \
-	  $(MUTANT_PROGRAMS:%=$(SW_BUILD)/%.commits) fpu-reference
+	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
+	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
 
 # Adds rows for the units given as unit=test pairs until the table holds MUTANT_DRAW_COUNT rows
 MUTANT_DRAW_UNITS ?=
