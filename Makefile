@@ -25,8 +25,6 @@ RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_FILELIST))
 
 all: ci
 
-ci: lint test elab mutants
-
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each build
 # ---------------------------------------------------------------------------
@@ -73,6 +71,14 @@ include dv/mc/mc.mk
 
 test: $(UNIT_TESTS)
 test: mc-suite
+
+# make -j starts prerequisites in the order given. The models that the most
+# runs wait for go first, then the mutant rows (longest first), and the many
+# short top-level runs fill the slots at the end.
+CI_FIRST := $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top mc-suite-inputs \
+            $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
+
+ci: $(CI_FIRST) lint test elab mutants
 
 # ---------------------------------------------------------------------------
 # model: Murphi protocol models, outside CI
