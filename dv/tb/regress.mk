@@ -182,17 +182,14 @@ target-ipc target-mlp target-redirect measure-fetch: %: $(TB_SUITE)/%.result
 # Suite of make test
 # -----------------------------------------------------------------------------
 
-# Directed programs: large build under each policy, the simultaneous one at random latency with snoops,
-# and the small build under the exclusive policy. The two DRAM-bound kernels run at fixed latency for their
-# targets already.
+# Directed programs: large build under the exclusive policy at fixed latency and under the simultaneous one
+# at random latency with snoops. Speculation off and the small build run them in the sweep. The two
+# DRAM-bound kernels run at fixed latency for their targets already.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
 $(foreach name,$(TB_DIRECTED),\
   $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
-    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,off,fixed)\
     $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed))\
-  $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
-    $(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed)))
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop))
 
 # Generated programs: every seed under the exclusive policy and under the simultaneous one with snoops,
 # seed 1 of each profile also with speculation off and on the small build
@@ -203,13 +200,11 @@ $(foreach profile,$(GEN_PROFILES),\
   $(call tb_add,suite,large,$(GEN_BUILD),$(profile)_1,1,fixed,0,off,fixed)\
   $(call tb_add,suite,small,$(GEN_BUILD),$(profile)_1,3,random,20,exclusive,snoop))
 
-# FP programs: large build under each policy, the simultaneous one at random latency with snoops, and the
-# small build under the exclusive policy
+# FP programs: large build under the exclusive policy and under the simultaneous one at random latency with
+# snoops; speculation off and the small build run them in the sweep
 $(foreach name,$(TB_FP_NAMES),\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,off,fixed)\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop))
 $(call tb_add,suite,large,$(TB_FP_BUILD),review_o4_fp_pair,1,fixed,0,simultaneous,fixed)
 
 # Speculation programs at fixed latency under the simultaneous policy, where the spacing they sweep matters
@@ -283,6 +278,10 @@ $(foreach name,$(TB_DIRECTED),\
   $(call tb_sweep_policies,snoop,large,$(SW_BUILD),$(name),3,random,20)\
   $(call tb_sweep_policies,fixed,small,$(SW_BUILD),$(name),1,fixed,0)\
   $(call tb_sweep_policies,snoop,small,$(SW_BUILD),$(name),3,random,20))
+$(foreach name,$(TB_FP_NAMES),\
+  $(call tb_sweep_policies,fixed,large,$(TB_FP_BUILD),$(name),1,fixed,0)\
+  $(call tb_sweep_policies,snoop,large,$(TB_FP_BUILD),$(name),3,random,20)\
+  $(call tb_sweep_policies,fixed,small,$(TB_FP_BUILD),$(name),1,fixed,0))
 $(foreach name,$(TB_GENERATED),\
   $(call tb_sweep_policies,fixed,large,$(GEN_BUILD),$(name),1,fixed,0)\
   $(call tb_sweep_policies,random,large,$(GEN_BUILD),$(name),2,random,0)\
