@@ -664,10 +664,10 @@ module mln_fetch_tb;
     int unsigned     slot;
   } pmp_case_t;
 
-  bit              pair_pops;
-  pmp_case_t       pmp_cases           [$];
-  int unsigned     pmp_case_index;
-  int unsigned     count_pmp_slot      [2];
+  bit          pair_pops;
+  pmp_case_t   pmp_cases      [$];
+  int unsigned pmp_case_index;
+  int unsigned count_pmp_slot [2];
 
   // Global history and return-stack pointer in effect before the next
   // correct-path instruction. Every taken jump or branch shifts the parity of
