@@ -107,6 +107,9 @@ def result_line(row, verdict, detail, build_seconds, test_seconds):
 
 def report(rows, results, waived):
     """Print one line per row and the totals; return the exit status."""
+    if not rows:
+        print("no mutant rows selected")
+        return 1
     killed = 0
     bad = []
     for row in rows:
