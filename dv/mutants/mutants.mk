@@ -13,30 +13,43 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 
 # One make target per row, longest test first, so that make -j runs the rows
-# alongside the other CI targets in its own job slots
+# alongside the other CI targets in its own job slots. A row must not wait on
+# another target, or make puts it behind every target listed after it, so the
+# first row to start makes the shared inputs under a lock and the others wait
+# for the lock.
 MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 
 mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
 	@$(MUTANT_RUN) --summary
 
-$(MUTANT_RESULTS)/%.result: mutant-inputs
+$(MUTANT_RESULTS)/%.result: FORCE
+	@mkdir -p $(MUTANT_RESULTS)
+	@flock $(MUTANT_DIR)/inputs.lock $(MAKE) --no-print-directory -s mutant-inputs
 	@$(MUTANT_RUN) --ids $* $(MUTANT_SEEDS)
 
+.PHONY: FORCE
+FORCE:
+
 # The programs of the top-level rows and the FPU vectors do not depend on the
-# RTL, so they are made once and copied into every copy of the tree. The
-# programs get a folder of their own, because the suite makes the same ones at
-# the same time in another make.
+# RTL, so they are made once and copied into every copy of the tree. They get
+# a folder of their own, because the suite and the FPU test make the same
+# files at the same time.
 MUTANT_SW = $(MUTANT_DIR)/sw
 MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
 MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
+MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
-               --seed $(FPU_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
+               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
 
-mutant-inputs: fpu-reference
-	@mkdir -p $(MUTANT_RESULTS)
-	@rm -f $(MUTANT_RESULTS)/*.result
+mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
 	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
+
+$(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS)): $(FPU_REFERENCE)
+	@mkdir -p $(@D)
+	$(FPU_PYTHON) $(FPU_REFERENCE) --seed $(FPU_SEED) --random $(FPU_RANDOM) --out $@.tmp > $(@D)/reference.log \
+	  || { cat $(@D)/reference.log; exit 1; }
+	@mv $@.tmp $@
 
 # Adds rows for the units given as unit=test pairs until the table holds MUTANT_DRAW_COUNT rows
 MUTANT_DRAW_UNITS ?=

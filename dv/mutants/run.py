@@ -182,9 +182,11 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
 
     def one(row):
+        result = results_dir / f"{row['id']}.result"
+        result.unlink(missing_ok=True)
         verdict, detail, build_seconds, test_seconds = run_one(row, root, args.timeout, args.seed)
         line = result_line(row, verdict, detail, build_seconds, test_seconds)
-        (results_dir / f"{row['id']}.result").write_text(line + "\n")
+        result.write_text(line + "\n")
         if verdict == "killed":
             shutil.rmtree(root / row["id"], ignore_errors=True)
         return row["id"], dict(zip(FIELDS, line.split("\t")))
