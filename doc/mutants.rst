@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Thirty-eight one-line faults are planted in copies of the RTL to check that the
+Forty-four one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -18,23 +18,49 @@ dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first arithmetic
 or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``, ``<`` to
 ``<=``, ``>=`` to ``>``, shifts reversed), starting from an offset that depends
 on the line. Existing rows are never drawn again, and later draws only add
-rows with new IDs.
+rows with new IDs. New rows are drawn with ``make mutant-draw``, for example
+``make mutant-draw MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``,
+which adds rows for the units named (each with the test that must catch its
+faults) until the table holds the count given.
 
 ``dv/mutants/mutants.tsv`` is the table: ID, unit, file, line, kind, operator,
 old text, new text, and the test that must catch the fault. Units with a smoke
 test of their own are caught by it; the bus interface, which has none, by five
-top-level programs with random latency and snoops (``mutant-top``). The table
-was committed before any run.
+top-level programs with random latency and snoops (``mutant-top``). FPU rows
+are caught by ``mutant-fpu``, the two design runs of ``make fpu-test`` (every
+SoftFloat vector, then the shorter run with eight resets in traffic) without
+its self-test of the testbench, which does not use the RTL. Unlike
+``fpu-test``, ``mutant-fpu`` does not read the known-failures list, so a listed
+failure of the FPU testbench still kills a mutant. The table was committed
+before any run.
 
 How a mutant is run
 -------------------
 
-``make mutants`` runs ``dv/mutants/run.py``, which copies the tree, finds the
-row's line by its text within ten lines of the recorded number, applies the
-change, builds the row's test and runs it. A test that fails kills the mutant.
-A mutant that does not build, or whose test does not finish in time, counts as
-not killed, and so does one that survives. Any mutant that is not killed and
-not listed in ``dv/mutants/waivers.tsv`` fails the target. Two mutants are waived. M39 changes a line that only feeds a lint sink with no load (``unused_cpf`` in the register state), so it cannot change any output. M32 survived ``mutant-spec``: a faulting speculative memory op that is not marked poisoned faults again at replay, which also fails every epoch, so only the counted fail cause differs (known issues).
+Each row is a make target of its own (``build/mutants/results/ID.result``),
+so ``make -j`` runs the rows in its job slots next to the other CI targets.
+The rows are listed longest test first (``mutant-spec``, ``mutant-top``,
+``unit-lsu``, ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then
+the short unit tests), so that a parallel run does not end on a long one. A
+row runs ``dv/mutants/run.py``, which copies the tree, finds the row's line by
+its text within ten lines of the recorded number, applies the change, builds
+the row's test with unoptimized C++ and runs it. The programs of the
+top-level rows and the FPU vectors do not depend on the RTL, so the first row
+to start makes them in ``build/mutants`` while the others wait, and every copy
+gets them from there. Each row removes its old result first.
+
+A test that fails kills the mutant. A mutant that does not build, or whose
+build or test does not finish within ``MUTANT_TIMEOUT`` seconds of wall-clock
+time (900 by default), counts as not killed, and so does one that survives. A
+row that writes no result fails too. The summary prints one line per row with
+its verdict and the seconds its build and its test took. Any mutant that is
+not killed and not listed in ``dv/mutants/waivers.tsv`` fails the target.
+
+Two mutants are waived. M39 changes a line that only feeds a lint sink with no
+load (``unused_cpf`` in the register state), so it cannot change any output.
+M32 survived ``mutant-spec``: a faulting speculative memory op that is not
+marked poisoned faults again at replay, which also fails every epoch, so only
+the counted fail cause differs (known issues).
 
 History of the table
 --------------------
@@ -79,6 +105,21 @@ History of the table
        its unit test (``unit-spec``). Register-state and new issue rows are
        caught by ``mutant-spec``, which runs eight programs under the exclusive
        and simultaneous policies with random latency and snoops.
+   * - M26
+     - Survived ``unit-fetch``. It moves the ``tval`` of a fault on the second
+       half of a 32-bit instruction in fetch slot 1 back by one halfword. Such
+       a fault comes from a PMP-denied word inside the fetch block, and random
+       traffic reached it only in slot 0. The fetch smoke test gained a PMP
+       phase that puts a 32-bit instruction with its second half in a denied
+       word in each slot, at three positions of the block, and checks the
+       slot and ``tval`` of every fault. It kills M26. The slot-0 line has no
+       row of its own.
+   * - M42 to M48
+     - Drawn for the FPU with ``mutant-fpu`` as their test. M45 widened the
+       zero padding of the single-precision quotient, which Verilator rejects
+       as a width error, so the row does not build and left the table. M48 was
+       drawn in its place, which made it a control row where M45 was a
+       datapath row.
 
 Results
 -------
