@@ -103,8 +103,8 @@ The FP programs sit in ``dv/tests/cases/fp/``. They are built with
 ``-march=rv64gc_zicsr_zifencei`` (still the ``lp64`` ABI) and their reference
 runs QEMU with F and D (``make -f dv/sw/sw.mk SW_FP=1``), so their commit logs
 carry FP register writes and FP stores. The suite builds them in
-``SW_BUILD/fp/`` and runs each one on the large build under every policy and
-on the small build under the exclusive policy. The integer programs keep the
+``SW_BUILD/fp/`` and runs them like the directed programs (section "Suite").
+The integer programs keep the
 RV64IMAC flags, and their reference has no FP registers, so an FP instruction
 in one of them fails the conversion.
 
@@ -1194,19 +1194,18 @@ the suite does not end on one of them. The suite is made of these runs:
 
    * - Programs
      - Runs
-   * - Every directed case
-     - large build at fixed latency (seed 1) with speculation off and under
-       the exclusive policy, large build under the simultaneous policy at
-       random latency with 20 snoops per 1000 cycles (seed 3), small build
-       under the exclusive policy at fixed latency (seed 1). The two
-       DRAM-bound kernels run at fixed latency for their targets only.
+   * - Every directed case and every FP program
+     - large build under the exclusive policy at fixed latency (seed 1) and
+       under the simultaneous policy at random latency with 20 snoops per 1000
+       cycles (seed 3). The two DRAM-bound kernels run under the exclusive
+       policy for their targets only, at fixed latency.
    * - Every generated program of ``gen.mk`` (nine profiles, seeds 1 to 5)
      - large build under the exclusive policy at fixed latency (seed 1) and
        under the simultaneous policy at random latency with snoops (seed 3);
        seed 1 of each profile also with speculation off, and on the small
        build under the exclusive policy with snoops
    * - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
-       ``review_o3_alias_spacing``
+       ``review_o3_alias_spacing``, ``review_o4_fp_pair``
      - simultaneous policy at fixed latency, where the swept spacing is exact
    * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
        ``review_l1_csr``, ``review_l1_clean_page``
@@ -1243,10 +1242,14 @@ removed. Every other failure fails ``make test``.
 ``make tb-sweep`` runs outside CI what the suite leaves out: every directed
 and generated program under every policy of each build, at fixed latency
 (seed 1), random latency (seed 2) and random latency with snoops (seed 3) on
-the large build and at fixed latency and with snoops on the small build, and
-every aimed-snoop, reset, slow-write and self-checking run under every policy
-of both builds. It prints ``tb-sweep: N passed, N failed`` and reads the same
-list of known failures. The test plan gives the run counts.
+the large build and at fixed latency and with snoops on the small build, every
+FP program in the same configurations except random latency without snoops,
+and every aimed-snoop, reset, slow-write and self-checking run under every
+policy of both builds. Every run that the suite held before it was cut to its
+CI set is one of these, under the same name (for example
+``alu_int.large.off.fixed.s1`` and ``alu_int.small.exclusive.fixed.s1``). It
+prints ``tb-sweep: N passed, N failed`` and reads the same list of known
+failures. The test plan gives the run counts.
 
 Targets
 ~~~~~~~
