@@ -51,7 +51,7 @@ gets them from there. Each row removes its old result first.
 
 A test that fails kills the mutant. A mutant that does not build, or whose
 build or test does not finish within ``MUTANT_TIMEOUT`` seconds of wall-clock
-time (900 by default), counts as not killed, and so does one that survives. A
+time (1800 by default), counts as not killed, and so does one that survives. A
 row that writes no result fails too. The summary prints one line per row with
 its verdict and the seconds its build and its test took. Any mutant that is
 not killed and not listed in ``dv/mutants/waivers.tsv`` fails the target.

@@ -3,8 +3,10 @@
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu,fpu
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
-# Wall-clock limit of a row's build and of its test, each
-MUTANT_TIMEOUT ?= 900
+# Wall-clock limit of a row's build and of its test, each. On a machine with a
+# load average of about 30, the unoptimized core build of a top-level row took
+# more than 900 s, so the limit leaves room for a loaded CI machine.
+MUTANT_TIMEOUT ?= 1800
 MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
               --timeout $(MUTANT_TIMEOUT)
 
