@@ -141,7 +141,7 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--units", help="comma-separated units to run (default: all)")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--root", default="build/mutants", help="folder of the copies")
     parser.add_argument("--seed", action="append", default=[],
                         help="SOURCE=PATH: copy a built file or folder into each copy at PATH")
