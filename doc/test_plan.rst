@@ -74,7 +74,9 @@ Programs and checks
    * - Speculation policies
      - every directed and generated program under speculation off, the
        exclusive and the simultaneous policy (small build: off and exclusive),
-       set through the policy stub and compared with the same reference
+       set through the policy stub and compared with the same reference, in
+       ``make tb-sweep``; the CI suite runs every directed and FP program
+       under the exclusive and the simultaneous policy
      - ``mlnspec`` read back as written in every run
    * - Speculation
      - the ``defer`` and ``serial`` generator profiles; the ``spec_`` programs
@@ -124,8 +126,13 @@ The cases of the second reading are covered as follows:
 Runs
 ----
 
-``make test`` runs the fixed-seed suite of the testbench document (section
-"Suite"), and ``make tb-sweep`` the wider sweep outside CI.
+``make ci`` runs lint, test, elab and mutants. In ``make test`` the top-level
+suite is a fixed-seed CI set: every directed and FP program runs on the large
+build under the exclusive and the simultaneous policy, and the bus modes,
+self-checking programs and target kernels run as listed in the testbench
+document (section "Suite"). Speculation off, the small build and more seeds
+run in ``make tb-sweep`` outside CI. Every run that left the suite is a
+sweep run of the same name, so no check was dropped.
 
 .. list-table::
    :header-rows: 1
@@ -136,9 +143,14 @@ Runs
      - ``tb-sweep``
      - Configurations in the sweep
    * - 67 directed programs
-     - 265
+     - 135
      - 871
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
+   * - 6 FP programs
+     - 13
+     - 48
+     - large: 3 policies at fixed latency and with snoops; small: 2
+       policies at fixed latency
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
      - 585
@@ -156,9 +168,155 @@ Runs
      - 0
      - the targets run in the suite only
    * - Total
-     - 455
-     - 1,596
+     - 338
+     - 1,644
      -
+
+Every make target that runs tests, with its number of runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 56
+
+   * - Target
+     - In CI
+     - Runs
+     - Contents
+   * - ``lint``
+     - yes
+     - 6
+     - Verilator ``-Wall`` and slang on the large build, the small build and
+       the FPU alone
+   * - ``elab``
+     - yes
+     - 3
+     - Yosys on the large build, the small build and the FPU alone
+   * - ``unit-decode``, ``unit-fu``, ``unit-priv``
+     - yes
+     - 1 each
+     - seed 1
+   * - ``unit-fetch``
+     - yes
+     - 4
+     - large build with seeds 1 to 3, small build with seed 1
+   * - ``unit-fpu`` (``fpu-test``)
+     - yes
+     - 12
+     - SoftFloat vectors made and checked, 10 self-test runs on the stand-in
+       FPU, the vector run and the reset run on the design
+   * - ``unit-lsu``, ``unit-mmu``, ``unit-ram``
+     - yes
+     - 2 each
+     - both builds; PMP and MMU; seeds 1 and 2
+   * - ``unit-pipe``
+     - yes
+     - 1
+     - six program seeds in one run
+   * - ``unit-spec``
+     - yes
+     - 14
+     - per build: seeds 1 to 3, one deep-queue run, three full runs judged
+       against the known failures
+   * - ``tb-selftest``
+     - yes
+     - 14
+     - five clean runs and nine injected faults
+   * - ``tb-suite``
+     - yes
+     - 338
+     - the CI set above, with the four target results
+   * - ``mc-suite``
+     - yes
+     - 22
+     - three programs under every policy of both builds, two snoop runs,
+       five injected faults
+   * - ``mutants``
+     - yes
+     - 38
+     - every row of the mutant table except the speculation-control unit
+   * - ``tb-sweep``
+     - no
+     - 1,644
+     - the sweep above
+   * - ``tb-regress``
+     - no
+     - 749
+     - directed programs under every policy in three bus modes and on the
+       small build, and reset runs of four programs
+   * - ``fpu-test-long``, ``fpu-coverage``
+     - no
+     - 1 each
+     - 100,000 random vectors per operation and format on seed 2; line and
+       branch coverage of ``rtl/fpu``
+   * - ``make mutants MUTANT_UNITS=spec``
+     - no
+     - 6
+     - the speculation-control rows (mutant document)
+   * - ``formal``, ``model``
+     - no
+     - 3 proofs and their simulation; 2 models
+     - formal document; protocol models document
+
+CI time
+~~~~~~~
+
+Before the suite was cut to its CI set, ``make -j8 ci`` took 1,887 s on the
+8-core CI machine, three times the ten-minute aim. In ``make ci`` the models
+that the most runs wait for start first, then the mutant rows, longest test
+first, in make's own job slots, and the short top-level runs fill the slots at
+the end.
+
+The CPU time of each part was measured on a fresh clone with ``make -j4 ci``,
+with every recipe timed through a shell wrapper (user plus system time). The
+machine was shared, with a load average of 25 to 30 from other work, so wall
+times of that run were three to four times its CPU times and are not given
+here. The run was stopped after 2,800 s, before the suite and the mutant rows
+had run, to leave the machine to the final ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part of ``make ci``
+     - Jobs
+     - CPU time (s)
+   * - Testbench models of the large and small build
+     - 2
+     - 380
+   * - Multi-core models of both builds (three cores each)
+     - 2
+     - 926
+   * - Unit testbenches, AXI self-test and the program generator
+     - 15
+     - 958
+   * - Multi-core runs
+     - 22
+     - 159
+   * - Programs: compile, QEMU reference and image
+     - 276
+     - 77
+   * - Lint
+     - 6
+     - 25
+   * - RAM shapes for ``unit-ram`` (Yosys)
+     - 1
+     - 21
+
+The multi-core models cost six times the CPU of the runs that use them. In
+the same conditions a mutant row of a unit test took 300 s to build and 20 to
+125 s to run, and the unoptimized core build of a top-level row did not finish
+within 900 s, which is why the row limit is 1,800 s. The suite runs, unit test
+runs, elaboration and mutant rows were not timed with CPU, so no 8-job figure
+is derived from these numbers.
+
+``.ci/run`` was run once on a fresh clone with an empty home folder
+(``make -j8 ci``) while the load average from other work was 30 to 55. After
+42 minutes only the large testbench model (192 s of CPU in the measured run)
+had been built, and seven mutant rows (M07, M13, M29, M32, M36 and M39 of the
+top-level tests, M20 of ``unit-lsu``) had reached the build limit of 900 s
+that applied then. The run was stopped there. No CI time of the new
+composition has been measured yet, and ``make ci`` has not been shown to pass
+with it.
 
 Performance targets
 -------------------
