@@ -286,7 +286,8 @@ had run, to leave the machine to the final ``.ci/run``.
    * - Multi-core models of both builds (three cores each)
      - 2
      - 926
-   * - Unit testbenches, AXI self-test and the program generator
+   * - Unit testbenches (all but the pipeline and RAM ones, which had not
+       finished), the AXI self-test and the program generator
      - 15
      - 958
    * - Multi-core runs
