@@ -130,9 +130,10 @@ Runs
 suite is a fixed-seed CI set: every directed and FP program runs on the large
 build under the exclusive and the simultaneous policy, and the bus modes,
 self-checking programs and target kernels run as listed in the testbench
-document (section "Suite"). Speculation off, the small build and more seeds
-run in ``make tb-sweep`` outside CI. Every run that left the suite is a
-sweep run of the same name, so no check was dropped.
+document (section "Suite"), some of them on the small build. The directed
+and FP programs under speculation off and on the small build, and the other
+bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
+the suite is a sweep run of the same name, so no check was dropped.
 
 .. list-table::
    :header-rows: 1
