@@ -203,8 +203,8 @@ Every make target that runs tests, with its number of runs:
    * - ``unit-fpu`` (``fpu-test``)
      - yes
      - 12
-     - SoftFloat vectors made and checked, 10 self-test runs on the stand-in
-       FPU, the vector run and the reset run on the design
+     - 10 self-test runs on the stand-in FPU, the vector run and the reset
+       run on the design, after the SoftFloat vectors are made and checked
    * - ``unit-lsu``, ``unit-mmu``, ``unit-ram``
      - yes
      - 2 each
