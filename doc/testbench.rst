@@ -1197,8 +1197,9 @@ the suite does not end on one of them. The suite is made of these runs:
    * - Every directed case and every FP program
      - large build under the exclusive policy at fixed latency (seed 1) and
        under the simultaneous policy at random latency with 20 snoops per 1000
-       cycles (seed 3). The two DRAM-bound kernels run under the exclusive
-       policy for their targets only, at fixed latency.
+       cycles (seed 3). The two DRAM-bound kernels have no exclusive run of
+       their own, because their target runs use that policy at fixed
+       latency.
    * - Every generated program of ``gen.mk`` (nine profiles, seeds 1 to 5)
      - large build under the exclusive policy at fixed latency (seed 1) and
        under the simultaneous policy at random latency with snoops (seed 3);
