@@ -1,14 +1,66 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
-MUTANT_JOBS ?= 6
-MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu,fpu
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_RESULTS := $(MUTANT_DIR)/results
+# Wall-clock limit of a row's build and of its test, each. On a machine with a
+# load average of about 30, the unoptimized core build of a top-level row took
+# more than 900 s, so the limit leaves room for a loaded CI machine.
+MUTANT_TIMEOUT ?= 1800
+MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
+              --timeout $(MUTANT_TIMEOUT)
 
-.PHONY: mutants mutant-draw
+.PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 
-mutants:
-	python3 dv/mutants/run.py --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+# One make target per row, longest test first, so that make -j runs the rows
+# alongside the other CI targets in its own job slots. A row must not wait on
+# another target, or make puts it behind every target listed after it, so the
+# first row to start makes the shared inputs under a lock and the others wait
+# for the lock.
+MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
+
+mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
+	@$(MUTANT_RUN) --summary
+
+$(MUTANT_RESULTS)/%.result: FORCE
+	@mkdir -p $(MUTANT_RESULTS)
+	@flock $(MUTANT_DIR)/inputs.lock $(MAKE) --no-print-directory -s mutant-inputs
+	@$(MUTANT_RUN) --ids $* $(MUTANT_SEEDS)
+
+.PHONY: FORCE
+FORCE:
+
+# The programs of the top-level rows and the FPU vectors do not depend on the
+# RTL, so they are made once and copied into every copy of the tree. They get
+# a folder of their own, because the suite and the FPU test make the same
+# files at the same time.
+MUTANT_SW = $(MUTANT_DIR)/sw
+MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
+MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
+MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
+MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
+               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
+
+mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
+	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
+	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
+
+$(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS)): $(FPU_REFERENCE)
+	@mkdir -p $(@D)
+	$(FPU_PYTHON) $(FPU_REFERENCE) --seed $(FPU_SEED) --random $(FPU_RANDOM) --out $@.tmp > $(@D)/reference.log \
+	  || { cat $(@D)/reference.log; exit 1; }
+	@mv $@.tmp $@
+
+# Adds rows for the units given as unit=test pairs until the table holds MUTANT_DRAW_COUNT rows
+MUTANT_DRAW_UNITS ?=
+MUTANT_DRAW_COUNT ?=
+
+mutant-draw:
+	@if [ -z "$(MUTANT_DRAW_UNITS)" ] || [ -z "$(MUTANT_DRAW_COUNT)" ]; then \
+	  echo "mutant-draw: give MUTANT_DRAW_UNITS (unit=test pairs) and MUTANT_DRAW_COUNT (rows afterwards)"; exit 1; fi
+	python3 dv/mutants/draw.py --units $(MUTANT_DRAW_UNITS) --count $(MUTANT_DRAW_COUNT)
 
 # Builds alone, so that a mutant that does not compile is told apart from one that is killed
 unit-decode-build: $(DECODE_BUILD)/mln_decode_tb

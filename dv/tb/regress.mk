@@ -182,17 +182,14 @@ target-ipc target-mlp target-redirect measure-fetch: %: $(TB_SUITE)/%.result
 # Suite of make test
 # -----------------------------------------------------------------------------
 
-# Directed programs: large build under each policy, the simultaneous one at random latency with snoops,
-# and the small build under the exclusive policy. The two DRAM-bound kernels run at fixed latency for their
-# targets already.
+# Directed programs: large build under the exclusive policy at fixed latency and under the simultaneous one
+# at random latency with snoops. Speculation off and the small build run them in the sweep. The two
+# DRAM-bound kernels run at fixed latency for their targets already.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
 $(foreach name,$(TB_DIRECTED),\
   $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
-    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,off,fixed)\
     $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed))\
-  $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
-    $(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed)))
+  $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop))
 
 # Generated programs: every seed under the exclusive policy and under the simultaneous one with snoops,
 # seed 1 of each profile also with speculation off and on the small build
@@ -318,24 +315,20 @@ TB_FP_SUITE_GENERATED := fp_1 fp_2
 TB_FP_FORCED_FAIL_CASES := fp_epoch_flags fp_divsqrt_fail review_o4_fp_pair
 TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
 
-# Suite: directed programs on the large build under each policy (the simultaneous one at random latency with
-# snoops) and on the small build under the exclusive policy, forced fails, and two generated seeds
+# Suite: directed programs on the large build under the exclusive policy and under the simultaneous one at
+# random latency with snoops, forced fails, and two generated seeds; speculation off and the small build run
+# them in the sweep
 $(foreach name,$(TB_FP_NAMES),\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,off,fixed)\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed))
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop))
 $(foreach name,review_o4_fp_pair fp_commit_inflight,\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,simultaneous,fixed))
 $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
-  $(call tb_add,suite,small,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
 $(foreach name,$(TB_FP_SUITE_GENERATED),\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,off,fixed)\
   $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop)\
-  $(call tb_add,suite,small,$(GEN_BUILD),$(name),3,random,20,exclusive,snoop))
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop))
 
 # Sweep and tb-fp: every program under every policy of each build, at fixed latency, random latency and
 # random latency with snoops (small build: fixed and with snoops), and the forced fails.
