@@ -26,10 +26,14 @@ TB_FP_MAKE   = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_FP_BUIL
 .SECONDARY: $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.elf) $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.hex) \
             $(TB_FP_NAMES:%=$(TB_FP_BUILD)/%.commits)
 
-$(TB_FP_BUILD)/%.hex: $(TB_FP_DIR)/%.S $(SW_KIT)
+# The ELF is made here once, because two sub-makes that each link it under -j can read a half-written file
+$(TB_FP_BUILD)/%.elf: $(TB_FP_DIR)/%.S $(SW_KIT)
 	$(TB_FP_MAKE) $@
 
-$(TB_FP_BUILD)/%.commits: $(TB_FP_DIR)/%.S $(SW_KIT) $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
+$(TB_FP_BUILD)/%.hex: $(TB_FP_BUILD)/%.elf
+	$(TB_FP_MAKE) $@
+
+$(TB_FP_BUILD)/%.commits: $(TB_FP_BUILD)/%.elf $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
 	$(TB_FP_MAKE) $@
 
 # Runs known to take longest go first, so that make -j8 does not end on one of them
