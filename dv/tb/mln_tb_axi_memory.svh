@@ -37,6 +37,7 @@ class mln_tb_axi_memory;
   mln_tb_l2_tags l2;
   mln_tb_irq_driver irq;
   mln_tb_snoop_driver snoop;
+  mln_tb_debug debug;
   longint unsigned now;
 
   mln_tb_read reads[$];
@@ -70,6 +71,7 @@ class mln_tb_axi_memory;
     this.irq = irq;
     random = new(options.seed, 1);
     l2 = new();
+    debug = new(options);
     reset();
   endfunction
 
@@ -92,6 +94,7 @@ class mln_tb_axi_memory;
     rsp.ar_ready = options.latency == LatencyFixed;
     rsp.aw_ready = options.latency == LatencyFixed;
     rsp.w_ready = options.latency == LatencyFixed;
+    debug.reset();
   endfunction
 
   // -------------------------------------------------------------------------
@@ -112,6 +115,7 @@ class mln_tb_axi_memory;
 
   // Bursts go to RAM only, and the interrupt device takes 32-bit accesses only
   function bit is_error(axi_ax_t ax);
+    if (debug.claims(ax.addr)) return debug.access_error(ax);
     if (ax.len != 0) return !is_ram(ax.addr) || options.is_bad_line(ax.addr[PaWidth-1:LineOffsetWidth]);
     if (is_ram(ax.addr)) return options.is_bad_line(ax.addr[PaWidth-1:LineOffsetWidth]);
     if (irq.is_device(ax.addr) || is_cold_flush(ax.addr)) return ax.size != 3'd2;
@@ -137,6 +141,7 @@ class mln_tb_axi_memory;
   endfunction
 
   function bit [7:0] device_read_byte(paddr_t address);
+    if (debug.claims(address)) return debug.read_byte(address);
     if (is_cold_flush(address)) return (address[1:0] == 0) ? {7'b0, cold_flush} : 8'h00;
     if (is_uart(address)) return (address[7:0] == 8'h05) ? 8'h60 : 8'h00;
     if (irq.is_clint(address) || irq.is_device(address)) return irq.read_byte(address);
@@ -144,7 +149,8 @@ class mln_tb_axi_memory;
   endfunction
 
   function void device_write_byte(paddr_t address, bit [7:0] value);
-    if (is_cold_flush(address)) begin
+    if (debug.claims(address)) debug.write_byte(address, value);
+    else if (is_cold_flush(address)) begin
       if (address[1:0] == 0 && !cold_flush) start_cold_flush();
     end else if (is_finisher(address)) begin
       if (address[11:2] == 0) begin
@@ -166,6 +172,7 @@ class mln_tb_axi_memory;
   // -------------------------------------------------------------------------
 
   function void observe(mln_tb_sample_t sample);
+    debug.observe(sample);
     if (sample.req.ar_valid && sample.rsp.ar_ready) accept_read(sample.req.ar);
 
     if (sample.rsp.r_valid && sample.req.r_ready) begin
@@ -347,6 +354,11 @@ class mln_tb_axi_memory;
   local function void snapshot(mln_tb_read read);
     read.started = 1;
     read.data = '0;
+    if (read.ax.len != 0 && debug.claims(read.ax.addr)) begin
+      for (int b = 0; b < LineBytes; b++)
+        read.data[b*8+:8] = debug.read_byte({read.ax.addr[PaWidth-1:LineOffsetWidth], 6'(b)});
+      return;
+    end
     if (read.ax.len != 0) begin
       read.data = ram.read_line(read.ax.addr[PaWidth-1:LineOffsetWidth]);
       return;
@@ -395,10 +407,12 @@ class mln_tb_axi_memory;
       if (read != null) present_beat(read);
     end
     if (!rsp.b_valid) choose_response();
+    debug.prepare(this);
   endfunction
 
   function void drive(virtual mln_tb_core_if vif);
     vif.axi_rsp = rsp;
+    debug.drive(vif);
   endfunction
 
   // -------------------------------------------------------------------------

@@ -149,10 +149,20 @@ class mln_tb_bus_checker;
   // Reads
   // -------------------------------------------------------------------------
 
+  // Instructions of the debug module's range are fetched uncached, as lines or single beats of up to 16
+  // bytes; data accesses to it follow the I/O rules
+  static function bit is_debug_fetch(axi_ax_t ar);
+    return ar.addr < 40'h00_0000_1000 && ar.prot[2] && !ar.user[0]
+           && (ar.len == 0 ? ar.size <= 3'd4 && (ar.addr & ((40'd1 << ar.size) - 1)) == 0
+                           : ar.len == 3 && ar.size == 3'd4 && ar.addr[LineOffsetWidth-1:0] == 0);
+  endfunction
+
   local function void read_request(axi_ax_t ar);
     line_key_t line = ar.addr[PaWidth-1:LineOffsetWidth];
     bit fill = ar.len == 3;
-    if (fill) begin
+    if (is_debug_fetch(ar)) begin
+      if (ar.burst != AxiBurstIncr) fail($sformatf("AR debug-module fetch with burst %0d", ar.burst));
+    end else if (fill) begin
       if (ar.size != 3'd4 || ar.burst != AxiBurstIncr || ar.addr[LineOffsetWidth-1:0] != 0)
         fail($sformatf("AR line fill with size %0d, burst %0d, address %h", ar.size, ar.burst, ar.addr));
       if (pma_is_io(ar.addr)) fail($sformatf("AR line fill of I/O address %h", ar.addr));
@@ -359,6 +369,7 @@ class mln_tb_bus_checker;
     store.data = narrow << (vaddr[2:0] * 8);
     store.record = record;
     store.after_log = after_log;
+    if (vaddr < 64'h1000) return;
     foreach (early_drains[i]) begin
       if (early_drains[i].paddr[11:3] == vaddr[11:3] && (early_drains[i].mask & store.mask) != 0) begin
         compare_drain(early_drains[i], store);
@@ -396,6 +407,7 @@ class mln_tb_bus_checker;
     if (pma_is_io(drained.paddr)) begin
       io_drains.push_back(drained);
       pair_io();
+      if (drained.paddr < 40'h00_0000_1000) return;
     end else if (invalidated.exists(drained.paddr[PaWidth-1:LineOffsetWidth]))
       fail($sformatf("store drained into line %h after its snoop was acknowledged", {drained.paddr[PaWidth-1:6], 6'b0}));
     else if (!held.exists(drained.paddr[PaWidth-1:LineOffsetWidth]))

@@ -341,6 +341,7 @@ class mln_tb_harness;
     if (interrupts_measured != 0)
       mln_tb_report::note("interrupt", $sformatf("%0d raised by the testbench, worst latency %0d cycles (bound %0d)",
                                                  interrupts_measured, worst_latency, options.irq_latency_max));
+    memory.debug.end_of_test();
     if (memory.finish_value != FinishPass)
       mln_tb_report::error("program", $sformatf("finisher written with %h (fail code %0d)", memory.finish_value,
                                                 memory.finish_value[31:16]));

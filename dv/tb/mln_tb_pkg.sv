@@ -23,6 +23,7 @@ package mln_tb_pkg;
   `include "mln_tb_util.svh"
   `include "mln_tb_memory.svh"
   `include "mln_tb_irq_driver.svh"
+  `include "mln_tb_debug.svh"
   `include "mln_tb_axi_memory.svh"
   `include "mln_tb_snoop_driver.svh"
   `include "mln_tb_bus_checker.svh"
