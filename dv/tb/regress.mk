@@ -5,6 +5,7 @@ TB_SWEEP            := $(TB_BUILD)/sweep
 TB_KNOWN_FAILURES   := $(TB_DIR)/known_failures.txt
 TB_SELFCHECK_DIR    := $(SW_CASES_DIR)/selfcheck
 TB_SELFCHECK_BUILD  := $(TB_BUILD)/selfcheck
+TB_DEBUG_BUILD      := $(TB_BUILD)/debug
 TB_SELFCHECK_NAMES  := $(sort $(basename $(notdir $(wildcard $(TB_SELFCHECK_DIR)/*.S))))
 
 # Self-checking programs have no reference, so they are built apart from the QEMU-checked cases
@@ -53,8 +54,8 @@ TB_suite_INPUTS :=
 TB_sweep_RUNS :=
 TB_sweep_INPUTS :=
 
-tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),none,$(1)/$(2).commits)
-tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD),$(1)),,$(1)/$(2).commits)
+tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),none,$(1)/$(2).commits)
+tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),,$(1)/$(2).commits)
 
 # A program whose image or reference cannot be made fails its own runs only
 define tb_run
@@ -307,6 +308,69 @@ $(foreach core,large small,\
   $(foreach name,irq_latency spec_irq_reexecute,\
     $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),$(name),2,random,0))\
   $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,+bad_lines=80a00000))
+
+# -----------------------------------------------------------------------------
+# Debug mode and triggers. The programs of dv/tests/cases/debug check themselves and run with the
+# testbench's debug module and its ROM; those in TB_DEBUG_REF_NAMES enter no debug mode and are compared
+# with QEMU instead. The suite keeps a small set; the sweep runs every program under every policy.
+# -----------------------------------------------------------------------------
+
+TB_DEBUG_DIR       := $(SW_CASES_DIR)/debug
+TB_DEBUG_REF_BUILD := $(TB_BUILD)/debug_ref
+TB_DEBUG_ROM       := $(TB_DEBUG_BUILD)/rom/debug_rom.hex
+TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM)
+TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
+
+TB_DEBUG_NAMES := debug_halt_miss
+TB_DEBUG_REF_NAMES :=
+
+# Under a speculative policy these must fail an epoch on the way to their halt or trap
+TB_DEBUG_SPECULATIVE := debug_halt_reexecute debug_trigger_ahead debug_trigger_deferred_store
+tb_debug_fails = $(if $(filter $(1),$(TB_DEBUG_SPECULATIVE)),+min_fails=1)
+
+.SECONDARY: $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
+            $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.elf) $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.hex) \
+            $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.commits)
+
+$(TB_DEBUG_BUILD)/%.hex: $(TB_DEBUG_DIR)/%.S $(TB_DEBUG_DIR)/debug_test.h $(SW_KIT)
+	$(call TB_DEBUG_MAKE,$(TB_DEBUG_BUILD)) $@
+
+$(TB_DEBUG_REF_BUILD)/%.hex: $(TB_DEBUG_DIR)/%.S $(TB_DEBUG_DIR)/debug_test.h $(SW_KIT)
+	$(call TB_DEBUG_MAKE,$(TB_DEBUG_REF_BUILD)) $@
+
+$(TB_DEBUG_REF_BUILD)/%.commits: $(TB_DEBUG_DIR)/%.S $(TB_DEBUG_DIR)/debug_test.h $(SW_KIT) \
+                                 $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
+	$(call TB_DEBUG_MAKE,$(TB_DEBUG_REF_BUILD)) $@
+
+# The ROM is linked alone at dm_halt_addr_i, without the start-up code of the programs
+$(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
+	mkdir -p $(dir $@)
+	$(RISCV_CC) -march=rv64imac_zicsr_zifencei -mabi=lp64 -nostdlib -nostartfiles -static -Wl,-Ttext=0x800 \
+	  -Wl,--no-warn-rwx-segments -o $(@:.hex=.elf) $<
+	$(RISCV_OBJCOPY) -O binary $(@:.hex=.elf) $(@:.hex=.bin)
+	python3 $(SW_REF_DIR)/bin2hex.py $(@:.hex=.bin) $@
+
+TB_suite_INPUTS += $(TB_DEBUG_ROM)
+TB_sweep_INPUTS += $(TB_DEBUG_ROM)
+
+# Suite: fifteen short runs, the halt during misses under every policy and on the small build, the other
+# cases once under the policy where speculation reaches them
+TB_DEBUG_SUITE :=
+$(foreach name,$(TB_DEBUG_SUITE),\
+  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))
+$(foreach policy,off exclusive,\
+  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,$(policy),debug,$(TB_DEBUG_ARGS)))
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_ARGS))
+$(call tb_add,suite,small,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS))
+
+# Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
+$(foreach core,large small,\
+  $(foreach name,$(TB_DEBUG_NAMES),\
+    $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name)))\
+    $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))\
+  $(foreach name,$(TB_DEBUG_REF_NAMES),\
+    $(call tb_sweep_policies,fixed,$(core),$(TB_DEBUG_REF_BUILD),$(name),1,fixed,0)\
+    $(call tb_sweep_policies,snoop,$(core),$(TB_DEBUG_REF_BUILD),$(name),3,random,20)))
 
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
