@@ -321,7 +321,7 @@ TB_DEBUG_ROM       := $(TB_DEBUG_BUILD)/rom/debug_rom.hex
 TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM)
 TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
 
-TB_DEBUG_NAMES := debug_halt_miss
+TB_DEBUG_NAMES := debug_halt_miss debug_step debug_ebreak debug_dmode
 TB_DEBUG_REF_NAMES :=
 
 # Under a speculative policy these must fail an epoch on the way to their halt or trap
@@ -355,7 +355,7 @@ TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
 # Suite: fifteen short runs, the halt during misses under every policy and on the small build, the other
 # cases once under the policy where speculation reaches them
-TB_DEBUG_SUITE :=
+TB_DEBUG_SUITE := debug_step debug_ebreak debug_dmode
 $(foreach name,$(TB_DEBUG_SUITE),\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))
 $(foreach policy,off exclusive,\
