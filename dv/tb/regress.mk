@@ -321,7 +321,7 @@ TB_DEBUG_ROM       := $(TB_DEBUG_BUILD)/rom/debug_rom.hex
 TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM)
 TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
 
-TB_DEBUG_NAMES := debug_halt_miss debug_step debug_ebreak debug_dmode
+TB_DEBUG_NAMES := debug_halt_miss debug_step debug_ebreak debug_dmode debug_trigger_ahead debug_trigger_deferred_store
 TB_DEBUG_REF_NAMES :=
 
 # Under a speculative policy these must fail an epoch on the way to their halt or trap
@@ -355,13 +355,14 @@ TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
 # Suite: fifteen short runs, the halt during misses under every policy and on the small build, the other
 # cases once under the policy where speculation reaches them
-TB_DEBUG_SUITE := debug_step debug_ebreak debug_dmode
+TB_DEBUG_SUITE := debug_step debug_ebreak debug_dmode debug_trigger_ahead
 $(foreach name,$(TB_DEBUG_SUITE),\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))
 $(foreach policy,off exclusive,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,$(policy),debug,$(TB_DEBUG_ARGS)))
 $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_ARGS))
 $(call tb_add,suite,small,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS))
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_trigger_deferred_store,1,fixed,0,simultaneous,debug,$(TB_DEBUG_ARGS) +min_fails=1)
 
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
