@@ -6,6 +6,7 @@ Mullion-CPU
 
    design
    interface
+   triggers
    design_review
    protocol_models
    test_plan
