@@ -12,12 +12,15 @@ rtl/common/mln_clock_gate.sv
 rtl/common/mln_ram_1p.sv
 rtl/common/mln_ram_1r1w.sv
 rtl/common/mln_reset_sync.sv
+rtl/common/mln_trigger_match.sv
 rtl/priv/mln_priv_status.sv
 rtl/priv/mln_priv_irq.sv
 rtl/priv/mln_priv_control.sv
 rtl/priv/mln_priv_counters.sv
 rtl/priv/mln_priv_pmp.sv
 rtl/priv/mln_priv_fp.sv
+rtl/priv/mln_priv_debug.sv
+rtl/priv/mln_priv_trigger.sv
 rtl/priv/mln_priv.sv
 rtl/decode/mln_rvc_expander.sv
 rtl/decode/mln_insn_decoder.sv

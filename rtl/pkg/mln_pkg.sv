@@ -110,6 +110,16 @@ package mln_pkg;
     return addr < MainMemoryBase;
   endfunction
 
+  // Debug module range, inside I/O; instructions come from it in debug mode only
+  localparam paddr_t DebugRegionBase = 40'h00_0000_0000;
+  localparam int unsigned DebugRegionSize = 4096;
+
+  function automatic logic in_debug_region(paddr_t addr);
+    paddr_t offset;
+    offset = addr - DebugRegionBase;
+    return offset < paddr_t'(DebugRegionSize);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Privilege, traps and interrupts
   // ---------------------------------------------------------------------------
@@ -134,7 +144,9 @@ package mln_pkg;
     ExcEcallM           = 5'd11,
     ExcInstrPageFault   = 5'd12,
     ExcLoadPageFault    = 5'd13,
-    ExcStorePageFault   = 5'd15
+    ExcStorePageFault   = 5'd15,
+    // A trigger hit with action 1; mln_priv turns it into a debug entry
+    ExcTriggerDebug     = 5'd24
   } exc_cause_e;
 
   typedef enum logic [4:0] {
@@ -147,11 +159,57 @@ package mln_pkg;
     IrqBusError = 5'd16
   } irq_cause_e;
 
+  // A halt request or the end of a step travels to W as an interrupt with
+  // this cause, which no interrupt line uses
+  localparam logic [4:0] DebugHaltCause = 5'd31;
+
+  // An icount trigger that has run out travels to W the same way, and
+  // mln_priv turns it back into the exception or debug entry it stands for
+  localparam logic [4:0] TriggerCountCause = 5'd30;
+
+  // dcsr.cause
+  typedef enum logic [2:0] {
+    DebugCauseNone    = 3'd0,
+    DebugCauseEbreak  = 3'd1,
+    DebugCauseTrigger = 3'd2,
+    DebugCauseHaltReq = 3'd3,
+    DebugCauseStep    = 3'd4
+  } debug_cause_e;
+
   typedef struct packed {
     logic       valid;
     exc_cause_e cause;
     xlen_t      tval;
   } exception_t;
+
+  // ---------------------------------------------------------------------------
+  // Triggers
+  // ---------------------------------------------------------------------------
+
+  // mcontrol6 match values the core implements
+  typedef enum logic [1:0] {
+    TriggerMatchEqual    = 2'd0,
+    TriggerMatchNapot    = 2'd1,
+    TriggerMatchAtLeast  = 2'd2,
+    TriggerMatchLessThan = 2'd3
+  } trigger_match_e;
+
+  // One address trigger as fetch and the LSU compare it. The enables already
+  // include the current privilege, debug mode and tcontrol.mte. care_mask has
+  // a one on every address bit that the match looks at.
+  typedef struct packed {
+    logic           execute;
+    logic           load;
+    logic           store;
+    logic           enter_debug;
+    trigger_match_e match;
+    xlen_t          address;
+    xlen_t          care_mask;
+  } trigger_address_cfg_t;
+
+  typedef struct packed {
+    trigger_address_cfg_t [NumTriggers-1:0] trigger;
+  } trigger_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Custom CSRs and their fields
@@ -265,7 +323,8 @@ package mln_pkg;
     SysEbreak,
     SysMret,
     SysSret,
-    SysWfi
+    SysWfi,
+    SysDret
   } sys_op_e;
 
   typedef enum logic [4:0] {
@@ -551,6 +610,7 @@ package mln_pkg;
     logic [1:0]   fs;
     spec_policy_e policy;
     logic         debug_mode;
+    logic         single_issue;
     pmp_state_t   pmp;
   } csr_ctx_t;
 
@@ -678,6 +738,7 @@ package mln_pkg;
     logic [4:0] cause;
     xlen_t      tval;
     pc_t        epc;
+    logic       ebreak;
   } trap_req_t;
 
   // ---------------------------------------------------------------------------
@@ -954,6 +1015,7 @@ package mln_pkg;
     logic        is_interrupt;
     logic [4:0]  cause;
     xlen_t       tval;
+    logic        debug;
   } trace_retire_t;
 
   typedef struct packed {

@@ -5,4 +5,7 @@ rtl/priv/mln_priv_control.sv
 rtl/priv/mln_priv_counters.sv
 rtl/priv/mln_priv_pmp.sv
 rtl/priv/mln_priv_fp.sv
+rtl/priv/mln_priv_debug.sv
+rtl/common/mln_trigger_match.sv
+rtl/priv/mln_priv_trigger.sv
 rtl/priv/mln_priv.sv

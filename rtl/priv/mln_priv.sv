@@ -2,8 +2,8 @@
 
 `include "mln_assert.svh"
 
-// The CSRs live in five blocks (status and trap registers, interrupts,
-// control, counters, PMP), each of which decodes its own addresses and
+// The CSRs live in seven blocks (status and trap registers, interrupts,
+// control, counters, PMP, FP, debug), each of which decodes its own addresses and
 // returns a hit and an old value. Here we merge the read values, apply the
 // generic checks (unknown CSR, privilege in address bits [9:8], write to a
 // read-only CSR) and the block-specific ones, and let a write land at the
@@ -19,6 +19,9 @@ module mln_priv #(
     input  logic                           irq_msoft_i,
     input  logic                           irq_mext_i,
     input  logic                           irq_sext_i,
+    input  logic                           debug_req_i,
+    input  mln_pkg::xlen_t                 dm_halt_addr_i,
+    input  mln_pkg::xlen_t                 dm_exception_addr_i,
     output mln_pkg::csr_ctx_t              csr_ctx_o,
     input  mln_pkg::csr_req_t              csr_req_i,
     output mln_pkg::xlen_t                 csr_rdata_o,
@@ -28,7 +31,11 @@ module mln_priv #(
     output mln_pkg::pc_t                   trap_pc_o,
     input  logic                           mret_i,
     input  logic                           sret_i,
+    input  logic                           dret_i,
     output mln_pkg::pc_t                   xret_pc_o,
+    output logic                           debug_entry_o,
+    output mln_pkg::debug_cause_e          debug_cause_o,
+    output logic                           debug_step_o,
     output logic                           irq_pending_o,
     output logic                     [4:0] irq_cause_o,
     output logic                           wfi_wake_o,
@@ -38,7 +45,8 @@ module mln_priv #(
     input  logic                           fp_dirty_i,
     input  logic                           fp_flags_valid_i,
     input  mln_pkg::fp_flags_t             fp_flags_i,
-    output logic                     [2:0] frm_o
+    output logic                     [2:0] frm_o,
+    output mln_pkg::trigger_cfg_t          trigger_cfg_o
 );
 
   import mln_pkg::*;
@@ -52,6 +60,11 @@ module mln_priv #(
   logic pmp_hit;
   logic fp_hit;
   logic fp_blocked;
+  logic debug_hit;
+  logic debug_blocked;
+  xlen_t debug_rdata;
+  logic trigger_hit;
+  xlen_t trigger_rdata;
   xlen_t status_rdata;
   xlen_t irq_rdata;
   xlen_t control_rdata;
@@ -87,22 +100,124 @@ module mln_priv #(
   logic csr_illegal;
   logic csr_write;
 
-  assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit || fp_hit);
+  assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit || fp_hit ||
+                        debug_hit || trigger_hit);
   assign csr_privilege_low = csr_req_i.addr[CsrPrivField+:2] > priv;
   assign csr_read_only = csr_req_i.write &&
       (csr_req_i.addr[CsrAccessField+:2] == CsrAccessReadOnly);
   assign csr_illegal = csr_unknown || csr_privilege_low || csr_read_only || tvm_trap ||
-      counter_blocked || fp_blocked;
+      counter_blocked || fp_blocked || debug_blocked;
   assign csr_write = csr_req_i.valid && csr_req_i.write && !csr_illegal && !trap_req_i.valid;
 
   assign csr_illegal_o = csr_req_i.valid && csr_illegal;
   assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata |
-      fp_rdata;
+      fp_rdata | debug_rdata | trigger_rdata;
   assign csr_tlb_flush_o = csr_write && (satp_change || pmp_change);
 
   // No CSR here has a read side effect, so the read flag is not needed
   logic unused_csr_read;
   assign unused_csr_read = csr_req_i.read;
+
+  // Triggers
+  logic count_fire;
+  logic count_fire_debug;
+  logic count_active;
+  logic status_trap;
+  trap_req_t trap_req;
+
+  mln_priv_trigger u_trigger (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .csr_addr_i        (csr_req_i.addr),
+      .csr_op_i          (csr_req_i.op),
+      .csr_wdata_i       (csr_req_i.wdata),
+      .csr_write_i       (csr_write),
+      .csr_hit_o         (trigger_hit),
+      .csr_rdata_o       (trigger_rdata),
+      .priv_i            (priv),
+      .debug_mode_i      (csr_ctx_o.debug_mode),
+      .trap_req_i        (trap_req_i),
+      .status_trap_i     (status_trap),
+      .mret_i            (mret_i),
+      .instret_i         (instret_i),
+      .cfg_o             (trigger_cfg_o),
+      .count_fire_o      (count_fire),
+      .count_fire_debug_o(count_fire_debug),
+      .count_active_o    (count_active)
+  );
+
+  // An icount request taken at W becomes the exception it stands for
+  always_comb begin
+    trap_req = trap_req_i;
+    if (trap_req_i.is_interrupt && (trap_req_i.cause == TriggerCountCause)) begin
+      trap_req.is_interrupt = 1'b0;
+      trap_req.cause = count_fire_debug ? 5'(ExcTriggerDebug) : 5'(ExcBreakpoint);
+      trap_req.tval = '0;
+    end
+  end
+
+  // Debug mode
+  logic debug_takes_trap;
+  logic debug_enter;
+  logic debug_mode;
+  logic debug_step;
+  logic stop_counters;
+  pc_t debug_trap_pc;
+  pc_t status_trap_pc;
+  pc_t dpc;
+  pc_t status_xret_pc;
+  priv_e resume_priv;
+  logic irq_block_pending;
+  logic [4:0] irq_block_cause;
+  logic irq_block_wake;
+  trap_req_t status_trap_req;
+
+  mln_priv_debug u_debug (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .csr_addr_i         (csr_req_i.addr),
+      .csr_op_i           (csr_req_i.op),
+      .csr_wdata_i        (csr_req_i.wdata),
+      .csr_write_i        (csr_write),
+      .csr_hit_o          (debug_hit),
+      .csr_rdata_o        (debug_rdata),
+      .csr_blocked_o      (debug_blocked),
+      .debug_req_i        (debug_req_i),
+      .dm_halt_addr_i     (dm_halt_addr_i),
+      .dm_exception_addr_i(dm_exception_addr_i),
+      .trap_req_i         (trap_req),
+      .priv_i             (priv),
+      .dret_i             (dret_i),
+      .retired_i          (instret_i != '0),
+      .irq_pending_i      (irq_block_pending || count_fire),
+      .irq_cause_i        (count_fire ? TriggerCountCause : irq_block_cause),
+      .irq_wake_i         (irq_block_wake),
+      .irq_pending_o      (irq_pending_o),
+      .irq_cause_o        (irq_cause_o),
+      .wfi_wake_o         (wfi_wake_o),
+      .takes_trap_o       (debug_takes_trap),
+      .enter_o            (debug_enter),
+      .cause_o            (debug_cause_o),
+      .trap_pc_o          (debug_trap_pc),
+      .dpc_o              (dpc),
+      .resume_priv_o      (resume_priv),
+      .debug_mode_o       (debug_mode),
+      .step_o             (debug_step),
+      .stop_counters_o    (stop_counters)
+  );
+
+  // The status block sees only the traps that debug mode leaves to it
+  always_comb begin
+    status_trap_req       = trap_req;
+    status_trap_req.valid = trap_req_i.valid && !debug_takes_trap;
+  end
+
+  assign status_trap = status_trap_req.valid;
+
+  assign trap_pc_o = debug_takes_trap ? debug_trap_pc : status_trap_pc;
+  assign xret_pc_o = dret_i ? dpc : status_xret_pc;
+  assign debug_entry_o = debug_enter;
+  assign debug_step_o = debug_step;
 
   // Blocks
   mln_priv_status u_status (
@@ -114,11 +229,14 @@ module mln_priv #(
       .csr_write_i (csr_write),
       .csr_hit_o   (status_hit),
       .csr_rdata_o (status_rdata),
-      .trap_req_i  (trap_req_i),
-      .trap_pc_o   (trap_pc_o),
+      .trap_req_i  (status_trap_req),
+      .trap_pc_o   (status_trap_pc),
       .mret_i      (mret_i),
       .sret_i      (sret_i),
-      .xret_pc_o   (xret_pc_o),
+      .xret_pc_o   (status_xret_pc),
+      .debug_enter_i(debug_enter),
+      .dret_i      (dret_i),
+      .dret_priv_i (resume_priv),
       .mideleg_i   (mideleg),
       .priv_o      (priv),
       .data_priv_o (data_priv),
@@ -149,9 +267,9 @@ module mln_priv #(
       .global_mie_i (global_mie),
       .global_sie_i (global_sie),
       .mideleg_o    (mideleg),
-      .irq_pending_o(irq_pending_o),
-      .irq_cause_o  (irq_cause_o),
-      .wfi_wake_o   (wfi_wake_o)
+      .irq_pending_o(irq_block_pending),
+      .irq_cause_o  (irq_block_cause),
+      .wfi_wake_o   (irq_block_wake)
   );
 
   mln_priv_control #(
@@ -190,7 +308,8 @@ module mln_priv #(
       .mcounteren_i  (mcounteren),
       .scounteren_i  (scounteren),
       .instret_i     (instret_i),
-      .hpm_i         (hpm_i)
+      .hpm_i         (hpm_i),
+      .stop_i        (stop_counters)
   );
 
   mln_priv_pmp u_pmp (
@@ -239,16 +358,19 @@ module mln_priv #(
           tw: tw,
           tsr: tsr,
           fs: fs,
-          policy: policy,
-          debug_mode: 1'b0,
+          policy: (debug_mode || debug_step || count_active) ? PolicyOff : policy,
+          debug_mode: debug_mode,
+          single_issue: count_active,
           pmp: pmp
       };
 
   // Interface checks
-  `MLN_ASSERT_ONEHOT0(csr_one_block, {status_hit, irq_hit, control_hit, counter_hit, pmp_hit, fp_hit
-                      }, clk_i, rst_ni)
-  `MLN_ASSERT(xret_exclusive, !(mret_i && sret_i), clk_i, rst_ni)
-  `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
+  `MLN_ASSERT_ONEHOT0(csr_one_block, {status_hit, irq_hit, control_hit, counter_hit, pmp_hit, fp_hit,
+                                      debug_hit, trigger_hit}, clk_i, rst_ni)
+  `MLN_ASSERT(xret_exclusive, $onehot0({mret_i, sret_i, dret_i}), clk_i, rst_ni)
+  `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i || dret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
+  `MLN_ASSERT(no_speculation_in_debug_mode, debug_mode || debug_step |-> csr_ctx_o.policy == PolicyOff,
+              clk_i, rst_ni)
   `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_write, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(csr_illegal_known, csr_illegal_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(ctx_known, csr_ctx_o, clk_i, rst_ni)

@@ -6,6 +6,7 @@
 // mhpmcounter3..10 the increment of the event its mhpmevent selects. Counters
 // 11..31 and their events read zero. A CSR write to a counter replaces that
 // cycle's increment, and mcountinhibit stops a counter without blocking writes.
+// In debug mode with dcsr.stopcount set every counter stops the same way.
 // The event increments are registered first, because they come from every
 // unit of the core, so an hpm counter runs one cycle behind its event.
 module mln_priv_counters (
@@ -22,7 +23,8 @@ module mln_priv_counters (
     input  mln_priv_pkg::counter_vector_t       mcounteren_i,
     input  mln_priv_pkg::counter_vector_t       scounteren_i,
     input  mln_priv_pkg::instret_t              instret_i,
-    input  mln_pkg::hpm_increments_t            hpm_i
+    input  mln_pkg::hpm_increments_t            hpm_i,
+    input  logic                                stop_i
 );
 
   import mln_pkg::*;
@@ -142,7 +144,7 @@ module mln_priv_counters (
 
     if (write_counter && (index == CounterCycle)) begin
       mcycle_d = csr_new;
-    end else if (!inhibit_q[CounterCycle]) begin
+    end else if (!inhibit_q[CounterCycle] && !stop_i) begin
       mcycle_d = mcycle_q + 1'b1;
     end else begin
       mcycle_d = mcycle_q;
@@ -150,7 +152,7 @@ module mln_priv_counters (
 
     if (write_counter && (index == CounterInstret)) begin
       minstret_d = csr_new;
-    end else if (!inhibit_q[CounterInstret]) begin
+    end else if (!inhibit_q[CounterInstret] && !stop_i) begin
       minstret_d = minstret_q + XLen'(instret_i);
     end else begin
       minstret_d = minstret_q;
@@ -159,7 +161,7 @@ module mln_priv_counters (
     for (int i = FirstHpmCounter; i <= LastHpmCounter; i++) begin
       if (write_counter && (index == counter_index_t'(i))) begin
         hpm_counter_d[i] = csr_new;
-      end else if (!inhibit_q[i]) begin
+      end else if (!inhibit_q[i] && !stop_i) begin
         hpm_counter_d[i] = hpm_counter_q[i] + XLen'(hpm_increment[i]);
       end else begin
         hpm_counter_d[i] = hpm_counter_q[i];

@@ -46,6 +46,12 @@ package mln_priv_pkg;
   localparam csr_addr_t CsrMtval = 12'h343;
   localparam csr_addr_t CsrMip = 12'h344;
 
+  // Debug-mode CSRs
+  localparam csr_addr_t CsrDcsr = 12'h7B0;
+  localparam csr_addr_t CsrDpc = 12'h7B1;
+  localparam csr_addr_t CsrDscratch0 = 12'h7B2;
+  localparam csr_addr_t CsrDscratch1 = 12'h7B3;
+
   // Counter and event blocks, selected by address bits [11:5]
   localparam int unsigned CounterIndexWidth = 5;
   localparam int unsigned NumCounters = 32;
@@ -184,6 +190,51 @@ package mln_priv_pkg;
       end
     end
     return cause;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // dcsr
+  // ---------------------------------------------------------------------------
+
+  localparam logic [3:0] DebugVersion = 4'd4;
+
+  localparam int unsigned DcsrPrv = 0;
+  localparam int unsigned DcsrStep = 2;
+  localparam int unsigned DcsrMprven = 4;
+  localparam int unsigned DcsrCause = 6;
+  localparam int unsigned DcsrStopcount = 10;
+  localparam int unsigned DcsrStepie = 11;
+  localparam int unsigned DcsrEbreaku = 12;
+  localparam int unsigned DcsrEbreaks = 13;
+  localparam int unsigned DcsrEbreakm = 15;
+  localparam int unsigned DcsrDebugver = 28;
+
+  // Writable fields only; the others are constants of this hart
+  typedef struct packed {
+    logic                    ebreakm;
+    logic                    ebreaks;
+    logic                    ebreaku;
+    logic                    stepie;
+    logic                    stopcount;
+    mln_pkg::debug_cause_e   cause;
+    logic                    step;
+    mln_pkg::priv_e          prv;
+  } dcsr_t;
+
+  function automatic mln_pkg::xlen_t dcsr_value(dcsr_t dcsr);
+    mln_pkg::xlen_t value;
+    value = '0;
+    value[DcsrPrv+:2] = dcsr.prv;
+    value[DcsrStep] = dcsr.step;
+    value[DcsrMprven] = 1'b1;
+    value[DcsrCause+:3] = dcsr.cause;
+    value[DcsrStopcount] = dcsr.stopcount;
+    value[DcsrStepie] = dcsr.stepie;
+    value[DcsrEbreaku] = dcsr.ebreaku;
+    value[DcsrEbreaks] = dcsr.ebreaks;
+    value[DcsrEbreakm] = dcsr.ebreakm;
+    value[DcsrDebugver+:4] = DebugVersion;
+    return value;
   endfunction
 
   // ---------------------------------------------------------------------------

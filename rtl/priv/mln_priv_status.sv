@@ -21,6 +21,9 @@ module mln_priv_status (
     input  logic                      mret_i,
     input  logic                      sret_i,
     output mln_pkg::pc_t              xret_pc_o,
+    input  logic                      debug_enter_i,
+    input  logic                      dret_i,
+    input  mln_pkg::priv_e            dret_priv_i,
     input  mln_priv_pkg::irq_vector_t mideleg_i,
     output mln_pkg::priv_e            priv_o,
     output mln_pkg::priv_e            data_priv_o,
@@ -108,6 +111,10 @@ module mln_priv_status (
 
   assign xret_pc_o = sret_i ? {sepc_q, 1'b0} : {mepc_q, 1'b0};
 
+  // Whether the trap came from an ebreak matters only to debug mode
+  logic unused_trap_ebreak;
+  assign unused_trap_ebreak = trap_req_i.ebreak;
+
   // Next state
   always_comb begin
     priv_d     = priv_q;
@@ -141,6 +148,13 @@ module mln_priv_status (
         status_d.mie  = 1'b0;
         status_d.mpp  = priv_q;
         priv_d        = PrivM;
+      end
+    end else if (debug_enter_i) begin
+      priv_d = PrivM;
+    end else if (dret_i) begin
+      priv_d = dret_priv_i;
+      if (dret_priv_i != PrivM) begin
+        status_d.mprv = 1'b0;
       end
     end else if (mret_i) begin
       priv_d        = status_q.mpp;
@@ -254,7 +268,8 @@ module mln_priv_status (
   `MLN_ASSERT(priv_legal, priv_q != PrivReserved, clk_i, rst_ni)
   `MLN_ASSERT(mpp_legal, status_q.mpp != PrivReserved, clk_i, rst_ni)
   `MLN_ASSERT(medeleg_legal, (medeleg_q & ~MedelegWritable) == '0, clk_i, rst_ni)
-  `MLN_ASSERT(one_event_per_cycle, $onehot0({trap_req_i.valid, mret_i, sret_i}), clk_i, rst_ni)
+  `MLN_ASSERT(one_event_per_cycle,
+              $onehot0({trap_req_i.valid, debug_enter_i, dret_i, mret_i, sret_i}), clk_i, rst_ni)
   `MLN_ASSERT(trap_epc_aligned, trap_req_i.valid |-> !trap_req_i.epc[0], clk_i, rst_ni)
   `MLN_ASSERT(trap_pc_aligned, trap_req_i.valid |-> trap_pc_o[1:0] == 2'b00, clk_i, rst_ni)
   `MLN_ASSERT(no_delegation_from_m, trap_to_supervisor |-> priv_q != PrivM, clk_i, rst_ni)

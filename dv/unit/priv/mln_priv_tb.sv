@@ -60,6 +60,23 @@ module mln_priv_tb;
   localparam xlen_t SstatusView = 64'h0000_0003_000C_0122;
   localparam xlen_t InterruptBit = 64'h8000_0000_0000_0000;
 
+  // Debug specification facts, and the debug module addresses of the testbench
+  localparam logic [11:0] Dcsr = 12'h7B0;
+  localparam logic [11:0] Dpc = 12'h7B1;
+  localparam logic [11:0] Dscratch0 = 12'h7B2;
+  localparam logic [11:0] Dscratch1 = 12'h7B3;
+  localparam xlen_t DcsrDebugver4 = 64'h4000_0000;
+  localparam xlen_t DcsrMprven = 64'h10;
+  localparam int unsigned DcsrCauseLsb = 6;
+  localparam xlen_t DcsrEbreakm = 64'h8000;
+  localparam xlen_t DcsrStepie = 64'h0800;
+  localparam xlen_t DcsrStopcount = 64'h0400;
+  localparam xlen_t DcsrStep = 64'h0004;
+  localparam xlen_t DcsrWritable = 64'h0000_BC07;
+  localparam logic [4:0] BreakpointCause = 5'd3;
+  localparam xlen_t DmHaltAddress = 64'h800;
+  localparam xlen_t DmExceptionAddress = 64'h808;
+
   localparam int unsigned MstatusSieBit = 1;
   localparam int unsigned MstatusMieBit = 3;
   localparam int unsigned MstatusSpieBit = 5;
@@ -83,6 +100,11 @@ module mln_priv_tb;
   trap_req_t trap_req;
   logic mret;
   logic sret;
+  logic dret;
+  logic debug_req;
+  logic debug_entry;
+  debug_cause_e debug_cause;
+  logic debug_step;
   logic [1:0] retire_count;
   hpm_increments_t hpm;
   logic [1:0] bus_error;
@@ -111,6 +133,9 @@ module mln_priv_tb;
       .irq_msoft_i    (irq_msoft),
       .irq_mext_i     (irq_mext),
       .irq_sext_i     (irq_sext),
+      .debug_req_i    (debug_req),
+      .dm_halt_addr_i (DmHaltAddress),
+      .dm_exception_addr_i(DmExceptionAddress),
       .csr_ctx_o      (ctx),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
@@ -120,7 +145,11 @@ module mln_priv_tb;
       .trap_pc_o      (trap_pc),
       .mret_i         (mret),
       .sret_i         (sret),
+      .dret_i         (dret),
       .xret_pc_o      (xret_pc),
+      .debug_entry_o  (debug_entry),
+      .debug_cause_o  (debug_cause),
+      .debug_step_o   (debug_step),
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
@@ -130,7 +159,8 @@ module mln_priv_tb;
       .fp_dirty_i     (1'b0),
       .fp_flags_valid_i(1'b0),
       .fp_flags_i     ('0),
-      .frm_o          ()
+      .frm_o          (),
+      .trigger_cfg_o  ()
   );
 
   mln_priv #(
@@ -143,6 +173,9 @@ module mln_priv_tb;
       .irq_msoft_i    (irq_msoft),
       .irq_mext_i     (irq_mext),
       .irq_sext_i     (irq_sext),
+      .debug_req_i    (debug_req),
+      .dm_halt_addr_i (DmHaltAddress),
+      .dm_exception_addr_i(DmExceptionAddress),
       .csr_ctx_o      (small_ctx),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (small_csr_rdata),
@@ -152,7 +185,11 @@ module mln_priv_tb;
       .trap_pc_o      (),
       .mret_i         (mret),
       .sret_i         (sret),
+      .dret_i         (dret),
       .xret_pc_o      (),
+      .debug_entry_o  (),
+      .debug_cause_o  (),
+      .debug_step_o   (),
       .irq_pending_o  (),
       .irq_cause_o    (),
       .wfi_wake_o     (),
@@ -162,7 +199,8 @@ module mln_priv_tb;
       .fp_dirty_i     (1'b0),
       .fp_flags_valid_i(1'b0),
       .fp_flags_i     ('0),
-      .frm_o          ()
+      .frm_o          (),
+      .trigger_cfg_o  ()
   );
 
   initial begin
@@ -195,6 +233,7 @@ module mln_priv_tb;
     trap_req     = '0;
     mret         = 1'b0;
     sret         = 1'b0;
+    dret         = 1'b0;
     bus_error    = '0;
     retire_count = '0;
   endtask
@@ -205,6 +244,7 @@ module mln_priv_tb;
     irq_msoft  = 1'b0;
     irq_mext   = 1'b0;
     irq_sext   = 1'b0;
+    debug_req  = 1'b0;
     hpm        = '0;
     rst_n      = 1'b0;
     repeat (2) @(negedge clk);
@@ -273,7 +313,14 @@ module mln_priv_tb;
 
   task automatic take_trap(input string what, input logic is_interrupt, input logic [4:0] cause,
                            input xlen_t tval, input pc_t epc, input pc_t expected_pc);
-    trap_req = '{valid: 1'b1, is_interrupt: is_interrupt, cause: cause, tval: tval, epc: epc};
+    trap_req = '{
+        valid: 1'b1,
+        is_interrupt: is_interrupt,
+        cause: cause,
+        tval: tval,
+        epc: epc,
+        ebreak: 1'b0
+    };
     #1;
     check({what, " handler"}, trap_pc, expected_pc);
     @(negedge clk);
@@ -312,7 +359,7 @@ module mln_priv_tb;
 
   // Back to M through the machine timer interrupt, which is never delegated
   task automatic back_to_m();
-    trap_req = '{valid: 1'b1, is_interrupt: 1'b1, cause: IrqMTimer, tval: '0, epc: '0};
+    trap_req = '{valid: 1'b1, is_interrupt: 1'b1, cause: IrqMTimer, tval: '0, epc: '0, ebreak: 1'b0};
     @(negedge clk);
     trap_req = '0;
   endtask
@@ -426,8 +473,8 @@ module mln_priv_tb;
     expect_illegal("mtime", 12'hB01, 1'b0);
     expect_illegal("cycleh", 12'hC80, 1'b0);
     expect_illegal("fflags", 12'h001, 1'b0);
-    expect_illegal("dcsr", 12'h7B0, 1'b0);
-    expect_illegal("tselect", 12'h7A0, 1'b0);
+    expect_illegal("dcsr outside debug mode", 12'h7B0, 1'b0);
+    expect_legal("tselect", 12'h7A0, 1'b0);
     expect_illegal("mhpmevent2", 12'h322, 1'b0);
     expect_illegal("mtinst", 12'h34A, 1'b0);
     expect_illegal("pmpcfg1", 12'h3A1, 1'b0);
@@ -587,7 +634,14 @@ module mln_priv_tb;
     // A trap in the same cycle wins over a CSR write
     csr_write(Mscratch, 64'h55);
     csr_req  = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'hAA, read: 1'b1, write: 1'b1};
-    trap_req = '{valid: 1'b1, is_interrupt: 1'b0, cause: ExcIllegalInstr, tval: '0, epc: 64'h8};
+    trap_req = '{
+        valid: 1'b1,
+        is_interrupt: 1'b0,
+        cause: ExcIllegalInstr,
+        tval: '0,
+        epc: 64'h8,
+        ebreak: 1'b0
+    };
     #1;
     check("csr legal beside the trap", csr_illegal, 1'b0);
     @(negedge clk);
@@ -937,6 +991,196 @@ module mln_priv_tb;
     expect_csr("off from upper bits", Mlnspec, 64'd0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Debug mode
+  // ---------------------------------------------------------------------------
+
+  // A trap request at W as the pipeline makes it; checks the handler PC and
+  // whether it enters debug mode with the given dcsr.cause
+  task automatic debug_trap(input string what, input logic is_interrupt, input logic [4:0] cause,
+                            input logic ebreak, input pc_t epc, input pc_t expected_pc,
+                            input logic expected_entry, input logic [2:0] expected_cause);
+    trap_req = '{
+        valid: 1'b1,
+        is_interrupt: is_interrupt,
+        cause: cause,
+        tval: 64'h5A,
+        epc: epc,
+        ebreak: ebreak
+    };
+    #1;
+    check({what, " pc"}, trap_pc, expected_pc);
+    check({what, " entry"}, debug_entry, expected_entry);
+    if (expected_entry) begin
+      check({what, " cause"}, debug_cause, expected_cause);
+    end
+    @(negedge clk);
+    trap_req = '0;
+  endtask
+
+  task automatic do_dret(input pc_t expected_pc);
+    dret = 1'b1;
+    #1;
+    check("dret target", xret_pc, expected_pc);
+    @(negedge clk);
+    dret = 1'b0;
+  endtask
+
+  task automatic test_debug();
+    xlen_t first;
+    xlen_t second;
+
+    // Outside debug mode the debug CSRs do not exist, and dcsr resets to M
+    check("not in debug mode", ctx.debug_mode, 1'b0);
+    expect_illegal("dcsr outside debug mode", Dcsr, 1'b0);
+    expect_illegal("dpc outside debug mode", Dpc, 1'b1);
+    expect_illegal("dscratch0 outside debug mode", Dscratch0, 1'b0);
+    expect_illegal("dscratch1 outside debug mode", Dscratch1, 1'b0);
+
+    // A halt request is raised as an interrupt that no enable masks
+    csr_write(Mlnspec, 64'd1);
+    csr_write(Mstatus, '0);
+    csr_write(Mcause, 64'h11);
+    csr_write(Mepc, 64'h22);
+    debug_req = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    check("halt request pending", irq_pending, 1'b1);
+    check("halt request cause", irq_cause, DebugHaltCause);
+    check("halt request wakes wfi", wfi_wake, 1'b1);
+    debug_trap("halt request", 1'b1, DebugHaltCause, 1'b0, 64'h8000_1234, DmHaltAddress, 1'b1, 3'd3);
+    check("in debug mode", ctx.debug_mode, 1'b1);
+    check("debug mode runs in M", ctx.priv, PrivM);
+    check("no speculation in debug mode", ctx.policy, PolicyOff);
+    check("request ignored while halted", irq_pending, 1'b0);
+    debug_req = 1'b0;
+    expect_csr("mlnspec keeps its value", Mlnspec, 64'd1);
+    expect_csr("mcause kept on entry", Mcause, 64'h11);
+    expect_csr("mepc kept on entry", Mepc, 64'h22);
+    expect_csr("dcsr after halt", Dcsr,
+               DcsrDebugver4 | DcsrMprven | (64'd3 << DcsrCauseLsb) | 64'd3);
+    expect_csr("dpc after halt", Dpc, 64'h8000_1234);
+
+    // Scratch registers, WARL fields of dcsr and dpc
+    csr_write(Dscratch0, 64'hDEAD_BEEF_0000_0001);
+    csr_write(Dscratch1, 64'h0000_0000_CAFE_0002);
+    expect_csr("dscratch0", Dscratch0, 64'hDEAD_BEEF_0000_0001);
+    expect_csr("dscratch1", Dscratch1, 64'h0000_0000_CAFE_0002);
+    csr_write(Dcsr, '1);
+    expect_csr("dcsr writable fields", Dcsr,
+               DcsrDebugver4 | DcsrMprven | (64'd3 << DcsrCauseLsb) | DcsrWritable);
+    csr_write(Dcsr, 64'h2);
+    expect_csr("dcsr reserved prv kept", Dcsr,
+               DcsrDebugver4 | DcsrMprven | (64'd3 << DcsrCauseLsb) | 64'd3);
+    csr_write(Dpc, 64'h8000_2001);
+    expect_csr("dpc bit 0", Dpc, 64'h8000_2000);
+
+    // Exceptions in debug mode go to the debug module and write no CSR
+    debug_trap("illegal in debug mode", 1'b0, ExcIllegalInstr, 1'b0, 64'h810, DmExceptionAddress,
+               1'b0, 3'd0);
+    debug_trap("ebreak in debug mode", 1'b0, BreakpointCause, 1'b1, 64'h814, DmHaltAddress, 1'b0,
+               3'd0);
+    check("still in debug mode", ctx.debug_mode, 1'b1);
+    expect_csr("mcause kept in debug mode", Mcause, 64'h11);
+    expect_csr("dpc kept in debug mode", Dpc, 64'h8000_2000);
+
+    // stopcount stops mcycle in debug mode only
+    csr_write(Dcsr, DcsrStopcount | 64'd3);
+    csr_read(Mcycle, first);
+    csr_read(Mcycle, second);
+    check("mcycle stopped", second, first);
+
+    csr_write(Dcsr, 64'd3);
+    csr_read(Mcycle, first);
+    csr_read(Mcycle, second);
+    check("mcycle runs without stopcount", second != first, 1'b1);
+
+    // Interrupts are masked in debug mode
+    irq_mtimer = 1'b1;
+    csr_write(Mie, 64'h80);
+    @(negedge clk);
+    @(negedge clk);
+    check("interrupt masked in debug mode", irq_pending, 1'b0);
+
+    // dret to U with a step: MPRV clears, speculation stays off for the step,
+    // and the machine timer, open in U, stays masked without stepie
+    csr_write(Mstatus, 64'h0002_0000);
+    csr_write(Dcsr, DcsrStep | 64'd0);
+    do_dret(64'h8000_2000);
+    check("dret leaves debug mode", ctx.debug_mode, 1'b0);
+    check("dret to U", ctx.priv, PrivU);
+    check("step armed", debug_step, 1'b1);
+    check("no speculation in a step", ctx.policy, PolicyOff);
+    check("mprv cleared below M", 64'(ctx.data_priv), 64'(PrivU));
+    check("interrupt masked in step", irq_pending, 1'b0);
+
+    // One instruction retires, then the halt follows with cause step
+    retire_count = 2'd1;
+    @(negedge clk);
+    retire_count = 2'd0;
+    #1;
+    check("step done pending", irq_pending, 1'b1);
+    check("step done cause", irq_cause, DebugHaltCause);
+    @(negedge clk);
+    debug_trap("step", 1'b1, DebugHaltCause, 1'b0, 64'h8000_2004, DmHaltAddress, 1'b1, 3'd4);
+    expect_csr("dcsr after step", Dcsr,
+               DcsrDebugver4 | DcsrMprven | (64'd4 << DcsrCauseLsb) | DcsrStep | 64'd0);
+    expect_csr("dpc after step", Dpc, 64'h8000_2004);
+    check("step ends", debug_step, 1'b0);
+    check("interrupts masked in debug mode", irq_pending, 1'b0);
+
+    // With stepie the interrupt is taken in the step, and the halt follows at the handler
+    csr_write(Mtvec, 64'h8000_3000);
+    csr_write(Dcsr, DcsrStep | DcsrStepie | 64'd3);
+    do_dret(64'h8000_2004);
+    #1;
+    check("interrupt open with stepie", irq_pending, 1'b0);
+    csr_write(Mstatus, 64'h8);
+    #1;
+    check("interrupt pending with stepie", irq_pending, 1'b1);
+    check("interrupt cause with stepie", irq_cause, IrqMTimer);
+    debug_trap("interrupt in step", 1'b1, IrqMTimer, 1'b0, 64'h8000_2004, 64'h8000_3000, 1'b0, 3'd0);
+    irq_mtimer = 1'b0;
+    #1;
+    check("halt at the handler pending", irq_pending, 1'b1);
+    debug_trap("halt at handler", 1'b1, DebugHaltCause, 1'b0, 64'h8000_3000, DmHaltAddress, 1'b1,
+               3'd4);
+    expect_csr("dpc at handler", Dpc, 64'h8000_3000);
+    expect_csr("mcause of the interrupt", Mcause, InterruptBit | 64'd7);
+
+    // ebreak enters debug mode only where dcsr.ebreak* says so
+    csr_write(Dcsr, 64'd3);
+    do_dret(64'h8000_3000);
+    debug_trap("ebreak without ebreakm", 1'b0, BreakpointCause, 1'b1, 64'h8000_3008, 64'h8000_3000,
+               1'b0, 3'd0);
+    expect_csr("breakpoint exception", Mcause, 64'd3);
+    csr_write(Mstatus, '0);
+    debug_req = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    debug_trap("second halt", 1'b1, DebugHaltCause, 1'b0, 64'h8000_3000, DmHaltAddress, 1'b1, 3'd3);
+    debug_req = 1'b0;
+    csr_write(Dcsr, DcsrEbreakm | 64'd3);
+    do_dret(64'h8000_3000);
+    debug_trap("ebreak with ebreakm", 1'b0, BreakpointCause, 1'b1, 64'h8000_300C, DmHaltAddress, 1'b1,
+               3'd1);
+    expect_csr("dpc at ebreak", Dpc, 64'h8000_300C);
+    expect_csr("mcause not written by ebreak entry", Mcause, 64'd3);
+
+    // A trigger with action 1 enters debug mode, one with action 0 is a breakpoint
+    csr_write(Dcsr, 64'd3);
+    do_dret(64'h8000_300C);
+    debug_trap("trigger action 0", 1'b0, BreakpointCause, 1'b0, 64'h8000_3010, 64'h8000_3000, 1'b0,
+               3'd0);
+    debug_trap("trigger action 1", 1'b0, ExcTriggerDebug, 1'b0, 64'h8000_3014, DmHaltAddress, 1'b1,
+               3'd2);
+    csr_write(Dcsr, 64'd3);
+    do_dret(64'h8000_3014);
+    csr_write(Mlnspec, '0);
+    csr_write(Mie, '0);
+    csr_write(Mtvec, '0);
+  endtask
+
   // Reset in the middle of a write sequence, then an access in the first cycle
   task automatic test_reset_mid_traffic();
     csr_write(Mscratch, 64'h77);
@@ -973,6 +1217,7 @@ module mln_priv_tb;
     test_counters();
     test_mlnspec();
     test_pmp();
+    test_debug();
     test_reset_mid_traffic();
     do_reset();
     expect_csr("pmp locks cleared by reset", Pmpcfg0, '0);
