@@ -460,6 +460,7 @@ module mln_insn_decoder #(
             InsnSret: decoded.sys_op = SysSret;
             InsnMret: decoded.sys_op = SysMret;
             InsnWfi: decoded.sys_op = SysWfi;
+            InsnDret: decoded.sys_op = SysDret;
             default: begin
               decoded.unit = UnitLsu;
               decoded.lsu_op = LsuSfenceVma;

@@ -106,6 +106,7 @@ package mln_isa_pkg;
   localparam logic [31:0] InsnSret = 32'h1020_0073;
   localparam logic [31:0] InsnMret = 32'h3020_0073;
   localparam logic [31:0] InsnWfi = 32'h1050_0073;
+  localparam logic [31:0] InsnDret = 32'h7B20_0073;
 
   localparam logic [4:0] RegZero = 5'd0;
   localparam logic [4:0] RegRa = 5'd1;

@@ -125,7 +125,11 @@ module mln_issue (
     input  mln_pkg::pc_t             trap_pc_i,
     output logic                     mret_o,
     output logic                     sret_o,
+    output logic                     dret_o,
     input  mln_pkg::pc_t             xret_pc_i,
+    input  logic                     debug_entry_i,
+    input  mln_pkg::debug_cause_e    debug_cause_i,
+    input  logic                     debug_step_i,
     input  logic                     irq_pending_i,
     input  logic               [4:0] irq_cause_i,
     input  logic                     wfi_wake_i,
@@ -423,10 +427,16 @@ module mln_issue (
       issue_uop[0].valid = 1'b0;
       issue_uop[1].valid = 1'b0;
     end
+    if (debug_step_i || csr_ctx_i.single_issue) begin
+      issue_uop[1].valid = 1'b0;
+    end
   end
 
+  // A single step issues exactly one instruction, alone
+  logic step_issued_q;
+
   assign stop = !advance || flush || mispredict || barrier_in_flight ||
-      (issue_behind && replay_is_load && replay_store_in_e3);
+      (issue_behind && replay_is_load && replay_store_in_e3) || (debug_step_i && step_issued_q);
 
   // Sequence numbers, given in program order before issue
   mln_pkg::seq_t seq_q;
@@ -587,6 +597,17 @@ module mln_issue (
 
   assign issue_take_o = ahead_blocked ? '0 : take;
   assign replay_take_o = issue_behind && take[0];
+
+  // The step has issued its instruction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_issued_q <= 1'b0;
+    end else if (!debug_step_i) begin
+      step_issued_q <= 1'b0;
+    end else if (take[0] && !issue_behind && !ahead_blocked && !flush) begin
+      step_issued_q <= 1'b1;
+    end
+  end
 
   // Next sequence number to give
   always_comb begin
@@ -758,6 +779,7 @@ module mln_issue (
       .trap_pc_i           (trap_pc_i),
       .mret_o              (mret_o),
       .sret_o              (sret_o),
+      .dret_o              (dret_o),
       .xret_pc_i           (xret_pc_i),
       .irq_pending_i       (irq_pending_i),
       .irq_cause_i         (irq_cause_i),
@@ -971,6 +993,24 @@ module mln_issue (
     end
   end
 
+  // A debug entry is traced with dcsr.cause in place of the trap's own cause
+  mln_pipe_pkg::trap_info_t trace_trap;
+
+  always_comb begin
+    trace_trap = trap_info;
+    if (trap_info.is_interrupt && (trap_info.cause == mln_pkg::TriggerCountCause)) begin
+      trace_trap.is_interrupt = 1'b0;
+      trace_trap.cause        = 5'(mln_pkg::ExcBreakpoint);
+      trace_trap.tval         = '0;
+    end
+    if (debug_entry_i) begin
+      trace_trap.debug        = 1'b1;
+      trace_trap.is_interrupt = 1'b0;
+      trace_trap.cause        = 5'(debug_cause_i);
+      trace_trap.tval         = '0;
+    end
+  end
+
   mln_issue_trace u_trace (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -979,7 +1019,7 @@ module mln_issue (
       .speculative_i (record_speculative),
       .epoch_i       (record_epoch),
       .rd_value_i    (trace_rd_value),
-      .trap_i        (trap_info),
+      .trap_i        (trace_trap),
       .trap_slot_i   (trap_slot),
       .trap_seq_i    (trap_seq),
       .priv_i        (csr_ctx_i.priv),

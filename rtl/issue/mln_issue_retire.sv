@@ -26,6 +26,7 @@ module mln_issue_retire (
     input  mln_pkg::pc_t             trap_pc_i,
     output logic                     mret_o,
     output logic                     sret_o,
+    output logic                     dret_o,
     input  mln_pkg::pc_t             xret_pc_i,
     input  logic                     irq_pending_i,
     input  logic               [4:0] irq_cause_i,
@@ -113,7 +114,7 @@ module mln_issue_retire (
 
   assign priv = csr_ctx_i.priv;
   assign unused_csr_ctx = ^{csr_ctx_i.data_priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
-                            csr_ctx_i.fs, csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.pmp};
+                            csr_ctx_i.fs, csr_ctx_i.policy, csr_ctx_i.single_issue, csr_ctx_i.pmp};
 
   // Next PC and sequence number of the ahead thread at W
   logic started_q;
@@ -139,6 +140,7 @@ module mln_issue_retire (
   logic w0_mret;
   logic w0_sret;
   logic w0_wfi;
+  logic w0_dret;
   logic w0_fence_i;
   logic w0_sfence;
   logic w0_csr_write;
@@ -151,6 +153,7 @@ module mln_issue_retire (
   assign w0_mret = w0_sys && w_i[0].uop.sys_op == SysMret;
   assign w0_sret = w0_sys && w_i[0].uop.sys_op == SysSret;
   assign w0_wfi = w0_sys && w_i[0].uop.sys_op == SysWfi;
+  assign w0_dret = w0_sys && w_i[0].uop.sys_op == SysDret;
   assign w0_fence_i = w0_memory && w_i[0].uop.lsu_op == LsuFenceI;
   assign w0_sfence = w0_memory && w_i[0].uop.lsu_op == LsuSfenceVma;
   assign w0_csr_write = w_i[0].uop.csr_op == CsrWrite ||
@@ -221,6 +224,7 @@ module mln_issue_retire (
           SysMret: illegal = priv != PrivM;
           SysSret: illegal = priv == PrivU || (priv == PrivS && csr_ctx_i.tsr);
           SysWfi:  illegal = priv == PrivU || (priv != PrivM && csr_ctx_i.tw);
+          SysDret: illegal = !csr_ctx_i.debug_mode;
           default: illegal = 1'b0;
         endcase
       end else if (w_i[slot].uop.unit == UnitLsu && w_i[slot].uop.lsu_op == LsuSfenceVma) begin
@@ -444,7 +448,7 @@ module mln_issue_retire (
   assign squash = |act_squash;
   assign squash_slot = !act_squash[0];
 
-  assign xret = act_retire[0] && (w0_mret || w0_sret);
+  assign xret = act_retire[0] && (w0_mret || w0_sret || w0_dret);
   assign refetch = act_retire[0] && ((w0_csr && w0_csr_write) || w0_wfi || w0_fence_i || w0_sfence);
   // Everything younger than a second checkpoint is fetched again, because
   // the memory ops in flight were sent with the older epoch's number and would
@@ -456,7 +460,11 @@ module mln_issue_retire (
 
   assign mret_o = act_retire[0] && w0_mret;
   assign sret_o = act_retire[0] && w0_sret;
-  assign ic_flush_all_o = act_retire[0] && w0_fence_i;
+  assign dret_o = act_retire[0] && w0_dret;
+
+  // Leaving debug mode drops every line of the debug module's range, so
+  // stale program-buffer words never survive to the next halt
+  assign ic_flush_all_o = act_retire[0] && (w0_fence_i || w0_dret);
 
   // W control: a waiting slot and everything behind it stay, an older one
   // that finished leaves
@@ -676,12 +684,24 @@ module mln_issue_retire (
     end
   end
 
+  // An ebreak instruction, as against a trigger that also reports a breakpoint
+  logic [NumSlots-1:0] ebreak;
+  logic trap_ebreak;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ebreak
+    assign ebreak[slot] = w_i[slot].uop.unit == UnitSys && w_i[slot].uop.sys_op == SysEbreak &&
+        !w_i[slot].uop.exception.valid;
+  end
+
+  assign trap_ebreak = !take_irq && (trap0 ? ebreak[0] : (trap1 && ebreak[1]));
+
   assign trap_req_o = '{
           valid: trap_o.valid,
           is_interrupt: trap_o.is_interrupt,
           cause: trap_o.cause,
           tval: trap_o.tval,
-          epc: trap_o.epc
+          epc: trap_o.epc,
+          ebreak: trap_ebreak
       };
 
   // Redirect

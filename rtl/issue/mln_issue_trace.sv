@@ -63,6 +63,7 @@ module mln_issue_trace (
         record[slot].is_interrupt = trap_i.is_interrupt;
         record[slot].cause        = trap_i.cause;
         record[slot].tval         = trap_i.tval;
+        record[slot].debug        = trap_i.debug;
         record[slot].pc           = trap_i.epc;
         record[slot].seq          = trap_seq_i;
         record[slot].insn         = trap_i.is_interrupt ? '0 : w_entry_i[slot].uop.insn;

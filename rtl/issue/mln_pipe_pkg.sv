@@ -91,6 +91,7 @@ package mln_pipe_pkg;
     logic [4:0]     cause;
     mln_pkg::xlen_t tval;
     mln_pkg::pc_t   epc;
+    logic           debug;
   } trap_info_t;
 
   function automatic logic operand_in_e1(operand_src_e source);
