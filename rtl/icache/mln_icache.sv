@@ -217,6 +217,7 @@ module mln_icache #(
   logic   [PaWidth-1:BlockOffsetWidth] scan_block_q;
   logic   [         WordsPerBlock-2:0] scan_allow_q;
   paddr_t                              pmp_addr;
+  logic                                pmp_match_allow;
   logic                                pmp_allow;
 
   assign pmp_addr = scan_active_q ? {scan_block_q, scan_word_q, 2'b00} :
@@ -228,8 +229,11 @@ module mln_icache #(
       .size_bytes_i(scan_active_q ? 5'd4 : 5'(FetchBytes)),
       .access_i    (AccessExecute),
       .priv_i      (csr_ctx_i.priv),
-      .allow_o     (pmp_allow)
+      .allow_o     (pmp_match_allow)
   );
+
+  // PMP does not apply in debug mode
+  assign pmp_allow = pmp_match_allow || csr_ctx_i.debug_mode;
 
   // Page offset and set index bits of the F2 block
   logic                            f2_valid_q;
@@ -265,6 +269,12 @@ module mln_icache #(
     itlb_ppn, f2_vaddr_q[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)
   };
   assign f2_line = f2_block[PaWidth-1:LineOffsetWidth];
+
+  // Only debug mode fetches from I/O, and only from the debug module's range
+  logic f2_fetch_denied;
+
+  assign f2_fetch_denied = pma_is_io(f2_block) &&
+      !(csr_ctx_i.debug_mode && in_debug_region(f2_block));
 
   always_comb begin
     hit_data = '0;
@@ -388,7 +398,7 @@ module mln_icache #(
         fetch_rsp_o.valid = 1'b1;
         fetch_rsp_o.fault = '1;
         fetch_rsp_o.cause = ExcInstrPageFault;
-      end else if (itlb_access_fault || pma_is_io(f2_block)) begin
+      end else if (itlb_access_fault || f2_fetch_denied) begin
         fetch_rsp_o.valid = 1'b1;
         fetch_rsp_o.fault = '1;
       end else if (!replay_pmp_valid_q && !f2_pmp_allow_q) begin
