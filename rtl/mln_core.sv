@@ -14,6 +14,8 @@ module mln_core #(
     // Static configuration
     input mln_pkg::xlen_t  hart_id_i,
     input mln_pkg::paddr_t boot_addr_i,
+    input mln_pkg::xlen_t  dm_halt_addr_i,
+    input mln_pkg::xlen_t  dm_exception_addr_i,
 
     // AXI4 master, 128-bit data
     output mln_pkg::axi_req_t axi_req_o,
@@ -42,10 +44,6 @@ module mln_core #(
   localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
   localparam int unsigned NumReadPorts = mln_pipe_pkg::NumReadPorts;
   localparam int unsigned NumWritePorts = mln_pipe_pkg::NumWritePorts;
-
-  // Debug mode is not built yet
-  logic unused_debug_req;
-  assign unused_debug_req = debug_req_i;
 
   // Reset
   logic rst_n;
@@ -210,6 +208,7 @@ module mln_core #(
 
   // Privilege
   csr_ctx_t csr_ctx;
+  trigger_cfg_t trigger_cfg;
   csr_req_t csr_req;
   xlen_t csr_rdata;
   logic csr_illegal;
@@ -218,7 +217,11 @@ module mln_core #(
   pc_t trap_pc;
   logic mret;
   logic sret;
+  logic dret;
   pc_t xret_pc;
+  logic debug_entry;
+  debug_cause_e debug_cause;
+  logic debug_step;
   logic irq_pending;
   logic [4:0] irq_cause;
   logic wfi_wake;
@@ -301,6 +304,7 @@ module mln_core #(
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .boot_pc_i   (XLen'(boot_addr_i)),
+      .trigger_cfg_i(trigger_cfg),
       .fetch_insn_o(fetch_insn),
       .fetch_pop_i (fetch_pop),
       .redirect_i  (redirect),
@@ -466,7 +470,11 @@ module mln_core #(
       .trap_pc_i           (trap_pc),
       .mret_o              (mret),
       .sret_o              (sret),
+      .dret_o              (dret),
       .xret_pc_i           (xret_pc),
+      .debug_entry_i       (debug_entry),
+      .debug_cause_i       (debug_cause),
+      .debug_step_i        (debug_step),
       .irq_pending_i       (irq_pending),
       .irq_cause_i         (irq_cause),
       .wfi_wake_i          (wfi_wake),
@@ -699,6 +707,7 @@ module mln_core #(
       .flush_i              (lsu_flush),
       .lsu_irrevocable_o    (lsu_irrevocable),
       .csr_ctx_i            (csr_ctx),
+      .trigger_cfg_i        (trigger_cfg),
       .dtlb_req_valid_o     (dtlb_req_valid),
       .dtlb_req_vaddr_o     (dtlb_req_vaddr),
       .dtlb_req_access_o    (dtlb_req_access),
@@ -822,6 +831,9 @@ module mln_core #(
       .irq_msoft_i    (irq_msoft_i),
       .irq_mext_i     (irq_mext_i),
       .irq_sext_i     (irq_sext_i),
+      .debug_req_i    (debug_req_i),
+      .dm_halt_addr_i (dm_halt_addr_i),
+      .dm_exception_addr_i(dm_exception_addr_i),
       .csr_ctx_o      (csr_ctx),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
@@ -831,7 +843,11 @@ module mln_core #(
       .trap_pc_o      (trap_pc),
       .mret_i         (mret),
       .sret_i         (sret),
+      .dret_i         (dret),
       .xret_pc_o      (xret_pc),
+      .debug_entry_o  (debug_entry),
+      .debug_cause_o  (debug_cause),
+      .debug_step_o   (debug_step),
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
@@ -841,7 +857,8 @@ module mln_core #(
       .fp_dirty_i     (fp_dirty),
       .fp_flags_valid_i(fp_flags_valid),
       .fp_flags_i     (fp_flags),
-      .frm_o          (frm)
+      .frm_o          (frm),
+      .trigger_cfg_o  (trigger_cfg)
   );
 
   // ---------------------------------------------------------------------------

@@ -28,6 +28,8 @@ module mln_mc_top #(
         .rst_ni       (core_if.rst_ni),
         .hart_id_i    (mln_pkg::xlen_t'(core)),
         .boot_addr_i  (BootAddress),
+        .dm_halt_addr_i(mln_pkg::xlen_t'(64'h800)),
+        .dm_exception_addr_i(mln_pkg::xlen_t'(64'h808)),
         .axi_req_o    (core_if.axi_req),
         .axi_rsp_i    (core_if.axi_rsp),
         .snoop_valid_i(core_if.snoop_valid),

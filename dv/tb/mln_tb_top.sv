@@ -22,6 +22,8 @@ module mln_tb_top #(
       .rst_ni       (core_if.rst_ni),
       .hart_id_i    ('0),
       .boot_addr_i  (core_if.boot_addr),
+      .dm_halt_addr_i(mln_pkg::xlen_t'(64'h800)),
+      .dm_exception_addr_i(mln_pkg::xlen_t'(64'h808)),
       .axi_req_o    (core_if.axi_req),
       .axi_rsp_i    (core_if.axi_rsp),
       .snoop_valid_i(core_if.snoop_valid),
