@@ -158,6 +158,7 @@ module mln_priv #(
 
   // Debug mode
   logic debug_takes_trap;
+  logic debug_target;
   logic debug_enter;
   logic debug_mode;
   logic debug_step;
@@ -196,6 +197,7 @@ module mln_priv #(
       .irq_cause_o        (irq_cause_o),
       .wfi_wake_o         (wfi_wake_o),
       .takes_trap_o       (debug_takes_trap),
+      .target_o           (debug_target),
       .enter_o            (debug_enter),
       .cause_o            (debug_cause_o),
       .trap_pc_o          (debug_trap_pc),
@@ -214,7 +216,7 @@ module mln_priv #(
 
   assign status_trap = status_trap_req.valid;
 
-  assign trap_pc_o = debug_takes_trap ? debug_trap_pc : status_trap_pc;
+  assign trap_pc_o = debug_target ? debug_trap_pc : status_trap_pc;
   assign xret_pc_o = dret_i ? dpc : status_xret_pc;
   assign debug_entry_o = debug_enter;
   assign debug_step_o = debug_step;

@@ -37,6 +37,7 @@ module mln_priv_debug (
     output logic       wfi_wake_o,
 
     output logic                   takes_trap_o,
+    output logic                   target_o,
     output logic                   enter_o,
     output mln_pkg::debug_cause_e  cause_o,
     output mln_pkg::pc_t           trap_pc_o,
@@ -134,8 +135,12 @@ module mln_priv_debug (
   end
 
   // In debug mode an ebreak goes back to the halt address and any other
-  // exception to the exception address
-  assign trap_pc_o = (enter_o || trap_req_i.ebreak) ? dm_halt_addr_i : dm_exception_addr_i;
+  // exception to the exception address. The target leaves out the valid bit of
+  // the request, so that the W decision does not reach the redirect through it.
+  logic debug_target;
+
+  assign debug_target = debug_mode_q || is_halt || is_trigger || is_ebreak;
+  assign trap_pc_o = (!debug_mode_q || trap_req_i.ebreak) ? dm_halt_addr_i : dm_exception_addr_i;
 
   // Pending halt and interrupt masking
   logic debug_pending;
@@ -220,6 +225,7 @@ module mln_priv_debug (
     end
   end
 
+  assign target_o        = debug_target;
   assign dpc_o           = {dpc_q, 1'b0};
   assign resume_priv_o   = dcsr_q.prv;
   assign debug_mode_o    = debug_mode_q;
@@ -235,6 +241,7 @@ module mln_priv_debug (
   `MLN_ASSERT(step_done_in_step, step_done_q |-> step_active_q, clk_i, rst_ni)
   `MLN_ASSERT(dret_not_with_trap, dret_i |-> !trap_req_i.valid, clk_i, rst_ni)
   `MLN_ASSERT(entry_sets_mode, enter_o |=> debug_mode_q, clk_i, rst_ni)
+  `MLN_ASSERT(target_when_taken, takes_trap_o |-> debug_target, clk_i, rst_ni)
   `MLN_ASSERT(entry_pc_aligned, enter_o |-> !trap_req_i.epc[0], clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(debug_mode_known, debug_mode_q, clk_i, rst_ni)
   `MLN_COVER(halt_and_step_together, halt_request_q && step_done_q, clk_i, rst_ni)
