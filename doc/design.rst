@@ -14,10 +14,6 @@ memory level parallelism with speculative execution" (T. Matsumura, 2013),
 sections 3 and 4, with the ISA, table sizes and policies
 changed for this core.
 
-The FPU, debug mode and the trigger module are specified here so that the
-interfaces have room for them, and are listed in the known issues until they
-are built.
-
 Units
 -----
 
@@ -65,7 +61,8 @@ Units
        with a walk cache and hardware A/D update, the PMP checker.
    * - Privilege and traps
      - ``mln_priv``
-     - CSRs, traps and interrupts, 16 PMP entries, counters.
+     - CSRs, traps and interrupts, 16 PMP entries, counters, four triggers,
+       debug mode.
    * - Bus interface
      - ``mln_biu``
      - 128-bit AXI4 master with 8 read IDs, 4-line write-back buffer, snoop
@@ -174,7 +171,9 @@ is a load or fetch still waiting for a miss or a walk, it is cancelled and its
 fill completes as a prefetch. Only an uncached access, AMO, LR, SC or A/D
 update that is already on its way delays the interrupt, so an interrupt is
 taken within a few hundred cycles even behind a cold page-table walk, inside
-the 512-cycle limit of the specification.
+the 512-cycle limit of the specification. A debug halt request and the end
+of a single step take the same path, as an interrupt that no enable masks
+(debug mode document).
 
 Register state
 --------------

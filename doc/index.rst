@@ -6,6 +6,7 @@ Mullion-CPU
 
    design
    interface
+   debug
    triggers
    design_review
    protocol_models

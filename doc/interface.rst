@@ -35,6 +35,16 @@ Ports
      - ``paddr_t``
      - Physical address of the first instruction after reset, in M mode.
        Must be stable while the core is out of reset.
+   * - ``dm_halt_addr_i``
+     - in
+     - ``xlen_t``
+     - PC of debug entry, in the debug module's range (debug mode
+       document). Must be stable while the core is out of reset.
+   * - ``dm_exception_addr_i``
+     - in
+     - ``xlen_t``
+     - PC after an exception in debug mode, in the debug module's range.
+       Must be stable while the core is out of reset.
    * - ``axi_req_o``
      - out
      - ``axi_req_t``
@@ -81,8 +91,8 @@ Ports
    * - ``debug_req_i``
      - in
      - logic
-     - Debug halt request. Debug mode is not built yet and the input is
-       ignored (see the known issues).
+     - Debug halt request, a level synchronous to ``clk_i``. Ignored in
+       debug mode (debug mode document).
    * - ``trace_o``
      - out
      - ``trace_t``
@@ -126,6 +136,14 @@ Physical addresses are 40 bits wide (``PaWidth``).
        AMOs, LR and SC to this range raise an access fault.
    * - ``0x00_8000_0000`` to ``0xFF_FFFF_FFFF``
      - Main memory: cacheable, write-back, coherent through the snoop port.
+
+The range ``0x00_0000_0000`` to ``0x00_0000_0FFF`` belongs to the debug
+module. Loads and stores to it are I/O accesses. Instructions are fetched
+from it in debug mode only, as 64-byte line fills; outside debug mode a fetch
+from it, as from any I/O address, is an instruction access fault. The I-cache
+is invalidated when ``dret`` retires, and the debug module's ROM must run
+``fence.i`` between a write of the program buffer and a jump to it, so the
+hart never runs stale program-buffer words.
 
 Which addresses exist is decided by the system. An access that the bus answers
 with SLVERR or DECERR gives an access fault to the instruction that needed it
@@ -354,6 +372,11 @@ number.
      - The instruction at ``pc`` did not retire and a trap was taken with
        this cause and value. Traps are only taken without speculation, so a
        trap record is never speculative.
+   * - ``debug``
+     - The trap entered debug mode. ``cause`` then holds the ``dcsr.cause``
+       code (1 ebreak, 2 trigger, 3 halt request, 4 step), ``pc`` the new
+       ``dpc``, and ``is_interrupt`` and ``tval`` are 0. An exception taken
+       in debug mode is an ordinary trap record, although it writes no CSR.
 
 With speculation off, every record is non-speculative and the records come in
 program order. With speculation on, the rules are these:
@@ -470,6 +493,9 @@ leaves one.
        Resets to off. A write of 3 is ignored. The small build reads 2 back
        as 1. The other bits read 0 and ignore writes. Writing it is
        serializing, so the new policy holds from the next instruction on.
+   * - ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``
+     - Debug mode only; an access in any other mode is an illegal
+       instruction. Fields in the debug mode document.
    * - ``mlnerr`` (``0x7C1``)
      - Bus error status. Bit 0: a committed store was dropped after its fill
        erred. Bit 1: a write response carried an error. Write 1 to clear.
