@@ -14,7 +14,8 @@ module mln_fetch #(
     input logic clk_i,
     input logic rst_ni,
 
-    input mln_pkg::pc_t boot_pc_i,
+    input mln_pkg::pc_t          boot_pc_i,
+    input mln_pkg::trigger_cfg_t trigger_cfg_i,
 
     // Decode
     output mln_pkg::fetch_insn_t [1:0] fetch_insn_o,
@@ -221,6 +222,31 @@ module mln_fetch #(
     end
   end
 
+  // F2 execute triggers, one lane per halfword of the block
+  logic           [BlockHalfwords-1:0][BlockOffsetWidth-1:0] trigger_offset;
+  halfword_mask_t                                            trigger_hit;
+  halfword_mask_t                                            trigger_debug;
+  logic           [BlockHalfwords-1:0][NumTriggers-1:0]      unused_trigger_match;
+
+  for (genvar position = 0; position < BlockHalfwords; position++) begin : gen_trigger_offset
+    assign trigger_offset[position] = {halfword_index_t'(position), 1'b0};
+  end
+
+  mln_trigger_match #(
+      .Lanes   (BlockHalfwords),
+      .LowWidth(BlockOffsetWidth)
+  ) u_trigger_match (
+      .cfg_i          (trigger_cfg_i),
+      .execute_i      (1'b1),
+      .load_i         (1'b0),
+      .store_i        (1'b0),
+      .high_i         (f2_pc_q[XLen-1:BlockOffsetWidth]),
+      .low_i          (trigger_offset),
+      .address_match_o(unused_trigger_match),
+      .hit_o          (trigger_hit),
+      .enter_debug_o  (trigger_debug)
+  );
+
   // F2 block outcome
   logic            f2_replay;
   logic            f2_block;
@@ -268,6 +294,8 @@ module mln_fetch #(
     block.last = block_last;
     block.fault = ic_rsp_i.fault;
     block.cause = ic_rsp_i.cause;
+    block.trigger = trigger_hit;
+    block.trigger_debug = trigger_debug;
     block.pred.taken = !pending_q && taken;
     block.pred.taken_position = taken_position;
     block.pred.target = taken_target;

@@ -231,6 +231,8 @@ package mln_fetch_pkg;
     halfword_index_t     last;
     halfword_mask_t      fault;
     mln_pkg::exc_cause_e cause;
+    halfword_mask_t      trigger;
+    halfword_mask_t      trigger_debug;
     block_pred_t         pred;
   } fetch_block_t;
 

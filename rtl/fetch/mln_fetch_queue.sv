@@ -148,6 +148,12 @@ module mln_fetch_queue #(
       fetch_insn_o[0].exception.tval = straddle0 ? {block1.pc, BlockOffsetWidth'(0)} :
           {block0.pc, position0 + 1'b1, 1'b0};
     end
+    if (block0.trigger[position0]) begin
+      fetch_insn_o[0].exception.valid = 1'b1;
+      fetch_insn_o[0].exception.cause = block0.trigger_debug[position0] ? ExcTriggerDebug :
+          ExcBreakpoint;
+      fetch_insn_o[0].exception.tval = fetch_insn_o[0].pc;
+    end
 
     fetch_insn_o[1].valid = fetch_insn_o[0].valid && !fetch_insn_o[0].exception.valid &&
         slot1_present && (!straddle1 || (!in_block1 && block1_valid));
@@ -166,6 +172,12 @@ module mln_fetch_queue #(
       fetch_insn_o[1].exception.cause = straddle1 ? block1.cause : slot1_block.cause;
       fetch_insn_o[1].exception.tval = straddle1 ? {block1.pc, BlockOffsetWidth'(0)} :
           {slot1_block.pc, position1 + 1'b1, 1'b0};
+    end
+    if (slot1_block.trigger[position1]) begin
+      fetch_insn_o[1].exception.valid = 1'b1;
+      fetch_insn_o[1].exception.cause = slot1_block.trigger_debug[position1] ? ExcTriggerDebug :
+          ExcBreakpoint;
+      fetch_insn_o[1].exception.tval = fetch_insn_o[1].pc;
     end
   end
 
@@ -215,12 +227,16 @@ module mln_fetch_queue #(
     end
   end
 
-  // Nothing follows a fetch fault, so taking it empties the queue
+  // Nothing follows a fetch fault, so taking it empties the queue. An
+  // execute trigger is no fetch fault: fetch goes on behind it.
+  logic   fault0;
+  logic   fault1;
   logic   fault_taken;
   count_t remaining;
 
-  assign fault_taken = (fetch_pop_i[0] && fetch_insn_o[0].exception.valid) ||
-      (fetch_pop_i[1] && fetch_insn_o[1].exception.valid);
+  assign fault0 = low_fault0 || (wide0 && high_fault0);
+  assign fault1 = low_fault1 || (wide1 && high_fault1);
+  assign fault_taken = (fetch_pop_i[0] && fault0) || (fetch_pop_i[1] && fault1);
   assign remaining = fault_taken ? '0 : count_q - count_t'(blocks_popped);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -17,6 +17,7 @@ FETCH_RTL := \
   rtl/fetch/mln_branch_predictor.sv \
   rtl/fetch/mln_ras.sv \
   rtl/fetch/mln_fetch_queue.sv \
+  rtl/common/mln_trigger_match.sv \
   rtl/fetch/mln_fetch.sv \
   rtl/icache/mln_itlb.sv \
   rtl/icache/mln_icache_mshr.sv \
