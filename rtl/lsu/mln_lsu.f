@@ -5,6 +5,7 @@ rtl/lsu/mln_lsu_sq.sv
 rtl/lsu/mln_lsu_mshr.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_uncached.sv
+rtl/common/mln_trigger_match.sv
 rtl/lsu/mln_lsu_pipe.sv
 rtl/lsu/mln_lsu_park.sv
 rtl/lsu/mln_lsu_drain.sv

@@ -25,6 +25,7 @@ module mln_lsu #(
     input  logic              flush_i,
     output logic              lsu_irrevocable_o,
     input  mln_pkg::csr_ctx_t csr_ctx_i,
+    input  mln_pkg::trigger_cfg_t trigger_cfg_i,
 
     // Speculation
     input  mln_pkg::spec_ctl_t                  spec_ctl_i,
@@ -241,6 +242,7 @@ module mln_lsu #(
       .pmp_i                 (csr_ctx_i.pmp),
       .data_priv_i           (csr_ctx_i.data_priv),
       .spec_ctl_i            (spec_ctl_i),
+      .trigger_cfg_i         (trigger_cfg_i),
       .dtlb_req_valid_o      (dtlb_req_valid_o),
       .dtlb_req_vaddr_o      (dtlb_req_vaddr_o),
       .dtlb_req_access_o     (dtlb_req_access_o),
@@ -699,7 +701,7 @@ module mln_lsu #(
 
   assign unused_context = ^{csr_ctx_i.priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
-                            csr_ctx_i.policy, csr_ctx_i.debug_mode};
+                            csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.single_issue};
 
   // Memory-side fails, registered. Of two in one cycle we keep the one that
   // names the older epoch, which fails the other one too.

@@ -28,6 +28,7 @@ module mln_lsu_pipe #(
     input  mln_pkg::pmp_state_t pmp_i,
     input  mln_pkg::priv_e      data_priv_i,
     input  mln_pkg::spec_ctl_t  spec_ctl_i,
+    input  mln_pkg::trigger_cfg_t trigger_cfg_i,
 
     // DTLB
     output logic               dtlb_req_valid_o,
@@ -205,6 +206,23 @@ module mln_lsu_pipe #(
   assign e2_kill = failed(spec_live || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
                            spec_ctl_i.fail_epochs);
 
+  // Load and store triggers on the virtual address, registered into E3
+  logic                         e2_trigger_hit;
+  logic                         e2_trigger_debug;
+  logic     [NumTriggers-1:0]   unused_trigger_match;
+
+  mln_trigger_match u_trigger_match (
+      .cfg_i          (trigger_cfg_i),
+      .execute_i      (1'b0),
+      .load_i         ((e2_q.op == LsuLoad) || (e2_q.op == LsuLr) || (e2_q.op == LsuAmo)),
+      .store_i        ((e2_q.op == LsuStore) || (e2_q.op == LsuSc) || (e2_q.op == LsuAmo)),
+      .high_i         (e2_vaddr_q[XLen-1:1]),
+      .low_i          (e2_vaddr_q[0]),
+      .address_match_o(unused_trigger_match),
+      .hit_o          (e2_trigger_hit),
+      .enter_debug_o  (e2_trigger_debug)
+  );
+
   // Stores read too, so that a miss starts its write-allocate fill from E3.
   // A stalled E2 does not ask, which would starve the drain below it.
   assign e2_req_o = e2_valid_q && ((e2_q.op == LsuLoad) || (e2_q.op == LsuStore)) &&
@@ -226,6 +244,8 @@ module mln_lsu_pipe #(
   lsu_op_t            e3_q;
   xlen_t              e3_vaddr_q;
   logic               e3_misaligned_q;
+  logic               e3_trigger_q;
+  logic               e3_trigger_debug_q;
   dtlb_rsp_t          e3_tlb_q;
   logic               e3_pmp_allow_q;
   e3_state_e          e3_state_q;
@@ -341,6 +361,9 @@ module mln_lsu_pipe #(
     route_cause = cause_access;
     if (e3_q.base_na) begin
       route = RouteUnknown;
+    end else if (e3_trigger_q) begin
+      route = RouteFault;
+      route_cause = e3_trigger_debug_q ? ExcTriggerDebug : ExcBreakpoint;
     end else if (e3_misaligned_q) begin
       route = RouteFault;
       route_cause = cause_misaligned;
@@ -1000,6 +1023,8 @@ module mln_lsu_pipe #(
       e3_q <= '0;
       e3_vaddr_q <= '0;
       e3_misaligned_q <= 1'b0;
+      e3_trigger_q <= 1'b0;
+      e3_trigger_debug_q <= 1'b0;
       e3_tlb_q <= '0;
       e3_pmp_allow_q <= 1'b0;
       e3_state_q <= E3Check;
@@ -1061,6 +1086,8 @@ module mln_lsu_pipe #(
         e3_q <= e2_q;
         e3_vaddr_q <= e2_vaddr_q;
         e3_misaligned_q <= e2_misaligned_q;
+        e3_trigger_q <= e2_trigger_hit;
+        e3_trigger_debug_q <= e2_trigger_debug;
         e3_tlb_q <= e2_tlb;
         e3_pmp_allow_q <= pmp_allow;
         e3_tlb_own_q <= 1'b0;

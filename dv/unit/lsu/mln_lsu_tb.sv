@@ -161,6 +161,7 @@ module mln_lsu_tb;
       .flush_i              (flush),
       .lsu_irrevocable_o    (irrevocable),
       .csr_ctx_i            (csr_ctx),
+      .trigger_cfg_i        ('0),
       .spec_ctl_i           (spec_ctl),
       .spec_fail_o          (spec_fail),
       .sq_retire_i          (sq_retire),
