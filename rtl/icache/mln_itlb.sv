@@ -299,6 +299,7 @@ module mln_itlb (
     csr_ctx_i.fs,
     csr_ctx_i.policy,
     csr_ctx_i.debug_mode,
+    csr_ctx_i.single_issue,
     csr_ctx_i.pmp,
     lookup_vaddr_i[PageOffsetWidth-1:0],
     hit_entry.perm.dirty,

@@ -187,7 +187,8 @@ module mln_mmu (
     csr_ctx_i.tsr,
     csr_ctx_i.fs,
     csr_ctx_i.policy,
-    csr_ctx_i.debug_mode
+    csr_ctx_i.debug_mode,
+    csr_ctx_i.single_issue
   };
 
   // Events
