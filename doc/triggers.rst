@@ -221,7 +221,10 @@ after a trap with cause ``ExcBreakpoint`` (not from ``ebreak``) or
 against every trigger again and sets ``hit0`` on each one that was enabled
 for the trap's privilege and action and passes its address test. A ``tval``
 equal to the trap PC marks an execute hit, any other a load or store hit.
-Both cases use the enables registered when the trap was taken.
+Both cases use the enables registered when the trap was taken. Two cases are
+not told apart: a load or store whose address equals its own PC does not set
+``hit0`` on its trigger, and a store that hits also sets ``hit0`` on a
+load-only trigger with a matching address, and the other way round.
 
 ``tcontrol``
 ~~~~~~~~~~~~

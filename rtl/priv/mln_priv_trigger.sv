@@ -2,13 +2,11 @@
 
 `include "mln_assert.svh"
 
-// Four triggers, each an mcontrol6 address trigger or disabled, and trigger 0
-// may also be an icount trigger. The enables seen by fetch and the LSU are
-// registered here with the current privilege, debug mode and tcontrol.mte
-// folded in. Address hits come back as the breakpoint exception of their
-// instruction, so we set hit0 the cycle after such a trap by comparing its
-// tval again. The icount trigger counts retired instructions and, once its
-// count runs out, raises a request that W takes like an interrupt.
+// Four mcontrol6 triggers, of which trigger 0 can also count instructions.
+// We register the enables for fetch and the LSU with the privilege, debug mode
+// and tcontrol.mte folded in, and set hit0 the cycle after a trigger trap by
+// comparing its tval again. A spent icount raises a request that W takes like
+// an interrupt.
 module mln_priv_trigger (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -300,9 +298,8 @@ module mln_priv_trigger (
       (trap_req_i.cause == TriggerCountCause);
 
   // Hits of address triggers, decided the cycle after the trap from its tval.
-  // A breakpoint whose tval equals its epc came from an execute trigger,
-  // because a data address equal to the PC is the one case we do not tell
-  // apart (see the trigger document).
+  // We take a tval equal to the epc as an execute hit, so a load or store
+  // whose address equals its own PC does not set the hit of a data trigger.
   logic                   trigger_trap;
   logic                   record_q;
   xlen_t                  record_tval_q;
