@@ -496,6 +496,10 @@ leaves one.
    * - ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``
      - Debug mode only; an access in any other mode is an illegal
        instruction. Fields in the debug mode document.
+   * - ``tselect``, ``tdata1``, ``tdata2``, ``tdata3``, ``tinfo``,
+       ``tcontrol`` (``0x7A0`` to ``0x7A5``)
+     - Four Sdtrig triggers. Fields, match rules and reset values in the
+       trigger document.
    * - ``mlnerr`` (``0x7C1``)
      - Bus error status. Bit 0: a committed store was dropped after its fill
        erred. Bit 1: a write response carried an error. Write 1 to clear.
@@ -517,6 +521,9 @@ Trap values
      - the instruction bits as fetched
    * - breakpoint (``ebreak``)
      - the PC of the ``ebreak``
+   * - breakpoint (trigger)
+     - the matched address: the PC of the instruction, or the lowest byte
+       address of the load or store; 0 for an ``icount`` trigger
    * - address misaligned, access fault, page fault on a load, store or AMO
      - the virtual address of the access
    * - instruction access or page fault
