@@ -36,6 +36,8 @@
     mret
 .endm
 
+    // No linker relaxation, so the alignment of the U-mode regions holds
+    .option norelax
     .text
     .globl main
 main:
@@ -212,6 +214,27 @@ after_less:
 
     li      t0, TYPE_DISABLED
     csrw    tdata1, t0
+
+    // Behind a missing load the hit is taken after the load and its user
+    trigger_at 1, miss_target, TYPE_MC6 | MODE_M | EXECUTE
+    csrwi   tcontrol, TCONTROL_MTE
+    la      s5, cold
+    li      a7, 0
+    li      s6, 0
+    mln_resume_at after_miss
+    ld      t3, 0(s5)
+    addi    a7, t3, 3
+miss_target:
+    li      s6, 1
+after_miss:
+    mln_expect_trap MLN_CAUSE_BREAKPOINT, 9, 60
+    la      s1, miss_target
+    mln_expect_tval s1, 61
+    mln_check a7, 0x103, 62
+    mln_check s6, 0, 63
+
+    li      t0, TYPE_DISABLED
+    csrw    tdata1, t0
     csrwi   tcontrol, 0
     mv      ra, s11
     li      a0, 0
@@ -245,6 +268,7 @@ shared_target:
 
 // U-mode code, entered through mret and left through a trap. Fixed-size
 // instructions keep the NAPOT region where the labels say.
+    .balign 16
     .option push
     .option norvc
     .balign 4
@@ -284,3 +308,9 @@ u_bound:
     addi    a6, a6, 1
     jal     zero, u_below
     .option pop
+
+// A line touched first by the load in front of an execute hit
+    .data
+    .balign 64
+cold:
+    .dword  0x100
