@@ -289,7 +289,8 @@ Tests
        firing, with ``mepc``, ``mtval``, ``hit0`` and ``tcontrol`` after the
        trap; ``mte`` saved by an ``ecall``; a compressed target at an odd
        halfword; U-mode-only and M/S-only triggers; NAPOT, greater-or-equal
-       and less-than matches in U-mode.
+       and less-than matches in U-mode; an execute hit behind a missing load
+       and its user.
    * - ``trig_loadstore``
      - Load and store hits with the destination and memory unchanged; a
        byte store above the trigger address that does not match; hits before
