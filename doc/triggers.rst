@@ -46,7 +46,7 @@ Registers
        bit reads 0.
 
 All six are machine-mode CSRs. ``tdata1``, ``tdata2`` and ``tdata3`` of a
-trigger whose ``dmode`` is set can be written only in debug mode; a write
+trigger whose ``dmode`` is set can be written only in debug mode. A write
 from any other mode is dropped without a trap. ``dmode`` itself can be set
 only by a write made in debug mode.
 
@@ -242,7 +242,7 @@ While an ``icount`` trigger is enabled for the current mode and has a
 nonzero ``count`` or ``pending`` set, the core runs with speculation off and
 issues one instruction per cycle, so that every retired instruction is
 counted exactly. Each instruction that retires in an enabled mode decrements
-``count``; traps are not counted. When ``count`` reaches 0, ``pending`` is
+``count``, and traps are not counted. When ``count`` reaches 0, ``pending`` is
 set, and while ``pending`` is set in an enabled mode the trigger fires before
 the next instruction.
 
@@ -284,24 +284,24 @@ Tests
    * - Program
      - Checks
    * - ``trig_execute``
-     - ``tinfo``, ``tdata3``, ``tselect`` and the legal values of ``tdata1``
-       writes; an M-mode execute trigger held back by ``mte`` and then
-       firing, with ``mepc``, ``mtval``, ``hit0`` and ``tcontrol`` after the
-       trap; ``mte`` saved by an ``ecall``; a compressed target at an odd
-       halfword; U-mode-only and M/S-only triggers; NAPOT, greater-or-equal
-       and less-than matches in U-mode; an execute hit behind a missing load
-       and its user.
+     - The values of ``tinfo``, ``tdata3`` and ``tselect``, and the legal
+       values of ``tdata1`` writes. An M-mode execute trigger held back by
+       ``mte`` and then firing, with ``mepc``, ``mtval``, ``hit0`` and
+       ``tcontrol`` after the trap, and ``mte`` saved by an ``ecall``. A
+       compressed target at an odd halfword, U-mode-only and M/S-only
+       triggers, NAPOT, greater-or-equal and less-than matches in U-mode, and
+       an execute hit behind a missing load and its user.
    * - ``trig_loadstore``
-     - Load and store hits with the destination and memory unchanged; a
-       byte store above the trigger address that does not match; hits before
-       misalignment and an access fault; NAPOT, greater-or-equal and
-       less-than on data; an AMO, LR and SC; a U-mode load; and hits behind
-       a missing load: a load, a store with NA data and a store with an NA
-       base.
+     - Load and store hits that leave the destination and memory unchanged,
+       and a byte store above the trigger address that does not match. Hits
+       before misalignment and before an access fault. NAPOT,
+       greater-or-equal and less-than on data, an AMO, LR and SC, and a
+       U-mode load. Hits behind a missing load on a load, on a store with NA
+       data and on a store with an NA base.
    * - ``trig_icount``
-     - Counts of 3 over pairable instructions and 5 over a chain in U-mode,
-       ``pending`` with a zero count, and an M-mode count held back until
-       ``mte`` is set, each checking ``mepc``, ``mtval`` and the ``hit`` and
-       ``count`` fields.
+     - Counts of 3 over pairable instructions and of 5 over a chain in
+       U-mode, ``pending`` with a zero count, and an M-mode count held back
+       until ``mte`` is set. Each case checks ``mepc``, ``mtval`` and the
+       ``hit`` and ``count`` fields.
 
 They sit in ``dv/tests/cases/debug/`` and run with ``+commits=none``.
