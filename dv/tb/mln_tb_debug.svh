@@ -21,6 +21,12 @@ class mln_tb_debug;
   localparam paddr_t ScriptBase = 40'h00_0020_0100;
   localparam paddr_t ScriptEnd = 40'h00_0020_0140;
 
+  // The hart must answer go or resume within this many cycles
+  localparam longint unsigned AnswerCycles = 5_000;
+  // An armed event that does not come (a snoop may fail the epoch before its replay) raises the request
+  // anyway after this many cycles
+  localparam longint unsigned EventCycles = 10_000;
+
   localparam bit [7:0] FlagGo = 8'h01;
   localparam bit [7:0] FlagResume = 8'h02;
 
@@ -85,6 +91,7 @@ class mln_tb_debug;
   longint unsigned latency_max = 512;
 
   state_e state;
+  longint unsigned state_cycle;
   bit [7:0] flags;
   bit [31:0] program_buffer[ProgramBufferWords];
   bit [63:0] data[DataWords];
@@ -102,6 +109,8 @@ class mln_tb_debug;
   longint unsigned countdown;
   halt_event_e armed_event;
   longint unsigned event_delay;
+  longint unsigned event_deadline;
+  int unsigned events_missed;
 
   // Counts the program reads back, and the byte lanes of a 32-bit script write in flight
   int unsigned halts;
@@ -125,6 +134,7 @@ class mln_tb_debug;
 
   function void reset();
     state = StateRunning;
+    state_cycle = 0;
     flags = '0;
     foreach (program_buffer[i]) program_buffer[i] = Ebreak;
     foreach (data[i]) data[i] = '0;
@@ -141,6 +151,7 @@ class mln_tb_debug;
     worst_latency = 0;
     halted_drains = 0;
     halted_snoops = 0;
+    events_missed = 0;
     write_shadow = '0;
     value_register = '0;
   endfunction
@@ -257,6 +268,7 @@ class mln_tb_debug;
       ScriptHaltOn: begin
         armed_event = halt_event_e'(word[7:0]);
         event_delay = longint'(word[31:8]);
+        event_deadline = mln_tb_report::cycle + EventCycles;
       end
       ScriptAction: begin
         action.op = action_e'(word[31:24]);
@@ -439,7 +451,9 @@ class mln_tb_debug;
 
   function void observe(mln_tb_sample_t sample);
     if (!enabled) return;
-    if (state != StateRunning) begin
+    // A halt entry reports HALTED only once the stores ahead of that I/O write have drained, so the
+    // count starts at the request
+    if (state != StateRunning || request) begin
       if (sample.trace.drain.valid && !pma_is_io(sample.trace.drain.paddr)) halted_drains++;
       if (sample.snoop_ack) halted_snoops++;
     end
@@ -455,6 +469,16 @@ class mln_tb_debug;
 
   function void prepare(mln_tb_axi_memory memory);
     if (!enabled) return;
+    if (armed_event != EventNone && mln_tb_report::cycle >= event_deadline) begin
+      mln_tb_report::note("debug", $sformatf("event %s not seen in %0d cycles, halt requested anyway",
+                                             armed_event.name(), EventCycles));
+      events_missed++;
+      start_countdown(0);
+    end
+    if (state == StateRunning || state == StateHalted) state_cycle = mln_tb_report::cycle;
+    else if (mln_tb_report::cycle - state_cycle == AnswerCycles)
+      mln_tb_report::error("debug", $sformatf("hart has not answered for %0d cycles in state %s", AnswerCycles,
+                                              state.name()));
     if (countdown_active) begin
       if (countdown == 0) raise_request();
       else countdown--;
@@ -474,7 +498,8 @@ class mln_tb_debug;
     if (actions.size() != 0)
       mln_tb_report::error("debug", $sformatf("%0d script actions never run", actions.size()));
     if (halts != 0)
-      mln_tb_report::note("debug", $sformatf("%0d halts, worst request latency %0d cycles (bound %0d), %0d exceptions",
-                                             halts, worst_latency, latency_max, exceptions));
+      mln_tb_report::note("debug", $sformatf(
+          "%0d halts, worst request latency %0d cycles (bound %0d), %0d exceptions, %0d events not seen", halts,
+          worst_latency, latency_max, exceptions, events_missed));
   endfunction
 endclass
