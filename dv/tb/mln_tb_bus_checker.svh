@@ -484,9 +484,10 @@ class mln_tb_bus_checker;
     return !store.after_log && !options.is_bad_line(store.vaddr[PaWidth-1:LineOffsetWidth]);
   endfunction
 
+  // An uncached store whose B has come may still wait for its drain record
   function bit stores_drained();
     foreach (stores[i]) if (must_drain(stores[i])) return 0;
-    return early_drains.size() == 0;
+    return early_drains.size() == 0 && io_writes.size() == 0;
   endfunction
 
   // RAM is compared once every line the core held has been snooped out
