@@ -318,15 +318,22 @@ $(foreach core,large small,\
 TB_DEBUG_DIR       := $(SW_CASES_DIR)/debug
 TB_DEBUG_REF_BUILD := $(TB_BUILD)/debug_ref
 TB_DEBUG_ROM       := $(TB_DEBUG_BUILD)/rom/debug_rom.hex
-TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM)
+TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM) +timeout=1000000
 TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
 
-TB_DEBUG_NAMES := debug_halt_miss debug_step debug_ebreak debug_dmode debug_trigger_ahead debug_trigger_deferred_store
-TB_DEBUG_REF_NAMES :=
+TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halted_snoop \
+                  debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
+                  debug_trigger_ahead debug_trigger_deferred_store debug_icount
+TB_DEBUG_REF_NAMES := debug_trigger_ref
 
 # Under a speculative policy these must fail an epoch on the way to their halt or trap
 TB_DEBUG_SPECULATIVE := debug_halt_reexecute debug_trigger_ahead debug_trigger_deferred_store
 tb_debug_fails = $(if $(filter $(1),$(TB_DEBUG_SPECULATIVE)),+min_fails=1)
+
+# The committed stores ahead of this program's halt drain before the ROM's HALTED write can leave, which
+# debug_halt_latency measures; here the bound would only hide the snoop and drain checks
+TB_DEBUG_LATENCY_debug_halted_snoop := +halt_latency_max=20000
+tb_debug_args = $(TB_DEBUG_ARGS) $(call tb_debug_fails,$(1)) $(TB_DEBUG_LATENCY_$(1))
 
 .SECONDARY: $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
             $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.elf) $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.hex) \
@@ -353,22 +360,24 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
-# Suite: fifteen short runs, the halt during misses under every policy and on the small build, the other
-# cases once under the policy where speculation reaches them
-TB_DEBUG_SUITE := debug_step debug_ebreak debug_dmode debug_trigger_ahead
+# Suite: fifteen short runs, the halt during misses under every policy and the other cases once under the
+# policy where speculation reaches them
+TB_DEBUG_SUITE := debug_halt_walk debug_halt_latency debug_halted_snoop debug_step debug_ebreak debug_dmode \
+                  debug_trigger_execute debug_trigger_ahead debug_icount
 $(foreach name,$(TB_DEBUG_SUITE),\
-  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))
+  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(call tb_debug_args,$(name))))
 $(foreach policy,off exclusive,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,$(policy),debug,$(TB_DEBUG_ARGS)))
 $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_ARGS))
-$(call tb_add,suite,small,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,exclusive,debug,$(TB_DEBUG_ARGS))
-$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_trigger_deferred_store,1,fixed,0,simultaneous,debug,$(TB_DEBUG_ARGS) +min_fails=1)
+$(foreach name,debug_halt_reexecute debug_trigger_deferred_store,\
+  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,simultaneous,debug,$(call tb_debug_args,$(name))))
+$(call tb_add,suite,large,$(TB_DEBUG_REF_BUILD),debug_trigger_ref,1,fixed,0,exclusive,fixed)
 
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
   $(foreach name,$(TB_DEBUG_NAMES),\
-    $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name)))\
-    $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(TB_DEBUG_ARGS) $(call tb_debug_fails,$(name))))\
+    $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(call tb_debug_args,$(name)))\
+    $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(call tb_debug_args,$(name))))\
   $(foreach name,$(TB_DEBUG_REF_NAMES),\
     $(call tb_sweep_policies,fixed,$(core),$(TB_DEBUG_REF_BUILD),$(name),1,fixed,0)\
     $(call tb_sweep_policies,snoop,$(core),$(TB_DEBUG_REF_BUILD),$(name),3,random,20)))
