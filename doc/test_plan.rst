@@ -100,6 +100,23 @@ Programs and checks
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
      - each mode; each fail cause; checkpoint take in each slot
+   * - Debug mode
+     - the ``debug_`` programs with the testbench's debug module (testbench
+       document, section "Debug module"): halts during cold misses, during
+       re-execution and during a cold page walk, with the latency of every
+       requested halt measured; steps through a loop, a trap, an ``ecall``
+       and a pending interrupt; ``ebreak`` in each mode; ``stopcount``;
+       snoops and drains while halted; debug CSR protection
+     - halt request in each mode of the mode machine; every ``dcsr.cause``;
+       step over a trap; exception in the program buffer; halt latency at
+       most 512 cycles
+   * - Triggers
+     - ``debug_trigger_*`` and ``debug_icount`` (self-checking, halting or
+       trapping), ``debug_trigger_ref`` (action 0, compared with QEMU); the
+       trigger designer's ``trig_`` programs
+     - every match kind; action 0 and 1; a load hit in the ahead thread and
+       a store hit on a deferred store, both precise; ``tcontrol.mte`` and
+       ``mpte``; ``dmode`` protection; ``icount`` with speculation off
 
 Design-review cases
 -------------------
@@ -155,9 +172,18 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
+   * - 14 debug programs with the debug module
+     - 14
+     - 140
+     - every policy of both builds, fixed latency and random latency with
+       snoops
+   * - ``debug_trigger_ref``, compared with QEMU
+     - 1
+     - 10
+     - as for the debug programs
    * - Total
-     - 455
-     - 1,596
+     - 470
+     - 1,746
      -
 
 Performance targets

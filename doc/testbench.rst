@@ -733,6 +733,10 @@ writes, so RAM past 128 MiB and the holes in the I/O range give access faults.
      - Cold flush. A write snoops out every line the core holds with a unique
        copy and then empties the L2, so that the next reads go to DRAM. Reads
        1 until that is done.
+   * - ``0x0000_0000`` to ``0x0000_0FFF``, ``0x0020_0100`` to
+       ``0x0020_013F``
+     - Debug module and its script registers, only with ``+debug_rom``
+       (section "Debug module").
 
 ``mtime`` counts once every 40 cycles (10 MHz at 400 MHz) and ``mtimecmp``
 resets to 0, as in QEMU's ``virt`` machine. QEMU has no copy of the
@@ -988,6 +992,9 @@ Running
      - Bound on the latency of an interrupt raised through 0x0020_0004 (512).
    * - ``+timeout=N``, ``+hang=N``
      - Watchdog limits in cycles (20,000,000 and 20,000).
+   * - ``+debug_rom=FILE``, ``+halt_latency_max=N``
+     - Debug module with its ROM image, and the bound on the latency of a
+       requested halt (512), section "Debug module".
 
 .. list-table::
    :header-rows: 1
@@ -1041,6 +1048,244 @@ samples the input high to the edge at which the trap record appears. A value
 of 0 means the trap was taken in the first cycle the input was high. A latency
 above ``+irq_latency_max`` or an interrupt that is never taken fails the run,
 and each latency is printed in the log.
+
+Debug module
+~~~~~~~~~~~~
+
+With ``+debug_rom=FILE`` the AXI model also plays the external debug module
+of the debug mode document, and the two ranges below answer instead of giving
+SLVERR. Without the plusarg they stay holes, so the programs that fault on
+purpose at 0x0000_0000 to 0x0000_0FFF keep doing so. The module drives
+``debug_req_i`` and talks to the hart only through the debug module's range,
+where the hart runs a small ROM of ours from ``dm_halt_addr_i`` (0x800) in
+debug mode. A test program steers the module through script registers, so
+every expected value sits in the program itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Offset
+     - Use
+   * - ``0x100``
+     - HALTED. The ROM writes its hart ID here on every entry.
+   * - ``0x104``, ``0x108``
+     - GOING and RESUMING. The ROM writes them when it leaves for the program
+       buffer or for ``dret``, and the module then clears FLAGS.
+   * - ``0x10C``
+     - EXCEPTION. Written by the ROM at ``dm_exception_addr_i`` (0x808),
+       which then runs ``ebreak`` back to the halt loop.
+   * - ``0x300`` to ``0x31F``
+     - Program buffer, eight instructions, followed by an implicit
+       ``ebreak`` at ``0x320``.
+   * - ``0x380`` to ``0x3FF``
+     - Data words, read and written by the program buffer.
+   * - ``0x400``
+     - FLAGS: bit 0 go, bit 1 resume.
+   * - ``0x800`` up
+     - The ROM, ``dv/tests/cases/debug/debug_rom.S``, linked at 0x800 and
+       loaded from ``FILE``.
+
+The ROM saves s0 in ``dscratch0``, writes HALTED and polls FLAGS. On go it
+writes GOING, restores s0, runs ``fence.i`` and jumps to the program buffer.
+On resume it writes RESUMING, restores s0 and runs ``dret``. A program buffer
+of the module uses s0 as its only scratch register and restores it from
+``dscratch0`` as its last instruction, so the entry that follows its
+``ebreak`` saves the right value again. Reading a CSR, for example, runs
+``csrr s0, CSR``, ``sd s0, 0x380(zero)`` and ``csrr s0, dscratch0``.
+
+The module sees a write when its B response is accepted, one byte at a time,
+as every device of the test system does. A HALTED write while the hart runs
+is a new halt. One that follows a program-buffer run ends that run, and the
+module then reads the data word back as the result.
+
+Script registers
+^^^^^^^^^^^^^^^^
+
+The script registers sit at 0x0020_0100 and take aligned 32-bit and 64-bit
+accesses. ``dv/tests/cases/debug/debug_test.h`` gives them as constants and
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Offset
+     - Access
+     - Function
+   * - ``0x00``
+     - write 32
+     - HALT_AFTER: raise ``debug_req_i`` this many cycles after the write.
+   * - ``0x04``
+     - write 32
+     - HALT_ON: raise it the number of cycles in bits 31 to 8 after the
+       first event of bits 7 to 0 (1 a record of the behind thread, 2 a
+       speculative record, 3 a fail).
+   * - ``0x08``
+     - write 64
+     - VALUE: operand of the next action.
+   * - ``0x10``
+     - write 32
+     - ACTION: append an action, its code in bits 31 to 24 and its
+       argument (CSR address, register number or cycle count) in bits 23
+       to 0. VALUE is copied with it.
+   * - ``0x18``
+     - read 64
+     - RESULT: the oldest result not yet read. A read with none waiting
+       fails the run.
+   * - ``0x20``, ``0x24``
+     - read 32
+     - Halts seen, and exceptions reported from the program buffer.
+   * - ``0x28``, ``0x2C``
+     - read 32
+     - Latency of the last requested halt, and results waiting.
+   * - ``0x30``, ``0x34``
+     - read 32
+     - RAM drains and snoop acknowledges from a halt request, or a halt, to
+       the resume.
+   * - ``0x38``
+     - read 32
+     - 1 while a halt request is armed or raised.
+
+``debug_req_i`` stays high from the request until the HALTED write. While the
+hart is halted, the module runs the script's actions in order, one program
+buffer at a time, until a RESUME action; an empty script resumes at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Action
+     - Effect
+   * - 1
+     - READ_CSR
+     - Result: the CSR.
+   * - 2, 3, 4
+     - WRITE_CSR, SET_CSR, CLEAR_CSR
+     - ``csrw``, ``csrs`` or ``csrc`` of VALUE.
+   * - 5
+     - ADD_CSR
+     - Adds the low 12 bits of VALUE, sign-extended, to the CSR (for
+       example ``dpc`` past an ``ebreak``).
+   * - 6, 7
+     - READ_GPR, WRITE_GPR
+     - Result: the register, or the register set to VALUE.
+   * - 8
+     - READ_MEMORY
+     - Result: the doubleword at address VALUE, loaded in debug mode.
+   * - 9
+     - EXECUTE
+     - Runs the instruction in VALUE. Result: 1 if it raised an
+       exception, else 0.
+   * - 10
+     - WAIT
+     - Stays halted for the argument in cycles.
+   * - 11
+     - SNOOP
+     - Queues a snoop of the line at VALUE.
+   * - 12
+     - RESUME
+     - Sets resume in FLAGS.
+
+Checks
+^^^^^^
+
+The module fails the run when:
+
+- a halt's HALTED write comes more than ``+halt_latency_max`` cycles (512)
+  after the first rising edge at which the core samples ``debug_req_i`` high.
+  Each latency is printed. Note that the ROM's HALTED write is an I/O store,
+  so it reaches the module only after the committed stores ahead of it have
+  drained;
+- the hart does not answer go or resume within 5,000 cycles, or writes
+  GOING, RESUMING or EXCEPTION out of turn;
+- a program buffer other than EXECUTE raises an exception;
+- a request is never taken, or script actions are left at the end.
+
+Debug programs
+^^^^^^^^^^^^^^
+
+QEMU cannot model debug mode, so the debug programs check themselves and run
+with ``+commits=none``: the scoreboard compares no record, and the bus-side
+checks run in full. The one exception to those checks is the debug module's
+range, whose stores are matched with the bus in order but not with retired
+stores, and whose fetches may be line fills or single beats of up to 16
+bytes. ``debug_trigger_ref`` enters no debug mode and is compared with QEMU
+in full, within the limits of QEMU's triggers that the triggers document
+gives. Its watched doublewords are accessed only at their own address,
+because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Program
+     - Checks
+   * - ``debug_halt_miss``
+     - 21 halt requests raised 0 to 330 cycles into three cold misses and
+       their dependent work: ``dcsr.cause`` 3, ``prv`` M, ``dpc`` inside the
+       window, and the results equal to a second pass.
+   * - ``debug_halt_reexecute``
+     - Requests raised 0 to 12 cycles after the first replayed record of a
+       cold miss's chain, so that the halt meets re-execution (from the
+       write when speculation is off). Same checks.
+   * - ``debug_halt_walk``
+     - Requests raised 0 to 360 cycles into an S-mode load whose Sv39 walk
+       reads three cold levels from DRAM, with ``dcsr.prv`` S.
+   * - ``debug_halt_latency``
+     - Requests during four dependent cold misses, 24 divides, ``wfi``, an
+       uncached read, and eight committed stores to cold lines still
+       waiting for their fills.
+   * - ``debug_halted_snoop``
+     - Sixteen stores to cold lines retire before the halt; in debug mode
+       the module snoops four of their lines and reads two words back.
+       Drains and snoop acknowledges must be seen before the resume.
+   * - ``debug_step``
+     - Ten steps through a loop with ``dpc`` after each, a step of a load
+       that faults and of an ``ecall``, each halting at the handler with
+       ``mcause``, ``mepc`` and ``mtval`` set.
+   * - ``debug_stepie``
+     - A pending software interrupt stays masked over two steps with
+       ``stepie`` clear, one of them the ``csrsi`` that enables it, and is
+       taken by the next step with ``stepie`` set.
+   * - ``debug_ebreak``
+     - ``ebreak`` and ``c.ebreak`` in M, S and U with the matching
+       ``ebreak`` bit set and clear, ``dcsr`` after reset, and ``dret`` back
+       to S and U.
+   * - ``debug_stopcount``
+     - ``mcycle`` and ``minstret`` read twice in debug mode, 400 cycles
+       apart, with ``stopcount`` set and clear.
+   * - ``debug_dmode``
+     - Debug CSRs and ``dret`` outside debug mode, ``dmode`` and action 1
+       written from M-mode, writes to a ``dmode`` trigger from M-mode, WARL
+       fields of ``dcsr``, ``tselect`` and ``tdata1``, an execute trigger
+       on the program buffer that must not fire, exceptions in the program
+       buffer, and a fetch from the range outside debug mode.
+   * - ``debug_trigger_execute``
+     - Execute triggers with action 1 on equal, NAPOT, greater-or-equal and
+       less-than matches in M, S and U, and with action 0 in M and U, with
+       ``hit0`` and ``tcontrol``.
+   * - ``debug_trigger_ahead``
+     - A load trigger on a load 0 to 6 instructions behind a cold miss, four
+       times with action 1 and three with action 0: the hart halts or traps
+       at the load, the miss has retired, and neither the load nor the
+       younger store and add have.
+   * - ``debug_trigger_deferred_store``
+     - A store trigger on a store whose address, and on one whose data,
+       comes from a cold miss, with action 1 and action 0: the watched word
+       and the younger store are unchanged at the halt or trap.
+   * - ``debug_icount``
+     - A count of 3 in M-mode with action 1 over a cold miss, and of 2 in
+       U-mode with action 0, with ``dpc``, ``mepc``, ``count`` and ``hit``.
+   * - ``debug_trigger_ref``
+     - Execute, load and store triggers with action 0 in S-mode, the load
+       behind a cold miss and the stores with an address or data from one,
+       compared with QEMU.
+
+Under a speculative policy ``debug_halt_reexecute`` and the two trigger
+programs on misses also run with ``+min_fails=1``, so a run whose halt or trap
+never went through a failed epoch does not pass unnoticed.
 
 Design-review programs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1231,6 +1476,12 @@ the suite does not end on one of them. The suite is made of these runs:
      - ``irq_latency``, ``spec_irq_reexecute`` and ``store_fill_error`` on
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
+   * - Debug programs
+     - 15 runs: ``debug_halt_miss`` under every policy of the large build,
+       ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
+       the simultaneous policy, ``debug_trigger_ref`` and every other
+       program except ``debug_stepie`` and ``debug_stopcount`` under the
+       exclusive policy (section "Debug module")
    * - Targets
      - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``
 
@@ -1245,7 +1496,8 @@ and generated program under every policy of each build, at fixed latency
 (seed 1), random latency (seed 2) and random latency with snoops (seed 3) on
 the large build and at fixed latency and with snoops on the small build, and
 every aimed-snoop, reset, slow-write and self-checking run under every policy
-of both builds. It prints ``tb-sweep: N passed, N failed`` and reads the same
+of both builds. The debug programs run under every policy of both builds at
+fixed latency (seed 1) and at random latency with snoops (seed 3). It prints ``tb-sweep: N passed, N failed`` and reads the same
 list of known failures. The test plan gives the run counts.
 
 Targets
