@@ -173,7 +173,7 @@ Runs
      - 0
      - the targets run in the suite only
    * - 14 debug programs with the debug module
-     - 14
+     - 12
      - 140
      - every policy of both builds, fixed latency and random latency with
        snoops
@@ -181,9 +181,13 @@ Runs
      - 1
      - 10
      - as for the debug programs
+   * - 3 ``trig_`` programs
+     - 3
+     - 30
+     - as for the debug programs
    * - Total
-     - 470
-     - 1,746
+     - 471
+     - 1,776
      -
 
 Performance targets

@@ -1283,6 +1283,9 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
        behind a cold miss and the stores with an address or data from one,
        compared with QEMU.
 
+The trigger document's ``trig_`` programs in the same folder need no debug
+module, but run with it and its arguments like the debug programs.
+
 Under a speculative policy ``debug_halt_reexecute`` and the two trigger
 programs on misses also run with ``+min_fails=1``, so a run whose halt or trap
 never went through a failed epoch does not pass unnoticed.
@@ -1476,12 +1479,14 @@ the suite does not end on one of them. The suite is made of these runs:
      - ``irq_latency``, ``spec_irq_reexecute`` and ``store_fill_error`` on
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
-   * - Debug programs
-     - 15 runs: ``debug_halt_miss`` under every policy of the large build,
+   * - Debug and trigger programs
+     - 16 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
-       the simultaneous policy, ``debug_trigger_ref`` and every other
-       program except ``debug_stepie`` and ``debug_stopcount`` under the
-       exclusive policy (section "Debug module")
+       the simultaneous policy, and under the exclusive policy
+       ``debug_trigger_ref``, the three ``trig_`` programs and every other
+       debug program except ``debug_stepie``, ``debug_stopcount``,
+       ``debug_trigger_execute`` and ``debug_icount`` (section "Debug
+       module")
    * - Targets
      - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``
 
@@ -1496,8 +1501,9 @@ and generated program under every policy of each build, at fixed latency
 (seed 1), random latency (seed 2) and random latency with snoops (seed 3) on
 the large build and at fixed latency and with snoops on the small build, and
 every aimed-snoop, reset, slow-write and self-checking run under every policy
-of both builds. The debug programs run under every policy of both builds at
-fixed latency (seed 1) and at random latency with snoops (seed 3). It prints ``tb-sweep: N passed, N failed`` and reads the same
+of both builds. The debug and ``trig_`` programs run under every policy of
+both builds at fixed latency (seed 1) and at random latency with snoops (seed
+3). It prints ``tb-sweep: N passed, N failed`` and reads the same
 list of known failures. The test plan gives the run counts.
 
 Targets

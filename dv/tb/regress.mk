@@ -312,7 +312,7 @@ $(foreach core,large small,\
 # -----------------------------------------------------------------------------
 # Debug mode and triggers. The programs of dv/tests/cases/debug check themselves and run with the
 # testbench's debug module and its ROM; those in TB_DEBUG_REF_NAMES enter no debug mode and are compared
-# with QEMU instead. The suite keeps a small set; the sweep runs every program under every policy.
+# with QEMU instead. The trig_ programs need no debug module but run with it like the others. The suite keeps a small set; the sweep runs every program under every policy.
 # -----------------------------------------------------------------------------
 
 TB_DEBUG_DIR       := $(SW_CASES_DIR)/debug
@@ -325,6 +325,7 @@ TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_hal
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
                   debug_trigger_ahead debug_trigger_deferred_store debug_icount
 TB_DEBUG_REF_NAMES := debug_trigger_ref
+TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount
 
 # Under a speculative policy these must fail an epoch on the way to their halt or trap
 TB_DEBUG_SPECULATIVE := debug_halt_reexecute debug_trigger_ahead debug_trigger_deferred_store
@@ -336,6 +337,7 @@ TB_DEBUG_LATENCY_debug_halted_snoop := +halt_latency_max=20000
 tb_debug_args = $(TB_DEBUG_ARGS) $(call tb_debug_fails,$(1)) $(TB_DEBUG_LATENCY_$(1))
 
 .SECONDARY: $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
+            $(TB_TRIGGER_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_TRIGGER_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
             $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.elf) $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.hex) \
             $(TB_DEBUG_REF_NAMES:%=$(TB_DEBUG_REF_BUILD)/%.commits)
 
@@ -360,10 +362,10 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
-# Suite: fifteen short runs, the halt during misses under every policy and the other cases once under the
+# Suite: sixteen short runs, the halt during misses under every policy and the other cases once under the
 # policy where speculation reaches them
 TB_DEBUG_SUITE := debug_halt_walk debug_halt_latency debug_halted_snoop debug_step debug_ebreak debug_dmode \
-                  debug_trigger_execute debug_trigger_ahead debug_icount
+                  debug_trigger_ahead $(TB_TRIGGER_NAMES)
 $(foreach name,$(TB_DEBUG_SUITE),\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(call tb_debug_args,$(name))))
 $(foreach policy,off exclusive,\
@@ -375,7 +377,7 @@ $(call tb_add,suite,large,$(TB_DEBUG_REF_BUILD),debug_trigger_ref,1,fixed,0,excl
 
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
-  $(foreach name,$(TB_DEBUG_NAMES),\
+  $(foreach name,$(TB_DEBUG_NAMES) $(TB_TRIGGER_NAMES),\
     $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(call tb_debug_args,$(name)))\
     $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(call tb_debug_args,$(name))))\
   $(foreach name,$(TB_DEBUG_REF_NAMES),\
