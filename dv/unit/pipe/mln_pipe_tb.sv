@@ -1081,7 +1081,8 @@ module mln_pipe_tb;
       .fp_dirty_i     (1'b0),
       .fp_flags_valid_i(1'b0),
       .fp_flags_i     ('0),
-      .frm_o          ()
+      .frm_o          (),
+      .trigger_cfg_o  ()
   );
 
   // ---------------------------------------------------------------------------
