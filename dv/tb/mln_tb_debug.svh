@@ -26,6 +26,8 @@ class mln_tb_debug;
   // An armed event that does not come (a snoop may fail the epoch before its replay) raises the request
   // anyway after this many cycles
   localparam longint unsigned EventCycles = 10_000;
+  // A request with no HALTED write for this long ends the run, which would otherwise spin to its timeout
+  localparam longint unsigned RequestCycles = 20_000;
 
   localparam bit [7:0] FlagGo = 8'h01;
   localparam bit [7:0] FlagResume = 8'h02;
@@ -247,6 +249,9 @@ class mln_tb_debug;
       data[(offset-DataOffset)/8][(offset%8)*8+:8] = value;
       return;
     end
+    // The testbench ties hart_id_i to 0, and the ROM reports mhartid
+    if (offset >= HaltedOffset && offset < HaltedOffset + 4 && value != 8'h00)
+      mln_tb_report::error("debug", $sformatf("HALTED written with hart ID byte %h, hart_id_i is 0", value));
     if (offset % 4 != 0) return;
     case (offset)
       HaltedOffset: hart_halted();
@@ -469,6 +474,8 @@ class mln_tb_debug;
 
   function void prepare(mln_tb_axi_memory memory);
     if (!enabled) return;
+    if (request && mln_tb_report::cycle - request_cycle == RequestCycles)
+      mln_tb_report::error("debug", $sformatf("no HALTED write %0d cycles after the halt request", RequestCycles));
     if (armed_event != EventNone && mln_tb_report::cycle >= event_deadline) begin
       mln_tb_report::note("debug", $sformatf("event %s not seen in %0d cycles, halt requested anyway",
                                              armed_event.name(), EventCycles));
