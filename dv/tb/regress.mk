@@ -321,7 +321,7 @@ TB_DEBUG_ROM       := $(TB_DEBUG_BUILD)/rom/debug_rom.hex
 TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM) +timeout=1000000
 TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
 
-TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halted_snoop \
+TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halt_mprv debug_halted_snoop \
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
                   debug_trigger_ahead debug_trigger_deferred_store debug_icount
 TB_DEBUG_REF_NAMES := debug_trigger_ref
