@@ -172,9 +172,9 @@ Runs
      - 11
      - 0
      - the targets run in the suite only
-   * - 14 debug programs with the debug module
+   * - 15 debug programs with the debug module
      - 12
-     - 140
+     - 150
      - every policy of both builds, fixed latency and random latency with
        snoops
    * - ``debug_trigger_ref``, compared with QEMU
@@ -187,7 +187,7 @@ Runs
      - as for the debug programs
    * - Total
      - 471
-     - 1,776
+     - 1,786
      -
 
 Performance targets

@@ -1120,7 +1120,9 @@ macros.
      - write 32
      - HALT_ON: raise it the number of cycles in bits 31 to 8 after the
        first event of bits 7 to 0 (1 a record of the behind thread, 2 a
-       speculative record, 3 a fail).
+       speculative record, 3 a fail). An event that has not come after
+       10,000 cycles raises the request anyway, with a note in the log,
+       because a snoop or scout can end the epoch before its replay.
    * - ``0x08``
      - write 64
      - VALUE: operand of the next action.
@@ -1198,6 +1200,9 @@ The module fails the run when:
   Each latency is printed. Note that the ROM's HALTED write is an I/O store,
   so it reaches the module only after the committed stores ahead of it have
   drained;
+- no HALTED write comes within 20,000 cycles of a request;
+- HALTED carries a hart ID other than 0, the value the testbench ties
+  ``hart_id_i`` to;
 - the hart does not answer go or resume within 5,000 cycles, or writes
   GOING, RESUMING or EXCEPTION out of turn;
 - a program buffer other than EXECUTE raises an exception;
@@ -1237,6 +1242,11 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still
        waiting for their fills.
+   * - ``debug_halt_mprv``
+     - A request while M-mode loads run through ``mstatus.MPRV`` with MPP
+       U under Sv39. ``dcsr.mprven`` reads 1, so MPRV also applies to the
+       ROM's stores, and the halt must still be reported with MPRV set in
+       ``mstatus``.
    * - ``debug_halted_snoop``
      - Sixteen stores to cold lines retire before the halt; in debug mode
        the module snoops four of their lines and reads two words back.
