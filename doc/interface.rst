@@ -293,6 +293,13 @@ Requests that meet on one address
        update already sent
      - The access completes and its instruction retires, then the interrupt
        is taken.
+   * - a debug halt request and a pending interrupt
+     - The halt is taken. Interrupts are masked in debug mode, so the
+       interrupt is taken after ``dret`` if it is still pending and enabled.
+   * - a debug halt request and an ``ebreak`` or trigger hit at W
+     - The halt is taken in front of that instruction with cause 3 and
+       ``dpc`` at it. The ``ebreak`` or the hit is seen again after the hart
+       resumes.
 
 Errors
 ------
