@@ -1140,7 +1140,8 @@ macros.
      - Halts seen, and exceptions reported from the program buffer.
    * - ``0x28``, ``0x2C``
      - read 32
-     - Latency of the last requested halt, and results waiting.
+     - Cycles from the last request to its debug entry, and results
+       waiting.
    * - ``0x30``, ``0x34``
      - read 32
      - RAM drains and snoop acknowledges from a halt request, or a halt, to
@@ -1195,12 +1196,15 @@ Checks
 
 The module fails the run when:
 
-- a halt's HALTED write comes more than ``+halt_latency_max`` cycles (512)
-  after the first rising edge at which the core samples ``debug_req_i`` high.
-  Each latency is printed. Note that the ROM's HALTED write is an I/O store,
-  so it reaches the module only after the committed stores ahead of it have
+- the debug entry comes more than ``+halt_latency_max`` cycles (512) after
+  the first rising edge at which the core samples ``debug_req_i`` high. The
+  entry is the trap record with ``debug`` set, counted at the edge where it
+  appears, as for interrupts;
+- HALTED is written for a request before any debug entry, or no HALTED write
+  comes within 20,000 cycles of a request. The delay from the request to the
+  HALTED write is printed but has no bound, because the ROM's HALTED write is
+  an I/O store that leaves only after the committed stores ahead of it have
   drained;
-- no HALTED write comes within 20,000 cycles of a request;
 - HALTED carries a hart ID other than 0, the value the testbench ties
   ``hart_id_i`` to;
 - the hart does not answer go or resume within 5,000 cycles, or writes
@@ -1241,7 +1245,10 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
    * - ``debug_halt_latency``
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still
-       waiting for their fills.
+       waiting for their fills. Their debug entry comes within 11 cycles
+       of the request, but the last HALTED write 1,301 cycles after it on
+       the large build at fixed latency, since the stores drain one fill at a
+       time.
    * - ``debug_halt_mprv``
      - A request while M-mode loads run through ``mstatus.MPRV`` with MPP
        U under Sv39. ``dcsr.mprven`` reads 1, so MPRV also applies to the

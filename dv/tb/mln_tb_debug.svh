@@ -106,6 +106,7 @@ class mln_tb_debug;
 
   // Halt request: a countdown, an event that starts it, and the level on debug_req_i
   bit request;
+  bit request_entered;
   longint unsigned request_cycle;
   bit countdown_active;
   longint unsigned countdown;
@@ -145,6 +146,7 @@ class mln_tb_debug;
     result_latch = '0;
     wait_cycles = 0;
     request = 0;
+    request_entered = 0;
     countdown_active = 0;
     armed_event = EventNone;
     halts = 0;
@@ -291,14 +293,12 @@ class mln_tb_debug;
       StateRunning: begin
         halts++;
         if (request) begin
-          last_latency = mln_tb_report::cycle - request_cycle;
-          if (last_latency > worst_latency) worst_latency = last_latency;
-          mln_tb_report::note("debug", $sformatf("halted %0d cycles after the request (bound %0d)", last_latency,
-                                                 latency_max));
-          if (last_latency > latency_max)
-            mln_tb_report::error("debug", $sformatf("halted %0d cycles after the request, bound %0d", last_latency,
-                                                    latency_max));
+          if (!request_entered)
+            mln_tb_report::error("debug", "HALTED written for a halt request with no debug entry in the trace");
+          mln_tb_report::note("debug", $sformatf("HALTED written %0d cycles after the request",
+                                                 mln_tb_report::cycle - request_cycle));
           request = 0;
+          request_entered = 0;
         end else mln_tb_report::note("debug", "halted without a request (ebreak, step or trigger)");
         state = StateHalted;
       end
@@ -444,6 +444,7 @@ class mln_tb_debug;
     countdown_active = 0;
     if (request) return;
     request = 1;
+    request_entered = 0;
     // The core first samples the level at the next rising edge
     request_cycle = mln_tb_report::cycle + 1;
   endfunction
@@ -454,8 +455,23 @@ class mln_tb_debug;
     countdown_active = 1;
   endfunction
 
+  // The bound applies to the debug entry, a trap record with debug set, as the interrupt bound applies to
+  // the interrupt's trap record; the HALTED write after it is only reported
+  local function void watch_entry(trace_retire_t record);
+    if (!record.valid || !record.trap || !record.debug || !request || request_entered) return;
+    request_entered = 1;
+    last_latency = mln_tb_report::cycle - request_cycle;
+    if (last_latency > worst_latency) worst_latency = last_latency;
+    mln_tb_report::note("debug", $sformatf("entered debug mode (cause %0d) %0d cycles after the request (bound %0d)",
+                                           record.cause, last_latency, latency_max));
+    if (last_latency > latency_max)
+      mln_tb_report::error("debug", $sformatf("entered debug mode %0d cycles after the request, bound %0d",
+                                              last_latency, latency_max));
+  endfunction
+
   function void observe(mln_tb_sample_t sample);
     if (!enabled) return;
+    for (int slot = 0; slot < 2; slot++) watch_entry(sample.trace.retire[slot]);
     // A halt entry reports HALTED only once the stores ahead of that I/O write have drained, so the
     // count starts at the request
     if (state != StateRunning || request) begin
@@ -501,7 +517,7 @@ class mln_tb_debug;
   function void end_of_test();
     if (!enabled) return;
     if (request)
-      mln_tb_report::error("debug", $sformatf("halt requested at cycle %0d and never taken", request_cycle));
+      mln_tb_report::error("debug", $sformatf("halt requested at cycle %0d and never reported", request_cycle));
     if (actions.size() != 0)
       mln_tb_report::error("debug", $sformatf("%0d script actions never run", actions.size()));
     if (halts != 0)

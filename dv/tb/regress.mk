@@ -331,10 +331,7 @@ TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount
 TB_DEBUG_SPECULATIVE := debug_halt_reexecute debug_trigger_ahead debug_trigger_deferred_store
 tb_debug_fails = $(if $(filter $(1),$(TB_DEBUG_SPECULATIVE)),+min_fails=1)
 
-# The committed stores ahead of this program's halt drain before the ROM's HALTED write can leave, which
-# debug_halt_latency measures; here the bound would only hide the snoop and drain checks
-TB_DEBUG_LATENCY_debug_halted_snoop := +halt_latency_max=20000
-tb_debug_args = $(TB_DEBUG_ARGS) $(call tb_debug_fails,$(1)) $(TB_DEBUG_LATENCY_$(1))
+tb_debug_args = $(TB_DEBUG_ARGS) $(call tb_debug_fails,$(1))
 
 .SECONDARY: $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
             $(TB_TRIGGER_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_TRIGGER_NAMES:%=$(TB_DEBUG_BUILD)/%.hex) \
