@@ -1053,7 +1053,8 @@ Debug module
 ~~~~~~~~~~~~
 
 With ``+debug_rom=FILE`` the AXI model also plays the external debug module
-of the debug mode document, and the two ranges below answer instead of giving
+of the debug mode document, and its range (0x0000_0000 to 0x0000_0FFF) and
+script registers (0x0020_0100 to 0x0020_013F) answer instead of giving
 SLVERR. Without the plusarg they stay holes, so the programs that fault on
 purpose at 0x0000_0000 to 0x0000_0FFF keep doing so. The module drives
 ``debug_req_i`` and talks to the hart only through the debug module's range,
