@@ -104,8 +104,13 @@ In debug mode
 * Triggers do not fire (triggers document).
 * With ``dcsr.stopcount`` set, ``mcycle``, ``minstret`` and the hpm counters
   stop. The ``dret`` itself is not counted.
-* ``dcsr.mprven`` reads 1, so ``mstatus.MPRV`` applies to loads and stores
-  as it does in M mode.
+* ``dcsr.mprven`` reads 0, so loads and stores are made with M privilege
+  and without translation, whatever ``mstatus.MPRV`` and ``MPP`` hold.
+  ``mstatus`` keeps its value. We tie ``mprven`` to 0 because the ROM reaches
+  the debug module through plain addresses: with MPRV applied, a halt taken
+  while M-mode code runs with MPRV set and a lower MPP would translate the
+  ROM's accesses and fault on every one of them, and the hart could never
+  report that it halted.
 * PMP does not apply to instruction fetch. Loads and stores are checked as
   M-mode accesses, so only locked PMP entries apply to them.
 * ``wfi`` completes at once.
@@ -157,8 +162,8 @@ any other mode is an illegal instruction.
      - Behaviour
    * - ``dcsr``
      - ``0x7B0``
-     - Fields below. Resets to ``0x40000013`` (``debugver`` 4, ``mprven``,
-       ``prv`` = M).
+     - Fields below. Resets to ``0x40000003`` (``debugver`` 4, ``prv`` =
+       M).
    * - ``dpc``
      - ``0x7B1``
      - Bits 63 to 1 writable, bit 0 reads 0. Resets to 0.
@@ -202,7 +207,7 @@ any other mode is an illegal instruction.
      - Reads 0.
    * - ``mprven``
      - 4
-     - Reads 1.
+     - Reads 0. ``mstatus.MPRV`` does not apply in debug mode.
    * - ``nmip``
      - 3
      - Reads 0.

@@ -352,7 +352,7 @@ module mln_priv #(
   // Context for the other units
   assign csr_ctx_o = '{
           priv: priv,
-          data_priv: data_priv,
+          data_priv: debug_mode ? PrivM : data_priv,
           satp: satp,
           sum: sum,
           mxr: mxr,

@@ -8,6 +8,9 @@
 // enters debug mode (halt, step, ebreak with dcsr.ebreak*, trigger action 1)
 // or, once in debug mode, only redirects to the debug module; in both cases
 // the status CSRs are left alone. dret leaves debug mode and arms the step.
+// dcsr.mprven reads 0, so loads and stores in debug mode ignore MPRV. With
+// MPRV applied, a halt taken while M-mode code runs with MPRV and a lower MPP
+// would translate the ROM's accesses to the debug module and fault for good.
 module mln_priv_debug (
     input  logic                    clk_i,
     input  logic                    rst_ni,

@@ -200,7 +200,6 @@ package mln_priv_pkg;
 
   localparam int unsigned DcsrPrv = 0;
   localparam int unsigned DcsrStep = 2;
-  localparam int unsigned DcsrMprven = 4;
   localparam int unsigned DcsrCause = 6;
   localparam int unsigned DcsrStopcount = 10;
   localparam int unsigned DcsrStepie = 11;
@@ -226,7 +225,6 @@ package mln_priv_pkg;
     value = '0;
     value[DcsrPrv+:2] = dcsr.prv;
     value[DcsrStep] = dcsr.step;
-    value[DcsrMprven] = 1'b1;
     value[DcsrCause+:3] = dcsr.cause;
     value[DcsrStopcount] = dcsr.stopcount;
     value[DcsrStepie] = dcsr.stepie;

@@ -66,7 +66,7 @@ module mln_priv_tb;
   localparam logic [11:0] Dscratch0 = 12'h7B2;
   localparam logic [11:0] Dscratch1 = 12'h7B3;
   localparam xlen_t DcsrDebugver4 = 64'h4000_0000;
-  localparam xlen_t DcsrMprven = 64'h10;
+  localparam xlen_t DcsrMprven = 64'h0;  // tied to 0: MPRV is ignored in debug mode
   localparam int unsigned DcsrCauseLsb = 6;
   localparam xlen_t DcsrEbreakm = 64'h8000;
   localparam xlen_t DcsrStepie = 64'h0800;
@@ -1105,6 +1105,7 @@ module mln_priv_tb;
     // dret to U with a step: MPRV clears, speculation stays off for the step,
     // and the machine timer, open in U, stays masked without stepie
     csr_write(Mstatus, 64'h0002_0000);
+    check("mprv ignored in debug mode", 64'(ctx.data_priv), 64'(PrivM));
     csr_write(Dcsr, DcsrStep | 64'd0);
     do_dret(64'h8000_2000);
     check("dret leaves debug mode", ctx.debug_mode, 1'b0);
