@@ -111,8 +111,9 @@ In debug mode
   while M-mode code runs with MPRV set and a lower MPP would translate the
   ROM's accesses and fault on every one of them, and the hart could never
   report that it halted.
-* PMP does not apply to instruction fetch. Loads and stores are checked as
-  M-mode accesses, so only locked PMP entries apply to them.
+* PMP does not apply, locked entries included. The PMP configuration that
+  ``mln_priv`` passes to the fetch and load-store units reads as all entries
+  off in debug mode, and the PMP CSRs themselves keep their values.
 * ``wfi`` completes at once.
 
 A halted hart still answers snoops, and committed stores that were waiting in
