@@ -1252,9 +1252,9 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
        time.
    * - ``debug_halt_mprv``
      - A request while M-mode loads run through ``mstatus.MPRV`` with MPP
-       U under Sv39. ``dcsr.mprven`` reads 1, so MPRV also applies to the
-       ROM's stores, and the halt must still be reported with MPRV set in
-       ``mstatus``.
+       U under Sv39. ``dcsr.mprven`` reads 0, so the ROM's stores to the
+       range are made untranslated, and the halt is reported with MPRV
+       still set in ``mstatus``.
    * - ``debug_halted_snoop``
      - Sixteen stores to cold lines retire before the halt; in debug mode
        the module snoops four of their lines and reads two words back.
@@ -1269,8 +1269,8 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
        taken by the next step with ``stepie`` set.
    * - ``debug_ebreak``
      - ``ebreak`` and ``c.ebreak`` in M, S and U with the matching
-       ``ebreak`` bit set and clear, ``dcsr`` after reset, and ``dret`` back
-       to S and U.
+       ``ebreak`` bit set and clear, ``dcsr`` after reset (``mprven`` clear),
+       and ``dret`` back to S and U.
    * - ``debug_stopcount``
      - ``mcycle`` and ``minstret`` read twice in debug mode, 400 cycles
        apart, with ``stopcount`` set and clear.

@@ -92,7 +92,8 @@ main:
     dbg_action DBG_READ_CSR, CSR_TDATA1
     dbg_action_imm DBG_SET_CSR, CSR_DCSR, DCSR_STOPTIME | DCSR_CAUSE_MASK
     dbg_action DBG_READ_CSR, CSR_DCSR
-    dbg_action_imm DBG_CLEAR_CSR, CSR_DCSR, DCSR_MPRVEN | 1
+    dbg_action_imm DBG_SET_CSR, CSR_DCSR, DCSR_MPRVEN
+    dbg_action_imm DBG_CLEAR_CSR, CSR_DCSR, 1
     dbg_action DBG_READ_CSR, CSR_DCSR
     dbg_action_imm DBG_SET_CSR, CSR_DCSR, 3
     dbg_action_imm DBG_WRITE_CSR, CSR_TSELECT, 2
@@ -115,7 +116,7 @@ main:
     mln_check t0, 0, 17
     dbg_result t4
     andi    t0, t4, DCSR_MPRVEN
-    mln_check t0, DCSR_MPRVEN, 18
+    mln_check t0, 0, 18
     andi    t0, t4, DCSR_PRV_MASK
     li      t1, 2
     beq     t0, t1, bad_prv

@@ -6,7 +6,7 @@
     .text
     .globl main
 main:
-    // reset values: debugver 4, every ebreak bit clear, mprven set
+    // reset values: debugver 4, every ebreak bit clear, mprven clear
     dbg_action DBG_READ_CSR, CSR_DCSR
     dbg_action DBG_RESUME, 0
     dbg_halt_after 0
@@ -20,7 +20,7 @@ main:
     and     t0, t4, t1
     mln_check t0, 0, 3
     andi    t0, t4, DCSR_MPRVEN
-    mln_check t0, DCSR_MPRVEN, 4
+    mln_check t0, 0, 4
 
     // ebreak in M-mode with ebreakm clear traps
     mln_resume MLN_RESUME_SKIP

@@ -1,6 +1,6 @@
-// A halt request while M-mode loads run through mstatus.MPRV with MPP = U under Sv39. dcsr.mprven reads 1,
-// so MPRV also applies to the ROM's stores to the debug module's range, which U-mode cannot reach: the
-// ROM must still report HALTED, and the halt must read back MPRV set in mstatus.
+// A halt request while M-mode loads run through mstatus.MPRV with MPP = U under Sv39. dcsr.mprven reads 0,
+// so MPRV must not apply to the ROM's stores to the debug module's range, which U-mode cannot reach: the
+// ROM reports HALTED, and the halt reads back MPRV still set in mstatus.
 #include "mln_test.h"
 #include "debug_test.h"
 
