@@ -123,11 +123,17 @@ module mln_priv_counters (
 
   hpm_increments_t hpm_q;
 
+  // The debug stop is delayed with the increments, so that an hpm counter
+  // stops on the same events as mcycle and minstret
+  logic hpm_stop_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hpm_q <= '0;
+      hpm_q      <= '0;
+      hpm_stop_q <= 1'b0;
     end else begin
-      hpm_q <= hpm_i;
+      hpm_q      <= hpm_i;
+      hpm_stop_q <= stop_i;
     end
   end
 
@@ -161,7 +167,7 @@ module mln_priv_counters (
     for (int i = FirstHpmCounter; i <= LastHpmCounter; i++) begin
       if (write_counter && (index == counter_index_t'(i))) begin
         hpm_counter_d[i] = csr_new;
-      end else if (!inhibit_q[i] && !stop_i) begin
+      end else if (!inhibit_q[i] && !hpm_stop_q) begin
         hpm_counter_d[i] = hpm_counter_q[i] + XLen'(hpm_increment[i]);
       end else begin
         hpm_counter_d[i] = hpm_counter_q[i];
