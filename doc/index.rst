@@ -6,6 +6,8 @@ Mullion-CPU
 
    design
    interface
+   debug
+   triggers
    design_review
    protocol_models
    test_plan

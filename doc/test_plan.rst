@@ -123,6 +123,23 @@ Programs and checks
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
      - each mode; each fail cause; checkpoint take in each slot
+   * - Debug mode
+     - the ``debug_`` programs with the testbench's debug module (testbench
+       document, section "Debug module"): halts during cold misses, during
+       re-execution and during a cold page walk, with the latency of every
+       requested halt measured; steps through a loop, a trap, an ``ecall``
+       and a pending interrupt; ``ebreak`` in each mode; ``stopcount``;
+       snoops and drains while halted; debug CSR protection
+     - halt request in each mode of the mode machine; every ``dcsr.cause``;
+       step over a trap; exception in the program buffer; halt latency at
+       most 512 cycles
+   * - Triggers
+     - ``debug_trigger_*`` and ``debug_icount`` (self-checking, halting or
+       trapping), ``debug_trigger_ref`` (action 0, compared with QEMU); the
+       trigger designer's ``trig_`` programs
+     - every match kind; action 0 and 1; a load hit in the ahead thread and
+       a store hit on a deferred store, both precise; ``tcontrol.mte`` and
+       ``mpte``; ``dmode`` protection; ``icount`` with speculation off
 
 Design-review cases
 -------------------
@@ -164,15 +181,10 @@ the suite is a sweep run of the same name, so no check was dropped.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 67 directed programs
-     - 135
-     - 871
+   * - 72 directed programs
+     - 160
+     - 936
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
-   * - 6 FP programs
-     - 13
-     - 48
-     - large: 3 policies at fixed latency and with snoops; small: 2
-       policies at fixed latency
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
      - 585
@@ -191,13 +203,26 @@ the suite is a sweep run of the same name, so no check was dropped.
      - the targets run in the suite only
    * - 14 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, and the FP pair measurement
-     - 77
+     - 42
      - 301
      - as for directed programs, and forced fails under every policy of both
        builds; ``make tb-fp`` runs the same 301 alone
+   * - 15 debug programs with the debug module
+     - 12
+     - 150
+     - every policy of both builds, fixed latency and random latency with
+       snoops
+   * - ``debug_trigger_ref``, compared with QEMU
+     - 1
+     - 10
+     - as for the debug programs
+   * - 3 ``trig_`` programs
+     - 3
+     - 30
+     - as for the debug programs
    * - Total
-     - 338
-     - 1,644
+     - 408
+     - 2,152
      -
 
 Every make target that runs tests, with its number of runs:

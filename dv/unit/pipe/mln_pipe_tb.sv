@@ -1055,6 +1055,9 @@ module mln_pipe_tb;
       .irq_msoft_i    (1'b0),
       .irq_mext_i     (1'b0),
       .irq_sext_i     (1'b0),
+      .debug_req_i    (1'b0),
+      .dm_halt_addr_i ('0),
+      .dm_exception_addr_i('0),
       .csr_ctx_o      (csr_ctx),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
@@ -1064,7 +1067,11 @@ module mln_pipe_tb;
       .trap_pc_o      (trap_pc),
       .mret_i         (priv_mret),
       .sret_i         (priv_sret),
+      .dret_i         (1'b0),
       .xret_pc_o      (xret_pc),
+      .debug_entry_o  (),
+      .debug_cause_o  (),
+      .debug_step_o   (),
       .irq_pending_o  (irq_pending),
       .irq_cause_o    (irq_cause),
       .wfi_wake_o     (wfi_wake),
@@ -1074,7 +1081,8 @@ module mln_pipe_tb;
       .fp_dirty_i     (1'b0),
       .fp_flags_valid_i(1'b0),
       .fp_flags_i     ('0),
-      .frm_o          ()
+      .frm_o          (),
+      .trigger_cfg_o  ()
   );
 
   // ---------------------------------------------------------------------------
