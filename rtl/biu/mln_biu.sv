@@ -71,10 +71,54 @@ module mln_biu (
   logic writeback_valid;
   logic writeback_ready;
 
+  // L1D fill requests wait in a two-entry buffer, so that their ready comes
+  // from a flop and not from the line compare behind it. Two entries keep one
+  // request a cycle.
+  localparam int unsigned FillBufferDepth = 2;
+
+  fill_req_t [FillBufferDepth-1:0] fill_buffer_q;
+  logic      [                1:0] fill_count_q;
+  logic                            fill_push;
+  logic                            fill_pop;
+  logic                            fill_valid;
+  logic                            fill_ready;
+  logic                            fill_index;
+
+  assign dc_fill_req_ready_o = fill_count_q != 2'(FillBufferDepth);
+  assign fill_push = dc_fill_req_valid_i && dc_fill_req_ready_o;
+  assign fill_valid = fill_count_q != '0;
+  assign fill_pop = fill_valid && fill_ready;
+  assign fill_index = (fill_count_q == 2'd2) || ((fill_count_q == 2'd1) && !fill_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_buffer_q <= '0;
+      fill_count_q <= '0;
+    end else begin
+      if (fill_pop) begin
+        fill_buffer_q[0] <= fill_buffer_q[1];
+      end
+      if (fill_push) begin
+        fill_buffer_q[fill_index] <= dc_fill_req_i;
+      end
+      fill_count_q <= fill_count_q + 2'(fill_push) - 2'(fill_pop);
+    end
+  end
+
+  // Lines of buffered fills count as waiting on AR
+  logic fill_buffered_line;
+
+  always_comb begin
+    fill_buffered_line = 1'b0;
+    for (int i = 0; i < FillBufferDepth; i++) begin
+      fill_buffered_line |= (fill_count_q > 2'(i)) && (fill_buffer_q[i].line == dc_writeback_i.line);
+    end
+  end
+
   assign read_block_valid = {dc_writeback_valid_i, wb_pending};
   assign read_block_line = {dc_writeback_i.line, wb_line};
-  assign writeback_behind_read = axi_req_o.ar_valid
-      && (axi_req_o.ar.addr[PaWidth-1:LineOffsetWidth] == dc_writeback_i.line);
+  assign writeback_behind_read = fill_buffered_line || (axi_req_o.ar_valid
+      && (axi_req_o.ar.addr[PaWidth-1:LineOffsetWidth] == dc_writeback_i.line));
   assign writeback_valid = dc_writeback_valid_i && !writeback_behind_read;
   assign dc_writeback_ready_o = writeback_ready && !writeback_behind_read;
 
@@ -98,9 +142,9 @@ module mln_biu (
       .ic_req_i       (ic_fill_req_i),
       .ic_beat_valid_o(ic_fill_beat_valid_o),
       .ic_beat_o      (ic_fill_beat_o),
-      .dc_req_valid_i (dc_fill_req_valid_i),
-      .dc_req_ready_o (dc_fill_req_ready_o),
-      .dc_req_i       (dc_fill_req_i),
+      .dc_req_valid_i (fill_valid),
+      .dc_req_ready_o (fill_ready),
+      .dc_req_i       (fill_buffer_q[0]),
       .dc_beat_valid_o(dc_fill_beat_valid_o),
       .dc_beat_o      (dc_fill_beat_o),
       .uc_req_valid_i (dc_uncached_req_valid_i && !dc_uncached_req_i.write),
@@ -179,6 +223,9 @@ module mln_biu (
       .wb_line_i       (wb_line)
   );
 
+  `MLN_ASSERT_HANDSHAKE(fill_request, dc_fill_req_valid_i, dc_fill_req_ready_o, dc_fill_req_i,
+                       clk_i, rst_ni)
+  `MLN_ASSERT(fill_buffer_bounded, fill_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
   `MLN_ASSERT(uncached_responses_apart, !(uc_read_rsp_valid && uc_write_rsp_valid), clk_i, rst_ni)
   `MLN_ASSERT(no_valid_in_reset_release,
               $rose(rst_ni) |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid,
