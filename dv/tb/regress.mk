@@ -223,6 +223,10 @@ $(foreach name,$(TB_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1)\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1)\
   $(call tb_add,suite,small,$(SW_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1))
+# Two hits behind a miss that only the late mark puts in the epoch, with a snoop on every speculative record
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
+$(call tb_add,suite,small,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1)
