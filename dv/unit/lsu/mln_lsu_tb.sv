@@ -4,7 +4,9 @@
 
 // The testbench plays the pipeline (E1 to W with holds, kills, traps and
 // interrupts, and a W that waits for the parked load, plus windows of
-// speculative loads and stores in one or two epochs that commit or fail), the MMU (identity translation, a synonym window, faulting
+// speculative loads and stores in one or two epochs that commit or fail,
+// stores deferred with an unknown address or value and replayed before the
+// commit, and windows that fill one L1D set with read lines), the MMU (identity translation, a synonym window, faulting
 // pages, TLB misses and A/D updates through the walker port), the bus (fills
 // reordered across tags with random latency, error lines, a write-back sink,
 // an uncached device) and the L2 snoop port. Loads are checked at retire
@@ -25,6 +27,8 @@ module mln_lsu_tb;
 
   localparam longint unsigned HotBase = 64'h8000_0000;
   localparam longint unsigned WideBase = 64'h8001_0000;
+  localparam longint unsigned DeferBase = 64'h8002_0000;
+  localparam longint unsigned ConflictBase = 64'h8010_0000;
   localparam longint unsigned PteBase = 64'h8020_0000;
   localparam longint unsigned DirtyBase = 64'h8400_0000;
   localparam longint unsigned FaultPage = 64'h8800_0000;
@@ -35,6 +39,11 @@ module mln_lsu_tb;
   localparam longint unsigned DeviceErrorBase = 64'h1F00_0000;
   localparam int unsigned DirtyPages = 4;
   localparam int unsigned PteCount = 16;
+
+  // Lines of one conflict window share a set in both builds: one more than
+  // the ways, a way apart
+  localparam int unsigned ConflictLines = mln_lsu_pkg::NumWays + 1;
+  localparam longint unsigned ConflictStride = 64'h2000;
 
   typedef enum int {
     OpLoad,
@@ -47,6 +56,12 @@ module mln_lsu_tb;
     OpSfence
   } op_kind_e;
 
+  typedef enum int {
+    DeferNone,
+    DeferAddress,
+    DeferData
+  } defer_e;
+
   typedef struct {
     op_kind_e        kind;
     amo_op_e         amo;
@@ -55,6 +70,14 @@ module mln_lsu_tb;
     longint unsigned vaddr;
     longint unsigned data;
     bit              spec_ok;
+    defer_e          defer;
+    int              conflict_group;
+    int              conflict_line;
+    bit              replay;
+    int              replay_of;
+    int              replay_sq_index;
+    int              replay_sq_age;
+    bit              replay_epoch;
   } op_t;
 
   // A speculative load or store as it retired, checked and applied at commit
@@ -471,6 +494,22 @@ module mln_lsu_tb;
         (vaddr >= AliasBase && vaddr < AliasBase + 64'h1_0000);
   endfunction
 
+  // A window may start with loads of one line more than a set holds, so the
+  // last fill must evict a line the epoch has read. Stores deferred with an
+  // unknown value go to words that no load of the window reads, because such
+  // a load would wait for the replay, which comes only at the end.
+  int conflict_left = 0;
+  int conflict_groups = 0;
+
+  function automatic longint unsigned conflict_address(int group, int line);
+    return ConflictBase + 64'(line) * ConflictStride + 64'(group % 64) * 64;
+  endfunction
+
+  function automatic longint unsigned defer_data_address(mem_size_e size);
+    int alignment = width_of(size) / 8;
+    return DeferBase + ($urandom_range(0, 511) * 8) + ($urandom_range(0, 7) & ~(alignment - 1));
+  endfunction
+
   function automatic op_t new_op();
     op_t op;
     int  choice = $urandom_range(0, 99);
@@ -479,15 +518,39 @@ module mln_lsu_tb;
     op.data = {$urandom(), $urandom()};
     op.size = pick_size();
     op.spec_ok = 1'b0;
+    op.defer = DeferNone;
+    op.conflict_group = 0;
+    op.conflict_line = 0;
+    op.replay = 1'b0;
+    op.replay_of = 0;
+    op.replay_sq_index = 0;
+    op.replay_sq_age = 0;
+    op.replay_epoch = 1'b0;
     if (window_left == 0 && sc_countdown == 0 && burst_left == 0 && !stress &&
         $urandom_range(0, 29) == 0) begin
       window_left = $urandom_range(12, 48);
+      if ($urandom_range(0, 3) == 0) begin
+        conflict_left = ConflictLines;
+        conflict_groups++;
+      end
     end
     if (window_left > 0) begin
       window_left--;
       op.spec_ok = 1'b1;
+      if (conflict_left > 0) begin
+        op.kind = OpLoad;
+        op.size = Size8;
+        op.conflict_group = conflict_groups;
+        op.conflict_line = ConflictLines - conflict_left;
+        op.vaddr = conflict_address(op.conflict_group, op.conflict_line);
+        conflict_left--;
+        return op;
+      end
       op.kind = $urandom_range(0, 1) ? OpLoad : OpStore;
-      op.vaddr = safe_address(op.size);
+      if (op.kind == OpStore && $urandom_range(0, 3) == 0) begin
+        op.defer = $urandom_range(0, 1) ? DeferAddress : DeferData;
+      end
+      op.vaddr = (op.defer == DeferData) ? defer_data_address(op.size) : safe_address(op.size);
       return op;
     end
     if (sc_countdown > 0) begin
@@ -692,6 +755,22 @@ module mln_lsu_tb;
   int queue_full_fails = 0;
   int agent_writes = 0;
 
+  // Deferred stores wait for their replay, which the window ends with
+  typedef struct {
+    int  index;
+    int  sq_index;
+    int  sq_age;
+    bit  epoch;
+  } replay_t;
+
+  replay_t pending_replays[$];
+  int      replays_outstanding[2] = '{0, 0};
+  bit      replay_retired[int];
+  int      deferred_stores = 0;
+  int      replays_done = 0;
+  int      conflict_windows = 0;
+  int      conflict_fails = 0;
+
   function automatic bit epoch_of(int index);
     return epoch_live_v[1] && (index >= checkpoint_v[1]);
   endfunction
@@ -745,10 +824,12 @@ module mln_lsu_tb;
     commit_now = 1'b0;
     commit_epoch_now = oldest_v;
     if (spec_on_v && !fail_now && rst_n) begin
-      if (epoch_live_v[0] && epoch_live_v[1] && epoch_one_retired && random_commit_q) begin
+      if (epoch_live_v[0] && epoch_live_v[1] && epoch_one_retired && random_commit_q &&
+          replays_outstanding[0] == 0) begin
         commit_now = 1'b1;
         commit_epoch_now = 1'b0;
-      end else if (pipeline_empty && (!issuing || next_index >= ops.size() || !next_op.spec_ok)) begin
+      end else if (pipeline_empty && (!issuing || next_index >= ops.size() || !next_op.spec_ok) &&
+                   replays_outstanding[0] == 0 && replays_outstanding[1] == 0) begin
         commit_now = 1'b1;
       end
     end
@@ -770,7 +851,7 @@ module mln_lsu_tb;
     if (issuing && next_index < ops.size()) begin
       lsu_req.valid = !hold && !flush && !kill_e1 && !issue_blocked;
       lsu_req.speculative = spec_on_v;
-      lsu_req.epoch = epoch_of(next_index);
+      lsu_req.epoch = next_op.replay ? next_op.replay_epoch : epoch_of(next_index);
       lsu_req.op = op_code(next_op.kind);
       lsu_req.amo_op = next_op.amo;
       lsu_req.size = next_op.size;
@@ -779,6 +860,20 @@ module mln_lsu_tb;
       lsu_req.base = next_op.vaddr - {{32{offset_q[31]}}, offset_q};
       lsu_req.store_data = next_op.data;
       lsu_req.seq = seq_t'(next_index);
+      // What is not known yet is given wrong, so that a use of it shows
+      if (spec_on_v && !next_op.replay && next_op.defer == DeferAddress) begin
+        lsu_req.base_na = 1'b1;
+        lsu_req.base = ~lsu_req.base;
+      end
+      if (spec_on_v && !next_op.replay && next_op.defer == DeferData) begin
+        lsu_req.data_na = 1'b1;
+        lsu_req.store_data = ~lsu_req.store_data;
+      end
+      if (next_op.replay) begin
+        lsu_req.behind = 1'b1;
+        lsu_req.sq_index = sq_index_t'(next_op.replay_sq_index);
+        lsu_req.sq_age = sq_pointer_t'(next_op.replay_sq_age);
+      end
     end
   end
 
@@ -794,10 +889,15 @@ module mln_lsu_tb;
   // is now: a committed epoch must look as if it ran at its commit
   task automatic commit_records(bit epoch);
     longint unsigned view[longint unsigned];
+    int conflict_reads[int];
     foreach (records[epoch][i]) begin
       automatic spec_record_t r = records[epoch][i];
+      automatic int group = ops[r.index].conflict_group;
       automatic longint unsigned old_word = view.exists(r.word) ? view[r.word] : read_ref(r.word);
       automatic byte unsigned mask = bytes_of(r.size) << r.offset;
+      if (group != 0 && !r.store) begin
+        conflict_reads[group] = conflict_reads.exists(group) ? conflict_reads[group] + 1 : 1;
+      end
       if (r.store) begin
         view[r.word] = apply_bytes(old_word, r.value << (8 * r.offset), mask);
         ref_mem[r.word] = view[r.word];
@@ -812,7 +912,62 @@ module mln_lsu_tb;
         loads_checked++;
       end
     end
+    // Every way of the set was read by this epoch when the last line came in
+    foreach (conflict_reads[group]) begin
+      if (conflict_reads[group] == ConflictLines) begin
+        fail($sformatf("epoch %0d read %0d lines of one set (window %0d) and committed",
+                       epoch, ConflictLines, group));
+      end
+    end
     records[epoch].delete();
+  endtask
+
+  // A fail removes the replays it restarts over. A replay of an epoch that
+  // lives on goes back to the pending list, and every store from the
+  // restart issues again without deferring, so that a window always ends.
+  task automatic drop_replays(int restart, epoch_mask_t failed_epochs);
+    replay_t kept[$];
+    foreach (pending_replays[i]) begin
+      if (failed_epochs[pending_replays[i].epoch]) begin
+        replays_outstanding[pending_replays[i].epoch]--;
+      end else begin
+        kept.push_back(pending_replays[i]);
+      end
+    end
+    for (int i = ops.size() - 1; i >= restart; i--) begin
+      if (ops[i].replay) begin
+        if (!replay_retired.exists(i)) begin
+          if (failed_epochs[ops[i].replay_epoch]) begin
+            replays_outstanding[ops[i].replay_epoch]--;
+          end else begin
+            kept.push_front('{ops[i].replay_of, ops[i].replay_sq_index, ops[i].replay_sq_age,
+                              ops[i].replay_epoch});
+          end
+        end
+        ops.delete(i);
+      end
+    end
+    pending_replays = kept;
+    for (int i = restart; i < ops.size(); i++) begin
+      ops[i].defer = DeferNone;
+    end
+  endtask
+
+  // The window is over: its deferred stores replay in order, then it commits
+  task automatic insert_replays();
+    foreach (pending_replays[i]) begin
+      automatic op_t op = ops[pending_replays[i].index];
+      op.replay = 1'b1;
+      op.replay_of = pending_replays[i].index;
+      op.replay_sq_index = pending_replays[i].sq_index;
+      op.replay_sq_age = pending_replays[i].sq_age;
+      op.replay_epoch = pending_replays[i].epoch;
+      op.defer = DeferNone;
+      op.conflict_group = 0;
+      op.spec_ok = 1'b1;
+      ops.insert(next_index + i, op);
+    end
+    pending_replays.delete();
   endtask
 
   // Retire the op in W, or take its trap
@@ -829,8 +984,21 @@ module mln_lsu_tb;
     longint unsigned new_value;
     bit device = is_device(paddr);
 
-    if (rsp.vaddr != op.vaddr) begin
+    if (rsp.vaddr != op.vaddr && !(op_speculative[slot.index] && op.defer == DeferAddress)) begin
       fail($sformatf("op %0d vaddr %h, expected %h", slot.index, rsp.vaddr, op.vaddr));
+    end
+
+    // A replay fills in the entry its store took; the store's record holds
+    // the value already
+    if (op.replay) begin
+      if (rsp.exception.valid || rsp.poisoned) begin
+        fail($sformatf("replay %0d of store %0d: exception %0d poisoned %0d", slot.index,
+                       op.replay_of, rsp.exception.valid, rsp.poisoned));
+      end
+      replay_retired[slot.index] = 1'b1;
+      replays_outstanding[op.replay_epoch]--;
+      replays_done++;
+      return;
     end
 
     if (op_speculative[slot.index]) begin
@@ -838,7 +1006,7 @@ module mln_lsu_tb;
         fail($sformatf("speculative op %0d kind %0d: exception %0d poisoned %0d", slot.index,
                        op.kind, rsp.exception.valid, rsp.poisoned));
       end
-      if (op.kind == OpStore && !rsp.mem_write) begin
+      if (op.kind == OpStore && op.defer != DeferAddress && !rsp.mem_write) begin
         fail($sformatf("speculative store %0d took no entry", slot.index));
       end
       records[op_epoch[slot.index]].push_back('{op.kind == OpStore, slot.index, word, offset,
@@ -846,6 +1014,11 @@ module mln_lsu_tb;
                                                 (op.kind == OpStore) ? truncate(op.data, op.size) :
                                                 rsp.data});
       epoch_one_retired |= op_epoch[slot.index];
+      if (op.kind == OpStore && op.defer != DeferNone) begin
+        pending_replays.push_back('{slot.index, rsp.sq_index, rsp.sq_age, op_epoch[slot.index]});
+        replays_outstanding[op_epoch[slot.index]]++;
+        deferred_stores++;
+      end
       return;
     end
 
@@ -1027,6 +1200,11 @@ module mln_lsu_tb;
         if (e2.valid && e2.index < restart) restart = e2.index;
         if (e1.valid && e1.index < restart) restart = e1.index;
         next_index = restart;
+        drop_replays(restart, fail_mask_now);
+        if (spec_fail.valid && spec_fail.cause == FailEviction &&
+            ops[checkpoint[0]].conflict_group != 0) begin
+          conflict_fails++;
+        end
         if (!epoch_live[0] && !epoch_live[1]) begin
           // Speculation stays off for the rest of the window
           spec_on = 1'b0;
@@ -1106,6 +1284,11 @@ module mln_lsu_tb;
       w_parked_q <= w_parked_next;
       w_from_park_q <= w_from_park_next;
 
+      if (spec_on && !fail_now && pipeline_empty && pending_replays.size() > 0 &&
+          (!issuing || next_index >= ops.size() || !ops[next_index].spec_ok)) begin
+        insert_replays();
+      end
+
       // Commit, entry into speculation and the second checkpoint
       if (commit_now) begin
         commit_records(commit_epoch_now);
@@ -1125,8 +1308,11 @@ module mln_lsu_tb;
         checkpoint[0] = next_index;
         oldest_q = 1'b0;
         spec_windows++;
+        conflict_windows += (ops[next_index].conflict_group != 0) ? 1 : 0;
       end else if (spec_on && !Small && epoch_live[0] && !epoch_live[1] && !oldest_q &&
-                   !fail_now && !commit_now && lsu_req.valid && $urandom_range(0, 7) == 0) begin
+                   !fail_now && !commit_now && lsu_req.valid && $urandom_range(0, 7) == 0 &&
+                   !(next_index < ops.size() && ops[next_index].conflict_group != 0)) begin
+        // The loads of a conflict window share one epoch
         // Takes effect from the op issued next
         epoch_live[1] = 1'b1;
         checkpoint[1] = next_index;
@@ -1617,6 +1803,13 @@ module mln_lsu_tb;
     repeat (3) @(posedge clk);
     ref_mem = bus_mem;
     written_mem = bus_mem;
+    for (int i = ops.size() - 1; i >= next_index; i--) begin
+      if (ops[i].replay) begin
+        ops.delete(i);
+      end
+    end
+    pending_replays.delete();
+    replays_outstanding = '{0, 0};
     spec_on = 1'b0;
     epoch_live = '{0, 0};
     records[0].delete();
@@ -1703,6 +1896,8 @@ module mln_lsu_tb;
     $display("  %0d speculative windows, %0d commits, %0d random fails, %0d agent writes,",
              spec_windows, spec_commits, random_fails, agent_writes);
     $display("  %0d fails on a full store queue", queue_full_fails);
+    $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
+             deferred_stores, replays_done, conflict_windows, conflict_fails);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
     end
