@@ -5,7 +5,10 @@ rtl/lsu/mln_lsu_sq.sv
 rtl/lsu/mln_lsu_mshr.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_uncached.sv
+rtl/lsu/mln_lsu_front.sv
+rtl/lsu/mln_lsu_e3_queue.sv
 rtl/lsu/mln_lsu_pipe.sv
+rtl/lsu/mln_lsu_reservation.sv
 rtl/lsu/mln_lsu_park.sv
 rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_ptw.sv

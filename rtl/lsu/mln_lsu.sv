@@ -225,6 +225,21 @@ module mln_lsu #(
   logic                             pipe_irrevocable;
   logic                             ptw_irrevocable;
 
+  // PMP check, a layout sub-unit of its own
+  paddr_t                           pmp_addr;
+  logic                       [4:0] pmp_size_bytes;
+  access_e                          pmp_access;
+  logic                             pmp_allow;
+
+  mln_pmp u_pmp (
+      .pmp_i       (csr_ctx_i.pmp),
+      .addr_i      (pmp_addr),
+      .size_bytes_i(pmp_size_bytes),
+      .access_i    (pmp_access),
+      .priv_i      (csr_ctx_i.data_priv),
+      .allow_o     (pmp_allow)
+  );
+
   mln_lsu_pipe #(
       .Cfg(Cfg)
   ) u_pipe (
@@ -238,9 +253,11 @@ module mln_lsu #(
       .lsu_oldest_i          (lsu_oldest_i),
       .flush_i               (flush_i),
       .irrevocable_o         (pipe_irrevocable),
-      .pmp_i                 (csr_ctx_i.pmp),
-      .data_priv_i           (csr_ctx_i.data_priv),
       .spec_ctl_i            (spec_ctl_i),
+      .pmp_addr_o            (pmp_addr),
+      .pmp_size_bytes_o      (pmp_size_bytes),
+      .pmp_access_o          (pmp_access),
+      .pmp_allow_i           (pmp_allow),
       .dtlb_req_valid_o      (dtlb_req_valid_o),
       .dtlb_req_vaddr_o      (dtlb_req_vaddr_o),
       .dtlb_req_access_o     (dtlb_req_access_o),
@@ -386,74 +403,145 @@ module mln_lsu #(
       .probe_line_o      (park_probe_line)
   );
 
-  // The last ahead load that read the L1D is remembered until the next memory
-  // op leaves E3, by which time it has left W. If a checkpoint is taken, or
-  // the epoch changes, while it is still in flight, it gets the read bit of
-  // the epoch it now belongs to: its lookup came before the take.
+  // Loads caught in flight by a take. The last ahead loads that read the L1D
+  // are remembered until the next memory op leaves E3 after them, by which
+  // time they have left W. If a checkpoint is taken, or the epoch changes,
+  // while one is still in flight, it gets the read bit of the epoch it now
+  // belongs to through the second marks port: its lookup came before the take.
+  //
+  // Until that bit is in the marks, a snoop or fill that removes the line
+  // decides without it. We catch that here: removing the line of an entry
+  // whose bit is not yet in place fails the current epoch, at once if the
+  // entry is speculative already, else as soon as it becomes so.
   typedef struct packed {
-    logic       valid;
-    logic       left;
-    logic       marked;
-    epoch_t     epoch;
-    mark_req_t  request;
-  } late_mark_t;
+    logic        valid;
+    logic        left;
+    logic        marked;
+    logic        lost;
+    fail_cause_e cause;
+    epoch_t      epoch;
+    line_addr_t  line;
+    mark_req_t   request;
+  } late_entry_t;
 
-  late_mark_t late_q;
-  logic       spec_reading;
-  logic       late_due;
+  localparam int unsigned NumLateEntries = 2;
+
+  late_entry_t [NumLateEntries-1:0] late_q;
+  late_entry_t [NumLateEntries-1:0] late_d;
+  late_entry_t                      late_new;
+  logic        [NumLateEntries-1:0] late_covered;
+  logic        [NumLateEntries-1:0] late_due;
+  logic        [NumLateEntries-1:0] late_removed;
+  logic        [NumLateEntries-1:0] late_failing;
+  logic                             late_pick;
+  logic                             late_candidate;
+  logic                             late_dropped;
+  logic                             spec_reading;
+  spec_fail_req_t                   late_fail;
 
   assign spec_reading = (spec_ctl_i.mode == ModeSpeculative) ||
       (spec_ctl_i.mode == ModeReexecute);
-  assign late_due = late_q.valid && spec_reading &&
-      (!late_q.marked || (late_q.epoch != spec_ctl_i.current_epoch));
+  assign late_candidate = pipe_mark_candidate.valid || park_mark_candidate.valid;
 
   always_comb begin
-    late_mark = late_q.request;
-    late_mark.valid = late_due && !pipe_mark.valid && !park_mark.valid;
+    for (int i = 0; i < NumLateEntries; i++) begin
+      late_covered[i] = late_q[i].marked && (late_q[i].epoch == spec_ctl_i.current_epoch);
+      late_due[i] = late_q[i].valid && spec_reading && !late_covered[i] && !late_q[i].lost;
+      late_removed[i] = late_q[i].valid && !late_covered[i] && line_removed &&
+          (line_removed_line == late_q[i].line);
+      late_failing[i] = late_q[i].valid && spec_reading && (late_q[i].lost || late_removed[i]);
+    end
+  end
+
+  // Mark port
+  assign late_pick = !late_due[0];
+
+  always_comb begin
+    late_mark = late_q[late_pick].request;
+    late_mark.valid = late_due[late_pick];
     late_mark.epochs = '0;
     late_mark.epochs[spec_ctl_i.current_epoch] = 1'b1;
+  end
+
+  // Lost line
+  always_comb begin
+    late_fail = '0;
+    late_fail.valid = |late_failing;
+    late_fail.epoch = spec_ctl_i.current_epoch;
+    late_fail.cause = seq_fail.cause;
+    for (int i = NumLateEntries - 1; i >= 0; i--) begin
+      if (late_q[i].lost) begin
+        late_fail.cause = late_q[i].cause;
+      end
+    end
+  end
+
+  // Next state: mark, loss and leave per entry, then the new candidate in
+  // front. An older entry moves back only while it is still valid.
+  always_comb begin
+    late_new = '0;
+    late_new.valid = 1'b1;
+    late_new.left = park_mark_candidate.valid || e3_leave;
+    late_new.marked = park_mark_candidate.valid ? park_mark.valid : pipe_mark.valid;
+    late_new.cause = FailNone;
+    late_new.epoch = spec_ctl_i.current_epoch;
+    late_new.line = lookup_line;
+    late_new.request = park_mark_candidate.valid ? park_mark_candidate : pipe_mark_candidate;
+
+    late_d = late_q;
+    for (int i = 0; i < NumLateEntries; i++) begin
+      if (late_mark.valid && (late_pick == 1'(i))) begin
+        late_d[i].marked = 1'b1;
+        late_d[i].epoch = spec_ctl_i.current_epoch;
+      end
+      if (late_removed[i] && !spec_reading) begin
+        late_d[i].lost = 1'b1;
+        late_d[i].cause = seq_fail.cause;
+      end
+      if (late_failing[i]) begin
+        late_d[i].valid = 1'b0;
+      end
+      if (late_q[i].valid && e3_leave) begin
+        late_d[i].left = 1'b1;
+        if (late_q[i].left) begin
+          late_d[i].valid = 1'b0;
+        end
+      end
+    end
+
+    late_dropped = late_candidate && late_d[0].valid && late_d[1].valid;
+    if (late_candidate) begin
+      if (late_d[0].valid) begin
+        late_d[1] = late_d[0];
+      end
+      late_d[0] = late_new;
+    end
+
+    if (flush_i) begin
+      for (int i = 0; i < NumLateEntries; i++) begin
+        late_d[i].valid = 1'b0;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_q <= '0;
     end else begin
-      if (late_mark.valid) begin
-        late_q.marked <= 1'b1;
-        late_q.epoch  <= spec_ctl_i.current_epoch;
-      end
-      if (late_q.valid && e3_leave) begin
-        late_q.left <= 1'b1;
-        if (late_q.left) begin
-          late_q.valid <= 1'b0;
-        end
-      end
-      if (pipe_mark_candidate.valid || park_mark_candidate.valid) begin
-        late_q.valid <= 1'b1;
-        late_q.left <= park_mark_candidate.valid || e3_leave;
-        late_q.marked <= park_mark_candidate.valid ? park_mark.valid : pipe_mark.valid;
-        late_q.epoch <= spec_ctl_i.current_epoch;
-        late_q.request <= park_mark_candidate.valid ? park_mark_candidate : pipe_mark_candidate;
-      end
-      if (flush_i) begin
-        late_q.valid <= 1'b0;
-      end
+      late_q <= late_d;
     end
   end
 
-  // Only the lookup owner marks, so the two never meet
-  assign mark = park_mark.valid ? park_mark : pipe_mark.valid ? pipe_mark : late_mark;
+  // The lookup owner and the late mark each have a port
+  assign mark = park_mark.valid ? park_mark : pipe_mark;
 
   mln_lsu_marks #(
       .Cfg(Cfg)
   ) u_marks (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .mark_i        (mark.valid),
-      .mark_set_i    (mark.set),
-      .mark_way_i    (mark.way),
-      .mark_epochs_i (mark.epochs),
-      .mark_alias_i  (mark.aliased),
+      .lookup_mark_i (mark),
+      .late_mark_i   (late_mark),
       .clear_line_i  (seq_update.set_valid || seq_update.clear_valid),
       .clear_set_i   (seq_update.set),
       .clear_way_i   (seq_update.way),
@@ -711,17 +799,49 @@ module mln_lsu #(
     return first;
   endfunction
 
-  assign fail_merged = older_fail(older_fail(seq_fail, pipe_fail, spec_ctl_i.oldest_epoch),
-                                  park_fail, spec_ctl_i.oldest_epoch);
+  assign fail_merged = older_fail(
+      older_fail(older_fail(seq_fail, pipe_fail, spec_ctl_i.oldest_epoch), park_fail,
+                 spec_ctl_i.oldest_epoch),
+      late_fail,
+      spec_ctl_i.oldest_epoch
+  );
+
+  // A younger epoch that keeps losing a contended line to snoops can starve
+  // the older one, whose replay needs the same line. After two such fails
+  // without a commit we name the oldest epoch instead, so the whole window
+  // fails and the next instruction retires without speculation.
+  localparam int unsigned YoungFailLimit = 2;
+
+  logic [1:0]     young_fails_q;
+  logic           line_fail;
+  logic           young_line_fail;
+  spec_fail_req_t fail_named;
+
+  assign line_fail = (fail_merged.cause == FailSnoop) || (fail_merged.cause == FailEviction);
+  assign young_line_fail = fail_q.valid && (fail_q.epoch != spec_ctl_i.oldest_epoch) &&
+      ((fail_q.cause == FailSnoop) || (fail_q.cause == FailEviction));
+
+  always_comb begin
+    fail_named = fail_merged;
+    if (line_fail && (young_fails_q >= 2'(YoungFailLimit))) begin
+      fail_named.epoch = spec_ctl_i.oldest_epoch;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_q <= '0;
+      young_fails_q <= '0;
     end else begin
-      fail_q <= fail_merged;
-      fail_q.valid <= fail_merged.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
-          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_merged.epoch]) &&
-          !(spec_ctl_i.commit && (spec_ctl_i.commit_epoch == fail_merged.epoch));
+      fail_q <= fail_named;
+      fail_q.valid <= fail_named.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
+          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_named.epoch]) &&
+          !(spec_ctl_i.commit && (spec_ctl_i.commit_epoch == fail_named.epoch));
+      if (spec_ctl_i.commit || (spec_ctl_i.mode == ModeNonSpeculative)) begin
+        young_fails_q <= '0;
+      end else if (young_line_fail && (young_fails_q < 2'(YoungFailLimit))) begin
+        young_fails_q <= young_fails_q + 2'd1;
+      end
     end
   end
 
@@ -753,8 +873,8 @@ module mln_lsu #(
   `MLN_ASSERT_ONEHOT0(single_miss, {pipe_alloc.valid, drain_alloc.valid, ptw_alloc.valid,
                                     park_alloc.valid}, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_join, {pipe_join.valid, park_join.valid}, clk_i, rst_ni)
-  `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid, late_mark.valid}, clk_i,
-                     rst_ni)
+  `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid}, clk_i, rst_ni)
+  `MLN_ASSERT(late_entry_kept, !late_dropped, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_mark_candidate, {pipe_mark_candidate.valid, park_mark_candidate.valid},
                      clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_drain_record, {sq_drain.valid, pipe_drain.valid, ptw_drain.valid},

@@ -4,7 +4,8 @@
 
 // Each line has one read bit and one alias bit per epoch, kept in flops so
 // that a commit or fail clears an epoch's column in one cycle. Loads set them
-// from the lookup result, the sequencer reads a set's bits for victim choice
+// from the lookup result through two ports (the lookup owner and the late
+// mark of a load caught in flight by a take), the sequencer reads a set's bits for victim choice
 // and clears a line's bits when it leaves or arrives. A resolving store asks
 // whether either candidate set of its line holds an alias bit of its epoch or
 // a younger one; we answer for the whole set rather than the line, which can
@@ -15,12 +16,9 @@ module mln_lsu_marks #(
     input logic clk_i,
     input logic rst_ni,
 
-    // Set by a load
-    input logic                   mark_i,
-    input mln_lsu_pkg::set_t      mark_set_i,
-    input mln_lsu_pkg::way_t      mark_way_i,
-    input mln_pkg::epoch_mask_t   mark_epochs_i,
-    input logic                   mark_alias_i,
+    // Set by this cycle's lookup and by a load that was in flight at a take
+    input mln_lsu_pkg::mark_req_t lookup_mark_i,
+    input mln_lsu_pkg::mark_req_t late_mark_i,
 
     // Line leaving or arriving
     input logic              clear_line_i,
@@ -80,19 +78,25 @@ module mln_lsu_marks #(
     end
   end
 
+  // Bits each port sets on one line
+  function automatic line_marks_t port_bits(mark_req_t request, logic [SetWidth-1:0] set, way_t way);
+    line_marks_t bits;
+    bits = '0;
+    if (request.valid && (request.set[SetWidth-1:0] == set) && (request.way == way)) begin
+      bits.read = request.epochs;
+      bits.aliased = request.aliased ? request.epochs : '0;
+    end
+    return bits;
+  endfunction
+
   // Next state of every line: set, then line clear, then epoch clear
   set_marks_t marks_d[NumSets];
 
   always_comb begin
     for (int s = 0; s < NumSets; s++) begin
       for (int w = 0; w < NumWays; w++) begin
-        marks_d[s][w] = marks_q[s][w];
-        if (mark_i && (mark_set_i[SetWidth-1:0] == SetWidth'(s)) && (mark_way_i == way_t'(w))) begin
-          marks_d[s][w].read = marks_d[s][w].read | mark_epochs_i;
-          if (mark_alias_i) begin
-            marks_d[s][w].aliased = marks_d[s][w].aliased | mark_epochs_i;
-          end
-        end
+        marks_d[s][w] = marks_q[s][w] | port_bits(lookup_mark_i, SetWidth'(s), way_t'(w)) |
+            port_bits(late_mark_i, SetWidth'(s), way_t'(w));
         if (clear_line_i && (clear_set_i[SetWidth-1:0] == SetWidth'(s)) &&
             (clear_way_i == way_t'(w))) begin
           marks_d[s][w] = '0;
@@ -143,7 +147,8 @@ module mln_lsu_marks #(
 
   `MLN_ASSERT(epoch_bits_cleared, !stale_after_clear, clk_i, rst_ni)
   `MLN_ASSERT(alias_implies_read, !alias_without_read, clk_i, rst_ni)
-  `MLN_ASSERT(mark_set_in_range, mark_i |-> (32'(mark_set_i) < NumSets), clk_i, rst_ni)
+  `MLN_ASSERT(mark_set_in_range, (!lookup_mark_i.valid || (32'(lookup_mark_i.set) < NumSets)) &&
+              (!late_mark_i.valid || (32'(late_mark_i.set) < NumSets)), clk_i, rst_ni)
   `MLN_ASSERT(sets_in_range, (32'(seq_set_i) < NumSets) && (32'(probe_set_i) < NumSets) &&
               (!clear_line_i || (32'(clear_set_i) < NumSets)), clk_i, rst_ni)
 

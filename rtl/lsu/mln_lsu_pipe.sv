@@ -25,9 +25,13 @@ module mln_lsu_pipe #(
     input  logic                lsu_oldest_i,
     input  logic                flush_i,
     output logic                irrevocable_o,
-    input  mln_pkg::pmp_state_t pmp_i,
-    input  mln_pkg::priv_e      data_priv_i,
     input  mln_pkg::spec_ctl_t  spec_ctl_i,
+
+    // PMP check of the DTLB answer
+    output mln_pkg::paddr_t    pmp_addr_o,
+    output logic         [4:0] pmp_size_bytes_o,
+    output mln_pkg::access_e   pmp_access_o,
+    input  logic               pmp_allow_i,
 
     // DTLB
     output logic               dtlb_req_valid_o,
@@ -115,24 +119,11 @@ module mln_lsu_pipe #(
   localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
   localparam int unsigned SetTopBit = LineOffsetWidth + SetWidth - 1;
 
-  function automatic logic has_address(lsu_op_e op);
-    return (op == LsuLoad) || (op == LsuStore) || (op == LsuLr) || (op == LsuSc) || (op == LsuAmo);
-  endfunction
-
-  function automatic access_e access_of(lsu_op_e op);
-    return ((op == LsuLoad) || (op == LsuLr)) ? AccessRead : AccessWrite;
-  endfunction
-
   // The set index takes bit 12 from the virtual address in the large build
   function automatic set_t set_of(logic [SetTopBit:LineOffsetWidth] index);
     return set_t'(index);
   endfunction
 
-  // An op of an uncommitted epoch that a fail of these epochs drops
-  function automatic logic failed(logic uncommitted, epoch_t epoch, logic fail,
-                                  epoch_mask_t fail_epochs);
-    return fail && uncommitted && fail_epochs[epoch];
-  endfunction
 
   logic hold;
   logic advance;
@@ -145,78 +136,48 @@ module mln_lsu_pipe #(
   assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch};
 
   // ---------------------------------------------------------------------------
-  // E1: address generation
+  // E1 and E2
   // ---------------------------------------------------------------------------
 
-  logic     e1_valid_q;
-  lsu_req_t e1_q;
-  xlen_t    e1_vaddr;
-  logic     e1_has_address;
-  logic     e1_misaligned;
-  logic     e1_translate;
-  lsu_op_t  e1_op;
-  logic     e1_kill;
-
-  assign e1_vaddr = e1_q.base + {{(XLen - 32) {e1_q.offset[31]}}, e1_q.offset};
-  assign e1_has_address = has_address(e1_q.op) && !e1_q.base_na;
-  assign e1_misaligned = e1_has_address && is_misaligned(e1_q.size, e1_vaddr[2:0]);
-  assign e1_translate = e1_has_address && !e1_misaligned;
-
-  assign e1_op = '{
-          op: e1_q.op,
-          amo_op: e1_q.amo_op,
-          size: e1_q.size,
-          mem_unsigned: e1_q.mem_unsigned,
-          store_data: e1_q.store_data,
-          epoch: e1_q.epoch,
-          behind: e1_q.behind,
-          scout: e1_q.scout,
-          base_na: e1_q.base_na,
-          data_na: e1_q.data_na,
-          sq_index: e1_q.sq_index,
-          sq_age: e1_q.sq_age
-      };
-
-  assign e1_kill = failed(spec_live || e1_q.behind || e1_q.scout, e1_q.epoch, spec_ctl_i.fail,
-                           spec_ctl_i.fail_epochs);
-
-  // Every AMO, LR and SC is performed alone and in order, which covers aq and rl.
-  // Speculation is read from the mode in E3 rather than from the request.
-  logic unused_request;
-
-  assign unused_request = ^{e1_q.valid, e1_q.aq, e1_q.rl, e1_q.rs1_zero, e1_q.rs2_zero, e1_q.seq,
-                            e1_q.speculative};
-
-  // ---------------------------------------------------------------------------
-  // E2: translation, PMP, array read and store queue search
-  // ---------------------------------------------------------------------------
-
+  // These are the front's stage registers, hence the _q names
+  logic      e1_valid_q;
+  logic      e1_request;
+  xlen_t     e1_vaddr;
+  access_e   e1_access;
   logic      e2_valid_q;
   lsu_op_t   e2_q;
   xlen_t     e2_vaddr_q;
   logic      e2_misaligned_q;
-  logic      e2_tlb_live_q;
-  dtlb_rsp_t e2_tlb_saved_q;
   dtlb_rsp_t e2_tlb;
   logic      e2_kill;
+  logic      tlb_request;
 
-  // The DTLB answer belongs to E2 until E3 repeats a lookup
-  assign e2_tlb = e2_tlb_live_q ? dtlb_rsp_i : e2_tlb_saved_q;
-  assign e2_kill = failed(spec_live || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
-                           spec_ctl_i.fail_epochs);
-
-  // Stores read too, so that a miss starts its write-allocate fill from E3.
-  // A stalled E2 does not ask, which would starve the drain below it.
-  assign e2_req_o = e2_valid_q && ((e2_q.op == LsuLoad) || (e2_q.op == LsuStore)) &&
-      !e2_q.base_na && !e2_misaligned_q && !stall;
-
-  always_comb begin
-    e2_access_o = '0;
-    e2_access_o.read = 1'b1;
-    e2_access_o.set = set_of(e2_vaddr_q[SetTopBit:LineOffsetWidth]);
-    e2_access_o.tag = e2_tlb.paddr[PaWidth-1:PageOffsetWidth];
-    e2_access_o.word = e2_vaddr_q[LineOffsetWidth-1:WordOffsetWidth];
-  end
+  mln_lsu_front #(
+      .Cfg(Cfg)
+  ) u_front (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .advance_i       (advance),
+      .stall_i         (stall),
+      .kill_e1_i       (kill_e1_i),
+      .flush_i         (flush_i),
+      .lsu_req_i       (lsu_req_i),
+      .spec_ctl_i      (spec_ctl_i),
+      .tlb_request_e3_i(tlb_request),
+      .e1_tlb_request_o(e1_request),
+      .e1_vaddr_o      (e1_vaddr),
+      .e1_access_o     (e1_access),
+      .dtlb_rsp_i      (dtlb_rsp_i),
+      .e1_valid_o      (e1_valid_q),
+      .e2_valid_o      (e2_valid_q),
+      .e2_o            (e2_q),
+      .e2_vaddr_o      (e2_vaddr_q),
+      .e2_misaligned_o (e2_misaligned_q),
+      .e2_tlb_o        (e2_tlb),
+      .e2_kill_o       (e2_kill),
+      .e2_req_o        (e2_req_o),
+      .e2_access_o     (e2_access_o)
+  );
 
   // ---------------------------------------------------------------------------
   // E3 registers
@@ -243,41 +204,28 @@ module mln_lsu_pipe #(
   logic               e3_tlb_own_q;
 
   // Reservation
-  logic               reservation_valid_q;
-  logic               reservation_open_q;
-  line_addr_t         reservation_line_q;
-  reservation_count_t reservation_count_q;
+  logic               reservation_valid;
 
   // ---------------------------------------------------------------------------
   // PMP on the DTLB answer, registered into E3
   // ---------------------------------------------------------------------------
 
   // E3 repeats a lookup only while E2 stands still, so one checker serves both
-  paddr_t    pmp_addr;
   mem_size_e pmp_size;
-  access_e   pmp_access;
-  logic      pmp_allow;
 
   always_comb begin
     if (e3_valid_q && (e3_state_q == E3TlbWait)) begin
-      pmp_addr   = dtlb_rsp_i.paddr;
-      pmp_size   = e3_q.size;
-      pmp_access = access_of(e3_q.op);
+      pmp_addr_o   = dtlb_rsp_i.paddr;
+      pmp_size     = e3_q.size;
+      pmp_access_o = access_of(e3_q.op);
     end else begin
-      pmp_addr   = e2_tlb.paddr;
-      pmp_size   = e2_q.size;
-      pmp_access = access_of(e2_q.op);
+      pmp_addr_o   = e2_tlb.paddr;
+      pmp_size     = e2_q.size;
+      pmp_access_o = access_of(e2_q.op);
     end
   end
 
-  mln_pmp u_pmp (
-      .pmp_i       (pmp_i),
-      .addr_i      (pmp_addr),
-      .size_bytes_i(5'd1 << pmp_size),
-      .access_i    (pmp_access),
-      .priv_i      (data_priv_i),
-      .allow_o     (pmp_allow)
-  );
+  assign pmp_size_bytes_o = 5'd1 << pmp_size;
 
   // ---------------------------------------------------------------------------
   // E3 decode, from E3 registers only
@@ -317,7 +265,7 @@ module mln_lsu_pipe #(
   assign cause_misaligned = e3_is_read ? ExcLoadMisaligned : ExcStoreMisaligned;
   assign cause_page = e3_is_read ? ExcLoadPageFault : ExcStorePageFault;
   assign cause_access = e3_is_read ? ExcLoadAccessFault : ExcStoreAccessFault;
-  assign reservation_match = reservation_valid_q && (reservation_line_q == e3_line);
+  assign reservation_match = reservation_valid && (reservation_line_o == e3_line);
   assign e3_kill = e3_valid_q && failed(e3_uncommitted, e3_q.epoch, spec_ctl_i.fail,
                                         spec_ctl_i.fail_epochs);
 
@@ -407,7 +355,6 @@ module mln_lsu_pipe #(
   park_entry_t   park_result;
   logic          store_accept;
   logic          store_update;
-  logic          tlb_request;
   logic          uncached_start;
   logic          guard_set;
   logic          guard_clear;
@@ -769,136 +716,72 @@ module mln_lsu_pipe #(
   end
 
   // ---------------------------------------------------------------------------
-  // Store queue
+  // Store queue, marks and fails
   // ---------------------------------------------------------------------------
 
-  assign sq_write_o = e3_leave && e3_store_leave;
-
-  always_comb begin
-    sq_write_entry_o = '0;
-    sq_write_entry_o.state = SqSpeculative;
-    sq_write_entry_o.epoch = e3_q.epoch;
-    sq_write_entry_o.addr_known = !e3_q.base_na;
-    sq_write_entry_o.data_known = !e3_q.data_na;
-    sq_write_entry_o.io = 1'b0;
-    sq_write_entry_o.paddr = e3_paddr;
-    sq_write_entry_o.byte_mask = e3_mask;
-    sq_write_entry_o.data = e3_store_lanes;
-  end
-
-  assign sq_write_virtual_bit_o = e3_vaddr_q[PageOffsetWidth];
-
-  // A replayed store fills in its own entry
-  assign sq_update_o = e3_leave && e3_update_leave;
-  assign sq_update_index_o = e3_q.sq_index;
-  assign sq_update_data_o = '{
-          paddr: e3_paddr,
-          byte_mask: e3_mask,
-          data: e3_store_lanes,
-          virtual_bit: e3_vaddr_q[PageOffsetWidth]
-      };
-
-  // E3 searches for its own lookups, E2 otherwise. A replayed load sees only
-  // the entries older than its age mark, and never the store leaving E3.
   logic e3_search;
 
   assign e3_search = e3_req_o && e3_access_o.read;
 
-  always_comb begin
-    if (e3_search) begin
-      sq_search_word_o  = e3_paddr[PaWidth-1:WordOffsetWidth];
-      sq_search_mask_o  = e3_mask;
-      sq_search_limit_o = e3_q.behind ? e3_q.sq_age : sq_tail_i;
-    end else begin
-      sq_search_word_o  = e2_tlb.paddr[PaWidth-1:WordOffsetWidth];
-      sq_search_mask_o  = size_mask(e2_q.size) << e2_vaddr_q[WordOffsetWidth-1:0];
-      sq_search_limit_o = e2_q.behind ? e2_q.sq_age : sq_tail_i;
-    end
-  end
-
-  assign sq_bypass_valid_o = sq_write_o && !e3_search && !e2_q.behind;
-  assign sq_forward_index_o = e3_forward_q.index;
+  mln_lsu_e3_queue u_e3_queue (
+      .e3_leave_i            (e3_leave),
+      .e3_store_leave_i      (e3_store_leave),
+      .e3_update_leave_i     (e3_update_leave),
+      .e3_i                  (e3_q),
+      .e3_paddr_i            (e3_paddr),
+      .e3_mask_i             (e3_mask),
+      .e3_store_lanes_i      (e3_store_lanes),
+      .e3_virtual_bit_i      (e3_vaddr_q[PageOffsetWidth]),
+      .e3_set_i              (e3_set),
+      .e3_line_i             (e3_line),
+      .e3_search_i           (e3_search),
+      .e3_forward_i          (e3_forward_q),
+      .e3_speculative_i      (e3_speculative),
+      .load_mark_i           (load_mark),
+      .lookup_way_i          (lookup_i.way),
+      .partial_fail_i        (partial_fail),
+      .spec_ctl_i            (spec_ctl_i),
+      .e2_valid_i            (e2_valid_q),
+      .e2_i                  (e2_q),
+      .e2_vaddr_i            (e2_vaddr_q),
+      .e2_tlb_i              (e2_tlb),
+      .sq_write_o            (sq_write_o),
+      .sq_write_entry_o      (sq_write_entry_o),
+      .sq_write_virtual_bit_o(sq_write_virtual_bit_o),
+      .sq_tail_i             (sq_tail_i),
+      .sq_update_o           (sq_update_o),
+      .sq_update_index_o     (sq_update_index_o),
+      .sq_update_data_o      (sq_update_data_o),
+      .sq_update_addr_known_i(sq_update_addr_known_i),
+      .sq_search_word_o      (sq_search_word_o),
+      .sq_search_mask_o      (sq_search_mask_o),
+      .sq_search_limit_o     (sq_search_limit_o),
+      .sq_bypass_valid_o     (sq_bypass_valid_o),
+      .sq_forward_index_o    (sq_forward_index_o),
+      .mark_o                (mark_o),
+      .mark_candidate_o      (mark_candidate_o),
+      .alias_probe_set_o     (alias_probe_set_o),
+      .alias_probe_epochs_o  (alias_probe_epochs_o),
+      .alias_probe_i         (alias_probe_i),
+      .park_probe_valid_i    (park_probe_valid_i),
+      .park_probe_line_i     (park_probe_line_i),
+      .fail_o                (fail_o)
+  );
 
   assign sq_wanted_o = e3_valid_q && (e3_state_q == E3Check) && !sq_empty_i &&
       (e3_needs_order || ((route == RouteIo) && (e3_q.op == LsuStore)) ||
       ((route == RouteCache) && (e3_q.op == LsuStore)));
 
   assign lookup_line_o = e3_line;
-
-  // ---------------------------------------------------------------------------
-  // Speculative marks and memory-side fails
-  // ---------------------------------------------------------------------------
-
-
-  always_comb begin
-    mark_o = '0;
-    mark_o.valid = load_mark && e3_speculative && !e3_q.scout && spec_live;
-    mark_o.set = e3_set;
-    mark_o.way = lookup_i.way;
-    // An ahead load marks the epoch it was issued in and the current one,
-    // which differ when a checkpoint was taken while it was in flight
-    mark_o.epochs[e3_q.epoch] = 1'b1;
-    if (!e3_q.behind) begin
-      mark_o.epochs[spec_ctl_i.current_epoch] = 1'b1;
-    end
-    mark_o.aliased = e3_forward_q.unknown_older && !e3_q.behind;
-  end
-
-  // Every ahead load that read the L1D, whatever the mode, in case a
-  // checkpoint is taken while it is still between E3 and W
-  always_comb begin
-    mark_candidate_o = mark_o;
-    mark_candidate_o.valid = load_mark && !e3_q.scout && !e3_q.behind;
-  end
-
   assign e3_leave_o = e3_leave;
-
-  // A replayed store that resolves its address checks the alias bits of its
-  // epoch and the younger one, and every ahead-thread load that has searched
-  // the queue but not yet set its bit (E2 and the parked load's lookup)
-  epoch_mask_t store_epochs;
-  logic        e2_ahead_load_match;
-  logic        alias_fail;
-
-  always_comb begin
-    store_epochs = '0;
-    store_epochs[e3_q.epoch] = 1'b1;
-    if (e3_q.epoch == spec_ctl_i.oldest_epoch) begin
-      store_epochs = '1;
-    end
-  end
-
-  assign alias_probe_set_o = e3_set;
-  assign alias_probe_epochs_o = store_epochs;
-  assign e2_ahead_load_match = e2_valid_q && (e2_q.op == LsuLoad) && spec_live &&
-      !e2_q.behind && !e2_q.base_na && e2_tlb.hit &&
-      (e2_tlb.paddr[PaWidth-1:LineOffsetWidth] == e3_line);
-  assign alias_fail = sq_update_o && !sq_update_addr_known_i &&
-      (alias_probe_i || e2_ahead_load_match || (park_probe_valid_i && (park_probe_line_i == e3_line)));
-
-  always_comb begin
-    fail_o = '0;
-    if (alias_fail) begin
-      fail_o.valid = 1'b1;
-      fail_o.cause = FailAlias;
-      fail_o.epoch = e3_q.epoch;
-    end else if (partial_fail) begin
-      fail_o.valid = 1'b1;
-      fail_o.cause = FailPartialOverlap;
-      fail_o.epoch = spec_ctl_i.oldest_epoch;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // DTLB port
   // ---------------------------------------------------------------------------
 
-  logic e1_request;
-
-  assign e1_request = e1_valid_q && e1_translate && advance && !kill_e1_i && !flush_i && !e1_kill;
   assign dtlb_req_valid_o = e1_request || tlb_request;
   assign dtlb_req_vaddr_o = tlb_request ? e3_vaddr_q : e1_vaddr;
-  assign dtlb_req_access_o = tlb_request ? access_of(e3_q.op) : access_of(e1_q.op);
+  assign dtlb_req_access_o = tlb_request ? access_of(e3_q.op) : e1_access;
   assign dtlb_req_ad_allowed_o = tlb_request && lsu_oldest_i && !e3_uncommitted;
 
   // ---------------------------------------------------------------------------
@@ -933,8 +816,6 @@ module mln_lsu_pipe #(
 
   assign guard_o.valid = e3_valid_q && e3_guard_q;
   assign guard_o.line = e3_line;
-  assign reservation_hold_o = reservation_valid_q && (reservation_count_q != '0);
-  assign reservation_line_o = reservation_line_q;
 
   // Raised the cycle after the access starts; a flush in the starting cycle
   // finds nothing performed yet and no uncached request sent.
@@ -958,17 +839,23 @@ module mln_lsu_pipe #(
     end
   end
 
-  // The reservation hold runs down while an access waits on the memory
-  // system, and while no memory op is in E1 to E3 at all. We cannot tell a
-  // fetch stall from the other instructions of the loop, so both count; a
-  // constrained loop has at most 16 of those, far below the hold. Cycles in
-  // which memory ops move do not count, unless a load or store other than the
-  // SC has followed the LR: the sequence is not a constrained loop then, and
-  // may never reach an SC at all (a spin on the lock word).
-  logic sequence_stalled;
-
-  assign sequence_stalled = stall || park_stalled_i || (!e1_valid_q && !e2_valid_q && !e3_valid_q) ||
-      reservation_open_q;
+  mln_lsu_reservation u_reservation (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .set_i              (reservation_set),
+      .clear_i            (reservation_clear),
+      .line_i             (e3_line),
+      .e3_leave_i         (e3_leave),
+      .e3_other_access_i  ((e3_q.op != LsuSc) && (e3_q.op != LsuLr)),
+      .flush_i            (flush_i),
+      .valid_o            (reservation_valid),
+      .stalled_i          (stall || park_stalled_i),
+      .idle_i             (!e1_valid_q && !e2_valid_q && !e3_valid_q),
+      .line_removed_i     (line_removed_i),
+      .line_removed_line_i(line_removed_line_i),
+      .hold_o             (reservation_hold_o),
+      .line_o             (reservation_line_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -988,14 +875,6 @@ module mln_lsu_pipe #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e1_q <= '0;
-      e2_valid_q <= 1'b0;
-      e2_q <= '0;
-      e2_vaddr_q <= '0;
-      e2_misaligned_q <= 1'b0;
-      e2_tlb_live_q <= 1'b0;
-      e2_tlb_saved_q <= '0;
       e3_valid_q <= 1'b0;
       e3_q <= '0;
       e3_vaddr_q <= '0;
@@ -1015,38 +894,7 @@ module mln_lsu_pipe #(
       e3_park_q <= '0;
       retry_seen_q <= 1'b0;
       e3_tlb_own_q <= 1'b0;
-      reservation_valid_q <= 1'b0;
-      reservation_open_q <= 1'b0;
-      reservation_line_q <= '0;
-      reservation_count_q <= '0;
     end else begin
-      // E1
-      if (flush_i) begin
-        e1_valid_q <= 1'b0;
-      end else if (advance) begin
-        e1_valid_q <= lsu_req_i.valid;
-        e1_q <= lsu_req_i;
-      end else if (kill_e1_i || e1_kill) begin
-        e1_valid_q <= 1'b0;
-      end
-
-      // E2
-      e2_tlb_saved_q <= e2_tlb;
-      if (tlb_request) begin
-        e2_tlb_live_q <= 1'b0;
-      end
-      if (flush_i) begin
-        e2_valid_q <= 1'b0;
-      end else if (advance) begin
-        e2_valid_q <= e1_valid_q && !kill_e1_i && !e1_kill;
-        e2_q <= e1_op;
-        e2_vaddr_q <= e1_vaddr;
-        e2_misaligned_q <= e1_misaligned;
-        e2_tlb_live_q <= e1_request;
-      end else if (e2_kill) begin
-        e2_valid_q <= 1'b0;
-      end
-
       // E3 entry, state and results
       if (flush_i || (e3_kill && !advance)) begin
         e3_valid_q <= 1'b0;
@@ -1062,7 +910,7 @@ module mln_lsu_pipe #(
         e3_vaddr_q <= e2_vaddr_q;
         e3_misaligned_q <= e2_misaligned_q;
         e3_tlb_q <= e2_tlb;
-        e3_pmp_allow_q <= pmp_allow;
+        e3_pmp_allow_q <= pmp_allow_i;
         e3_tlb_own_q <= 1'b0;
         e3_state_q <= (e2_req_o && e2_grant_i) ? E3Lookup : E3Check;
         e3_forward_q <= sq_search_i;
@@ -1079,7 +927,7 @@ module mln_lsu_pipe #(
         end
         if (e3_state_q == E3TlbWait) begin
           e3_tlb_q <= dtlb_rsp_i;
-          e3_pmp_allow_q <= pmp_allow;
+          e3_pmp_allow_q <= pmp_allow_i;
           e3_tlb_own_q <= 1'b1;
         end
         if (guard_set) begin
@@ -1112,26 +960,6 @@ module mln_lsu_pipe #(
       if (dtlb_retry_i) begin
         retry_seen_q <= 1'b1;
       end
-
-      // Reservation
-      if ((reservation_count_q != '0) && sequence_stalled) begin
-        reservation_count_q <= reservation_count_q - 1'b1;
-      end
-      if (reservation_valid_q && e3_leave && (e3_q.op != LsuSc) && (e3_q.op != LsuLr)) begin
-        reservation_open_q <= 1'b1;
-      end
-      if (reservation_set) begin
-        reservation_valid_q <= 1'b1;
-        reservation_open_q  <= 1'b0;
-        reservation_line_q  <= e3_line;
-        reservation_count_q <= ReservationCountWidth'(ReservationHoldCycles);
-      end
-      if (reservation_clear || flush_i ||
-          (line_removed_i && (line_removed_line_i == reservation_line_q))) begin
-        reservation_valid_q <= 1'b0;
-        reservation_open_q  <= 1'b0;
-        reservation_count_q <= '0;
-      end
     end
   end
 
@@ -1139,7 +967,6 @@ module mln_lsu_pipe #(
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MLN_ASSERT(request_only_when_moving, lsu_req_i.valid |-> advance, clk_i, rst_ni)
   `MLN_ASSERT(no_flush_when_irrevocable,
               flush_i |-> !(e3_valid_q && (e3_started_q || (e3_state_q == E3Write))), clk_i, rst_ni)
   `MLN_ASSERT(rmw_write_granted, (e3_valid_q && (e3_state_q == E3Write)) |-> e3_grant_i, clk_i,

@@ -304,6 +304,20 @@ package mln_lsu_pkg;
   // Helpers
   // ---------------------------------------------------------------------------
 
+  function automatic logic has_address(lsu_op_e op);
+    return (op == LsuLoad) || (op == LsuStore) || (op == LsuLr) || (op == LsuSc) || (op == LsuAmo);
+  endfunction
+
+  function automatic access_e access_of(lsu_op_e op);
+    return ((op == LsuLoad) || (op == LsuLr)) ? AccessRead : AccessWrite;
+  endfunction
+
+  // An op of an uncommitted epoch that a fail of these epochs drops
+  function automatic logic failed(logic uncommitted, epoch_t epoch, logic fail,
+                                  epoch_mask_t fail_epochs);
+    return fail && uncommitted && fail_epochs[epoch];
+  endfunction
+
   function automatic byte_mask_t size_mask(mem_size_e size);
     unique case (size)
       Size1:   return 8'h01;
