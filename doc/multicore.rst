@@ -243,10 +243,15 @@ Running
 
 The suite runs every program on the large build under off (fixed latency,
 seed 1), exclusive (random, seed 2) and simultaneous (random, seed 3), and on
-the small build under off (random, seed 4) and exclusive (random, seed 5). Two
-more runs add snoops from another agent: ``mc_lock`` under off (seed 6) and
-``mc_handoff`` under exclusive (seed 7), both at 20 per 1000 cycles. The
-self-test runs of the next section follow. A run that cannot be built, has no
+the small build under off (random, seed 4) and exclusive (random, seed 5).
+``mc_lock`` also runs on the large build under exclusive at fixed latency with
+seed 2. There the three cores spin on the lock line in step, and each core's
+younger epoch lost the line to the others' loads on every round while its
+older epoch waited for the same line, until the LSU bounded those fails (design
+document, "Speculative-read and alias bits"). Two more runs add snoops from
+another agent: ``mc_lock`` under off (seed 6) and ``mc_handoff`` under
+exclusive (seed 7), both at 20 per 1000 cycles. The self-test runs of the next
+section follow. A run that cannot be built, has no
 verdict, or does not finish within 600 s fails with that reason. Each log is
 in ``build/mc/suite`` and ends with the verdict, for example::
 

@@ -154,6 +154,9 @@ $(foreach name,$(MC_NAMES),\
   $(eval $(call mc_suite_run,$(name).small.off.random.s4,small,$(name),off,4,random,))\
   $(eval $(call mc_suite_run,$(name).small.exclusive.random.s5,small,$(name),exclusive,5,random,)))
 
+# The lock at fixed latency, where a younger epoch kept losing the lock line to the other cores' spins
+$(eval $(call mc_suite_run,mc_lock.large.exclusive.fixed.s2,large,mc_lock,exclusive,2,fixed,))
+
 # Snoops on behalf of another agent, to lines the cores hold
 $(eval $(call mc_suite_run,mc_lock.large.off.snoops.s6,large,mc_lock,off,6,random,+snoop_rate=20))
 $(eval $(call mc_suite_run,mc_handoff.large.exclusive.snoops.s7,large,mc_handoff,exclusive,7,random,+snoop_rate=20))
