@@ -63,6 +63,7 @@ rtl/lsu/mln_lsu_ptw.sv
 rtl/lsu/mln_lsu_reservation.sv
 rtl/lsu/mln_lsu_seq.sv
 rtl/lsu/mln_lsu_sq.sv
+rtl/lsu/mln_lsu_sq_data.sv
 rtl/lsu/mln_lsu_uncached.sv
 rtl/fpu/mln_fpu_lzc_tree.sv
 rtl/fpu/mln_fpu_lzc.sv

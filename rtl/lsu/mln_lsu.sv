@@ -74,6 +74,7 @@ module mln_lsu #(
   import mln_lsu_pkg::*;
 
   localparam int unsigned NumGuards = 4;
+  localparam int unsigned SqIndexBits = $clog2(Cfg.sq_entries);
 
   // Array port
   logic                             seq_high_req;
@@ -141,6 +142,11 @@ module mln_lsu #(
   sq_entry_t                        sq_head;
   logic                             sq_head_virtual_bit;
   logic                             sq_pop;
+  logic                             sq_data_write;
+  logic          [SqIndexBits-1:0]  sq_data_write_index;
+  logic          [SqIndexBits-1:0]  sq_data_update_index;
+  logic          [SqIndexBits-1:0]  sq_data_head_index;
+  word_t                            sq_head_data;
   logic                             pipe_sq_wanted;
   logic                             ptw_sq_wanted;
   logic                             park_sq_wanted;
@@ -350,13 +356,33 @@ module mln_lsu #(
       .search_limit_i     (sq_search_limit),
       .bypass_valid_i     (sq_bypass_valid && !park_grant),
       .search_o           (sq_search),
-      .forward_index_i    (sq_forward_index),
-      .forward_data_o     (sq_forward_data),
       .entry_valid_o      (sq_entry_valid),
+      .data_write_o       (sq_data_write),
+      .data_write_index_o (sq_data_write_index),
+      .data_update_index_o(sq_data_update_index),
+      .data_head_index_o  (sq_data_head_index),
+      .head_data_i        (sq_head_data),
       .head_valid_o       (sq_head_valid),
       .head_o             (sq_head),
       .head_virtual_bit_o (sq_head_virtual_bit),
       .pop_i              (sq_pop)
+  );
+
+  mln_lsu_sq_data #(
+      .Cfg(Cfg)
+  ) u_sq_data (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (sq_data_write),
+      .write_index_i  (sq_data_write_index),
+      .write_data_i   (sq_write_entry.data),
+      .update_i       (sq_update),
+      .update_index_i (sq_data_update_index),
+      .update_data_i  (sq_update_data.data),
+      .forward_index_i(sq_forward_index),
+      .forward_data_o (sq_forward_data),
+      .head_index_i   (sq_data_head_index),
+      .head_data_o    (sq_head_data)
   );
 
   // The parked load searches in the cycle it is granted the arrays, which no

@@ -44,10 +44,14 @@ module mln_lsu_sq #(
     input  logic                     bypass_valid_i,
     output mln_lsu_pkg::sq_forward_t search_o,
 
-    // Forwarded data of the entry found last cycle
-    input  mln_pkg::sq_index_t                             forward_index_i,
-    output mln_lsu_pkg::word_t                             forward_data_o,
-    output logic               [mln_pkg::MaxSqEntries-1:0] entry_valid_o,
+    output logic [mln_pkg::MaxSqEntries-1:0] entry_valid_o,
+
+    // Store data, held in its own sub-unit
+    output logic                                         data_write_o,
+    output logic               [$clog2(Cfg.sq_entries)-1:0] data_write_index_o,
+    output logic               [$clog2(Cfg.sq_entries)-1:0] data_update_index_o,
+    output logic               [$clog2(Cfg.sq_entries)-1:0] data_head_index_o,
+    input  mln_lsu_pkg::word_t                           head_data_i,
 
     // Drain
     output logic               head_valid_o,
@@ -216,18 +220,23 @@ module mln_lsu_sq #(
     end
   end
 
-  always_comb begin
-    forward_data_o = '0;
-    for (int i = 0; i < NumEntries; i++) begin
-      if (forward_index_i == sq_index_t'(i)) begin
-        forward_data_o = entry_q[i].data;
-      end
-    end
-  end
+  // Store data lives in mln_lsu_sq_data, which takes the same writes. The
+  // data field of entry_q is never written, so synthesis drops its flops.
+  assign data_write_o = write_i && !fail_i && !flush_i;
+  assign data_write_index_o = tail_q.index;
+  assign data_update_index_o = PointerWidth'(update_index_i);
+  assign data_head_index_o = head_q.index;
+
+  logic unused_update_data;
+
+  assign unused_update_data = ^update_data_i.data;
 
   // Drain port
   assign head_valid_o = committed[head_q.index];
-  assign head_o = entry_q[head_q.index];
+  always_comb begin
+    head_o = entry_q[head_q.index];
+    head_o.data = head_data_i;
+  end
   assign head_virtual_bit_o = virtual_bit_q[head_q.index];
 
   // ---------------------------------------------------------------------------
@@ -285,7 +294,6 @@ module mln_lsu_sq #(
       if (update_i) begin
         entry_q[PointerWidth'(update_index_i)].paddr <= update_data_i.paddr;
         entry_q[PointerWidth'(update_index_i)].byte_mask <= update_data_i.byte_mask;
-        entry_q[PointerWidth'(update_index_i)].data <= update_data_i.data;
         entry_q[PointerWidth'(update_index_i)].addr_known <= 1'b1;
         entry_q[PointerWidth'(update_index_i)].data_known <= 1'b1;
         virtual_bit_q[PointerWidth'(update_index_i)] <= update_data_i.virtual_bit;
@@ -338,6 +346,7 @@ module mln_lsu_sq #(
         tail_q <= retire_next;
       end else if (write_i) begin
         entry_q[tail_q.index] <= write_entry_i;
+        entry_q[tail_q.index].data <= '0;
         virtual_bit_q[tail_q.index] <= write_virtual_bit_i;
         lap_q[tail_q.index] <= tail_q.lap;
         marked_q[tail_q.index] <= 1'b0;
