@@ -30,12 +30,22 @@ export ABC_AREA = 1
 # The units keep their own hierarchy so that cells, area and paths can be
 # reported per unit and each unit can later be laid out alone.
 MLN_UNITS = fetch icache decode issue exu regstate_int regstate_fp fpu spec lsu mmu priv biu
-# The MMU is laid out as four sub-units, each placed and routed alone
-MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache
-mln_subunit_module = mln_$(subst /,_,$(1))$$mln_core.u_$(subst /,.u_,$(1))
+# The MMU, the LSU and the I-cache are laid out as sub-units, each placed and
+# routed alone. A sub-unit's module is mln_<unit>_<name> unless named here.
+MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache \
+  lsu/pipe lsu/pmp lsu/sq lsu/sq_data lsu/mshr lsu/dcache lsu/marks lsu/seq \
+  icache/pmp
+mln_module_lsu/pmp = mln_pmp
+mln_module_icache/pmp = mln_pmp
+mln_subunit_name = $(or $(mln_module_$(1)),mln_$(subst /,_,$(1)))
+mln_subunit_module = $(call mln_subunit_name,$(1))$$mln_core.u_$(subst /,.u_,$(1))
 ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \
   $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_module,$(subunit)))
+else
+# A unit synthesized alone keeps its sub-units, so that they are counted apart
+export SYNTH_KEEP_MODULES = $(foreach subunit,$(filter $(MLN_UNIT)/%,$(MLN_SUBUNITS)),\
+  $(call mln_subunit_name,$(subunit))$$mln_$(MLN_UNIT).u_$(subst /,.u_,$(subst $(MLN_UNIT)/,,$(subunit))))
 endif
 
 # An empty map keeps the parallel-prefix adders from synthesis instead of

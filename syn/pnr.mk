@@ -1,6 +1,7 @@
 # make pnr: layout of one unit with the OpenROAD flow
 
-PNR_UNITS := fetch icache decode issue exu regstate_int lsu priv biu \
+PNR_UNITS := fetch icache decode issue exu regstate_int lsu priv biu pmp \
+  lsu_pipe lsu_sq lsu_sq_data lsu_mshr lsu_dcache lsu_marks lsu_seq \
   mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache
 PNR_DIR ?= $(SYN_ROOT)/build/pnr
 PNR_JOBS ?= $(or $(NUM_CORES),2)

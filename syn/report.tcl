@@ -1,7 +1,10 @@
 # Per-unit cells, macros and setup paths of the synthesized netlist
 
 set units {u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_regstate_fp u_fpu u_spec u_lsu u_mmu u_priv u_biu}
-set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache}
+set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache
+  u_lsu/u_pipe u_lsu/u_pmp u_lsu/u_sq_data u_lsu/u_sq u_lsu/u_mshr u_lsu/u_dcache u_lsu/u_marks
+  u_lsu/u_seq
+  u_icache/u_pmp}
 set top_bucket mln_core
 set paths_per_unit 10
 

@@ -82,6 +82,78 @@ if {$cells == 0} {
 set register_starts [all_registers -clock_pins]
 set register_ends [all_registers -data_pins]
 
+# Sub-units kept in synthesis, each laid out alone: cells and the worst
+# setup slack of the paths that end in them. A cell counts towards the
+# innermost sub-unit that holds it.
+set subunits {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend subunits [get_full_name $cell]
+  }
+}
+set subunits [lsort $subunits]
+
+proc subunit_of {name} {
+  global sub_cells
+  set parts [lrange [split $name /] 0 end-1]
+  for {set depth [llength $parts]} {$depth > 0} {incr depth -1} {
+    set prefix [join [lrange $parts 0 [expr {$depth - 1}]] /]
+    if {[info exists sub_cells($prefix)]} {
+      return $prefix
+    }
+  }
+  return ""
+}
+if {[llength $subunits] > 0} {
+  foreach subunit $subunits {
+    set sub_cells($subunit) 0
+    set sub_flops($subunit) 0
+    set sub_macros($subunit) 0
+    set sub_ends($subunit) {}
+  }
+  set rest_cells 0
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      continue
+    }
+    set name [get_full_name $cell]
+    set subunit [subunit_of $name]
+    if {$subunit eq ""} {
+      incr rest_cells
+      continue
+    }
+    if {[get_property $cell is_memory]} {
+      incr sub_macros($subunit)
+    } else {
+      incr sub_cells($subunit)
+      if {[dict exists $registers $name]} {
+        incr sub_flops($subunit)
+      }
+    }
+  }
+  foreach pin $register_ends {
+    set subunit [subunit_of [get_full_name $pin]]
+    if {$subunit ne ""} {
+      lappend sub_ends($subunit) $pin
+    }
+  }
+  section "Cells per sub-unit"
+  puts $report [format "%-16s %9s %8s %7s %11s" subunit cells flops macros wns_ps]
+  foreach subunit $subunits {
+    set worst "-"
+    if {[llength $sub_ends($subunit)] > 0} {
+      set path_ends [find_timing_paths -path_delay max -to $sub_ends($subunit) \
+        -group_path_count 1 -sort_by_slack]
+      if {[llength $path_ends] > 0} {
+        set worst [format "%.1f" [get_property [lindex $path_ends 0] slack]]
+      }
+    }
+    puts $report [format "%-16s %9d %8d %7d %11s" $subunit $sub_cells($subunit) \
+      $sub_flops($subunit) $sub_macros($subunit) $worst]
+  }
+  puts $report [format "%-16s %9d" "(top level)" $rest_cells]
+}
+
 section "Worst setup paths from a flop or macro to a flop or macro"
 set path_ends [find_timing_paths -path_delay max -from $register_starts -to $register_ends \
   -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
