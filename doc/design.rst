@@ -469,20 +469,39 @@ it the load is handled as a miss.
 
 A checkpoint is taken at W, while younger loads may already have compared
 their tags in E3. An ahead load therefore marks both the epoch it was issued
-in and the current one, and the last ahead load that read the L1D is
-remembered until the next memory op leaves E3 (by then it has left W). If the
-mode turns speculative or the current epoch changes in between, its line is
-marked for the new epoch as well. Marking an epoch too many only makes a fail
-or a skipped victim more likely.
+in and the current one. The ahead loads that read the L1D are also kept in a
+two-entry late queue until the next memory op leaves E3 after them (by then
+they have left W). If the mode turns speculative or the current epoch changes
+while one is still there, its line is marked for the new epoch through a
+second set port of the marks, so a late mark never waits for the lookup
+owner's port and is never overwritten by the next load. For example, with
+``ld t0`` missing and ``ld t1`` and ``ld t6`` hitting right behind it, ``t1``
+may compare its tag in the take cycle and ``t6`` one cycle later; both lines
+get the bit of the new epoch. Marking an epoch too many only makes a fail or a
+skipped victim more likely.
 
 A line with a read bit is taken away only with a fail. Victim choice passes
 over ways with read bits; when all four have one, a prefetch fill is dropped,
 and a demand fill evicts one anyway and fails the oldest epoch that read it. A
 snoop or synonym probe that removes a marked line fails that epoch too.
 Because the sequencer holds the arrays for the whole operation and the bit is
-set in the tag-compare cycle, a load that read a line before a snoop always
-has its bit set by the time the snoop decides, which covers a speculative load
-between E2 and W.
+set in the tag-compare cycle, a load that read a line before a snoop has its
+bit set by the time the snoop decides.
+
+A late mark is the exception, because it is set one or more cycles after the
+load's lookup: a snoop can decide in the take cycle, or in the cycle the late
+mark is written, on bits that do not hold it yet. The late queue therefore
+watches every line the sequencer removes. Removing the line of an entry whose
+bit is not yet in place fails the current epoch with the sequencer's cause
+(snoop or eviction), at once when the mode is speculative, and otherwise as
+soon as it becomes so while the entry is still in the queue.
+
+A younger epoch can lose a contended line again and again while the older
+epoch's replay needs the same line, and each of those fails restarts only the
+younger epoch. After two snoop or eviction fails of the younger epoch without
+a commit in between, the LSU names the oldest epoch in its next such fail.
+The whole window then fails, and speculation stays off until the first
+instruction has retired, which bounds the loop.
 
 When a replayed store fills in an address that was unknown, it checks the
 alias bits of its epoch and the younger one in both candidate sets of its line,
@@ -610,7 +629,10 @@ Bus interface
 The AXI4 master is 128 bits wide. Reads use IDs 0 to 7, one per outstanding
 read, shared by I-cache fills and prefetches, L1D fills and uncached loads.
 L1D fills ask the L2 for a unique copy, so the L2 snoops a line out of this
-core before any other agent uses it. Dirty lines leave through a four-line
+core before any other agent uses it. L1D fill requests enter a two-entry
+buffer whose ready is a flop, so no path runs from the request to its ready.
+A write-back of a line whose fill waits in that buffer is held back like one
+behind the AR register. Dirty lines leave through a four-line
 write-back buffer, which also holds back any read of a line whose write has
 not received its B response. The snoop port is handled one snoop at a time:
 both L1 caches invalidate the line, dirty data is written back, and the
