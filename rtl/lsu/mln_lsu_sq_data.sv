@@ -62,8 +62,8 @@ module mln_lsu_sq_data #(
   // Assertions
   `MLN_ASSERT(write_and_update_apart, !(write_i && update_i && (write_index_i == update_index_i)),
               clk_i, rst_ni)
-  `MLN_ASSERT(indices_in_range, (32'(write_index_i) < NumEntries) &&
-              (32'(update_index_i) < NumEntries) && (32'(head_index_i) < NumEntries), clk_i,
-              rst_ni)
+  `MLN_ASSERT(indices_in_range, (!write_i || (32'(write_index_i) < NumEntries)) &&
+              (!update_i || (32'(update_index_i) < NumEntries)) &&
+              (32'(head_index_i) < NumEntries), clk_i, rst_ni)
 
 endmodule
