@@ -10,10 +10,11 @@ cells, area and timing can be read per unit, and each unit is placed and
 routed alone from one configuration (``syn/config.mk``) and one SDC
 (``syn/constraints.sdc``).
 
-One layout run takes a unit of up to about 40,000 cells. The MMU is larger,
-so it is laid out as its four sub-units, which also keep their hierarchy in
-synthesis. The LSU and the I-cache are also over that size and have no
-layout split yet.
+One layout run takes a unit of up to about 40,000 cells. The MMU, the LSU and
+the I-cache are larger, so they are laid out as sub-units, which also keep
+their hierarchy in synthesis. The PMP checkers of the LSU and the I-cache
+are instances of one module, so one layout of ``mln_pmp`` serves both; the
+walker keeps its own checker inside its layout.
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -30,6 +31,13 @@ layout split yet.
      - ``mln_mmu_dtlb`` and so on
      - ``u_mmu.u_dtlb``, ``u_mmu.u_l2tlb``, ``u_mmu.u_walker``,
        ``u_mmu.u_walk_cache``
+   * - ``lsu_pipe``, ``lsu_sq``, ``lsu_sq_data``, ``lsu_mshr``,
+       ``lsu_dcache``, ``lsu_marks``, ``lsu_seq``
+     - ``mln_lsu_pipe`` and so on
+     - ``u_lsu.u_pipe``, ``u_lsu.u_sq`` and so on
+   * - ``pmp``
+     - ``mln_pmp``
+     - ``u_lsu.u_pmp``, ``u_icache.u_pmp``
 
 Running synthesis
 -----------------
@@ -190,6 +198,15 @@ The run took 3 hours 7 minutes on two threads, 2 hours 32 minutes of it in
 detailed routing, which needed four iterations and peaked at 6.8 GB of
 memory. Global routing took 22 minutes and everything before it 10 minutes.
 
+That layout was of the earlier RTL. The L1D fill request now enters a
+two-entry buffer in ``mln_biu`` whose ready is the negation of its full flag,
+so ``dc_fill_req_ready_o`` comes from a flop and the path is gone. Two
+entries let a request in every cycle while the read path takes one out, so
+the throughput is unchanged; a fill waits one more cycle before AR. A
+write-back whose line matches a buffered fill is held back like one behind
+the AR register. The I-cache and uncached read requests still get their
+ready from the arbitration in the same cycle.
+
 RAM macros
 ----------
 
@@ -297,8 +314,8 @@ too (52 macros).
 Arrays in flops
 ~~~~~~~~~~~~~~~
 
-These arrays of the front end and the MMU stay in flops, each for the reason
-given. An array that a RAM could hold is moved into one once it reaches 4,096
+These arrays of the front end, the MMU and the LSU stay in flops, each for
+the reason given. An array that a RAM could hold is moved into one once it reaches 4,096
 bits.
 
 .. list-table::
@@ -340,6 +357,25 @@ bits.
    * - MSHR line buffers, ``u_lsu.u_mshr``
      - 2 x 16 x 128
      - 1R1W, but only 2,048 bits each.
+   * - MSHR lines and states, ``u_lsu.u_mshr``
+     - 8 entries
+     - Every entry is compared with each lookup and each snoop.
+   * - Store-queue addresses, masks and states, ``u_lsu.u_sq.entry_q``
+     - 48 x 57
+     - Every entry is compared with the load's word in the cycle of its
+       search, a commit or fail changes the state of many entries at once,
+       and the tail, the replay and the drain use three entries in one cycle.
+   * - Store data, ``u_lsu.u_sq_data.data_q``
+     - 48 x 64
+     - 3,072 bits, written at the tail and by a replay and read for a
+       forward and by the drain in one cycle: two write and two read ports.
+   * - L1D valid, dirty and PLRU bits, ``u_lsu.u_dcache``
+     - 128 x 4, 128 x 4, 128 x 3
+     - Read with the tag row, and the valid bits are cleared in one cycle.
+   * - Speculative-read and alias bits, ``u_lsu.u_marks.marks_q``
+     - 128 x 4 x 4
+     - A commit or fail clears an epoch's column in one cycle, two loads can
+       set bits in one cycle, and the alias probe reads two sets at once.
    * - Register files, ``u_regstate_int``
      - 31 x 64
      - Many read and write ports, and copies take one cycle.
@@ -794,6 +830,96 @@ unit reports, not a timing of the whole core.
      - ``valid_q[6]/QN``
      - ``round_robin_q[2]/D``
 
+
+Synthesis of the LSU and the I-cache
+------------------------------------
+
+``make synth-unit`` keeps the sub-units of the unit it synthesizes, and its
+report then has a ``Cells per sub-unit`` section. We ran it on ``lsu`` and
+``icache`` with the RTL of this revision (``SYN_JOBS=2``, one synthesis at a
+time). The LSU took 38 minutes on a busy machine. The worst slack of a
+sub-unit is that of any path that ends in it, including paths from the
+unit's inputs, which get the SDC's port budget.
+
+.. list-table:: ``make synth-unit PNR_UNIT=lsu``
+   :header-rows: 1
+   :widths: 22 14 12 10 16 26
+
+   * - Sub-unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Contents
+   * - ``u_pipe``
+     - 12,813
+     - 1,245
+     - 0
+     - -709
+     - E1 to E3, reservation, uncached port
+   * - ``u_pmp``
+     - 21,831
+     - 0
+     - 0
+     - no endpoint
+     - PMP check of the DTLB answer
+   * - ``u_sq``
+     - 26,107
+     - 2,770
+     - 0
+     - 210
+     - store-queue addresses, states and search
+   * - ``u_sq_data``
+     - 30,115
+     - 3,072
+     - 0
+     - 333
+     - store data
+   * - ``u_mshr``
+     - 26,900
+     - 4,749
+     - 0
+     - 545
+     - MSHRs and fill buffers
+   * - ``u_dcache``
+     - 24,556
+     - 2,606
+     - 18
+     - -304
+     - L1D arrays, arbiter, valid, dirty and PLRU bits
+   * - ``u_marks``
+     - 16,450
+     - 2,048
+     - 0
+     - 622
+     - speculative-read and alias bits
+   * - ``u_seq``
+     - 7,125
+     - 756
+     - 0
+     - 311
+     - line sequencer, write-back and snoop control
+   * - top level
+     - 5,009
+     - not counted
+     - 0
+     - not counted
+     - parked load, drain, walker port, late marks, fail merge
+
+The whole LSU comes to 170,906 cells and 17,948 flops with its hierarchy
+kept. With the store queue in one piece it had 54,110 cells, so its data moved
+into ``mln_lsu_sq_data``, which takes the same writes and answers the forward
+and the drain. Every sub-unit is now under 40,000 cells. The top level of the
+LSU has no layout unit of its own yet, so ``make pnr PNR_UNIT=lsu`` still lays
+out the whole LSU.
+
+The worst flop-to-flop path, -396 ps, starts at the tag RAM's output, goes
+through the hit compare of E3, which decides whether E3 searches the store
+queue itself, and ends in the search result registers of E3 and of the parked
+load. Keeping the hierarchy adds the sub-unit boundaries to it. The worst path
+from an input, -1,102 ps, runs from ``spec_ctl_i`` (a fail) through the kill
+of the E3 op to ``drain_o`` and ``lsu_rsp_o``, which gets 500 ps between its
+two port budgets. Neither has been fixed.
 
 Synthesis of the whole core
 ---------------------------
