@@ -921,6 +921,36 @@ from an input, -1,102 ps, runs from ``spec_ctl_i`` (a fail) through the kill
 of the E3 op to ``drain_o`` and ``lsu_rsp_o``, which gets 500 ps between its
 two port budgets. Neither has been fixed.
 
+.. list-table:: ``make synth-unit PNR_UNIT=icache``
+   :header-rows: 1
+   :widths: 22 14 12 10 16 26
+
+   * - Sub-unit
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack (ps)
+     - Contents
+   * - ``u_pmp``
+     - 22,003
+     - 0
+     - 0
+     - no endpoint
+     - PMP check of the fetch address
+   * - top level
+     - 30,777
+     - 4,213
+     - 10
+     - -235
+     - everything else, ITLB included
+
+The I-cache comes to 52,770 cells, and both parts are under 40,000. The
+worst flop-to-flop path keeps 735 ps. The worst path from an input,
+``fetch_pc_i`` through the PMP checker into ``f2_pmp_allow_q`` and the scan
+and replay results, now misses by 235 ps; it had 139 ps to spare while the
+checker was flattened into the I-cache, so the sub-unit boundary costs that
+path about 370 ps before placement.
+
 Synthesis of the whole core
 ---------------------------
 
