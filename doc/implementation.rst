@@ -207,6 +207,15 @@ write-back whose line matches a buffered fill is held back like one behind
 the AR register. The I-cache and uncached read requests still get their
 ready from the arbitration in the same cycle.
 
+``make synth-unit PNR_UNIT=biu`` on this revision gives 20,578 cells and
+2,992 flops. The path from ``dc_fill_req_i`` to ``dc_fill_req_ready_o`` no
+longer exists. The worst path is now the I-cache's, ``ic_fill_req_i`` to
+``ic_fill_req_ready_o``, with 25 ps before placement, which the layout may
+well eat as it did on the L1D path; the same buffer would remove it. The
+next are ``dc_writeback_i`` to ``dc_writeback_ready_o`` (166 ps) and the AXI
+response to ``dc_uncached_req_ready_o`` (177 ps). Flop-to-flop paths keep
+1,795 ps. The layout has not been run again.
+
 RAM macros
 ----------
 
