@@ -1577,8 +1577,10 @@ Paths from the inputs
 What was not run
 ----------------
 
-Only ``mln_biu`` has been laid out, and it does not pass. The other units,
-the MMU sub-units and the small build have not been placed and routed. ``make synth`` of the whole
+Only ``mln_biu`` has been laid out, before its fill request buffer, and that
+layout did not pass; it has not been run again. The other units, the MMU,
+LSU and I-cache sub-units and the small build have not been placed and
+routed. ``make synth`` of the whole
 core has not been run on this revision, because the layout held the machine's
 one slot for a memory-hungry job until the end, so no flop-to-flop path that
 crosses units has been timed since the changes above. The flow's ``finish``
