@@ -1,6 +1,6 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
-MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,lsu,mmu,priv,biu,fpu
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
 # Wall-clock limit of a row's build and of its test, each. On a machine with a
