@@ -13,83 +13,70 @@ Features not yet built
 
    * - Item
      - Reason
-   * - FP instructions under speculation
-     - Every F and D instruction is serializing and runs alone (design
-       document, section "Integration in the pipeline"), so it ends
-       speculation and never defers. The NA bits of the FP file are never
-       set, an FP op never pairs with an integer op, multiply-add results
-       are written at W after W waits two cycles instead of one cycle after
-       W, and divide and square root hold W for their whole latency instead
-       of finishing through a completion port. Flags accrue at retire, which
-       is always non-speculative, so the per-epoch flags of the specification
-       are not built. See Floating point for what this leaves untested.
-   * - Debug mode and the four Sdtrig triggers
-     - Not built. ``debug_req_i`` is registered at the core boundary and
-       otherwise ignored.
-   * - Coverage in CI
-     - Not built. It joins CI with formal once FP instructions run under
-       speculation.
-   * - Formal in CI
-     - ``make formal`` runs three full proofs and their simulation (formal
-       document) but is not part of ``make ci`` yet, for the same reason.
+   * - Coverage and formal in CI
+     - Not built. ``make formal`` runs three full proofs and their
+       simulation (formal document) outside CI; the NA proof through
+       speculation control alone took 1,542 s on a loaded machine. Both stay
+       out of ``make ci`` until its time is within the aim (see CI time).
    * - Timing at 400 MHz for the whole core
-     - Not shown. The E3 hold cone, the trace output and the interrupt inputs
-       were moved to flops, and the front-end and MMU units were synthesized
-       alone with positive flop-to-flop slack, but ``make synth`` of the whole
-       core has not been run since (implementation document, "What was not
-       run"). The last whole-core figure, -1,327 ps, is from before these
-       changes.
+     - Not met. ``make synth`` on the revision with speculation control and
+       the FPU gives a worst slack of -1,816 ps (into the LSU), and every
+       unit except the BIU fails. Nearly every failing path goes through
+       the defer decision at W into the hold of the whole pipeline in the
+       same cycle (implementation document, "Synthesis of the whole core").
+       The room check of the DQ now starts from a flop; the hold itself
+       still depends on W. The run before speculation control gave
+       -1,327 ps. Debug mode, the triggers, FP deferral and the new
+       sub-units have not been synthesized together.
    * - Units over the 40,000-cell layout limit
-     - The LSU (123 thousand cells before the speculation work) and the
-       I-cache (48,911 cells from ``make synth-unit``) have no layout split
-       yet. Fetch (37,478) and the MMU sub-units are within the limit.
+     - The issue stage (45,666 cells) and the integer execution unit
+       (40,414) have no layout split. The LSU's own top level (5,009
+       cells) has no layout unit, so ``make pnr PNR_UNIT=lsu`` still lays
+       out the whole LSU. @REGSTATE@
    * - Layout of every unit
-     - ``make pnr PNR_UNIT=biu`` has been run on ``mln_biu`` only: every net
-       routed with no router violation and hold met at both corners, but
-       setup fails at the slow corner by 3.3 ps on one combinational path
-       from ``dc_fill_req_i`` to ``dc_fill_req_ready_o``, which gets 500 ps
-       between its two port budgets (implementation document, "Layout").
-       The path needs a change in the bus interface. The other units, the
-       small build, the flow's finish stage, DRC and LVS, and the gate-level
-       simulation of a netlist have not been run.
+     - Only ``mln_biu`` has been laid out, before the two-entry buffer that
+       now takes L1D fill requests, and that layout missed setup by 3.3 ps
+       on the path from ``dc_fill_req_i`` to ``dc_fill_req_ready_o``, which
+       the buffer removes. It has not been laid out again; the I-cache's
+       fill request path (``ic_fill_req_i`` to ``ic_fill_req_ready_o``) is
+       at +25 ps before layout and probably needs the same buffer. The
+       other units, the sub-units, the small build, the flow's finish
+       stage, DRC and LVS and a gate-level simulation have not been run.
+   * - Mutant rows for triggers and single step
+     - Rows that need the debug module's programs as their test (the trigger
+       comparator, ``mte``, the NAPOT mask, the ``icount`` decrement, the
+       single-step issue limit and the ``dret`` legality) were each killed
+       in a run on a copy, but ``make mutants`` has no target that runs
+       debug programs yet, so they are not in the table. The two debug rows
+       that ``unit-priv`` kills are.
 
 Targets not met
 ---------------
 
-None in the last run of ``make test``. ``target-mlp`` measured a cycle ratio
-of 0.302 (140,298 cycles under the exclusive policy, 464,921 with speculation
-off) and 7.15 MSHRs busy on average over 127,488 cycles with a miss
-outstanding. ``target-redirect`` measured 4.00 cycles at the checkpoint (35
-redirects) and 4.00 cycles at the committed PC (96 redirects) on the large
-build, and 4.00 cycles at the committed PC (255 redirects) on the small build.
-Note that with speculation off the kernel took about half the cycles it took
-before speculation control was wired in (891,929 then), so the baseline of the
-ratio has moved.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Target
+     - Result
+   * - CI time of about ten minutes on the 8-core machine
+     - Not shown. The last CI run on record took 1,887 s. The suite has
+       since been cut to a fixed-seed CI set (408 runs) and the mutant rows
+       run as make jobs beside the other targets, but the new composition
+       has not been timed on an unloaded machine (test plan, "CI time").
+
+The performance targets were met in the last run of ``make test``.
+``target-mlp`` measured a cycle ratio of 0.303 (140,810 cycles under the
+exclusive policy, 464,921 with speculation off) and 7.15 MSHRs busy on
+average while misses were outstanding; ``target-redirect`` 4.00 cycles on
+both builds; ``target-ipc`` 1.947. Note that with speculation off the kernel
+took about half the cycles it took before speculation control was wired in
+(891,929 then), so the baseline of the ratio has moved.
 
 Failing top-level runs
 ----------------------
 
-These runs of ``make test`` fail on the RTL as it stands; no run with
-speculation off fails. Each is listed with its reason in
-``dv/tb/known_failures.txt``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 55 45
-
-   * - First error
-     - Runs
-   * - The scoreboard sees a late register write for a sequence number that
-       has no divide record (``late write for seq 811 (x6=0000000000000000)
-       matches no divide``). It was first seen in the last run of the suite
-       and has not been analysed, so a divide result written for a failed
-       epoch is not ruled out.
-     - ``mem_2.large.simultaneous.snoop.s3``
-   * - The FPU's rounding check ``normal_has_hidden_bit`` fails at time 0,
-       before reset, in core 0 of a multi-core run. By reading, the check
-       is gated only by the stage's valid flop, which holds a random value
-       until reset, so the check itself is at fault; not yet confirmed.
-     - ``mc_handoff.large.exclusive.snoops.s7``
+@FAILING@
 
 Weaknesses and open points
 --------------------------
@@ -107,15 +94,6 @@ Weaknesses and open points
        cycle once a load or store other than the SC has followed the LR. A
        constrained loop has at most 16 other instructions, so the hold runs
        out only when the loop also stalls.
-   * - Deferred stores are not run in the LSU smoke test
-     - Its speculative windows cover epoch tags, commit, fail release,
-       partial-overlap fails and snoop and eviction fails, but not stores
-       with an unknown address or data, their replay, alias fails or scout
-       ops. Those run only in the top-level programs.
-   * - A missing eviction fail is not caught by the LSU smoke test
-     - Other agents write only lines that the testbench snoops. A fill that
-       evicted a marked line without failing its epoch was seen to pass when
-       the fail was removed in a copy; the eviction count is reported only.
    * - The alias check of a resolving store is per set
      - It reads the alias bits of every way in both candidate sets of the
        store's line, so a load of another line in those sets fails the epoch
@@ -126,14 +104,6 @@ Weaknesses and open points
    * - Odd values written to ``mepc`` and ``sepc``
      - QEMU reads back bit 0 where the core reads it as 0, as the privileged
        architecture requires. Programs write even values only.
-   * - CI time
-     - Before speculation control, lint, test and elab took about 3 minutes
-       on the 8-core machine, and with the 30 mutants ``.ci/run`` took 14.5
-       minutes on a fresh clone, over the ten-minute aim. ``tb-suite`` under
-       three policies (455 runs) then took 12 minutes at ``make -j2`` on a
-       busy machine, 13 minutes of CPU, with every run passing. A whole
-       ``make -j8 test`` has not been timed since, because builds here are
-       held to two jobs.
    * - RAM wrapper tiling
      - The shape tables and the choice of macro are written out in both the
        one-port and the 1R1W wrapper. They differ only in their tables; one
@@ -163,13 +133,6 @@ Weaknesses and open points
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
        fail, so these runs require at least one (``+min_fails=1``).
-   * - Speculation-control mutants are not in ``make mutants``
-     - M41 survived ``unit-spec``. It changes the read address of the DQ
-       bank that holds the entry after the replay head, which is not used
-       while replay takes one entry per cycle, so it is probably equivalent,
-       but no test or proof shows it, and two mutants are already waived.
-       The unit ``spec`` is left out of ``MUTANT_UNITS`` until that is
-       settled; its other rows were killed in their one run.
    * - Mutant M32 is waived
      - It stops a speculative memory op with an exception from being
        marked poisoned in the DQ. The op then faults again when it is
@@ -177,32 +140,9 @@ Weaknesses and open points
        without speculation, so the trap stays precise and every program
        still matches the reference. Only the fail cause that is counted
        differs, and no test checks the fail-cause counters yet.
-   * - The commit is decided in the same cycle from W and issue
-     - The commit of an epoch (ARF := CPF, store-queue commit, clear of the
-       read and alias bits) is enabled from that cycle's W decisions and the
-       issue stage's NA operand read, not from flops. This breaks the
-       pipelining rule that copies are flop enables; it is a timing risk,
-       not a functional fault.
-   * - A speculative read bit can be lost for back-to-back hits
-     - When two loads hit the L1D back to back just behind a missing load in
-       the cycle the checkpoint is taken, the first load's speculative-read
-       bit can be overwritten by the second's, so a later snoop of its line
-       does not fail the epoch. This was found by reading the LSU and shown
-       in a directed program on the small build; a one-cycle window for a
-       snoop in the same place was found by reading only.
-   * - ``mc_lock`` under the exclusive policy with seed 2 does not finish
-     - ``make mc-run MC_NAME=mc_lock MC_POLICY=exclusive MC_CORE=large
-       MC_SEED=2 MC_LATENCY=fixed`` hits the multi-core watchdog: each core
-       reads the lock line again about 41,600 times and 911 instructions
-       retire. It is not in the fixed-seed suite and has not been analysed.
    * - One replay per cycle
      - The behind thread issues one DQ entry per cycle, although the DQ
        banks can read two. Replay of long DQs takes longer than it could.
-   * - Faults from fetch or decode do not enter the DQ
-     - An instruction that carries a fetch fault or is illegal, and
-       ``ecall`` and ``ebreak``, wait at issue until the core is
-       non-speculative instead of deferring poisoned. The ahead thread stops
-       at them either way, and the trap stays precise.
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
@@ -214,10 +154,52 @@ Weaknesses and open points
        seed 1, fixed latency). The fail causes have not been broken down yet;
        the run passes but speculation costs far more than it gains here.
    * - The recovery assertion bound is loose
-     - The design states a bound of 2 *L* + 12 cycles from a fail to the
-       retire of the instruction that caused it, with *L* the fill latency.
-       ``mln_spec`` asserts 2048 cycles, because the testbench's bus latency
-       is random and has no fixed *L*.
+     - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
+       the instruction that caused it holds only with a free MSHR, no page
+       walk and no pending write-back of the line. ``mln_spec`` asserts 2048
+       cycles because the testbench draws a latency per read, and 2048 is
+       not a proven worst case either.
+   * - Scout ops and few replays in the LSU smoke test
+     - Its speculative windows now include stores with an unknown address or
+       data and their replay, and a set-filling case that must fail by
+       eviction, but only 7 to 12 replays complete per run, because most
+       windows with deferred stores fail first, and scout ops are not run.
+   * - The ahead thread stops issuing, not fetching
+     - After an illegal instruction, ``ecall`` or ``ebreak`` deferred
+       poisoned, the ahead thread stops issuing but fetch goes on until its
+       queue is full. Fetch stops by itself only after a fetch fault. Such a
+       fault poisoned at issue also stops scout.
+   * - The thread-sync hold rests on reasoning
+     - That no NA reader can issue in the cycle of a commit decided from
+       flops is argued in the design document and caught by the W-side
+       assertions; the ``spec_na`` proof has no issue stage.
+   * - The late-mark queue holds two loads
+     - A third load that needs a late read mark while both entries wait
+       would drop the oldest. The assertion ``late_entry_kept`` guards it
+       and never fired. The missing load that opens an epoch can also get a
+       late mark for that epoch, which costs fails that are not needed
+       (found by reading a multi-core trace, not fixed).
+   * - Repeated fails of the young epoch fail the older one
+     - After two snoop or eviction fails of the younger epoch with no commit
+       between them, the next one fails the oldest epoch and speculation
+       stays off until an instruction retires. This ends the livelock seen
+       in ``mc_lock`` at fixed latency, at the cost of the older epoch's
+       work.
+   * - ``mln_lsu_pipe.sv`` is over the file size rule
+     - E1, E2, the reservation and the E3 queue moved to files of their own,
+       but the E3 control is still 992 lines, 735 of logic.
+   * - LSU and I-cache timing alone
+     - ``make synth-unit`` gives the LSU -396 ps flop to flop (tag RAM
+       through the hit compare to the store-queue search result) and
+       -1,102 ps from ``spec_ctl_i`` to ``drain_o``. The I-cache input path
+       through its PMP sub-unit is at -235 ps (it was +139 ps before the
+       checker became its own sub-unit).
+   * - Committed stores drain one fill at a time
+     - Committed stores to lines that miss drain one write-allocate fill
+       after another. The debug module saw the HALTED write 1,301 cycles
+       after a halt request in ``debug_halt_latency``, although the halt
+       itself was taken within 11 cycles, and an I/O store behind such
+       stores waits the same way.
 
 Speculation control unit test and proofs
 ----------------------------------------
@@ -266,25 +248,110 @@ Floating point
 
    * - Item
      - Reason
-   * - The FP programs do not exercise speculation
-     - Because an FP instruction waits until the core is non-speculative, a
-       missing ``fld`` or ``flw`` stalls at W like with the policy off, and
-       ``fp_load_miss_fma`` and ``review_o4_fp_pair`` under the exclusive
-       policy ran with no epoch at all, or one. They pass against QEMU under
-       every policy, but the case of design review O4 (a checkpoint taken
-       while a younger ``fmadd.d`` is in flight) cannot arise until FP ops
-       defer.
-   * - FPU size
-     - A synthesis of ``mln_fpu`` alone gives about 56 thousand cells, over
-       the 40,000-cell layout limit. Most of them are the partial products
-       of the multiply and the wide shifters of the multiply-add.
-   * - FP CSR ordering
-     - ``mln_priv_fp`` gives a CSR write priority over flags accrued in the
-       same cycle, which is right only while a CSR instruction cannot issue
-       before the FPU pipeline and the divider are empty. Today that holds
-       because an FP op is a barrier that leaves W only with its result. Once
-       divides finish after younger instructions retire, issue must hold CSR
-       instructions for them explicitly.
+   * - No bypass for FP operands
+     - An FP operand, and the integer source of a move or conversion, waits
+       until no op in flight writes it and is then read from the register
+       file, so a dependent multiply-add issues five cycles after its
+       producer.
+   * - Multiply-add input slack
+     - ``make synth-unit`` gives the front half of the multiply-add 230 ps
+       on its input path against the SDC budget, under the 250 ps aim. That
+       path starts at the issue stage's FP register read and has not been
+       timed inside the core.
+   * - FP stores at the start of ``fp_load_miss_fma``
+     - With speculation off the part before the main loop went from 128,326
+       to 137,960 cycles when FP ops stopped being serializing, with stalls
+       of 130 to 210 cycles on some FP stores. Not analysed; probably the
+       store queue and MSHRs once stores issue faster.
+   * - A retire expression that is no longer reached
+     - ``parked_leaves`` in ``mln_issue_retire`` counts a parked load kept
+       at W behind a waiting older slot as leaving. Nothing waits at W in
+       front of a parked load any more, so it is believed unreachable; it
+       is left as it is and was the probable cause of a hang fixed since.
+   * - Weaker FP checks
+     - The FP NA check only says that no FP register is NA outside
+       speculation. When a replayed integer divide and a replayed FP divide
+       are both pending, speculation control sees only the integer one's
+       tag. The FPU testbench drives both flushes from one signal, so the
+       divider's own flush is not tested alone.
+   * - Flags of failed epochs are seen only where a program reads them
+     - A leaked flag that committed work also raises is hidden by the OR, so
+       ``fp_epoch_flags`` gives its two paths different flags. Forced fails
+       can only show lost flags, because re-execution raises the same flags
+       again.
+   * - No cover points for FP speculation
+     - That FP ops were replayed (2,245 replayed FP records in
+       ``fp_load_miss_fma``, 82 to 405 in each ``fp`` seed) was counted from
+       one traced run per program and is not checked in CI.
+   * - Design review O4's exact slot arrangement cannot arise
+     - An ``fld`` and an ``fmadd.d`` never pair under the rule of one FP op
+       per pair, so ``review_o4_fp_pair`` runs the ``fmadd.d`` one cycle
+       behind the load.
+   * - Generator gaps in the ``fp`` profile
+     - Seeds 1 to 8 never draw ``fcvt.wu.s`` and draw ``fsgnj.s`` once; the
+       trap of an invalid ``frm`` is rare there and is covered by
+       ``fp_frm_dynamic``.
    * - FPU testbench leaves unused request fields at 0
      - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
        decode sends them, so the FPU is not shown to ignore them there.
+   * - Layout units of the FPU
+     - The FPU is laid out as four sub-units, each under 40,000 cells; the
+       compare and move logic (``mln_fpu_misc``, 1,583 cells) and the FPU's
+       stage registers stay at its top and are not a layout unit.
+
+Debug mode and triggers
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - A halt request beats an ``ebreak`` or trigger hit at W
+     - The request is taken in front of the instruction, so ``dcsr.cause``
+       is 3 where the specification's priority gives the ``ebreak`` or
+       trigger; the ``ebreak`` or hit happens again after the resume.
+   * - ``mret`` and ``sret`` in debug mode
+     - Not special-cased; they can lower the privilege, which the debug
+       specification leaves open.
+   * - Every ``dret`` invalidates the I-cache
+     - This keeps program-buffer words from going stale, and the debug module
+       must answer four-beat line fills.
+   * - An ``icount`` that fires during a step
+     - Without ``dcsr.stepie`` it is held by the interrupt mask until the
+       step has ended.
+   * - Fixes checked by the unit test only
+     - PMP is off in debug mode (so a locked entry cannot block the ROM) and
+       the hpm counters stop with ``stopcount`` in step with their registered
+       increments; no program has a locked PMP entry over the debug range.
+       The I-cache's own PMP bypass for the range is now redundant and left
+       in place.
+   * - Debug addresses are timed as inputs
+     - ``dm_halt_addr_i`` and ``dm_exception_addr_i`` are static, but the
+       SDC has no exception for them.
+   * - ``debug_halt_reexecute`` on the small build
+     - The epoch behind each miss goes to scout, so the halt never meets a
+       replay and is raised by the 10,000-cycle fallback; the halt meets
+       re-execution only on the large build.
+   * - Stores to the debug range
+     - The testbench matches them against the bus order only, not against
+       retired stores.
+   * - Trigger hit bits come from ``tval``
+     - A load or store whose address equals its own PC does not set
+       ``hit0``, and a store hit also sets ``hit0`` of a matching load-only
+       trigger, and the reverse.
+   * - Load and store triggers compare the lowest byte
+     - An access that covers the trigger address without starting at it
+       does not match.
+   * - ``icount`` limits
+     - Only trigger 0 counts, traps are not counted, and the core issues
+       one instruction at a time without speculation while it counts.
+   * - ``mte`` and action 1
+     - The design follows the Sdtrig rule that an action-1 trigger fires in
+       M mode whatever ``tcontrol.mte`` says; the tests set ``mte`` for
+       action 1 and do not tell the two rules apart.
+   * - Triggers against the reference
+     - QEMU 10.0 has two triggers, no ``tcontrol``, no ``icount`` that fires
+       and match kind 0 only, so only ``debug_trigger_ref`` is compared with
+       it.
