@@ -45,6 +45,8 @@ rtl/issue/mln_issue_pairing.sv
 rtl/issue/mln_issue_retire.sv
 rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_trace.sv
+rtl/regstate/mln_regstate_control.sv
+rtl/regstate/mln_regstate_slice.sv
 rtl/regstate/mln_regstate.sv
 rtl/regstate/mln_regstate_int.sv
 rtl/regstate/mln_regstate_fp.sv

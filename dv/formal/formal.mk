@@ -17,6 +17,8 @@ FORMAL_SIM_SOURCES := \
   rtl/common/mln_ram_1r1w.sv \
   rtl/spec/mln_spec_dq.sv \
   rtl/spec/mln_spec.sv \
+  rtl/regstate/mln_regstate_control.sv \
+  rtl/regstate/mln_regstate_slice.sv \
   rtl/regstate/mln_regstate.sv \
   dv/formal/mln_formal_sq.sv \
   dv/formal/mln_formal_na.sv \

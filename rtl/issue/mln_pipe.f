@@ -1,5 +1,7 @@
 rtl/issue/mln_pipe_pkg.sv
 rtl/spec/mln_spec_pkg.sv
+rtl/regstate/mln_regstate_control.sv
+rtl/regstate/mln_regstate_slice.sv
 rtl/regstate/mln_regstate.sv
 rtl/regstate/mln_regstate_int.sv
 rtl/exu/mln_exu.sv

@@ -3,18 +3,18 @@
 `include "mln_assert.svh"
 
 // Holds the working (WRF), behind-thread (BRF), architectural (ARF) and, with
-// two checkpoints, checkpoint (CPF) files in flops. The ahead thread writes the
-// WRF and marks a deferred destination NA with its producer tag; a replay
-// writes the BRF and merges into the WRF and CPF where the register is still NA
-// with the same tag. Take, commit and restore each copy a whole file in one
-// cycle, and each loads the next-state value of its source so that a write or
-// merge of the same cycle is never lost.
+// two checkpoints, checkpoint (CPF) files. The control part keeps the NA bits
+// and producer tags and turns the ports into one-hot load selects per register,
+// which every slice applies to its own range of bit positions, so a copy, a
+// write and a merge all stay inside a slice. The slices and the control are
+// laid out apart, and the read data is the slices' outputs side by side.
 module mln_regstate #(
     parameter  int unsigned NumCheckpoints = 2,
     parameter  bit          HasZero        = 1'b1,
     parameter  int unsigned NumReadPorts   = 4,
     parameter  int unsigned NumWritePorts  = 2,
     parameter  int unsigned Width          = mln_pkg::XLen,
+    parameter  int unsigned SliceWidth     = 16,
     localparam int unsigned NumRegisters   = 32
 ) (
     input logic clk_i,
@@ -55,206 +55,114 @@ module mln_regstate #(
     output mln_pkg::na_tag_t [NumRegisters-1:0] cpf_tag_o
 );
 
-  localparam int unsigned FirstRegister = HasZero ? 1 : 0;
+  // The last slice takes what is left when Width is not a multiple
+  localparam int unsigned NumSlices = (Width + SliceWidth - 1) / SliceWidth;
 
-  typedef logic [Width-1:0] value_t;
+  typedef logic [NumRegisters-1:0][NumWritePorts-1:0] port_select_t;
+  typedef logic [NumRegisters-1:0] copy_select_t;
 
-  value_t wrf_q[NumRegisters];
-  value_t brf_q[NumRegisters];
-  value_t arf_q[NumRegisters];
-  value_t cpf_q[NumRegisters];
-  logic wrf_na_q[NumRegisters];
-  logic cpf_na_q[NumRegisters];
-  mln_pkg::na_tag_t wrf_tag_q[NumRegisters];
-  mln_pkg::na_tag_t cpf_tag_q[NumRegisters];
+  port_select_t wrf_write_select;
+  port_select_t wrf_merge_select;
+  copy_select_t wrf_from_arf;
+  copy_select_t wrf_from_cpf;
+  port_select_t brf_merge_select;
+  port_select_t arf_write_select;
+  port_select_t arf_merge_select;
+  copy_select_t arf_from_wrf;
+  copy_select_t arf_from_cpf;
+  port_select_t cpf_write_select;
+  port_select_t cpf_merge_select;
+  copy_select_t cpf_from_wrf;
 
-  // Next-state values of the WRF and CPF, before any copy
-  value_t wrf_next[NumRegisters];
-  value_t wrf_taken[NumRegisters];
-  value_t cpf_next[NumRegisters];
-  logic wrf_na_next[NumRegisters];
-  logic wrf_na_taken[NumRegisters];
-  logic cpf_na_next[NumRegisters];
-  mln_pkg::na_tag_t wrf_tag_next[NumRegisters];
-  mln_pkg::na_tag_t wrf_tag_taken[NumRegisters];
-  mln_pkg::na_tag_t cpf_tag_next[NumRegisters];
+  mln_regstate_control #(
+      .NumCheckpoints(NumCheckpoints),
+      .HasZero       (HasZero),
+      .NumReadPorts  (NumReadPorts),
+      .NumWritePorts (NumWritePorts)
+  ) u_control (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_behind_i     (read_behind_i),
+      .read_addr_i       (read_addr_i),
+      .read_na_o         (read_na_o),
+      .write_valid_i     (write_valid_i),
+      .write_addr_i      (write_addr_i),
+      .write_na_i        (write_na_i),
+      .write_tag_i       (write_tag_i),
+      .merge_valid_i     (merge_valid_i),
+      .merge_addr_i      (merge_addr_i),
+      .merge_tag_i       (merge_tag_i),
+      .take_arf_i        (take_arf_i),
+      .take_cpf_i        (take_cpf_i),
+      .take_include_i    (take_include_i),
+      .commit_i          (commit_i),
+      .restore_arf_i     (restore_arf_i),
+      .restore_cpf_i     (restore_cpf_i),
+      .wrf_write_select_o(wrf_write_select),
+      .wrf_merge_select_o(wrf_merge_select),
+      .wrf_from_arf_o    (wrf_from_arf),
+      .wrf_from_cpf_o    (wrf_from_cpf),
+      .brf_merge_select_o(brf_merge_select),
+      .arf_write_select_o(arf_write_select),
+      .arf_merge_select_o(arf_merge_select),
+      .arf_from_wrf_o    (arf_from_wrf),
+      .arf_from_cpf_o    (arf_from_cpf),
+      .cpf_write_select_o(cpf_write_select),
+      .cpf_merge_select_o(cpf_merge_select),
+      .cpf_from_wrf_o    (cpf_from_wrf),
+      .wrf_na_o          (wrf_na_o),
+      .wrf_tag_o         (wrf_tag_o),
+      .cpf_na_o          (cpf_na_o),
+      .cpf_tag_o         (cpf_tag_o)
+  );
 
-  for (genvar index = 0; index < NumRegisters; index++) begin : gen_next
-    always_comb begin
-      wrf_next[index] = wrf_q[index];
-      wrf_na_next[index] = wrf_na_q[index];
-      wrf_tag_next[index] = wrf_tag_q[index];
-      cpf_next[index] = cpf_q[index];
-      cpf_na_next[index] = cpf_na_q[index];
-      cpf_tag_next[index] = cpf_tag_q[index];
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : gen_slice
+    localparam int unsigned Low = slice * SliceWidth;
+    localparam int unsigned Bits = (Width - Low < SliceWidth) ? Width - Low : SliceWidth;
 
-      // Merges first, so that an ahead write of the same cycle wins
-      for (int unsigned port = 0; port < NumWritePorts; port++) begin
-        if (merge_valid_i[port] && merge_addr_i[port] == mln_pkg::reg_index_t'(index)) begin
-          if (wrf_na_q[index] && wrf_tag_q[index] == merge_tag_i[port]) begin
-            wrf_next[index] = merge_data_i[port];
-            wrf_na_next[index] = 1'b0;
-          end
-          if (cpf_na_q[index] && cpf_tag_q[index] == merge_tag_i[port]) begin
-            cpf_next[index] = merge_data_i[port];
-            cpf_na_next[index] = 1'b0;
-          end
-        end
-      end
+    logic [NumWritePorts-1:0][Bits-1:0] write_data;
+    logic [NumWritePorts-1:0][Bits-1:0] merge_data;
+    logic [NumReadPorts-1:0][Bits-1:0] read_data;
 
-      // The take sees the older ahead writes only
-      wrf_taken[index] = wrf_next[index];
-      wrf_na_taken[index] = wrf_na_next[index];
-      wrf_tag_taken[index] = wrf_tag_next[index];
-      for (int unsigned port = 0; port < NumWritePorts; port++) begin
-        if (write_valid_i[port] && write_addr_i[port] == mln_pkg::reg_index_t'(index)) begin
-          wrf_next[index] = write_data_i[port];
-          wrf_na_next[index] = write_na_i[port];
-          wrf_tag_next[index] = write_tag_i[port];
-          if (take_include_i[port]) begin
-            wrf_taken[index] = write_data_i[port];
-            wrf_na_taken[index] = write_na_i[port];
-            wrf_tag_taken[index] = write_tag_i[port];
-          end
-        end
-      end
+    for (genvar port = 0; port < NumWritePorts; port++) begin : gen_write
+      assign write_data[port] = write_data_i[port][Low+:Bits];
+      assign merge_data[port] = merge_data_i[port][Low+:Bits];
+    end
+
+    mln_regstate_slice #(
+        .NumCheckpoints(NumCheckpoints),
+        .HasZero       (HasZero),
+        .NumReadPorts  (NumReadPorts),
+        .NumWritePorts (NumWritePorts),
+        .SliceWidth    (Bits)
+    ) u_slice (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .read_behind_i     (read_behind_i),
+        .read_addr_i       (read_addr_i),
+        .read_data_o       (read_data),
+        .write_data_i      (write_data),
+        .merge_data_i      (merge_data),
+        .wrf_write_select_i(wrf_write_select),
+        .wrf_merge_select_i(wrf_merge_select),
+        .wrf_from_arf_i    (wrf_from_arf),
+        .wrf_from_cpf_i    (wrf_from_cpf),
+        .brf_merge_select_i(brf_merge_select),
+        .arf_write_select_i(arf_write_select),
+        .arf_merge_select_i(arf_merge_select),
+        .arf_from_wrf_i    (arf_from_wrf),
+        .arf_from_cpf_i    (arf_from_cpf),
+        .cpf_write_select_i(cpf_write_select),
+        .cpf_merge_select_i(cpf_merge_select),
+        .cpf_from_wrf_i    (cpf_from_wrf)
+    );
+
+    for (genvar port = 0; port < NumReadPorts; port++) begin : gen_read
+      assign read_data_o[port][Low+:Bits] = read_data[port];
     end
   end
 
-  // Register files
-  for (genvar index = FirstRegister; index < NumRegisters; index++) begin : gen_register
-    // WRF
-    always_ff @(posedge clk_i) begin
-      if (restore_cpf_i) begin
-        wrf_q[index] <= cpf_next[index];
-      end else if (restore_arf_i) begin
-        wrf_q[index] <= arf_q[index];
-      end else begin
-        wrf_q[index] <= wrf_next[index];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wrf_na_q[index]  <= 1'b0;
-        wrf_tag_q[index] <= '0;
-      end else if (restore_cpf_i) begin
-        wrf_na_q[index]  <= cpf_na_next[index];
-        wrf_tag_q[index] <= cpf_tag_next[index];
-      end else if (restore_arf_i) begin
-        wrf_na_q[index]  <= 1'b0;
-        wrf_tag_q[index] <= '0;
-      end else begin
-        wrf_na_q[index]  <= wrf_na_next[index];
-        wrf_tag_q[index] <= wrf_tag_next[index];
-      end
-    end
-
-    // BRF, the last replay result of each register
-    always_ff @(posedge clk_i) begin
-      for (int unsigned port = 0; port < NumWritePorts; port++) begin
-        if (merge_valid_i[port] && merge_addr_i[port] == mln_pkg::reg_index_t'(index)) begin
-          brf_q[index] <= merge_data_i[port];
-        end
-      end
-    end
-
-    // ARF, committed state only
-    always_ff @(posedge clk_i) begin
-      if (take_arf_i) begin
-        arf_q[index] <= wrf_taken[index];
-      end else if (commit_i) begin
-        arf_q[index] <= cpf_next[index];
-      end
-    end
-  end
-
-  if (HasZero) begin : gen_zero
-    assign wrf_q[0] = '0;
-    assign brf_q[0] = '0;
-    assign arf_q[0] = '0;
-    assign wrf_na_q[0] = 1'b0;
-    assign wrf_tag_q[0] = '0;
-  end
-
-  // CPF, with its NA bits and tags
-  if (NumCheckpoints > 1) begin : gen_cpf
-    for (genvar index = FirstRegister; index < NumRegisters; index++) begin : gen_register
-      always_ff @(posedge clk_i) begin
-        if (take_cpf_i) begin
-          cpf_q[index] <= wrf_taken[index];
-        end else begin
-          cpf_q[index] <= cpf_next[index];
-        end
-      end
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          cpf_na_q[index]  <= 1'b0;
-          cpf_tag_q[index] <= '0;
-        end else if (take_cpf_i) begin
-          cpf_na_q[index]  <= wrf_na_taken[index];
-          cpf_tag_q[index] <= wrf_tag_taken[index];
-        end else if (restore_arf_i) begin
-          cpf_na_q[index]  <= 1'b0;
-          cpf_tag_q[index] <= '0;
-        end else begin
-          cpf_na_q[index]  <= cpf_na_next[index];
-          cpf_tag_q[index] <= cpf_tag_next[index];
-        end
-      end
-    end
-
-    if (HasZero) begin : gen_zero
-      assign cpf_q[0] = '0;
-      assign cpf_na_q[0] = 1'b0;
-      assign cpf_tag_q[0] = '0;
-    end
-  end else begin : gen_no_cpf
-    for (genvar index = 0; index < NumRegisters; index++) begin : gen_register
-      assign cpf_q[index] = '0;
-      assign cpf_na_q[index] = 1'b0;
-      assign cpf_tag_q[index] = '0;
-    end
-
-    logic unused_cpf;
-    always_comb begin
-      unused_cpf = take_cpf_i ^ restore_cpf_i;
-      for (int unsigned index = 0; index < NumRegisters; index++) begin
-        unused_cpf = unused_cpf ^ wrf_na_taken[index] ^ (^wrf_tag_taken[index]);
-      end
-    end
-  end
-
-  // Read ports
-  for (genvar port = 0; port < NumReadPorts; port++) begin : gen_read
-    assign read_data_o[port] = read_behind_i ? brf_q[read_addr_i[port]] : wrf_q[read_addr_i[port]];
-    assign read_na_o[port] = !read_behind_i && wrf_na_q[read_addr_i[port]];
-  end
-
-  for (genvar index = 0; index < NumRegisters; index++) begin : gen_state
-    assign wrf_na_o[index]  = wrf_na_q[index];
-    assign wrf_tag_o[index] = wrf_tag_q[index];
-    assign cpf_na_o[index]  = cpf_na_q[index];
-    assign cpf_tag_o[index] = cpf_tag_q[index];
-  end
-
-  // Copies never meet, and a take never meets a restore
-  `MLN_ASSERT(one_restore, !(restore_arf_i && restore_cpf_i), clk_i, rst_ni)
-  `MLN_ASSERT(take_not_with_restore, (take_arf_i || take_cpf_i) |-> !(restore_arf_i || restore_cpf_i),
-              clk_i, rst_ni)
-  `MLN_ASSERT(commit_not_with_take_arf, !(commit_i && take_arf_i), clk_i, rst_ni)
-  if (NumCheckpoints < 2) begin : gen_no_cpf_check
-    `MLN_ASSERT(cpf_copies_need_cpf, !(take_cpf_i || restore_cpf_i || commit_i), clk_i, rst_ni)
-  end
-  `MLN_ASSERT(arf_restore_clears_na, $past(restore_arf_i) |-> wrf_na_o == '0, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(write_valid_known, write_valid_i, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(merge_valid_known, merge_valid_i, clk_i, rst_ni)
-  for (genvar port = 0; port < NumWritePorts; port++) begin : gen_write_check
-    `MLN_ASSERT(write_addr_known, write_valid_i[port] |-> !$isunknown(write_addr_i[port]), clk_i,
-                rst_ni)
-    `MLN_ASSERT(merge_addr_known, merge_valid_i[port] |-> !$isunknown(merge_addr_i[port]), clk_i,
-                rst_ni)
-  end
+  `MLN_ASSERT_KNOWN(take_known, {take_arf_i, take_cpf_i}, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(copy_known, {commit_i, restore_arf_i, restore_cpf_i}, clk_i, rst_ni)
 
 endmodule
