@@ -30,12 +30,30 @@ export ABC_AREA = 1
 # The units keep their own hierarchy so that cells, area and paths can be
 # reported per unit and each unit can later be laid out alone.
 MLN_UNITS = fetch icache decode issue exu regstate_int regstate_fp fpu spec lsu mmu priv biu
-# The MMU is laid out as four sub-units, each placed and routed alone
-MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache
-mln_subunit_module = mln_$(subst /,_,$(1))$$mln_core.u_$(subst /,.u_,$(1))
+# The MMU is laid out as four sub-units, each placed and routed alone, and
+# each register state as its control part and four bit slices.
+MLN_REGSTATE_PARTS = control slice0 slice1 slice2 slice3
+MLN_SUBUNITS = mmu/dtlb mmu/l2tlb mmu/walker mmu/walk_cache \
+  $(foreach unit,regstate_int regstate_fp,$(addprefix $(unit)/,$(MLN_REGSTATE_PARTS)))
+
+# Module of a sub-unit as the slang frontend names it. mmu/dtlb is mln_mmu_dtlb
+# at u_mmu.u_dtlb. regstate_int/slice0 is mln_regstate_slice at
+# u_regstate_int.u_regstate.gen_slice[0].u_slice. The second argument is set
+# when the unit is synthesized alone, which drops the mln_core level.
+mln_subunit_unit = $(firstword $(subst /, ,$(1)))
+mln_subunit_part = $(lastword $(subst /, ,$(1)))
+mln_regstate_path = u_regstate.$(if $(filter control,$(1)),u_control,gen_slice[$(patsubst slice%,%,$(1))].u_slice)
+mln_subunit_name = $(if $(filter regstate_%,$(1)),mln_regstate_$(if $(filter control,$(call mln_subunit_part,$(1))),control,slice),mln_$(subst /,_,$(1)))
+mln_subunit_path = $(if $(filter regstate_%,$(1)),$(call mln_regstate_path,$(call mln_subunit_part,$(1))),u_$(call mln_subunit_part,$(1)))
+mln_subunit_top = $(if $(2),mln_$(call mln_subunit_unit,$(1)),mln_core.u_$(call mln_subunit_unit,$(1)))
+mln_subunit_module = $(call mln_subunit_name,$(1))$$$(call mln_subunit_top,$(1),$(2)).$(call mln_subunit_path,$(1))
 ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \
   $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_module,$(subunit)))
+else
+# A unit synthesized alone keeps its sub-units too, so that they can be counted
+export SYNTH_KEEP_MODULES = $(foreach subunit,$(filter $(MLN_UNIT)/%,$(MLN_SUBUNITS)), \
+  $(call mln_subunit_module,$(subunit),alone))
 endif
 
 # An empty map keeps the parallel-prefix adders from synthesis instead of

@@ -1,6 +1,6 @@
 # make pnr: layout of one unit with the OpenROAD flow
 
-PNR_UNITS := fetch icache decode issue exu regstate_int lsu priv biu \
+PNR_UNITS := fetch icache decode issue exu regstate_int regstate_fp lsu priv biu \
   mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache
 PNR_DIR ?= $(SYN_ROOT)/build/pnr
 PNR_JOBS ?= $(or $(NUM_CORES),2)
@@ -23,7 +23,7 @@ SYNTH_UNIT_REPORT = $(SYNTH_UNIT_DIR)/$(PNR_NAME)_synth.txt
 SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYNTH_UNIT_DIR) \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(SYNTH_UNIT_DIR) \
   NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT)
-SYNTH_UNIT_SECTIONS := "Cells" "Worst setup paths from a flop or macro to a flop or macro" \
+SYNTH_UNIT_SECTIONS := "Cells" "Cells per sub-unit" "Worst setup paths from a flop or macro to a flop or macro" \
   "Worst setup paths from the inputs" "Worst setup paths to the outputs"
 
 .PHONY: pnr synth-unit
