@@ -2,6 +2,12 @@
 
 set units {u_fetch u_icache u_decode u_issue u_exu u_regstate_int u_regstate_fp u_fpu u_spec u_lsu u_mmu u_priv u_biu}
 set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache}
+foreach unit {u_regstate_int u_regstate_fp} {
+  lappend subunits $unit/u_regstate.u_control
+  foreach slice {0 1 2 3} {
+    lappend subunits "$unit/u_regstate.gen_slice\[$slice\].u_slice"
+  }
+}
 set top_bucket mln_core
 set paths_per_unit 10
 
@@ -99,6 +105,7 @@ puts $report [format "%-16s %9d %8d %7d %14.1f %14.1f" total $total_cells $total
 # Sub-units are laid out alone, so they get their own count
 proc subunit_of {name} {
   global subunits
+  set name [clean_name $name]
   foreach subunit $subunits {
     if {[string first "$subunit/" $name] == 0} {
       return $subunit
@@ -132,12 +139,12 @@ foreach cell [get_cells -hierarchical *] {
 }
 
 section "Cells per sub-unit"
-puts $report [format "%-20s %9s %8s %7s" subunit cells flops macros]
+puts $report [format "%-44s %9s %8s %7s" subunit cells flops macros]
 foreach subunit $subunits {
   if {$sub_cells($subunit) == 0} {
     error "sub-unit $subunit has no cells in the netlist"
   }
-  puts $report [format "%-20s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
+  puts $report [format "%-44s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
     $sub_macros($subunit)]
 }
 

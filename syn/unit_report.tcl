@@ -68,6 +68,24 @@ foreach cell [get_cells -hierarchical *] {
   }
 }
 
+# Cells per kept sub-module, by the first level of the instance path. Cells
+# flattened into the unit itself count under the unit's name.
+set sub_cells [dict create]
+set sub_flops [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical] || [get_property $cell is_memory]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set parts [split [clean_name $name] /]
+  set owner [expr {[llength $parts] > 1 ? [lindex $parts 0] : $::env(MLN_TOP)}]
+  dict incr sub_cells $owner
+  dict incr sub_flops $owner 0
+  if {[dict exists $registers $name]} {
+    dict incr sub_flops $owner
+  }
+}
+
 puts $report "Design: $::env(MLN_TOP)"
 puts $report "Corner: slow (WC) Liberty, synthesized netlist before placement, no wire load"
 section "Cells"
@@ -76,6 +94,12 @@ puts $report "flops $flops"
 puts $report "macros $macros"
 if {$cells == 0} {
   error "no cells in the netlist"
+}
+
+section "Cells per sub-unit"
+puts $report [format "%-40s %9s %8s" sub-unit cells flops]
+foreach owner [lsort [dict keys $sub_cells]] {
+  puts $report [format "%-40s %9d %8d" $owner [dict get $sub_cells $owner] [dict get $sub_flops $owner]]
 }
 
 # Setup paths
