@@ -21,10 +21,10 @@ module mln_regstate #(
     input logic rst_ni,
 
     // Issue reads the WRF for the ahead thread and the BRF for replays
-    input  logic                                     read_behind_i,
-    input  mln_pkg::reg_index_t [NumReadPorts-1:0]   read_addr_i,
+    input  logic                                              read_behind_i,
+    input  mln_pkg::reg_index_t [NumReadPorts-1:0]            read_addr_i,
     output logic                [NumReadPorts-1:0][Width-1:0] read_data_o,
-    output logic                [NumReadPorts-1:0]   read_na_o,
+    output logic                [NumReadPorts-1:0]            read_na_o,
 
     // Ahead-thread writes at W: a value, or NA with the producer tag
     input logic                [NumWritePorts-1:0]            write_valid_i,
@@ -122,7 +122,7 @@ module mln_regstate #(
 
     logic [NumWritePorts-1:0][Bits-1:0] write_data;
     logic [NumWritePorts-1:0][Bits-1:0] merge_data;
-    logic [NumReadPorts-1:0][Bits-1:0] read_data;
+    logic [ NumReadPorts-1:0][Bits-1:0] read_data;
 
     for (genvar port = 0; port < NumWritePorts; port++) begin : gen_write
       assign write_data[port] = write_data_i[port][Low+:Bits];

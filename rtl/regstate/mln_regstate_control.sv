@@ -113,9 +113,9 @@ module mln_regstate_control #(
     // NA bits and tags. Merges come first, so that an ahead write of the same
     // cycle wins, and the take sees the older ahead writes only.
     always_comb begin
-      wrf_na_next[index] = wrf_na_q[index];
+      wrf_na_next[index]  = wrf_na_q[index];
       wrf_tag_next[index] = wrf_tag_q[index];
-      cpf_na_next[index] = cpf_na_q[index];
+      cpf_na_next[index]  = cpf_na_q[index];
       cpf_tag_next[index] = cpf_tag_q[index];
       if (|wrf_merge_hit) begin
         wrf_na_next[index] = 1'b0;
@@ -124,7 +124,7 @@ module mln_regstate_control #(
         cpf_na_next[index] = 1'b0;
       end
 
-      wrf_na_taken[index] = wrf_na_next[index];
+      wrf_na_taken[index]  = wrf_na_next[index];
       wrf_tag_taken[index] = wrf_tag_next[index];
       for (int unsigned port = 0; port < NumWritePorts; port++) begin
         if (write_hit[port]) begin
@@ -291,8 +291,8 @@ module mln_regstate_control #(
 
   // Copies never meet, and a take never meets a restore
   `MLN_ASSERT(one_restore, !(restore_arf_i && restore_cpf_i), clk_i, rst_ni)
-  `MLN_ASSERT(take_not_with_restore, (take_arf_i || take_cpf_i) |-> !(restore_arf_i || restore_cpf_i),
-              clk_i, rst_ni)
+  `MLN_ASSERT(take_not_with_restore,
+              (take_arf_i || take_cpf_i) |-> !(restore_arf_i || restore_cpf_i), clk_i, rst_ni)
   `MLN_ASSERT(commit_not_with_take_arf, !(commit_i && take_arf_i), clk_i, rst_ni)
   if (NumCheckpoints < 2) begin : gen_no_cpf_check
     `MLN_ASSERT(cpf_copies_need_cpf, !(take_cpf_i || restore_cpf_i || commit_i), clk_i, rst_ni)

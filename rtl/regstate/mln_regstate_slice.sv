@@ -18,8 +18,8 @@ module mln_regstate_slice #(
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic                                       read_behind_i,
-    input  mln_pkg::reg_index_t [NumReadPorts-1:0]     read_addr_i,
+    input  logic                                                   read_behind_i,
+    input  mln_pkg::reg_index_t [NumReadPorts-1:0]                 read_addr_i,
     output logic                [NumReadPorts-1:0][SliceWidth-1:0] read_data_o,
 
     input logic [NumWritePorts-1:0][SliceWidth-1:0] write_data_i,
@@ -43,6 +43,9 @@ module mln_regstate_slice #(
 );
 
   localparam int unsigned FirstRegister = HasZero ? 1 : 0;
+  // Write and merge ports plus two other files, or plus one for the CPF
+  localparam int unsigned SelectWidth = 2 * NumWritePorts + 2;
+  localparam int unsigned CpfSelectWidth = 2 * NumWritePorts + 1;
 
   typedef logic [SliceWidth-1:0] value_t;
 
@@ -52,10 +55,10 @@ module mln_regstate_slice #(
   value_t cpf_q[NumRegisters];
 
   // Port data picked by a one-hot select
-  function automatic value_t port_value(
-      input logic [NumWritePorts-1:0] write_select, input logic [NumWritePorts-1:0] merge_select,
-      input logic [NumWritePorts-1:0][SliceWidth-1:0] write_data,
-      input logic [NumWritePorts-1:0][SliceWidth-1:0] merge_data);
+  function automatic value_t port_value(input logic [NumWritePorts-1:0] write_select,
+                                        input logic [NumWritePorts-1:0] merge_select,
+                                        input logic [NumWritePorts-1:0][SliceWidth-1:0] write_data,
+                                        input logic [NumWritePorts-1:0][SliceWidth-1:0] merge_data);
     value_t value;
     value = '0;
     for (int unsigned port = 0; port < NumWritePorts; port++) begin
@@ -66,20 +69,27 @@ module mln_regstate_slice #(
   endfunction
 
   for (genvar index = FirstRegister; index < NumRegisters; index++) begin : gen_register
-    logic   wrf_load;
-    logic   brf_load;
-    logic   arf_load;
-    value_t wrf_value;
-    value_t brf_value;
-    value_t arf_value;
+    logic   [SelectWidth-1:0] wrf_select;
+    logic   [SelectWidth-1:0] arf_select;
+    logic                     wrf_load;
+    logic                     brf_load;
+    logic                     arf_load;
+    value_t                   wrf_value;
+    value_t                   brf_value;
+    value_t                   arf_value;
 
     // WRF
-    assign wrf_load = |{wrf_write_select_i[index], wrf_merge_select_i[index], wrf_from_arf_i[index],
-                        wrf_from_cpf_i[index]};
+    assign wrf_select = {
+      wrf_write_select_i[index],
+      wrf_merge_select_i[index],
+      wrf_from_arf_i[index],
+      wrf_from_cpf_i[index]
+    };
+    assign wrf_load = |wrf_select;
     assign wrf_value = port_value(
         wrf_write_select_i[index], wrf_merge_select_i[index], write_data_i, merge_data_i
-    ) | ({SliceWidth{wrf_from_arf_i[index]}} & arf_q[index])
-      | ({SliceWidth{wrf_from_cpf_i[index]}} & cpf_q[index]);
+    ) | ({SliceWidth{wrf_from_arf_i[index]}} & arf_q[index]) |
+        ({SliceWidth{wrf_from_cpf_i[index]}} & cpf_q[index]);
 
     always_ff @(posedge clk_i) begin
       if (wrf_load) begin
@@ -88,7 +98,7 @@ module mln_regstate_slice #(
     end
 
     // BRF
-    assign brf_load = |brf_merge_select_i[index];
+    assign brf_load  = |brf_merge_select_i[index];
     assign brf_value = port_value('0, brf_merge_select_i[index], write_data_i, merge_data_i);
 
     always_ff @(posedge clk_i) begin
@@ -98,12 +108,17 @@ module mln_regstate_slice #(
     end
 
     // ARF
-    assign arf_load = |{arf_write_select_i[index], arf_merge_select_i[index], arf_from_wrf_i[index],
-                        arf_from_cpf_i[index]};
+    assign arf_select = {
+      arf_write_select_i[index],
+      arf_merge_select_i[index],
+      arf_from_wrf_i[index],
+      arf_from_cpf_i[index]
+    };
+    assign arf_load = |arf_select;
     assign arf_value = port_value(
         arf_write_select_i[index], arf_merge_select_i[index], write_data_i, merge_data_i
-    ) | ({SliceWidth{arf_from_wrf_i[index]}} & wrf_q[index])
-      | ({SliceWidth{arf_from_cpf_i[index]}} & cpf_q[index]);
+    ) | ({SliceWidth{arf_from_wrf_i[index]}} & wrf_q[index]) |
+        ({SliceWidth{arf_from_cpf_i[index]}} & cpf_q[index]);
 
     always_ff @(posedge clk_i) begin
       if (arf_load) begin
@@ -111,13 +126,9 @@ module mln_regstate_slice #(
       end
     end
 
-    `MLN_ASSERT_ONEHOT0(wrf_select_onehot,
-                        {wrf_write_select_i[index], wrf_merge_select_i[index], wrf_from_arf_i[index],
-                         wrf_from_cpf_i[index]}, clk_i, rst_ni)
+    `MLN_ASSERT_ONEHOT0(wrf_select_onehot, wrf_select, clk_i, rst_ni)
     `MLN_ASSERT_ONEHOT0(brf_select_onehot, brf_merge_select_i[index], clk_i, rst_ni)
-    `MLN_ASSERT_ONEHOT0(arf_select_onehot,
-                        {arf_write_select_i[index], arf_merge_select_i[index], arf_from_wrf_i[index],
-                         arf_from_cpf_i[index]}, clk_i, rst_ni)
+    `MLN_ASSERT_ONEHOT0(arf_select_onehot, arf_select, clk_i, rst_ni)
   end
 
   if (HasZero) begin : gen_zero
@@ -129,10 +140,14 @@ module mln_regstate_slice #(
   // CPF
   if (NumCheckpoints > 1) begin : gen_cpf
     for (genvar index = FirstRegister; index < NumRegisters; index++) begin : gen_register
-      logic   cpf_load;
-      value_t cpf_value;
+      logic   [CpfSelectWidth-1:0] cpf_select;
+      logic                        cpf_load;
+      value_t                      cpf_value;
 
-      assign cpf_load = |{cpf_write_select_i[index], cpf_merge_select_i[index], cpf_from_wrf_i[index]};
+      assign cpf_select = {
+        cpf_write_select_i[index], cpf_merge_select_i[index], cpf_from_wrf_i[index]
+      };
+      assign cpf_load = |cpf_select;
       assign cpf_value = port_value(
           cpf_write_select_i[index], cpf_merge_select_i[index], write_data_i, merge_data_i
       ) | ({SliceWidth{cpf_from_wrf_i[index]}} & wrf_q[index]);
@@ -143,9 +158,7 @@ module mln_regstate_slice #(
         end
       end
 
-      `MLN_ASSERT_ONEHOT0(cpf_select_onehot,
-                          {cpf_write_select_i[index], cpf_merge_select_i[index],
-                           cpf_from_wrf_i[index]}, clk_i, rst_ni)
+      `MLN_ASSERT_ONEHOT0(cpf_select_onehot, cpf_select, clk_i, rst_ni)
     end
 
     if (HasZero) begin : gen_zero
