@@ -246,6 +246,23 @@ wait for. The register port control is given by these inputs.
    * - ``restore_arf_i``, ``restore_cpf_i``
      - WRF from the ARF (NA cleared) or from the CPF with its NA bits.
 
+Inside ``mln_regstate`` the values are kept apart from the bookkeeping, so
+that each part can be laid out alone. ``mln_regstate_control`` holds the NA
+bits and tags and decides, for every register of every file, where its next
+value comes from: a write port, a merge port, another file, or nowhere, in
+which case the register holds. It sends that decision as one-hot selects to
+four ``mln_regstate_slice`` instances. Each slice holds 16 bit positions of
+all four files, so a copy, a write or a merge never leaves its slice and only
+the selects cross between them. Read data is multiplexed in each slice and
+the port output is the four slices side by side. The NA bit of a read comes
+from the control part.
+
+The selects follow the rules above. A restore wins over the ahead writes of
+its cycle, the higher write port wins over the lower one, and an ahead write
+wins over a merge to the same WRF register. For example, when a replayed load
+merges x7 in the cycle the younger epoch fails, the WRF select of x7 names the
+merge port, while every other register of the WRF selects the CPF.
+
 Speculation
 -----------
 

@@ -12,8 +12,9 @@ routed alone from one configuration (``syn/config.mk``) and one SDC
 
 One layout run takes a unit of up to about 40,000 cells. The MMU is larger,
 so it is laid out as its four sub-units, which also keep their hierarchy in
-synthesis. The LSU and the I-cache are also over that size and have no
-layout split yet.
+synthesis. The two register states are split into a control part and four bit
+slices each (see Synthesis of the register state). The LSU and the I-cache
+are also over that size and have no layout split yet.
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -23,7 +24,7 @@ layout split yet.
      - Module
      - Instance in ``mln_core``
    * - ``fetch``, ``icache``, ``decode``, ``issue``, ``exu``,
-       ``regstate_int``, ``lsu``, ``priv``, ``biu``
+       ``regstate_int``, ``regstate_fp``, ``lsu``, ``priv``, ``biu``
      - ``mln_<unit>``
      - ``u_<unit>``
    * - ``mmu_dtlb``, ``mmu_l2tlb``, ``mmu_walker``, ``mmu_walk_cache``
@@ -95,9 +96,11 @@ The settings that matter in ``syn/config.mk`` are these.
      - 1
      - The speed script had not finished mapping the LSU after 35 minutes.
    * - ``SYNTH_KEEP_MODULES``
-     - the ten units and the four MMU sub-units
+     - the units, the four MMU sub-units and the five sub-units of each
+       register state (``MLN_SUBUNITS``)
      - Per-unit results and unit-by-unit layout. Logic is not optimized
-       across these boundaries.
+       across these boundaries. A unit synthesized alone keeps its own
+       sub-units.
    * - ``ADDER_MAP_FILE``
      - empty
      - Keeps the parallel-prefix adders from synthesis.
@@ -340,9 +343,12 @@ bits.
    * - MSHR line buffers, ``u_lsu.u_mshr``
      - 2 x 16 x 128
      - 1R1W, but only 2,048 bits each.
-   * - Register files, ``u_regstate_int``
-     - 31 x 64
-     - Many read and write ports, and copies take one cycle.
+   * - Register files, ``u_regstate_int``, ``u_regstate_fp``
+     - 4 x 31 x 64, 4 x 32 x 64
+     - A take, commit or restore copies a whole file in one cycle, so every
+       register of the source is read and every register of the destination
+       written at once. No macro has those ports. The small build has three
+       files on each side.
 
 Checking the mapping
 ~~~~~~~~~~~~~~~~~~~~
@@ -795,6 +801,58 @@ unit reports, not a timing of the whole core.
      - ``round_robin_q[2]/D``
 
 
+Synthesis of the register state
+-------------------------------
+
+Each register state is laid out as five sub-units. ``u_regstate.u_control``
+(``mln_regstate_control``) holds the NA bits, the producer tags and the port
+decisions, and ``u_regstate.gen_slice[0..3].u_slice`` (``mln_regstate_slice``)
+each hold 16 bit positions of every register of the WRF, BRF, ARF and CPF with
+their load and read multiplexers. Only the load selects (19 per register with
+two write ports, 12 with one), the read addresses, the port data and the read
+data cross between them. ``MLN_SUBUNITS`` names them as
+``regstate_int/control`` and ``regstate_int/slice0`` to ``slice3``, and the
+same under ``regstate_fp``. The register files themselves stay in flops (see
+Arrays in flops).
+
+``make synth-unit PNR_UNIT=regstate_int`` and ``PNR_UNIT=regstate_fp`` keep the
+sub-units apart and list their cells in a ``Cells per sub-unit`` section of
+the report. These are the figures of the large build. A unit synthesized alone
+takes its default parameters, so the FP figures are for four read ports and
+two write ports, more than the core gives it (three and one). Every sub-unit
+is well under the 40,000 cells of one layout run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Sub-unit
+     - Cells
+     - Flops
+   * - ``u_regstate_int/u_regstate.u_control``
+     - 8,429
+     - 496
+   * - ``u_regstate_int/u_regstate.gen_slice[n].u_slice``, each
+     - 21,874
+     - 1,984
+   * - ``u_regstate_fp/u_regstate.u_control``
+     - 8,734
+     - 512
+   * - ``u_regstate_fp/u_regstate.gen_slice[n].u_slice``, each
+     - 22,938
+     - 2,048
+
+The integer register state comes to 95,925 cells alone, and the FP one to
+100,486. The worst flop-to-flop path of each starts at an NA bit or tag in the
+control part and ends at a value flop of a slice, through the tag compare of a
+merge and the select, with 1,758 ps (integer) and 1,749 ps (FP) of slack before
+placement. ``make synth`` of the whole core has not been run since the split.
+
+The slices cannot yet be given to ``make pnr`` as units of their own. A slice
+laid out alone would take the module's default parameters, which are those of
+the integer side, while an FP slice in the core has no zero register, three
+read ports and one write port.
+
 Synthesis of the whole core
 ---------------------------
 
@@ -945,7 +1003,8 @@ FPU (50,094), the I-cache (48,152) and the issue stage (45,666). The integer
 execution unit is at 40,414. Each register state holds four copies of its 32
 registers (WRF, BRF, ARF and, in the large build, CPF) in flops, with the
 single-cycle copies between them and the read multiplexers, so it grew from
-28,597 cells to 109,393 when the checkpoints came in. It has no layout split yet.
+28,597 cells to 109,393 when the checkpoints came in. Both register states have
+since been split for layout (see Synthesis of the register state).
 
 Timing
 ~~~~~~
