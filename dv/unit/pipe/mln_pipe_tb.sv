@@ -1575,9 +1575,15 @@ module mln_pipe_tb;
 
     // Final state
     for (int i = 1; i < 32; i++) begin
-      if (u_pipe.u_regstate_int.u_regstate.wrf_q[i] != ref_x[i]) begin
-        fail($sformatf(
-             "final x%0d = %h, expected %h", i, u_pipe.u_regstate_int.u_regstate.wrf_q[i], ref_x[i]));
+      logic [63:0] final_x;
+      final_x = {
+        u_pipe.u_regstate_int.u_regstate.gen_slice[3].u_slice.wrf_q[i],
+        u_pipe.u_regstate_int.u_regstate.gen_slice[2].u_slice.wrf_q[i],
+        u_pipe.u_regstate_int.u_regstate.gen_slice[1].u_slice.wrf_q[i],
+        u_pipe.u_regstate_int.u_regstate.gen_slice[0].u_slice.wrf_q[i]
+      };
+      if (final_x != ref_x[i]) begin
+        fail($sformatf("final x%0d = %h, expected %h", i, final_x, ref_x[i]));
       end
     end
     for (longint unsigned address = DataBase; address < DataBase + DataBytes; address++) begin
