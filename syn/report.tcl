@@ -6,6 +6,12 @@ set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache
   u_lsu/u_seq
   u_icache/u_pmp
   u_fpu/u_fma_front u_fpu/u_fma_back u_fpu/u_divsqrt u_fpu/u_to_int}
+foreach unit {u_regstate_int u_regstate_fp} {
+  lappend subunits $unit/u_regstate.u_control
+  foreach slice {0 1 2 3} {
+    lappend subunits "$unit/u_regstate.gen_slice\[$slice\].u_slice"
+  }
+}
 set top_bucket mln_core
 set paths_per_unit 10
 
@@ -103,6 +109,7 @@ puts $report [format "%-16s %9d %8d %7d %14.1f %14.1f" total $total_cells $total
 # Sub-units are laid out alone, so they get their own count
 proc subunit_of {name} {
   global subunits
+  set name [clean_name $name]
   foreach subunit $subunits {
     if {[string first "$subunit/" $name] == 0} {
       return $subunit
@@ -136,12 +143,12 @@ foreach cell [get_cells -hierarchical *] {
 }
 
 section "Cells per sub-unit"
-puts $report [format "%-20s %9s %8s %7s" subunit cells flops macros]
+puts $report [format "%-44s %9s %8s %7s" subunit cells flops macros]
 foreach subunit $subunits {
   if {$sub_cells($subunit) == 0} {
     error "sub-unit $subunit has no cells in the netlist"
   }
-  puts $report [format "%-20s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
+  puts $report [format "%-44s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
     $sub_macros($subunit)]
 }
 
