@@ -32,7 +32,10 @@ Features not yet built
      - The issue stage (45,666 cells) and the integer execution unit
        (40,414) have no layout split. The LSU's own top level (5,009
        cells) has no layout unit, so ``make pnr PNR_UNIT=lsu`` still lays
-       out the whole LSU. @REGSTATE@
+       out the whole LSU. The register states are
+       split into a control part and four 16-bit slices, each under the
+       limit, but ``make pnr`` cannot take a slice alone yet, because a slice
+       laid out alone takes the integer side's default parameters.
    * - Layout of every unit
      - Only ``mln_biu`` has been laid out, before the two-entry buffer that
        now takes L1D fill requests, and that layout missed setup by 3.3 ps
@@ -219,6 +222,12 @@ Speculation control unit test and proofs
        unit test only requires it to hold the commit of the current epoch
        and does not check that the older epoch commits while a reader of the
        younger one is in flight.
+   * - The register-state proof after the slice split
+     - ``formal-na-prove`` gave no result within 1,000 s after the register
+       state was split into slices (stopped at depth 10 on a heavily loaded
+       machine); its cover run and ``formal-sim`` pass. A comparison of the
+       old and new register state on random inputs (400,000 cycles in each
+       of four configurations, no mismatch) was run outside the repository.
    * - The NA proof through speculation control leaves cases out
      - ``mln_formal_spec_na`` has no scout, interrupts, poisoned entries,
        squashes or MSHR waits, and checks NA bits and tags but not register

@@ -120,6 +120,22 @@ History of the table
        as a width error, so the row does not build and left the table. M48 was
        drawn in its place, which made it a control row where M45 was a
        datapath row.
+   * - M41
+     - Its line left the design: the DQ now reads only the bank that holds
+       the entry at the replay pointer, because the other bank's read was
+       never used. The row left the table, and the speculation-control unit
+       is back in ``MUTANT_UNITS``, where M34, M35, M37, M38 and M40 were
+       killed again by ``unit-spec``.
+   * - M49, M50
+     - Added by hand for the debug-mode decisions in ``mln_priv_debug``
+       (the interrupt mask during a step and the entry condition), with
+       ``unit-priv`` as their test; both were killed in their first run.
+   * - M36, M51, M52
+     - M36's line left the design when the register state was split into a
+       control part and bit slices, so the row left the table. M51 (control
+       part) and M52 (slice) were drawn in its place with ``mutant-spec``
+       as their test. M39's line moved to the control part unchanged and
+       its waiver stands.
 
 Results
 -------

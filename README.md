@@ -7,8 +7,9 @@ behind threads and hardware scout, and pairs dependent ALU operations through
 a cascaded late ALU. This release runs RV64GC programs end to end under all
 three speculation policies (off, exclusive and simultaneous), with the
 checkpointed register state, deferred queues, replay, commit, fail and scout
-in place. F and D instructions run one at a time outside speculation, and
-debug follows (see `doc/known_issues.rst`).
+in place for integer and FP instructions alike, debug mode with halt, resume
+and single step, and four Sdtrig triggers. Whole-core timing at 400 MHz is
+not met yet; `doc/known_issues.rst` lists that and every other open point.
 
 ```
                  +-----------------------------------------------------------+
@@ -47,8 +48,15 @@ debug follows (see `doc/known_issues.rst`).
   run time by the custom CSR `mlnspec`. The store queue is tagged by epoch, and
   every L1D line has speculative-read and deferred-alias bits per epoch.
 - FPU for IEEE 754 single and double: four-stage fused multiply-add, iterative
-  divide and square root, conversions, all rounding modes and flags. F and D
-  instructions issue alone and only when the core is not speculating.
+  divide and square root through a completion port, conversions, all rounding
+  modes and flags. FP operations defer and replay like integer ones, one pairs
+  with an integer op per cycle, and accrued flags are kept per epoch.
+- Debug mode per the RISC-V debug specification's execution-based interface:
+  halt requests, `ebreak` entry, `dret`, single step, `dcsr`, `dpc` and
+  `dscratch0/1`, with the halt and exception addresses as ports
+  (`doc/debug.rst`). Four Sdtrig triggers (`mcontrol6` on execute, load and
+  store addresses, `icount` on trigger 0), precise when they match in the
+  ahead thread (`doc/triggers.rst`).
 - Dual issue with a cascaded late ALU for dependent pairs; branches resolved in
   E1; 3-stage pipelined multiplier; iterative divider with a completion port.
 - Fetch: 16-byte blocks, bi-mode predictor with 4K counters, 2K-entry 4-way
@@ -70,7 +78,7 @@ debug follows (see `doc/known_issues.rst`).
 | `dv/formal/` | SymbiYosys proofs of NA bookkeeping and store-queue release |
 | `dv/gen/` | constrained-random program generators |
 | `dv/sw/`, `dv/ref/` | start-up code and link script; reference-simulator flow |
-| `dv/tests/cases/` | directed test programs |
+| `dv/tests/cases/` | directed test programs, with FP and debug programs in their own folders |
 | `dv/unit/` | unit testbenches: fetch, LSU, MMU, speculation control, and smoke tests of decode, execution, issue, privilege and the RAM wrappers |
 | `dv/model/` | Murphi models of the snoop protocol and the speculation pipeline |
 | `dv/mutants/` | mutant table and its scripts |
@@ -87,21 +95,27 @@ alone:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit tests, directed and generated programs on the core against the reference under every policy of each build, the multi-core suite, target measurements |
+| `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
-| `make tb-sweep` | every program under every policy and bus mode, more seeds (outside CI) |
+| `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | places and routes one layout unit (outside CI) |
 
 Place and route runs unit by unit, each unit from the same `syn/config.mk` and
-`syn/constraints.sdc`. The layout units are `fetch`, `icache`, `decode`,
-`issue`, `exu`, `regstate_int`, `lsu`, `priv`, `biu`, and the MMU split into
-`mmu_dtlb`, `mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; the
-implementation document gives their sizes and the results of the runs made.
+`syn/constraints.sdc`. The layout units are `fetch`, `icache` with its PMP
+checker as `pmp`, `decode`, `issue`, `exu`, `regstate_int`, `regstate_fp`,
+`priv` and `biu`; the LSU split into `lsu_pipe`, `lsu_sq`, `lsu_sq_data`,
+`lsu_mshr`, `lsu_dcache`, `lsu_marks`, `lsu_seq` and `pmp`; the MMU split into
+`mmu_dtlb`, `mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; and the FPU split
+into `fpu_fma_front`, `fpu_fma_back`, `fpu_divsqrt` and `fpu_to_int`. The
+integer and FP register states are each synthesized as a control part and four
+16-bit slices (largest 22,938 cells), which `make pnr` cannot yet take alone,
+and the LSU's own top level and the issue stage have no split (known issues).
+The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
 `qemu-system-riscv`, QEMU 10.0), because Spike is not served by the package
