@@ -63,23 +63,25 @@ Targets not met
    * - Target
      - Result
    * - CI time of about ten minutes on the 8-core machine
-     - Not shown. The last CI run on record took 1,887 s. The suite has
-       since been cut to a fixed-seed CI set (408 runs) and the mutant rows
-       run as make jobs beside the other targets, but the new composition
-       has not been timed on an unloaded machine (test plan, "CI time").
+     - Not met. The last ``.ci/run`` on a fresh clone took 1,921 s on the
+       8-core development machine, although the suite was cut to a
+       fixed-seed CI set (413 runs) and the mutant rows run as make jobs
+       beside the other targets. Most of the time goes to Verilator builds,
+       one per mutant row (test plan, "CI time").
 
 The performance targets were met in the last run of ``make test``.
-``target-mlp`` measured a cycle ratio of 0.303 (140,810 cycles under the
-exclusive policy, 464,921 with speculation off) and 7.15 MSHRs busy on
-average while misses were outstanding; ``target-redirect`` 4.00 cycles on
-both builds; ``target-ipc`` 1.947. Note that with speculation off the kernel
-took about half the cycles it took before speculation control was wired in
-(891,929 then), so the baseline of the ratio has moved.
+``target-mlp`` measured a cycle ratio of 0.303 (141,322 cycles under the
+exclusive policy, 466,969 with speculation off) and 7.15 MSHRs busy on
+average over 128,000 cycles with a miss outstanding; ``target-redirect``
+4.00 cycles on both builds; ``target-ipc`` 1.947. Note that with speculation
+off the kernel took about half the cycles it took before speculation control
+was wired in (891,929 then), so the baseline of the ratio has moved.
 
 Failing top-level runs
 ----------------------
 
-@FAILING@
+No run of ``make test`` failed in the last CI run, and
+``dv/tb/known_failures.txt`` lists none.
 
 Weaknesses and open points
 --------------------------

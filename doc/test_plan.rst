@@ -181,16 +181,16 @@ the suite is a sweep run of the same name, so no check was dropped.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 72 directed programs
-     - 160
-     - 936
+   * - 73 directed programs
+     - 162
+     - 949
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
      - 585
      - as for directed programs
    * - Aimed snoops, device-read counts, reset, slow writes, bus modes
-     - 62
+     - 65
      - 125
      - every policy of both builds
    * - Self-checking programs
@@ -221,8 +221,8 @@ the suite is a sweep run of the same name, so no check was dropped.
      - 30
      - as for the debug programs
    * - Total
-     - 408
-     - 2,152
+     - 413
+     - 2,165
      -
 
 Every make target that runs tests, with its number of runs:
@@ -276,20 +276,21 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 338
+     - 413
      - the CI set above, with the four target results
    * - ``mc-suite``
      - yes
-     - 22
-     - three programs under every policy of both builds, two snoop runs,
+     - 23
+     - three programs under every policy of both builds, ``mc_lock`` at fixed
+       latency under the exclusive policy, two snoop runs,
        five injected faults
    * - ``mutants``
      - yes
-     - 38
-     - every row of the mutant table except the speculation-control unit
+     - 46
+     - every row of the mutant table
    * - ``tb-sweep``
      - no
-     - 1,644
+     - 2,165
      - the sweep above
    * - ``tb-regress``
      - no
@@ -301,10 +302,6 @@ Every make target that runs tests, with its number of runs:
      - 1 each
      - 100,000 random vectors per operation and format on seed 2; line and
        branch coverage of ``rtl/fpu``
-   * - ``make mutants MUTANT_UNITS=spec``
-     - no
-     - 6
-     - the speculation-control rows (mutant document)
    * - ``formal``, ``model``
      - no
      - 3 proofs and their simulation; 2 models
@@ -318,6 +315,14 @@ Before the suite was cut to its CI set, ``make -j8 ci`` took 1,887 s on the
 that the most runs wait for start first, then the mutant rows, longest test
 first, in make's own job slots, and the short top-level runs fill the slots at
 the end.
+
+The last ``.ci/run`` on a fresh clone with an empty HOME passed in 1,921 s of
+wall time (232 minutes of user CPU) on the 8-core development machine, with
+a separate run of two mutant rows sharing the machine for its first ten
+minutes. That is still about three times the aim. Most of the time goes to
+building Verilator models: each mutant row builds its own (40 s to 350 s of
+wall time per row), the two core models and the two multi-core models take
+several minutes each, and the suite's 413 runs come after them.
 
 The CPU time of each part was measured on a fresh clone with ``make -j4 ci``,
 with every recipe timed through a shell wrapper (user plus system time). The
