@@ -63,9 +63,10 @@ Ordinary operation
        belong to the new epoch and write only the WRF.
      - ``review_o4_divide_pair`` (younger and older ``divu``) under every
        policy with the hang watchdog, and with forced fails.
-       ``review_o4_fp_pair`` (``fld`` with a younger ``fmadd.d``, an older
-       ``fdiv.d``) under every policy. It passes, but FP ops do not defer
-       yet, so the FP case cannot arise (known issues).
+       ``review_o4_fp_pair``: a missing ``fld`` with a younger ``fmadd.d``
+       (one cycle behind it, since one FP op issues per pair), an older
+       ``fdiv.d`` and a younger ``fdiv.d`` that divides its own destination,
+       under every policy and with forced fails.
    * - O5
      - A committed ``sw`` drains as a read-modify-write. A snoop between the
        read and the write finds the line clean and invalidates it; the write
