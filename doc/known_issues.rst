@@ -336,8 +336,10 @@ Debug mode and triggers
      - PMP is off in debug mode (so a locked entry cannot block the ROM) and
        the hpm counters stop with ``stopcount`` in step with their registered
        increments; no program has a locked PMP entry over the debug range.
-       The I-cache's own PMP bypass for the range is now redundant and left
-       in place.
+       The I-cache keeps its own PMP bypass in debug mode. With every PMP
+       entry off it only matters if an ``mret`` or ``sret`` in debug mode has
+       lowered the privilege (see above), because the I-cache checks fetches
+       at the current privilege while loads and stores run as M.
    * - Debug addresses are timed as inputs
      - ``dm_halt_addr_i`` and ``dm_exception_addr_i`` are static, but the
        SDC has no exception for them.
