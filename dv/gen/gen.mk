@@ -18,7 +18,7 @@ GEN_FP_SEEDS := 1 2 3 4 5 6 7 8
 GEN_FP_NAMES := $(GEN_FP_SEEDS:%=fp_%)
 GEN_FP_SW_MAKE = $(GEN_SW_MAKE) SW_FP=1
 
-.PHONY: gen-tool gen-refcheck
+.PHONY: gen-tool gen-refcheck gen-fp-gaps
 .SECONDARY: $(GEN_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_NAMES:%=$(GEN_BUILD)/%.elf) \
             $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S) $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.elf)
 
@@ -65,3 +65,20 @@ gen-refcheck: $(GEN_TOOL)
 	done; \
 	echo "gen-refcheck: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0 && test $$passed -gt 0
+
+# Every F and D opcode must be drawn at least GEN_FP_MIN_DRAWS times over the fp seeds; the table of draws
+# is left in GEN_BUILD/fp_opcodes.txt
+GEN_FP_OPCODES := flw fsw fld fsd \
+  fadd.s fsub.s fmul.s fdiv.s fsqrt.s fmadd.s fmsub.s fnmadd.s fnmsub.s fsgnj.s fsgnjn.s fsgnjx.s fmin.s fmax.s \
+  feq.s flt.s fle.s fclass.s fcvt.w.s fcvt.wu.s fcvt.l.s fcvt.lu.s fcvt.s.w fcvt.s.wu fcvt.s.l fcvt.s.lu \
+  fmv.x.w fmv.w.x \
+  fadd.d fsub.d fmul.d fdiv.d fsqrt.d fmadd.d fmsub.d fnmadd.d fnmsub.d fsgnj.d fsgnjn.d fsgnjx.d fmin.d fmax.d \
+  feq.d flt.d fle.d fclass.d fcvt.w.d fcvt.wu.d fcvt.l.d fcvt.lu.d fcvt.d.w fcvt.d.wu fcvt.d.l fcvt.d.lu \
+  fcvt.s.d fcvt.d.s fmv.x.d fmv.d.x
+GEN_FP_MIN_DRAWS ?= 4
+
+UNIT_TESTS += gen-fp-gaps
+
+gen-fp-gaps: $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S)
+	@awk -v opcodes="$(GEN_FP_OPCODES)" -v minimum=$(GEN_FP_MIN_DRAWS) -v table=$(GEN_BUILD)/fp_opcodes.txt \
+	  -f $(GEN_DIR)/fp_opcode_gaps.awk $^

@@ -1841,29 +1841,31 @@ package mln_gen_pkg;
       string fs1 = name(rs1);
       string fs2 = name(rs2);
       string fs3 = name(rs3);
-      case (random.below(15))
+      // Forms with four or eight variants weigh more, so that each variant shows up in a few seeds
+      case (random.below(28))
         0, 1, 2: state.text({arith_ops[random.below(3)], format},
                             $sformatf("%s, %s, %s%s", fd, fs1, fs2, rounding(state, dynamic_only)));
         3, 4, 5: state.text({fused_ops[random.below(4)], format},
                             $sformatf("%s, %s, %s, %s%s", fd, fs1, fs2, fs3, rounding(state, dynamic_only)));
-        6: state.text({random.chance(50) ? "fmin" : "fmax", format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
-        7: state.text({sign_ops[random.below(3)], format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
-        8: state.text({compare_ops[random.below(3)], format},
-                      $sformatf("%s, %s, %s", reg_name(state.destination()), fs1, fs2));
-        9: state.text({"fclass", format}, $sformatf("%s, %s", reg_name(state.destination()), fs1));
-        10: state.text({"fcvt.", integer_types[random.below(4)], format},
-                       $sformatf("%s, %s%s", reg_name(state.destination()), fs1, rounding(state, dynamic_only)));
-        11: begin
+        6, 7, 24: state.text({random.chance(50) ? "fmin" : "fmax", format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
+        8, 9, 25: state.text({sign_ops[random.below(3)], format}, $sformatf("%s, %s, %s", fd, fs1, fs2));
+        10, 11: state.text({compare_ops[random.below(3)], format},
+                           $sformatf("%s, %s, %s", reg_name(state.destination()), fs1, fs2));
+        12: state.text({"fclass", format}, $sformatf("%s, %s", reg_name(state.destination()), fs1));
+        13, 14, 15, 16: state.text({"fcvt.", integer_types[random.below(4)], format},
+                                   $sformatf("%s, %s%s", reg_name(state.destination()), fs1,
+                                             rounding(state, dynamic_only)));
+        17, 18, 19, 20: begin
           string source = integer_types[random.below(4)];
           // the exact word conversions to double take no rounding operand in the assembler
           string mode = (!single && (source == "w" || source == "wu")) ? "" : rounding(state, dynamic_only);
           state.text({"fcvt", format, ".", source}, $sformatf("%s, %s%s", fd, reg_name(state.pool()), mode));
         end
-        12: begin
+        21: begin
           if (single) state.text("fcvt.s.d", $sformatf("%s, %s%s", fd, fs1, rounding(state, dynamic_only)));
           else state.text("fcvt.d.s", $sformatf("%s, %s", fd, fs1));
         end
-        13: begin
+        22, 23: begin
           if (random.chance(50)) begin
             state.text(single ? "fmv.x.w" : "fmv.x.d", $sformatf("%s, %s", reg_name(state.destination()), fs1));
           end else begin
