@@ -377,6 +377,39 @@ TB_suite_RUNS += measure-fp-pairs
 measure-fp-pairs: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
+# Cycles per link of a dependent fmadd.d chain with speculation off, from the difference between a long and a
+# short chain so that the counter reads and calls cancel. The limit is the issue distance that the design
+# document gives for a multiply-add on the result of the one before.
+TB_FP_FMA_ISSUE_CYCLES ?= 5
+$(call tb_add,suite,large,$(TB_FP_BUILD),fp_dependent_latency,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+TB_FP_LATENCY_RUN := $(TB_SUITE)/fp_dependent_latency.large.off.target.s1
+
+$(TB_SUITE)/check-fp-latency.result: $(TB_FP_LATENCY_RUN).result | tb-suite-inputs
+	@$(TB_COUNTERS); log=$(TB_FP_LATENCY_RUN).log; \
+	tb_window() { local first second; first=$$(tb_counter $$log $$1 $$2); second=$$(tb_counter $$log $$1 $$3); \
+	  if [ -z "$$first" ] || [ -z "$$second" ]; then echo ""; else echo $$(( 16#$$second - 16#$$first )); fi; }; \
+	short_cycles=$$(tb_window b00 1 2); long_cycles=$$(tb_window b00 3 4); \
+	short_insns=$$(tb_window b02 1 2); long_insns=$$(tb_window b02 3 4); \
+	requirement="limit $(TB_FP_FMA_ISSUE_CYCLES) cycles per link"; \
+	if ! grep -q '^PASS' $(TB_FP_LATENCY_RUN).result; then \
+	  echo "FAIL check-fp-latency: not measured, fp_dependent_latency failed (see $$log), $$requirement"; \
+	elif [ -z "$$short_cycles" ] || [ -z "$$long_cycles" ] || [ -z "$$short_insns" ] || [ -z "$$long_insns" ]; then \
+	  echo "FAIL check-fp-latency: not measured, a counter read is missing from $$log, $$requirement"; \
+	elif [ "$$long_insns" -le "$$short_insns" ]; then \
+	  echo "FAIL check-fp-latency: not measured, the long chain retired no more instructions than the short one, $$requirement"; \
+	else \
+	  awk -v cycles=$$((long_cycles - short_cycles)) -v links=$$((long_insns - short_insns)) \
+	    -v limit=$(TB_FP_FMA_ISSUE_CYCLES) -v req="$$requirement" 'BEGIN { \
+	    printf "%s check-fp-latency: %.2f cycles per dependent fmadd.d (%d cycles over %d links), %s\n", \
+	      (cycles <= limit * links) ? "PASS" : "FAIL", cycles / links, cycles, links, req }'; \
+	fi | tee $@
+
+TB_suite_RUNS += check-fp-latency
+
+.PHONY: check-fp-latency
+check-fp-latency: %: $(TB_SUITE)/%.result
+	@grep -q '^PASS' $<
+
 # -----------------------------------------------------------------------------
 # Debug mode and triggers. The programs of dv/tests/cases/debug check themselves and run with the
 # testbench's debug module and its ROM; those in TB_DEBUG_REF_NAMES enter no debug mode and are compared
