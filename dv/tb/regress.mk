@@ -473,6 +473,16 @@ $(foreach name,debug_halt_reexecute debug_trigger_deferred_store,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,simultaneous,debug,$(call tb_debug_args,$(name))))
 $(call tb_add,suite,large,$(TB_DEBUG_REF_BUILD),debug_trigger_ref,1,fixed,0,exclusive,fixed)
 
+# Causes of debug entry meeting on one instruction. The program raises its halt requests while the hart
+# is halted, and the latency bound counts from the request, so the bound is relaxed for this program alone.
+TB_DEBUG_PRIORITY_ARGS := $(TB_DEBUG_ARGS) +halt_latency_max=10000
+.SECONDARY: $(TB_DEBUG_BUILD)/debug_priority_spec.elf $(TB_DEBUG_BUILD)/debug_priority_spec.hex
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,exclusive,debug,$(TB_DEBUG_PRIORITY_ARGS))
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_PRIORITY_ARGS))
+$(foreach core,large small,\
+  $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,$(TB_DEBUG_PRIORITY_ARGS))\
+  $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,$(TB_DEBUG_PRIORITY_ARGS)))
+
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
   $(foreach name,$(TB_DEBUG_NAMES) $(TB_TRIGGER_NAMES),\
