@@ -1,5 +1,7 @@
 // Retire trace against the reference commit log, in program order
 
+`include "mln_tb_fp_cover.svh"
+
 class mln_tb_scoreboard;
   typedef struct {
     seq_t        seq;
@@ -43,10 +45,13 @@ class mln_tb_scoreboard;
   longint unsigned records_dropped;
   int unsigned fail_causes[string];
 
+  mln_tb_fp_cover fp_cover;
+
   function new(mln_tb_options options, mln_tb_commit_log log, mln_tb_bus_checker bus);
     this.options = options;
     this.log = log;
     this.bus = bus;
+    fp_cover = new();
     restart();
   endfunction
 
@@ -62,6 +67,7 @@ class mln_tb_scoreboard;
     snoop_seen = 0;
     retrying = 0;
     last_retire_cycle = mln_tb_report::cycle;
+    fp_cover.restart();
   endfunction
 
   function void snoop_accepted();
@@ -171,6 +177,7 @@ class mln_tb_scoreboard;
   // Retire records first, then the late write, then the epoch event of the same cycle
   function void observe(trace_t trace);
     if (options.retire_trace) print_trace(trace);
+    fp_cover.observe(trace);
     for (int slot = 0; slot < 2; slot++) if (trace.retire[slot].valid) accept(trace.retire[slot]);
     if (trace.late.valid) accept_late(trace.late);
     if (trace.spec_event.commit && !trace.spec_event.fail) commit_epoch(trace.spec_event.epoch);
@@ -392,6 +399,7 @@ class mln_tb_scoreboard;
   // Commits and fails by cause, for the end of the log
   function void report();
     string text = "";
+    fp_cover.report();
     if (commits == 0 && fails == 0) return;
     foreach (fail_causes[name]) text = {text, $sformatf(" %s %0d", name, fail_causes[name])};
     mln_tb_report::note("scoreboard", $sformatf("%0d commits, %0d fails (%0d records dropped)%s", commits, fails,

@@ -324,20 +324,29 @@ TB_FP_SUITE_GENERATED := fp_1 fp_2
 TB_FP_FORCED_FAIL_CASES := fp_epoch_flags fp_divsqrt_fail review_o4_fp_pair
 TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
 
+# Fewest FP records that were replayed, ran ahead in an open epoch, or were dropped at a fail, in runs of
+# the suite; about half of what the runs showed when the minimums were set
+TB_FP_COVER_fp_load_miss_fma_exclusive    := +require_fp_replay=1000 +require_fp_speculative=1
+TB_FP_COVER_fp_load_miss_fma_simultaneous := +require_fp_replay=500 +require_fp_speculative=200 +require_fp_failed=50
+TB_FP_COVER_fp_1_exclusive                := +require_fp_replay=100 +require_fp_speculative=60 +require_fp_failed=10
+TB_FP_COVER_fp_1_simultaneous             := +require_fp_replay=100 +require_fp_speculative=100 +require_fp_failed=50
+TB_FP_COVER_fp_2_exclusive                := +require_fp_replay=100 +require_fp_speculative=20 +require_fp_failed=1
+TB_FP_COVER_fp_2_simultaneous             := +require_fp_replay=80 +require_fp_speculative=40 +require_fp_failed=50
+
 # Suite: directed programs on the large build under the exclusive policy and under the simultaneous one at
 # random latency with snoops, forced fails, and two generated seeds; speculation off and the small build run
 # them in the sweep
 $(foreach name,$(TB_FP_NAMES),\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop))
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
 $(foreach name,review_o4_fp_pair fp_commit_inflight,\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,simultaneous,fixed))
 $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
 $(foreach name,$(TB_FP_SUITE_GENERATED),\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop))
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
 
 # Sweep and tb-fp: every program under every policy of each build, at fixed latency, random latency and
 # random latency with snoops (small build: fixed and with snoops), and the forced fails.
