@@ -94,6 +94,7 @@ request_ebreak:
     expect_cause CAUSE_EBREAK, request_ebreak, 0x10
     expect_either CAUSE_HALTREQ, CAUSE_EBREAK, request_ebreak, 0x12
     report_winner CAUSE_HALTREQ, ebreak_over_request, request_over_ebreak
+    mv      s9, s7
     expect_cause CAUSE_EBREAK, request_ebreak, 0x14
     mln_check s3, 1, 0x16
 
@@ -116,6 +117,13 @@ request_trigger:
     dbg_wait_halts_reg s6
     expect_either CAUSE_HALTREQ, CAUSE_TRIGGER, request_trigger, 0x20
     report_winner CAUSE_HALTREQ, trigger_over_request, request_over_trigger
+    mv      s10, s7
+
+    // The causes form one order, so a request that beats the trigger also beats the ebreak below it
+    li      t0, CAUSE_HALTREQ
+    bne     s10, t0, 1f
+    mln_check s9, CAUSE_HALTREQ, 0x26
+1:
     expect_cause CAUSE_TRIGGER, request_trigger, 0x22
     mln_check s4, 1, 0x24
 
@@ -161,6 +169,7 @@ request_trigger_ebreak:
     dbg_wait_halts_reg s6
     expect_either CAUSE_HALTREQ, CAUSE_TRIGGER, request_trigger_ebreak, 0x40
     report_winner CAUSE_HALTREQ, trigger_over_request_ebreak, request_over_trigger_ebreak
+    mln_check_reg s7, s10, 0x46
     expect_cause CAUSE_TRIGGER, request_trigger_ebreak, 0x42
     expect_cause CAUSE_EBREAK, request_trigger_ebreak, 0x44
 
