@@ -324,8 +324,9 @@ TB_FP_SUITE_GENERATED := fp_1 fp_2
 TB_FP_FORCED_FAIL_CASES := fp_epoch_flags fp_divsqrt_fail review_o4_fp_pair
 TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
 
-# Fewest FP records that were replayed, ran ahead in an open epoch, or were dropped at a fail, in runs of
-# the suite; about half of what the runs showed when the minimums were set
+# Fewest FP records that these suite runs must show replayed, run ahead in an open epoch and dropped at a
+# fail. The minimums sit well below the counts of the runs when they were set, so that a change of timing
+# alone does not fail them.
 TB_FP_COVER_fp_load_miss_fma_exclusive    := +require_fp_replay=1000 +require_fp_speculative=1
 TB_FP_COVER_fp_load_miss_fma_simultaneous := +require_fp_replay=500 +require_fp_speculative=200 +require_fp_failed=50
 TB_FP_COVER_fp_1_exclusive                := +require_fp_replay=100 +require_fp_speculative=60 +require_fp_failed=10
