@@ -387,31 +387,38 @@ TB_suite_RUNS += measure-fp-pairs
 measure-fp-pairs: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
-# Cycles per link of a dependent fmadd.d chain with speculation off, from the difference between a long and a
-# short chain so that the counter reads and calls cancel. The limit is the issue distance that the design
-# document gives for a multiply-add on the result of the one before.
+# Cycles per link of dependent fmadd.d chains with speculation off, through rs1, rs2 and rs3 in turn, each
+# from the difference between a long and a short chain so that the counter reads and calls cancel. The
+# limit is the issue distance that the design document gives for a multiply-add on the result of the one
+# before, and the slowest operand is held to it.
 TB_FP_FMA_ISSUE_CYCLES ?= 5
 $(call tb_add,suite,large,$(TB_FP_BUILD),fp_dependent_latency,1,fixed,0,off,target,$(TB_TARGET_ARGS))
 TB_FP_LATENCY_RUN := $(TB_SUITE)/fp_dependent_latency.large.off.target.s1
 
+# Counter reads n to n + 3 of one CSR bracket the short chain and then the long one, and the function prints
+# the long chain's count less the short one's
+TB_FP_LATENCY = tb_chain_delta() { \
+	  local values; values=($$(for n in 0 1 2 3; do tb_counter $$1 $$2 $$(( $$3 + n )); done)); \
+	  if [ $${\#values[@]} -ne 4 ]; then echo ""; return; fi; \
+	  echo $$(( (16\#$${values[3]} - 16\#$${values[2]}) - (16\#$${values[1]} - 16\#$${values[0]}) )); }
+
 $(TB_SUITE)/check-fp-latency.result: $(TB_FP_LATENCY_RUN).result | tb-suite-inputs
-	@$(TB_COUNTERS); log=$(TB_FP_LATENCY_RUN).log; \
-	tb_window() { local first second; first=$$(tb_counter $$log $$1 $$2); second=$$(tb_counter $$log $$1 $$3); \
-	  if [ -z "$$first" ] || [ -z "$$second" ]; then echo ""; else echo $$(( 16#$$second - 16#$$first )); fi; }; \
-	short_cycles=$$(tb_window b00 1 2); long_cycles=$$(tb_window b00 3 4); \
-	short_insns=$$(tb_window b02 1 2); long_insns=$$(tb_window b02 3 4); \
-	requirement="limit $(TB_FP_FMA_ISSUE_CYCLES) cycles per link"; \
+	@$(TB_COUNTERS); $(TB_FP_LATENCY); log=$(TB_FP_LATENCY_RUN).log; requirement="limit $(TB_FP_FMA_ISSUE_CYCLES) cycles per link"; \
 	if ! grep -q '^PASS' $(TB_FP_LATENCY_RUN).result; then \
 	  echo "FAIL check-fp-latency: not measured, fp_dependent_latency failed (see $$log), $$requirement"; \
-	elif [ -z "$$short_cycles" ] || [ -z "$$long_cycles" ] || [ -z "$$short_insns" ] || [ -z "$$long_insns" ]; then \
-	  echo "FAIL check-fp-latency: not measured, a counter read is missing from $$log, $$requirement"; \
-	elif [ "$$long_insns" -le "$$short_insns" ]; then \
-	  echo "FAIL check-fp-latency: not measured, the long chain retired no more instructions than the short one, $$requirement"; \
+	elif [ $$(grep -c 'counter: csr b00 read' $$log) -ne 12 ] || [ $$(grep -c 'counter: csr b02 read' $$log) -ne 12 ]; then \
+	  echo "FAIL check-fp-latency: not measured, $$log does not hold 12 reads each of mcycle and minstret, $$requirement"; \
 	else \
-	  awk -v cycles=$$((long_cycles - short_cycles)) -v links=$$((long_insns - short_insns)) \
-	    -v limit=$(TB_FP_FMA_ISSUE_CYCLES) -v req="$$requirement" 'BEGIN { \
-	    printf "%s check-fp-latency: %.2f cycles per dependent fmadd.d (%d cycles over %d links), %s\n", \
-	      (cycles <= limit * links) ? "PASS" : "FAIL", cycles / links, cycles, links, req }'; \
+	  figures=""; verdict=PASS; \
+	  for operand in 1 2 3; do \
+	    first=$$(( 4 * operand - 3 )); cycles=$$(tb_chain_delta $$log b00 $$first); links=$$(tb_chain_delta $$log b02 $$first); \
+	    if [ -z "$$cycles" ] || [ -z "$$links" ] || [ "$$links" -le 0 ]; then \
+	      verdict=FAIL; figures="$$figures rs$$operand not measured (counter reads missing from $$log),"; continue; fi; \
+	    figure=$$(awk -v c=$$cycles -v l=$$links -v o=$$operand -v limit=$(TB_FP_FMA_ISSUE_CYCLES) 'BEGIN { \
+	      printf "%.2f through rs%d (%d cycles over %d links),", c / l, o, c, l; exit (c > limit * l) }') || verdict=FAIL; \
+	    figures="$$figures $$figure"; \
+	  done; \
+	  echo "$$verdict check-fp-latency: cycles per dependent fmadd.d$$figures $$requirement"; \
 	fi | tee $@
 
 TB_suite_RUNS += check-fp-latency
