@@ -4,12 +4,12 @@ class mln_tb_fp_cover;
   // Records of F and D instructions: replays of the behind thread, records of the ahead thread in an open
   // epoch, and records of either thread dropped at a fail
   longint unsigned replayed;
-  longint unsigned speculative;
+  longint unsigned run_ahead;
   longint unsigned failed;
 
   // Minimums from +require_fp_replay, +require_fp_speculative and +require_fp_failed
   longint unsigned require_replayed;
-  longint unsigned require_speculative;
+  longint unsigned require_run_ahead;
   longint unsigned require_failed;
   bit required;
 
@@ -19,10 +19,10 @@ class mln_tb_fp_cover;
   function new();
     required = 0;
     if ($value$plusargs("require_fp_replay=%d", require_replayed)) required = 1;
-    if ($value$plusargs("require_fp_speculative=%d", require_speculative)) required = 1;
+    if ($value$plusargs("require_fp_speculative=%d", require_run_ahead)) required = 1;
     if ($value$plusargs("require_fp_failed=%d", require_failed)) required = 1;
     replayed = 0;
-    speculative = 0;
+    run_ahead = 0;
     failed = 0;
     restart();
   endfunction
@@ -51,7 +51,7 @@ class mln_tb_fp_cover;
       trace_retire_t record = trace.retire[slot];
       if (!record.valid || record.trap || !is_fp(record.insn)) continue;
       if (record.behind) replayed++;
-      else if (record.speculative) speculative++;
+      else if (record.speculative) run_ahead++;
       if (record.speculative) open_records[record.epoch]++;
     end
     if (trace.spec_event.commit && !trace.spec_event.fail) open_records[trace.spec_event.epoch] = 0;
@@ -70,13 +70,13 @@ class mln_tb_fp_cover;
                                                  minimum));
   endfunction
 
-  // Counts at the end of every run; a run with a minimum fails below it
+  // Counts at the end of every run, which fails where a count is below its minimum
   function void report();
     mln_tb_report::note("fp cover", $sformatf("%0d replayed, %0d run ahead, %0d in failed epochs", replayed,
-                                              speculative, failed));
+                                              run_ahead, failed));
     if (!required) return;
     check("replayed", replayed, require_replayed);
-    check("run-ahead", speculative, require_speculative);
+    check("run-ahead", run_ahead, require_run_ahead);
     check("failed-epoch", failed, require_failed);
   endfunction
 endclass

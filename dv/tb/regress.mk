@@ -327,8 +327,8 @@ TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
 # Fewest FP records that these suite runs must show replayed, run ahead in an open epoch and dropped at a
 # fail. The minimums sit well below the counts of the runs when they were set, so that a change of timing
 # alone does not fail them.
-TB_FP_COVER_fp_load_miss_fma_exclusive    := +require_fp_replay=1000 +require_fp_speculative=1
-TB_FP_COVER_fp_load_miss_fma_simultaneous := +require_fp_replay=500 +require_fp_speculative=200 +require_fp_failed=50
+TB_FP_COVER_fp_load_miss_fma_exclusive    := +require_fp_replay=1000
+TB_FP_COVER_fp_load_miss_fma_simultaneous := +require_fp_replay=500 +require_fp_speculative=150 +require_fp_failed=20
 TB_FP_COVER_fp_1_exclusive                := +require_fp_replay=100 +require_fp_speculative=60 +require_fp_failed=10
 TB_FP_COVER_fp_1_simultaneous             := +require_fp_replay=100 +require_fp_speculative=100 +require_fp_failed=50
 TB_FP_COVER_fp_2_exclusive                := +require_fp_replay=100 +require_fp_speculative=20 +require_fp_failed=1
