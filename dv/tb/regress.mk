@@ -324,20 +324,30 @@ TB_FP_SUITE_GENERATED := fp_1 fp_2
 TB_FP_FORCED_FAIL_CASES := fp_epoch_flags fp_divsqrt_fail review_o4_fp_pair
 TB_FP_FORCED_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=200 +min_fails=1
 
+# Fewest FP records that these suite runs must show replayed, run ahead in an open epoch and dropped at a
+# fail. The minimums sit well below the counts of the runs when they were set, so that a change of timing
+# alone does not fail them.
+TB_FP_COVER_fp_load_miss_fma_exclusive    := +require_fp_replay=1000
+TB_FP_COVER_fp_load_miss_fma_simultaneous := +require_fp_replay=500 +require_fp_speculative=150 +require_fp_failed=20
+TB_FP_COVER_fp_1_exclusive                := +require_fp_replay=100 +require_fp_speculative=60 +require_fp_failed=10
+TB_FP_COVER_fp_1_simultaneous             := +require_fp_replay=100 +require_fp_speculative=100 +require_fp_failed=50
+TB_FP_COVER_fp_2_exclusive                := +require_fp_replay=100 +require_fp_speculative=20 +require_fp_failed=1
+TB_FP_COVER_fp_2_simultaneous             := +require_fp_replay=80 +require_fp_speculative=40 +require_fp_failed=50
+
 # Suite: directed programs on the large build under the exclusive policy and under the simultaneous one at
 # random latency with snoops, forced fails, and two generated seeds; speculation off and the small build run
 # them in the sweep
 $(foreach name,$(TB_FP_NAMES),\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop))
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
+  $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
 $(foreach name,review_o4_fp_pair fp_commit_inflight,\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,simultaneous,fixed))
 $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
 $(foreach name,$(TB_FP_SUITE_GENERATED),\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed)\
-  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop))
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
+  $(call tb_add,suite,large,$(GEN_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
 
 # Sweep and tb-fp: every program under every policy of each build, at fixed latency, random latency and
 # random latency with snoops (small build: fixed and with snoops), and the forced fails.
@@ -375,6 +385,46 @@ TB_suite_RUNS += measure-fp-pairs
 
 .PHONY: measure-fp-pairs tb-fp
 measure-fp-pairs: %: $(TB_SUITE)/%.result
+	@grep -q '^PASS' $<
+
+# Cycles per link of dependent fmadd.d chains with speculation off, through rs1, rs2 and rs3 in turn, each
+# from the difference between a long and a short chain so that the counter reads and calls cancel. The
+# limit is the issue distance that the design document gives for a multiply-add on the result of the one
+# before, and the slowest operand is held to it.
+TB_FP_FMA_ISSUE_CYCLES ?= 5
+$(call tb_add,suite,large,$(TB_FP_BUILD),fp_dependent_latency,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+TB_FP_LATENCY_RUN := $(TB_SUITE)/fp_dependent_latency.large.off.target.s1
+
+# Counter reads n to n + 3 of one CSR bracket the short chain and then the long one, and the function prints
+# the long chain's count less the short one's
+TB_FP_LATENCY = tb_chain_delta() { \
+	  local values; values=($$(for n in 0 1 2 3; do tb_counter $$1 $$2 $$(( $$3 + n )); done)); \
+	  if [ $${\#values[@]} -ne 4 ]; then echo ""; return; fi; \
+	  echo $$(( (16\#$${values[3]} - 16\#$${values[2]}) - (16\#$${values[1]} - 16\#$${values[0]}) )); }
+
+$(TB_SUITE)/check-fp-latency.result: $(TB_FP_LATENCY_RUN).result | tb-suite-inputs
+	@$(TB_COUNTERS); $(TB_FP_LATENCY); log=$(TB_FP_LATENCY_RUN).log; requirement="limit $(TB_FP_FMA_ISSUE_CYCLES) cycles per link"; \
+	if ! grep -q '^PASS' $(TB_FP_LATENCY_RUN).result; then \
+	  echo "FAIL check-fp-latency: not measured, fp_dependent_latency failed (see $$log), $$requirement"; \
+	elif [ $$(grep -c 'counter: csr b00 read' $$log) -ne 12 ] || [ $$(grep -c 'counter: csr b02 read' $$log) -ne 12 ]; then \
+	  echo "FAIL check-fp-latency: not measured, $$log does not hold 12 reads each of mcycle and minstret, $$requirement"; \
+	else \
+	  figures=""; verdict=PASS; \
+	  for operand in 1 2 3; do \
+	    first=$$(( 4 * operand - 3 )); cycles=$$(tb_chain_delta $$log b00 $$first); links=$$(tb_chain_delta $$log b02 $$first); \
+	    if [ -z "$$cycles" ] || [ -z "$$links" ] || [ "$$links" -le 0 ]; then \
+	      verdict=FAIL; figures="$$figures rs$$operand not measured (counter reads missing from $$log),"; continue; fi; \
+	    figure=$$(awk -v c=$$cycles -v l=$$links -v o=$$operand -v limit=$(TB_FP_FMA_ISSUE_CYCLES) 'BEGIN { \
+	      printf "%.2f through rs%d (%d cycles over %d links),", c / l, o, c, l; exit (c > limit * l) }') || verdict=FAIL; \
+	    figures="$$figures $$figure"; \
+	  done; \
+	  echo "$$verdict check-fp-latency: cycles per dependent fmadd.d$$figures $$requirement"; \
+	fi | tee $@
+
+TB_suite_RUNS += check-fp-latency
+
+.PHONY: check-fp-latency
+check-fp-latency: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
 # -----------------------------------------------------------------------------
@@ -439,6 +489,16 @@ $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,3,random,20,simultan
 $(foreach name,debug_halt_reexecute debug_trigger_deferred_store,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,simultaneous,debug,$(call tb_debug_args,$(name))))
 $(call tb_add,suite,large,$(TB_DEBUG_REF_BUILD),debug_trigger_ref,1,fixed,0,exclusive,fixed)
+
+# Causes of debug entry meeting on one instruction. The program raises its halt requests while the hart
+# is halted, and the latency bound counts from the request, so the bound is relaxed for this program alone.
+TB_DEBUG_PRIORITY_ARGS := $(TB_DEBUG_ARGS) +halt_latency_max=10000
+.SECONDARY: $(TB_DEBUG_BUILD)/debug_priority_spec.elf $(TB_DEBUG_BUILD)/debug_priority_spec.hex
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,exclusive,debug,$(TB_DEBUG_PRIORITY_ARGS))
+$(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_PRIORITY_ARGS))
+$(foreach core,large small,\
+  $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,$(TB_DEBUG_PRIORITY_ARGS))\
+  $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,$(TB_DEBUG_PRIORITY_ARGS)))
 
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
