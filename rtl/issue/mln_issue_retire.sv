@@ -109,9 +109,11 @@ module mln_issue_retire (
   localparam int unsigned CsrUimmWidth = 5;
 
   priv_e priv;
+  logic debug_mode;
   logic unused_csr_ctx;
 
   assign priv = csr_ctx_i.priv;
+  assign debug_mode = csr_ctx_i.debug_mode;
   assign unused_csr_ctx = ^{csr_ctx_i.data_priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.fs, csr_ctx_i.policy, csr_ctx_i.single_issue, csr_ctx_i.pmp};
 
@@ -223,8 +225,10 @@ module mln_issue_retire (
       illegal = 1'b0;
       if (w_i[slot].uop.unit == UnitSys) begin
         unique case (w_i[slot].uop.sys_op)
-          SysMret: illegal = priv != PrivM;
-          SysSret: illegal = priv == PrivU || (priv == PrivS && csr_ctx_i.tsr);
+          // xRET is illegal in debug mode, so the debug module's code can
+          // never change the privilege or mstatus with it
+          SysMret: illegal = priv != PrivM || debug_mode;
+          SysSret: illegal = priv == PrivU || (priv == PrivS && csr_ctx_i.tsr) || debug_mode;
           SysWfi:  illegal = priv == PrivU || (priv != PrivM && csr_ctx_i.tw);
           SysDret: illegal = !csr_ctx_i.debug_mode;
           default: illegal = 1'b0;
