@@ -62,7 +62,8 @@ class mln_tb_debug;
     ActionExecute = 8'd9,
     ActionWait = 8'd10,
     ActionSnoop = 8'd11,
-    ActionResume = 8'd12
+    ActionResume = 8'd12,
+    ActionRequest = 8'd13
   } action_e;
 
   typedef enum bit [7:0] {
@@ -107,6 +108,7 @@ class mln_tb_debug;
   // Halt request: a countdown, an event that starts it, and the level on debug_req_i
   bit request;
   bit request_entered;
+  bit request_held;
   longint unsigned request_cycle;
   bit countdown_active;
   longint unsigned countdown;
@@ -147,6 +149,7 @@ class mln_tb_debug;
     wait_cycles = 0;
     request = 0;
     request_entered = 0;
+    request_held = 0;
     countdown_active = 0;
     armed_event = EventNone;
     halts = 0;
@@ -323,6 +326,10 @@ class mln_tb_debug;
       mln_tb_report::error("debug", $sformatf("RESUMING written in state %s", state.name()));
     flags = '0;
     state = StateRunning;
+    if (request_held) begin
+      request_cycle = mln_tb_report::cycle;
+      request_held = 0;
+    end
   endfunction
 
   local function void hart_exception();
@@ -428,6 +435,12 @@ class mln_tb_debug;
       ActionResume: begin
         flags = FlagResume;
         state = StateResuming;
+      end
+      // The hart ignores a request while it is halted, so the latency bound of a request raised here
+      // counts from the resume
+      ActionRequest: begin
+        raise_request();
+        request_held = 1;
       end
       ActionReadCsr, ActionWriteCsr, ActionSetCsr, ActionClearCsr, ActionAddCsr, ActionReadGpr, ActionWriteGpr,
       ActionReadMemory, ActionExecute:

@@ -123,8 +123,8 @@ module mln_priv_debug (
   assign enter_o = trap_req_i.valid && !debug_mode_q && (is_halt || is_trigger || is_ebreak);
   assign takes_trap_o = enter_o || (trap_req_i.valid && debug_mode_q);
 
-  // A halt request and a finished step can be pending together; the request
-  // names the cause then
+  // A halt request goes in front of the instruction at W, so it wins over an
+  // ebreak or trigger hit of that instruction, and over a finished step
   always_comb begin
     if (is_trigger) begin
       cause_o = DebugCauseTrigger;
@@ -246,6 +246,8 @@ module mln_priv_debug (
   `MLN_ASSERT(entry_sets_mode, enter_o |=> debug_mode_q, clk_i, rst_ni)
   `MLN_ASSERT(target_when_taken, takes_trap_o |-> debug_target, clk_i, rst_ni)
   `MLN_ASSERT(entry_pc_aligned, enter_o |-> !trap_req_i.epc[0], clk_i, rst_ni)
+  `MLN_ASSERT(step_cause_after_step, enter_o && cause_o == DebugCauseStep |-> step_done_q, clk_i,
+              rst_ni)
   `MLN_ASSERT_KNOWN(debug_mode_known, debug_mode_q, clk_i, rst_ni)
   `MLN_COVER(halt_and_step_together, halt_request_q && step_done_q, clk_i, rst_ni)
 

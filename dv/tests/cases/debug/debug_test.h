@@ -29,6 +29,7 @@
 #define DBG_WAIT            10
 #define DBG_SNOOP           11
 #define DBG_RESUME          12
+#define DBG_REQUEST         13
 
 // Events of HALT_ON, in bits 7:0; bits 31:8 hold the delay after the event
 #define DBG_ON_REPLAY       1
