@@ -391,7 +391,7 @@ TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) 
 
 TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halt_mprv debug_halted_snoop \
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
-                  debug_trigger_ahead debug_trigger_deferred_store debug_icount
+                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret
 TB_DEBUG_REF_NAMES := debug_trigger_ref
 TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount
 
@@ -427,10 +427,10 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
-# Suite: sixteen short runs, the halt during misses under every policy and the other cases once under the
+# Suite: eighteen short runs, the halt during misses under every policy and the other cases once under the
 # policy where speculation reaches them
 TB_DEBUG_SUITE := debug_halt_walk debug_halt_latency debug_halted_snoop debug_step debug_ebreak debug_dmode \
-                  debug_trigger_ahead $(TB_TRIGGER_NAMES)
+                  debug_trigger_ahead debug_cause_priority debug_xret $(TB_TRIGGER_NAMES)
 $(foreach name,$(TB_DEBUG_SUITE),\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,exclusive,debug,$(call tb_debug_args,$(name))))
 $(foreach policy,off exclusive,\
