@@ -86,11 +86,37 @@ committed PC. A cached load, fetch or walk in progress is cancelled as for an
 interrupt, so the halt is taken within the 512-cycle limit that the
 specification sets for interrupts. The end of a step uses the same path.
 
-The halt is taken in front of the instruction at W. If that instruction is an
-``ebreak`` or carries a trigger hit, the hart halts with cause 3 and ``dpc``
-at that instruction, and the ``ebreak`` or the trigger is seen again after
-the hart resumes. A halt request and a finished step that are pending together
-give cause 3.
+Priority of causes
+~~~~~~~~~~~~~~~~~~
+
+When more than one cause applies to the same instruction, the hart takes the
+first of halt request, trigger, ``ebreak`` and step, which is the order of the
+``dcsr.cause`` priority table in the RISC-V Debug Specification (section
+"Debug Control and Status"). In practice this works out as follows.
+
+* A halt request is taken in front of the instruction at W, so an ``ebreak``
+  or a trigger hit of that instruction is not taken. The hart halts with
+  cause 3 and ``dpc`` at the instruction, and the ``ebreak`` or the hit is
+  seen again once the hart resumes.
+* A halt request that is still high when ``dret`` retires halts the hart
+  again with cause 3 before the instruction at ``dpc`` runs, also when
+  ``dcsr.step`` is set. A halt request and a finished step that are pending
+  together also give cause 3.
+* An execute trigger with action 1 on an ``ebreak`` gives cause 2. The hit
+  is found at fetch and replaces the instruction's own breakpoint.
+* A stepped instruction that is an ``ebreak`` entering debug mode, or that
+  hits a trigger with action 1, halts with cause 1 or 2 and ``dpc`` at that
+  instruction, not with cause 4.
+
+The specification also allows an older order that puts trigger and
+``ebreak`` ahead of the halt request. We keep the table's order because it
+lets the W stage take the halt without decoding the exception of the
+instruction it stops, and that decision is already on the longest path of
+the core.
+
+For example, with ``dcsr.ebreakm`` set and the halt request held while
+``dret`` resumes at an ``ebreak``, the hart halts twice at the same ``dpc``:
+first with cause 3, and after the next ``dret`` with cause 1.
 
 In debug mode
 -------------
@@ -102,6 +128,12 @@ In debug mode
   ``dm_exception_addr_i``. Neither writes a CSR, and the hart stays in debug
   mode.
 * Triggers do not fire (triggers document).
+* ``mret`` and ``sret`` are illegal instructions. Like any other exception
+  they send the hart to ``dm_exception_addr_i``, and no CSR changes, so the
+  privilege, ``mstatus``, the trap CSRs and ``tcontrol`` keep their values.
+  The specification leaves xRET in debug mode unspecified. We refuse it so
+  that the debug module's code always runs in M and the privilege after the
+  halt is set only through ``dcsr.prv``.
 * With ``dcsr.stopcount`` set, ``mcycle``, ``minstret`` and the hpm counters
   stop. The ``dret`` itself is not counted.
 * ``dcsr.mprven`` reads 0, so loads and stores are made with M privilege

@@ -298,8 +298,15 @@ Requests that meet on one address
        interrupt is taken after ``dret`` if it is still pending and enabled.
    * - a debug halt request and an ``ebreak`` or trigger hit at W
      - The halt is taken in front of that instruction with cause 3 and
-       ``dpc`` at it. The ``ebreak`` or the hit is seen again after the hart
-       resumes.
+       ``dpc`` at it, following the ``dcsr.cause`` priority of the RISC-V
+       Debug Specification (halt request, trigger, ``ebreak``, step). The
+       ``ebreak`` or the hit is seen again after the hart resumes.
+   * - a debug halt request and a single step
+     - Cause 3. A request that is high when ``dret`` retires halts the hart
+       before the stepped instruction runs.
+   * - a single step and an ``ebreak`` or trigger hit of the stepped
+       instruction
+     - Cause 1 or 2, with ``dpc`` at the stepped instruction.
 
 Errors
 ------
@@ -502,7 +509,8 @@ leaves one.
        serializing, so the new policy holds from the next instruction on.
    * - ``dcsr``, ``dpc``, ``dscratch0``, ``dscratch1``
      - Debug mode only; an access in any other mode is an illegal
-       instruction. Fields in the debug mode document.
+       instruction. Fields in the debug mode document. In debug mode
+       ``mret`` and ``sret`` are illegal instructions and change no CSR.
    * - ``tselect``, ``tdata1``, ``tdata2``, ``tdata3``, ``tinfo``,
        ``tcontrol`` (``0x7A0`` to ``0x7A5``)
      - Four Sdtrig triggers. Fields, match rules and reset values in the

@@ -1390,6 +1390,11 @@ buffer at a time, until a RESUME action; an empty script resumes at once.
    * - 12
      - RESUME
      - Sets resume in FLAGS.
+   * - 13
+     - REQUEST
+     - Raises ``debug_req_i`` while the hart is halted. The hart ignores it
+       until the next ``dret``, so the latency bound counts from the
+       RESUMING write.
 
 Checks
 ^^^^^^
@@ -1495,6 +1500,21 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
    * - ``debug_icount``
      - A count of 3 in M-mode with action 1 over a cold miss, and of 2 in
        U-mode with action 0, with ``dpc``, ``mepc``, ``count`` and ``hit``.
+   * - ``debug_cause_priority``
+     - A halt request held over the resume in front of an ``ebreak`` with
+       ``ebreakm`` set, an execute trigger and a load trigger with action 1,
+       and a step: cause 3 with ``dpc`` at the instruction, then cause 1 or
+       2 at the same ``dpc`` once the request is gone. A step onto an
+       ``ebreak``, an execute trigger and a load trigger gives cause 1, 2
+       and 2, and an execute trigger on an ``ebreak`` gives cause 2 before
+       the ``ebreak`` gives 1. Registers the instructions would write are
+       checked unchanged at each halt.
+   * - ``debug_xret``
+     - ``mret`` and ``sret`` from the program buffer, halted in M and in U:
+       each ends its command at the exception entry, and ``mstatus``,
+       ``mepc``, ``mcause``, ``sepc``, ``scause``, ``tcontrol`` and
+       ``dcsr.prv`` keep their values. An ``mret`` to S and an ``sret`` to U
+       outside debug mode.
    * - ``debug_trigger_ref``
      - Execute, load and store triggers with action 0 in S-mode, the load
        behind a cold miss and the stores with an address or data from one,
@@ -1707,7 +1727,7 @@ the suite does not end on one of them. The suite is made of these runs:
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
    * - Debug and trigger programs
-     - 16 runs: ``debug_halt_miss`` under every policy of the large build,
+     - 18 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
        the simultaneous policy, and under the exclusive policy
        ``debug_trigger_ref``, the three ``trig_`` programs and every other
