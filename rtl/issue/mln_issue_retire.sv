@@ -708,13 +708,35 @@ module mln_issue_retire (
 
   assign trap_ebreak = !take_irq && (trap0 ? ebreak[0] : (trap1 && ebreak[1]));
 
+  // Kind of data access that trapped, so that a trigger hit marks only the
+  // triggers of that kind
+  logic [NumSlots-1:0] access_load;
+  logic [NumSlots-1:0] access_store;
+  logic trap_access_load;
+  logic trap_access_store;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_access
+    logic data_access;
+
+    assign data_access = w_i[slot].uop.unit == UnitLsu && !w_i[slot].uop.exception.valid;
+    assign access_load[slot] = data_access &&
+        (w_i[slot].uop.lsu_op inside {LsuLoad, LsuLr, LsuAmo});
+    assign access_store[slot] = data_access &&
+        (w_i[slot].uop.lsu_op inside {LsuStore, LsuSc, LsuAmo});
+  end
+
+  assign trap_access_load = !take_irq && (trap0 ? access_load[0] : (trap1 && access_load[1]));
+  assign trap_access_store = !take_irq && (trap0 ? access_store[0] : (trap1 && access_store[1]));
+
   assign trap_req_o = '{
           valid: trap_o.valid,
           is_interrupt: trap_o.is_interrupt,
           cause: trap_o.cause,
           tval: trap_o.tval,
           epc: trap_o.epc,
-          ebreak: trap_ebreak
+          ebreak: trap_ebreak,
+          access_load: trap_access_load,
+          access_store: trap_access_store
       };
 
   // Redirect

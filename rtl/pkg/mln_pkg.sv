@@ -739,6 +739,9 @@ package mln_pkg;
     xlen_t      tval;
     pc_t        epc;
     logic       ebreak;
+    // The trap comes from a data access that reads, writes or, for an AMO, both
+    logic       access_load;
+    logic       access_store;
   } trap_req_t;
 
   // ---------------------------------------------------------------------------

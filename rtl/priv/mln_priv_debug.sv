@@ -117,8 +117,8 @@ module mln_priv_debug (
   assign is_trigger = !trap_req_i.is_interrupt && (trap_req_i.cause == 5'(ExcTriggerDebug));
   assign is_ebreak = !trap_req_i.is_interrupt && trap_req_i.ebreak && ebreak_enabled;
 
-  logic unused_trap_tval;
-  assign unused_trap_tval = ^trap_req_i.tval;
+  logic unused_trap_fields;
+  assign unused_trap_fields = ^{trap_req_i.tval, trap_req_i.access_load, trap_req_i.access_store};
 
   assign enter_o = trap_req_i.valid && !debug_mode_q && (is_halt || is_trigger || is_ebreak);
   assign takes_trap_o = enter_o || (trap_req_i.valid && debug_mode_q);

@@ -114,6 +114,8 @@ module mln_priv_status (
   // Whether the trap came from an ebreak matters only to debug mode
   logic unused_trap_ebreak;
   assign unused_trap_ebreak = trap_req_i.ebreak;
+  logic unused_trap_access;
+  assign unused_trap_access = trap_req_i.access_load ^ trap_req_i.access_store;
 
   // Next state
   always_comb begin

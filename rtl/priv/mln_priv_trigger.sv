@@ -5,8 +5,8 @@
 // Four mcontrol6 triggers, of which trigger 0 can also count instructions.
 // We register the enables for fetch and the LSU with the privilege, debug mode
 // and tcontrol.mte folded in, and set hit0 the cycle after a trigger trap by
-// comparing its tval again. A spent icount raises a request that W takes like
-// an interrupt.
+// comparing its tval again with the triggers of the kind of access that
+// trapped. A spent icount raises a request that W takes like an interrupt.
 module mln_priv_trigger (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -297,9 +297,8 @@ module mln_priv_trigger (
   assign count_taken = trap_req_i.valid && trap_req_i.is_interrupt &&
       (trap_req_i.cause == TriggerCountCause);
 
-  // Hits of address triggers, decided the cycle after the trap from its tval.
-  // We take a tval equal to the epc as an execute hit, so a load or store
-  // whose address equals its own PC does not set the hit of a data trigger.
+  // Hits of address triggers, decided the cycle after the trap from its tval
+  // and the kind of access that trapped
   logic                   trigger_trap;
   logic                   record_q;
   xlen_t                  record_tval_q;
@@ -307,16 +306,23 @@ module mln_priv_trigger (
   logic [NumTriggers-1:0] record_armed_d;
   logic [NumTriggers-1:0] record_match;
   logic                   record_execute;
+  logic [NumTriggers-1:0] record_kind;
   logic                   unused_record_hit;
   logic                   unused_record_debug;
 
   assign trigger_trap = trap_req_i.valid && !trap_req_i.is_interrupt && !trap_req_i.ebreak &&
       ((trap_req_i.cause == 5'(ExcBreakpoint)) || (trap_req_i.cause == 5'(ExcTriggerDebug)));
-  assign record_execute = trap_req_i.tval == trap_req_i.epc;
+  assign record_execute = !trap_req_i.access_load && !trap_req_i.access_store;
+
+  logic unused_trap_epc;
+  assign unused_trap_epc = ^trap_req_i.epc;
 
   always_comb begin
     for (int index = 0; index < NumTriggers; index++) begin
-      record_armed_d[index] = (record_execute ? execute_q[index] : (load_q[index] || store_q[index])) &&
+      record_kind[index] = record_execute ? execute_q[index] :
+          ((trap_req_i.access_load && load_q[index]) ||
+           (trap_req_i.access_store && store_q[index]));
+      record_armed_d[index] = record_kind[index] &&
           (trigger_q[index].enter_debug == (trap_req_i.cause == 5'(ExcTriggerDebug)));
     end
   end

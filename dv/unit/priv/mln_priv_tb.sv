@@ -319,7 +319,9 @@ module mln_priv_tb;
         cause: cause,
         tval: tval,
         epc: epc,
-        ebreak: 1'b0
+        ebreak: 1'b0,
+        access_load: 1'b0,
+        access_store: 1'b0
     };
     #1;
     check({what, " handler"}, trap_pc, expected_pc);
@@ -359,7 +361,16 @@ module mln_priv_tb;
 
   // Back to M through the machine timer interrupt, which is never delegated
   task automatic back_to_m();
-    trap_req = '{valid: 1'b1, is_interrupt: 1'b1, cause: IrqMTimer, tval: '0, epc: '0, ebreak: 1'b0};
+    trap_req = '{
+        valid: 1'b1,
+        is_interrupt: 1'b1,
+        cause: IrqMTimer,
+        tval: '0,
+        epc: '0,
+        ebreak: 1'b0,
+        access_load: 1'b0,
+        access_store: 1'b0
+    };
     @(negedge clk);
     trap_req = '0;
   endtask
@@ -640,7 +651,9 @@ module mln_priv_tb;
         cause: ExcIllegalInstr,
         tval: '0,
         epc: 64'h8,
-        ebreak: 1'b0
+        ebreak: 1'b0,
+        access_load: 1'b0,
+        access_store: 1'b0
     };
     #1;
     check("csr legal beside the trap", csr_illegal, 1'b0);
@@ -1006,7 +1019,9 @@ module mln_priv_tb;
         cause: cause,
         tval: 64'h5A,
         epc: epc,
-        ebreak: ebreak
+        ebreak: ebreak,
+        access_load: 1'b0,
+        access_store: 1'b0
     };
     #1;
     check({what, " pc"}, trap_pc, expected_pc);
