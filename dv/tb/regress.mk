@@ -393,7 +393,7 @@ TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_hal
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
                   debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret
 TB_DEBUG_REF_NAMES := debug_trigger_ref
-TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount
+TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount trig_hits
 
 # Under a speculative policy these must fail an epoch on the way to their halt or trap
 TB_DEBUG_SPECULATIVE := debug_halt_reexecute debug_trigger_ahead debug_trigger_deferred_store
@@ -427,7 +427,7 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
-# Suite: eighteen short runs, the halt during misses under every policy and the other cases once under the
+# Suite: nineteen short runs, the halt during misses under every policy and the other cases once under the
 # policy where speculation reaches them
 TB_DEBUG_SUITE := debug_halt_walk debug_halt_latency debug_halted_snoop debug_step debug_ebreak debug_dmode \
                   debug_trigger_ahead debug_cause_priority debug_xret $(TB_TRIGGER_NAMES)
