@@ -1727,10 +1727,10 @@ the suite does not end on one of them. The suite is made of these runs:
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
    * - Debug and trigger programs
-     - 18 runs: ``debug_halt_miss`` under every policy of the large build,
+     - 19 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
        the simultaneous policy, and under the exclusive policy
-       ``debug_trigger_ref``, the three ``trig_`` programs and every other
+       ``debug_trigger_ref``, the four ``trig_`` programs and every other
        debug program except ``debug_stepie``, ``debug_stopcount``,
        ``debug_trigger_execute`` and ``debug_icount`` (section "Debug
        module")

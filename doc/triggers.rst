@@ -215,16 +215,21 @@ third, fails at replay, and on the second run retires the miss and the
 Hit bits
 ~~~~~~~~
 
-A hit carries no trigger number down the pipeline. Instead, in the cycle
-after a trap with cause ``ExcBreakpoint`` (not from ``ebreak``) or
-``ExcTriggerDebug``, ``mln_priv_trigger`` compares the trap's ``tval``
-against every trigger again and sets ``hit0`` on each one that was enabled
-for the trap's privilege and action and passes its address test. A ``tval``
-equal to the trap PC marks an execute hit, any other a load or store hit.
-Both cases use the enables registered when the trap was taken. Two cases are
-not told apart: a load or store whose address equals its own PC does not set
-``hit0`` on its trigger, and a store that hits also sets ``hit0`` on a
-load-only trigger with a matching address, and the other way round.
+A hit carries no trigger number down the pipeline. Instead, W tells
+``mln_priv_trigger`` with every trap whether the trapping instruction made a
+load, a store or both (an AMO), and a breakpoint from neither is an execute
+hit. In the cycle after a trap with cause ``ExcBreakpoint`` (not from
+``ebreak``) or ``ExcTriggerDebug``, ``mln_priv_trigger`` compares the trap's
+``tval`` against every trigger again and sets ``hit0`` on each one of that
+kind that was enabled for the trap's privilege and action and passes its
+address test. The enables are those registered when the trap was taken.
+They are also the ones the instruction was matched with, because a CSR
+write, a trap or an xRET refetches every younger instruction, so ``hit0`` is
+set on exactly the triggers that matched.
+
+For example, with a load-only and a store-only trigger on the same
+doubleword, a store that hits sets ``hit0`` of the store trigger alone, and
+an AMO sets both.
 
 ``tcontrol``
 ~~~~~~~~~~~~
@@ -303,5 +308,9 @@ Tests
        U-mode, ``pending`` with a zero count, and an M-mode count held back
        until ``mte`` is set. Each case checks ``mepc``, ``mtval`` and the
        ``hit`` and ``count`` fields.
+   * - ``trig_hits``
+     - ``hit0`` after a store, a load and an AMO that hit a doubleword
+       watched by a load-only and a store-only trigger, and after a load
+       whose address equals its own PC.
 
 They sit in ``dv/tests/cases/debug/`` and run with ``+commits=none``.
