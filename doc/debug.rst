@@ -108,7 +108,7 @@ first of halt request, trigger, ``ebreak`` and step, which is the order of the
   hits a trigger with action 1, halts with cause 1 or 2 and ``dpc`` at that
   instruction, not with cause 4.
 
-The specification also allows an older order that puts trigger and
+The debug specification also allows an older order that puts trigger and
 ``ebreak`` ahead of the halt request. We keep the table's order because it
 lets the W stage take the halt without decoding the exception of the
 instruction it stops, and that decision is already on the longest path of
@@ -131,7 +131,7 @@ In debug mode
 * ``mret`` and ``sret`` are illegal instructions. Like any other exception
   they send the hart to ``dm_exception_addr_i``, and no CSR changes, so the
   privilege, ``mstatus``, the trap CSRs and ``tcontrol`` keep their values.
-  The specification leaves xRET in debug mode unspecified. We refuse it so
+  The debug specification leaves xRET in debug mode open. We refuse it so
   that the debug module's code always runs in M and the privilege after the
   halt is set only through ``dcsr.prv``.
 * With ``dcsr.stopcount`` set, ``mcycle``, ``minstret`` and the hpm counters
