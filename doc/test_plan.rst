@@ -129,17 +129,21 @@ Programs and checks
        re-execution and during a cold page walk, with the latency of every
        requested halt measured; steps through a loop, a trap, an ``ecall``
        and a pending interrupt; ``ebreak`` in each mode; ``stopcount``;
-       snoops and drains while halted; debug CSR protection
+       snoops and drains while halted; debug CSR protection; a halt request
+       against an ``ebreak``, a trigger and a step; ``mret`` and ``sret`` in
+       debug mode
      - halt request in each mode of the mode machine; every ``dcsr.cause``;
-       step over a trap; exception in the program buffer; halt latency at
-       most 512 cycles
+       halt request against ``ebreak``, trigger and step, and step against
+       ``ebreak`` and trigger; step over a trap; exception in the program
+       buffer; halt latency at most 512 cycles
    * - Triggers
      - ``debug_trigger_*`` and ``debug_icount`` (self-checking, halting or
        trapping), ``debug_trigger_ref`` (action 0, compared with QEMU); the
        trigger designer's ``trig_`` programs
      - every match kind; action 0 and 1; a load hit in the ahead thread and
-       a store hit on a deferred store, both precise; ``tcontrol.mte`` and
-       ``mpte``; ``dmode`` protection; ``icount`` with speculation off
+       a store hit on a deferred store, both precise; ``hit0`` on load-only,
+       store-only and execute triggers; ``tcontrol.mte`` and ``mpte``;
+       ``dmode`` protection; ``icount`` with speculation off
 
 Design-review cases
 -------------------
