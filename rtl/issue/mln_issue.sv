@@ -447,6 +447,9 @@ module mln_issue (
   logic [NumSlots-1:0] fp_w_fpu;
   logic [NumSlots-1:0] fp_w_has_value;
   mln_pkg::xlen_t [NumSlots-1:0] fp_w_value;
+  mln_pkg::xlen_t fp_int_value[NumSlots];
+  logic fp_int_na[NumSlots];
+  logic fp_int_ready[NumSlots];
 
   // W decisions, also seen by the FP side
   logic [NumSlots-1:0] retire;
@@ -541,6 +544,8 @@ module mln_issue (
       .w_i              (w_q),
       .e1_result_i      (exu_e1_result_i),
       .late_result_i    (exu_late_result_i),
+      .w_fpu_i          (fp_w_fpu),
+      .fpu_result_i     (fpu_pipe_rsp_i.result),
       .behind_i         (issue_behind),
       .e1_na_i          (e1_na),
       .e2_na_i          (e2_na),
@@ -560,7 +565,10 @@ module mln_issue (
       .ready_e1_o       (int_e1),
       .ready_e2_o       (int_e2),
       .cascade_o        (slot1_cascade),
-      .memory_wait_o    (slot0_memory_wait)
+      .memory_wait_o    (slot0_memory_wait),
+      .fpu_value_o      (fp_int_value),
+      .fpu_na_o         (fp_int_na),
+      .fpu_ready_o      (fp_int_ready)
   );
 
   // A replay takes the operands that were ready when it deferred from its
@@ -629,10 +637,9 @@ module mln_issue (
       .replay_entry_i      (replay_entry_i),
       .replay_tag_i        (replay_tag_i),
       .take_i              (take),
-      .int_read_data_i     ('{rf_read_data_i[0], rf_read_data_i[2]}),
-      .int_read_na_i       ('{rf_read_na_i[0], rf_read_na_i[2]}),
-      .int_div_pending_i   (div_outstanding && div_rd_write),
-      .int_div_rd_i        (div_rd),
+      .int_value_i         (fp_int_value),
+      .int_na_i            (fp_int_na),
+      .int_ready_i         (fp_int_ready),
       .fp_o                (fp_uop),
       .ready_o             (fp_ready),
       .operand_o           (fp_operand),

@@ -3,13 +3,14 @@
 `include "mln_assert.svh"
 
 // F and D instructions issue like integer ones, at most one per pair. An FP
-// operand is read from the FP file (BRF for the NA operands of a replay) once no
-// older FP op in flight writes it, and a pipelined FPU op enters stage 1 of the
-// FPU in the issue cycle, so its result is registered by the time it reaches W.
-// An op that read an NA operand skips the FPU and defers at W like any other.
-// Divide and square root start from E1, retire at W with their destination
-// still busy, and write later through the FP port when W leaves it free. Flags
-// of speculative ops are kept per epoch and reach fflags at the commit.
+// operand comes from the FP file (BRF for the NA operands of a replay) or, when
+// its producer is in W or is a divide that has finished, from that producer's
+// result register; any other FP op in flight that writes it holds the consumer.
+// A pipelined FPU op enters stage 1 of the FPU in the issue cycle, so its
+// result is registered by the time it reaches W. Divide and square root start
+// from E1, retire at W with their destination still busy, and write later
+// through the FP port when W leaves it free. Flags of speculative ops are kept
+// per epoch and reach fflags at the commit.
 module mln_issue_fp (
     input logic clk_i,
     input logic rst_ni,
@@ -26,10 +27,9 @@ module mln_issue_fp (
     input  mln_pkg::dq_entry_t                      replay_entry_i,
     input  mln_pkg::na_tag_t                        replay_tag_i,
     input  logic          [mln_pipe_pkg::NumSlots-1:0] take_i,
-    input  mln_pkg::xlen_t                          int_read_data_i [mln_pipe_pkg::NumSlots],
-    input  logic                                    int_read_na_i   [mln_pipe_pkg::NumSlots],
-    input  logic                                    int_div_pending_i,
-    input  mln_pkg::reg_index_t                     int_div_rd_i,
+    input  mln_pkg::xlen_t                          int_value_i   [mln_pipe_pkg::NumSlots],
+    input  logic                                    int_na_i      [mln_pipe_pkg::NumSlots],
+    input  logic                                    int_ready_i   [mln_pipe_pkg::NumSlots],
     output logic          [mln_pipe_pkg::NumSlots-1:0] fp_o,
     output logic          [mln_pipe_pkg::NumSlots-1:0] ready_o,
     output mln_pkg::xlen_t                          operand_o     [3],
@@ -126,7 +126,7 @@ module mln_issue_fp (
     return unit == UnitFpu && !exception;
   endfunction
 
-  // In-flight destinations and divides, from the stage registers
+  // In-flight FP destinations, from the stage registers
   typedef struct packed {
     logic       valid;
     logic       rd_fp;
@@ -136,10 +136,6 @@ module mln_issue_fp (
 
   function automatic logic writes_fp(writer_t writer, reg_index_t register);
     return writer.valid && writer.rd_fp && writer.rd_write && writer.rd == register;
-  endfunction
-
-  function automatic logic writes_int(writer_t writer, reg_index_t register);
-    return writer.valid && !writer.rd_fp && writer.rd_write && writer.rd == register;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -170,21 +166,28 @@ module mln_issue_fp (
   // ---------------------------------------------------------------------------
 
   logic divide_outstanding;
+  logic divide_retired;
+  logic divide_rd_write;
+  logic divide_behind;
   logic divide_rd_busy;
+  logic divide_result_ready;
   reg_index_t divide_rd;
 
-  entry_t stage_entry[4*NumSlots];
-  writer_t in_flight[4*NumSlots];
+  logic [NumSlots-1:0] w_divide;
+  logic [NumSlots-1:0] w_fp_load;
+  logic [NumSlots-1:0] w_na;
+
+  entry_t stage_entry[3*NumSlots];
+  writer_t in_flight[3*NumSlots];
   logic [NumSlots-1:0] divide_at;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_stage_entry
     assign stage_entry[slot] = e1_i[slot];
     assign stage_entry[NumSlots+slot] = e2_i[slot];
     assign stage_entry[2*NumSlots+slot] = e3_i[slot];
-    assign stage_entry[3*NumSlots+slot] = w_i[slot];
   end
 
-  for (genvar index = 0; index < 4 * NumSlots; index++) begin : gen_in_flight
+  for (genvar index = 0; index < 3 * NumSlots; index++) begin : gen_in_flight
     assign in_flight[index] = '{
             valid: stage_entry[index].valid,
             rd_fp: stage_entry[index].uop.rd_fp,
@@ -200,9 +203,38 @@ module mln_issue_fp (
         is_divide(e1_i[slot].uop.fpu_op);
   end
 
-  // An operand waits until no op in flight writes it and is then read from its
-  // register file. The FPU starts on it in the issue cycle, so it takes no
-  // bypass, not even for the integer source of a move or conversion.
+  // Bypass sources: the one W slot with an FP destination, and a finished
+  // divide. Both values sit in registers (the FPU output register, the W load
+  // result, the divider response), so the bypass adds one select behind the
+  // register-file read and nothing in front of it.
+  logic w_fp_slot;
+  logic w_fp_writer;
+  logic w_fp_source;
+  logic w_fp_na;
+  xlen_t w_fp_value;
+
+  assign w_fp_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
+  assign w_fp_writer = w_i[w_fp_slot].valid && w_i[w_fp_slot].uop.rd_fp &&
+      w_i[w_fp_slot].uop.rd_write;
+  assign w_fp_source = (w_fpu_o[w_fp_slot] && !w_divide[w_fp_slot]) ||
+      (w_fp_load[w_fp_slot] && !w_i[w_fp_slot].uop.exception.valid);
+  assign w_fp_na = mln_pipe_pkg::result_na(
+      w_i[w_fp_slot].na_a, w_i[w_fp_slot].na_b, w_i[w_fp_slot].na_c, w_i[w_fp_slot].deferred
+  );
+  assign w_fp_value = w_value_o[w_fp_slot];
+
+  // The divider holds its response until the FP port takes it, and nothing
+  // else may write the divide's rd meanwhile, so the response register already
+  // has the value the register will get
+  assign divide_result_ready = divide_rd_busy && divide_retired && fpu_div_rsp_valid_i;
+
+  // An FP operand is taken from W or from the divide when that producer is of
+  // the consumer's own thread. Any other FP writer in flight holds it, even one
+  // of the other thread. The integer source of a move or conversion comes
+  // through the integer bypass, from registered results only.
+  logic [NumOperands-1:0] forward_w[NumSlots];
+  logic [NumOperands-1:0] forward_divide[NumSlots];
+
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ready
     uop_t uop;
     logic [NumOperands-1:0] reads_fp;
@@ -221,22 +253,29 @@ module mln_issue_fp (
     assign reads_int = is_fpu(uop.unit, uop.exception.valid) && !uop.rs1_fp && uop.rs1_read && uop.rs1 != '0 &&
         (!behind_i || replay_entry_i.rs1_na);
 
+    for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_source
+      assign forward_w[slot][operand] = reads_fp[operand] && w_fp_writer &&
+          w_i[w_fp_slot].uop.rd == source[operand];
+      assign forward_divide[slot][operand] = reads_fp[operand] && divide_rd_busy &&
+          divide_rd == source[operand];
+    end
+
     // Nothing reads or writes the rd of a divide until its result is in
     always_comb begin
       blocked = 1'b0;
-      for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
+      for (int unsigned index = 0; index < 3 * NumSlots; index++) begin
         for (int unsigned operand = 0; operand < NumOperands; operand++) begin
           blocked = blocked || (reads_fp[operand] && writes_fp(in_flight[index], source[operand]));
         end
       end
       for (int unsigned operand = 0; operand < NumOperands; operand++) begin
-        blocked = blocked || (reads_fp[operand] && divide_rd_busy && divide_rd == source[operand]);
+        blocked = blocked || (forward_w[slot][operand] &&
+            !(w_fp_source && w_i[w_fp_slot].behind == behind_i));
+        blocked = blocked || (forward_divide[slot][operand] &&
+            !(divide_result_ready && divide_behind == behind_i));
       end
       blocked = blocked || (uop.rd_fp && uop.rd_write && divide_rd_busy && divide_rd == uop.rd);
-      for (int unsigned index = 0; index < 4 * NumSlots; index++) begin
-        blocked = blocked || (reads_int && writes_int(in_flight[index], uop.rs1));
-      end
-      blocked = blocked || (reads_int && int_div_pending_i && int_div_rd_i == uop.rs1);
+      blocked = blocked || (reads_int && !int_ready_i[slot]);
       if (is_fpu(uop.unit, uop.exception.valid) && is_divide(uop.fpu_op)) begin
         blocked = blocked || divide_outstanding || !fpu_div_ready_i;
       end
@@ -278,9 +317,35 @@ module mln_issue_fp (
   assign entry_value[1] = replay_entry_i.rs2_value;
   assign entry_value[2] = replay_entry_i.rs3_value;
 
+  // Operand select: DQ entry, W, divide, register file
   for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_operand
-    assign fp_value[operand] = entry_ready[operand] ? entry_value[operand] : read_data_i[operand];
-    assign fp_na[operand] = fp_used[operand] && read_na_i[operand];
+    logic from_w;
+    logic from_divide;
+
+    assign from_w = forward_w[fp_slot][operand];
+    assign from_divide = forward_divide[fp_slot][operand] && !from_w;
+
+    always_comb begin
+      if (entry_ready[operand]) begin
+        fp_value[operand] = entry_value[operand];
+      end else if (from_w) begin
+        fp_value[operand] = w_fp_value;
+      end else if (from_divide) begin
+        fp_value[operand] = fpu_div_rsp_i.result;
+      end else begin
+        fp_value[operand] = read_data_i[operand];
+      end
+    end
+
+    assign fp_na[operand] = fp_used[operand] &&
+        (from_w ? w_fp_na : (!from_divide && read_na_i[operand]));
+
+    `MLN_ASSERT(forward_one_producer,
+                take_i[fp_slot] && fp_o[fp_slot] |-> !(forward_w[fp_slot][operand] &&
+                forward_divide[fp_slot][operand]), clk_i, rst_ni)
+    `MLN_ASSERT(forward_from_result,
+                take_i[fp_slot] && fp_o[fp_slot] && from_w && !w_fp_na &&
+                w_fpu_o[w_fp_slot] |-> fpu_pipe_valid_i, clk_i, rst_ni)
   end
 
   // Operand a is the integer source for moves and conversions to FP
@@ -288,8 +353,8 @@ module mln_issue_fp (
   logic int_na;
 
   assign int_value = (behind_i && !replay_entry_i.rs1_na) ? replay_entry_i.rs1_value :
-      int_read_data_i[fp_slot];
-  assign int_na = fp_uop.rs1_read && fp_uop.rs1 != '0 && int_read_na_i[fp_slot];
+      int_value_i[fp_slot];
+  assign int_na = fp_uop.rs1_read && fp_uop.rs1 != '0 && int_na_i[fp_slot];
   assign operand_o[0] = fp_uop.rs1_fp ? fp_value[0] : int_value;
   assign na_o[0] = fp_uop.rs1_fp ? fp_na[0] : int_na;
   assign operand_o[1] = fp_value[1];
@@ -349,9 +414,6 @@ module mln_issue_fp (
   // W
   // ---------------------------------------------------------------------------
 
-  logic [NumSlots-1:0] w_divide;
-  logic [NumSlots-1:0] w_fp_load;
-  logic [NumSlots-1:0] w_na;
   fp_flags_t w_flags[NumSlots];
 
   // A single-format load is NaN-boxed here
@@ -389,9 +451,6 @@ module mln_issue_fp (
   logic divide_slot;
   logic divide_write;
   logic unused_divide_port;
-  logic divide_retired;
-  logic divide_rd_write;
-  logic divide_behind;
   logic divide_completing;
   logic divide_discarded;
   logic divide_recorded;

@@ -5,7 +5,8 @@
 // Lists every in-flight result, youngest first, with the point at which a
 // consumer can read it, and runs the bypass select for the four source
 // operands of the pair. Slot 1 also sees slot 0 of its own pair, whose ALU
-// result it can only take on the late ALU (the cascade).
+// result it can only take on the late ALU (the cascade). The integer source of
+// an FPU op has a select of its own that sees registered results only.
 module mln_issue_operands (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +19,10 @@ module mln_issue_operands (
 
     input mln_pkg::xlen_t e1_result_i  [mln_pipe_pkg::NumSlots],
     input mln_pkg::xlen_t late_result_i,
+
+    // FPU ops in W with an integer destination, and the FPU output register
+    input logic           [mln_pipe_pkg::NumSlots-1:0] w_fpu_i,
+    input mln_pkg::xlen_t                              fpu_result_i,
 
     // Thread of the issuing pair, and the NA flags of the E1 and E2 results
     // after their own operand pickup
@@ -43,7 +48,12 @@ module mln_issue_operands (
     output logic                       ready_e1_o   [mln_pipe_pkg::NumSlots],
     output logic                       ready_e2_o   [mln_pipe_pkg::NumSlots],
     output logic                       cascade_o,
-    output logic                       memory_wait_o
+    output logic                       memory_wait_o,
+
+    // Operand a for an FPU op, which starts on it in the issue cycle
+    output mln_pkg::xlen_t fpu_value_o[mln_pipe_pkg::NumSlots],
+    output logic           fpu_na_o   [mln_pipe_pkg::NumSlots],
+    output logic           fpu_ready_o[mln_pipe_pkg::NumSlots]
 );
 
   localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
@@ -60,6 +70,8 @@ module mln_issue_operands (
   logic in_flight_ready[NumInFlight];
   logic in_flight_na[NumInFlight];
   mln_pipe_pkg::operand_src_e in_flight_source[NumInFlight];
+  logic in_flight_registered[NumInFlight];
+  mln_pkg::xlen_t registered_value[NumInFlight];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_in_flight
     localparam int unsigned Index = NumSlots - 1 - slot;
@@ -98,14 +110,31 @@ module mln_issue_operands (
     assign in_flight_source[2*NumSlots+slot] =
         (e3_i[Index].kind == mln_pipe_pkg::ResultLong) ? FromWInE1 : mln_pipe_pkg::OperandReady;
 
-    // W results except CSR reads
+    // W results except CSR reads. An FPU op with an integer destination
+    // (moves, compares, fclass, conversions) has its result in the FPU output
+    // register while it is in W and is readable there, though not before.
+    logic w_fpu_result;
+
+    assign w_fpu_result = w_fpu_i[Index] &&
+        !(w_i[Index].uop.fpu_op inside {mln_pkg::FpuDiv, mln_pkg::FpuSqrt});
     assign in_flight[3*NumSlots+slot] = w_i[Index];
-    assign in_flight_value[3*NumSlots+slot] = w_i[Index].result;
+    assign in_flight_value[3*NumSlots+slot] = w_fpu_result ? fpu_result_i : w_i[Index].result;
     assign in_flight_na[3*NumSlots+slot] = mln_pipe_pkg::result_na(
         w_i[Index].na_a, w_i[Index].na_b, w_i[Index].na_c, w_i[Index].deferred
     );
-    assign in_flight_ready[3*NumSlots+slot] = w_i[Index].kind != mln_pipe_pkg::ResultNone;
+    assign in_flight_ready[3*NumSlots+slot] =
+        w_i[Index].kind != mln_pipe_pkg::ResultNone || w_fpu_result;
     assign in_flight_source[3*NumSlots+slot] = mln_pipe_pkg::OperandReady;
+
+    // Registered results: E2 unless it ran on the late ALU, E3 and W
+    assign in_flight_registered[slot] = 1'b0;
+    assign in_flight_registered[NumSlots+slot] = !e2_i[Index].late;
+    assign in_flight_registered[2*NumSlots+slot] = 1'b1;
+    assign in_flight_registered[3*NumSlots+slot] = 1'b1;
+    assign registered_value[slot] = '0;
+    assign registered_value[NumSlots+slot] = e2_i[Index].result;
+    assign registered_value[2*NumSlots+slot] = in_flight_value[2*NumSlots+slot];
+    assign registered_value[3*NumSlots+slot] = in_flight_value[3*NumSlots+slot];
   end
 
   always_comb begin
@@ -208,6 +237,61 @@ module mln_issue_operands (
           .memory_wait_o(operand_memory_wait[slot][operand])
       );
     end
+  end
+
+  // The same select for operand a over registered results only. A youngest
+  // producer whose value is not in a register yet (E1, the late ALU, slot 0
+  // of the pair) is not ready, so the FPU op waits for it instead of putting
+  // an ALU behind the FPU's first stage.
+  mln_pipe_pkg::producer_t fpu_producers[NumSlots][mln_pipe_pkg::NumProducers];
+  mln_pkg::xlen_t fpu_producer_values[mln_pipe_pkg::NumProducers];
+
+  always_comb begin
+    fpu_producer_values = producer_values;
+    fpu_producer_values[mln_pipe_pkg::ProducerIssue] = '0;
+    for (int unsigned position = 0; position < NumInFlight; position++) begin
+      fpu_producer_values[mln_pipe_pkg::ProducerInFlight+position] = registered_value[position];
+    end
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      fpu_producers[slot] = slot_producers[slot];
+      fpu_producers[slot][mln_pipe_pkg::ProducerIssue].ready = 1'b0;
+      fpu_producers[slot][mln_pipe_pkg::ProducerIssue].source = mln_pipe_pkg::OperandReady;
+      for (int unsigned position = 0; position < NumInFlight; position++) begin
+        if (!in_flight_registered[position]) begin
+          fpu_producers[slot][mln_pipe_pkg::ProducerInFlight+position].ready = 1'b0;
+          fpu_producers[slot][mln_pipe_pkg::ProducerInFlight+position].source =
+              mln_pipe_pkg::OperandReady;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_fpu_source
+    mln_pipe_pkg::operand_src_e unused_source;
+    logic unused_e1;
+    logic unused_e2;
+    logic unused_memory_wait;
+
+    mln_issue_bypass u_bypass (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .rs_i         (uop_i[slot].rs1),
+        .rs_read_i    (uop_i[slot].rs1_read),
+        .producers_i  (fpu_producers[slot]),
+        .values_i     (fpu_producer_values),
+        .rf_value_i   (rf_read_data_i[2*slot]),
+        .rf_na_i      (rf_read_na_i[2*slot]),
+        .behind_i     (behind_i),
+        .value_o      (fpu_value_o[slot]),
+        .na_o         (fpu_na_o[slot]),
+        .source_o     (unused_source),
+        .ready_now_o  (fpu_ready_o[slot]),
+        .ready_e1_o   (unused_e1),
+        .ready_e2_o   (unused_e2),
+        .memory_wait_o(unused_memory_wait)
+    );
+
+    `MLN_ASSERT(fpu_source_ready_nests, fpu_ready_o[slot] |-> operand_now[slot][0], clk_i, rst_ni)
   end
 
   // Both operands of a slot together
