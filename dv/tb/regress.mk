@@ -371,10 +371,24 @@ $(TB_SUITE)/measure-fp-pairs.result: $(TB_FP_PAIRS_RUN).result | tb-suite-inputs
 	    i / c, i, c }'; \
 	fi | tee $@
 
-TB_suite_RUNS += measure-fp-pairs
+# Cycles per dependent fmadd.d in the timed chain of fp_bypass_chain, with speculation off. Between the
+# two minstret reads retire the first of them, the call, the chain, its return and the second mcycle read.
+$(call tb_add,suite,large,$(TB_FP_BUILD),fp_bypass_chain,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+TB_FP_CHAIN_RUN := $(TB_SUITE)/fp_bypass_chain.large.off.target.s1
 
-.PHONY: measure-fp-pairs tb-fp
-measure-fp-pairs: %: $(TB_SUITE)/%.result
+$(TB_SUITE)/measure-fp-chain.result: $(TB_FP_CHAIN_RUN).result | tb-suite-inputs
+	@$(TB_COUNTERS); cycles=$$(tb_delta $(TB_FP_CHAIN_RUN).log b00); insns=$$(tb_delta $(TB_FP_CHAIN_RUN).log b02); \
+	if ! grep -q '^PASS' $(TB_FP_CHAIN_RUN).result || [ -z "$$cycles" ] || [ -z "$$insns" ] || [ "$$insns" -le 4 ]; then \
+	  echo "FAIL measure-fp-chain: fp_bypass_chain did not run to a pass with four counter reads, see $(TB_FP_CHAIN_RUN).log"; \
+	else \
+	  awk -v i=$$insns -v c=$$cycles 'BEGIN { printf "PASS measure-fp-chain: %.2f cycles per dependent fmadd.d (%d cycles for %d), no figure required\n", \
+	    c / (i - 4), c, i - 4 }'; \
+	fi | tee $@
+
+TB_suite_RUNS += measure-fp-pairs measure-fp-chain
+
+.PHONY: measure-fp-pairs measure-fp-chain tb-fp
+measure-fp-pairs measure-fp-chain: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
 # -----------------------------------------------------------------------------
