@@ -937,8 +937,9 @@ integer, into the integer file.
    * - Issue
      - FS Off, or a dynamic rounding mode while ``frm`` holds 5, 6 or 7, turns
        the micro-op into an illegal instruction. Otherwise the operands are
-       read, ``rm`` is resolved from ``frm`` and a pipelined op enters FPU
-       stage 1. An op that read an NA operand does not enter the FPU.
+       read or taken from the bypass, ``rm`` is resolved from ``frm`` and a
+       pipelined op enters FPU stage 1. An op that read an NA operand does
+       not enter the FPU.
    * - E1
      - FPU stage 1 result registered. ``fdiv`` and ``fsqrt`` go to the
        divider from a registered copy of the request as they leave E1.
@@ -949,16 +950,80 @@ integer, into the integer file.
        from the FPU output register. A divide or square root retires here
        with its destination still busy.
 
-Because the FPU starts on its operands in the issue cycle, they come from the
-register files only, never from the bypass. An FP operand waits until no
-instruction between E1 and W writes that FP register, and the integer source
-of ``fmv.w.x``, ``fmv.d.x`` and the conversions to FP waits until no
-instruction in flight (and no outstanding integer divide) writes it. So a
-multiply-add that uses the result of the one before it issues five cycles
-after it, and an FP load feeds an FPU op five cycles after the load issues.
-FP stores read their data the same way. Integer instructions never take an
-FP op's integer result from the bypass either: the result kind of an FPU op
-is none, so a consumer waits until the op has left W.
+Because the FPU starts on its operands in the issue cycle, an FP operand can
+only come from a flop: the FP file, the DQ entry of a replay, or the result
+register of a producer that has already finished. That leaves two bypass
+sources. The first is the one W slot with an FP destination. An FPU op there
+has its result in the FPU output register (the multiply-add's own stage-4
+register, or the shared one for moves, conversions to FP, sign injection and
+``fmin``/``fmax``), and an FP load has its data in the W register, NaN-boxed
+for ``flw`` on the way out. The second is a retired divide or square root
+whose response waits in the divider's response register. It can be taken as
+soon as the response is valid, even while the FP port is still busy, because
+nothing else may write that register until the divide has. FP store data
+comes through the same select.
+
+The select sits behind the FP file read, and its controls come from the
+issue slot and from the W and divide-scoreboard registers, so they settle
+while the file is still being read. It adds one multiplexer level in front
+of the FMA's first stage and nothing else. An FP writer in E1 to E3 still
+holds the consumer, and so does a producer of the other thread or a divide
+whose response has not arrived.
+
+The integer source of ``fmv.w.x``, ``fmv.d.x`` and the conversions to FP goes
+through a second copy of the integer bypass select that sees registered
+results only (E2 unless the op ran on the late ALU, E3, W and the divider's
+completion). An FPU op whose youngest integer producer is still in E1, on
+the late ALU or in slot 0 of its own pair waits for it to reach a register.
+In the other direction, an FPU op with an integer destination (``fmv.x.w``,
+``fmv.x.d``, the conversions to integer, compares and ``fclass``) is a ready
+producer for the integer bypass while it is in W, with its value taken from
+the FPU output register. Earlier stages do not offer it, since its result
+kind is still none.
+
+With no stall, a consumer issues this many cycles after its producer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Producer
+     - Consumer
+     - Cycles
+   * - Any pipelined FPU op with an FP destination
+     - FPU op, FP store data
+     - 4
+   * - ``flw``, ``fld`` that hit
+     - FPU op, FP store data
+     - 4
+   * - ``fdiv``, ``fsqrt``
+     - FPU op, FP store data
+     - in the cycle its response is valid
+   * - Integer op on an early ALU
+     - integer source of an FPU op
+     - 2
+   * - Integer op on the late ALU
+     - integer source of an FPU op
+     - 3
+   * - Load, multiply
+     - integer source of an FPU op
+     - 4
+   * - Integer divide
+     - integer source of an FPU op
+     - in the cycle it completes
+   * - FPU op with an integer destination
+     - integer op
+     - 4
+
+So a dependent ``fmadd.d`` issues four cycles after its producer, one cycle
+less than a read of the FP file allows, and ``measure-fp-chain`` reads this
+from the cycle counter on ``fp_bypass_chain``.
+
+Bypassed values carry their NA flag the way the integer bypass does. An op
+in W that read an NA operand, or a load that deferred, passes NA, so its
+consumer defers behind it. A consumer takes a value only from a producer of
+its own thread, so a chain of replays bypasses inside the behind thread, and
+the DQ entry still supplies every operand that was ready at deferral.
 
 The pipeline drives the FPU controls directly. ``hold_i`` is the inverse of
 the pipeline advance, so the FPU stages move exactly when E1 to W move and
