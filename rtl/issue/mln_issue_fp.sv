@@ -3,14 +3,14 @@
 `include "mln_assert.svh"
 
 // F and D instructions issue like integer ones, at most one per pair. An FP
-// operand comes from the FP file (BRF for the NA operands of a replay) or, when
-// its producer is in W or is a divide that has finished, from that producer's
-// result register; any other FP op in flight that writes it holds the consumer.
-// A pipelined FPU op enters stage 1 of the FPU in the issue cycle, so its
-// result is registered by the time it reaches W. Divide and square root start
-// from E1, retire at W with their destination still busy, and write later
-// through the FP port when W leaves it free. Flags of speculative ops are kept
-// per epoch and reach fflags at the commit.
+// operand comes from the FP file (BRF for the NA operands of a replay), or from
+// the result register of a producer in W or of a divide that has finished. Any
+// other FP op in flight that writes it holds the consumer. A pipelined FPU op
+// enters stage 1 of the FPU in the issue cycle, so its result is registered by
+// the time it reaches W. Divide and square root start from E1, retire at W with
+// their destination still busy, and write later through the FP port when W
+// leaves it free. Flags of speculative ops are kept per epoch and reach fflags
+// at the commit.
 module mln_issue_fp (
     input logic clk_i,
     input logic rst_ni,
@@ -207,10 +207,10 @@ module mln_issue_fp (
   // divide. Both values sit in registers (the FPU output register, the W load
   // result, the divider response), so the bypass adds one select behind the
   // register-file read and nothing in front of it.
-  logic w_fp_slot;
-  logic w_fp_writer;
-  logic w_fp_source;
-  logic w_fp_na;
+  logic  w_fp_slot;
+  logic  w_fp_writer;
+  logic  w_fp_source;
+  logic  w_fp_na;
   xlen_t w_fp_value;
 
   assign w_fp_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
@@ -342,10 +342,12 @@ module mln_issue_fp (
 
     `MLN_ASSERT(forward_one_producer,
                 take_i[fp_slot] && fp_o[fp_slot] |-> !(forward_w[fp_slot][operand] &&
-                forward_divide[fp_slot][operand]), clk_i, rst_ni)
+                forward_divide[fp_slot][operand]),
+                clk_i, rst_ni)
     `MLN_ASSERT(forward_from_result,
                 take_i[fp_slot] && fp_o[fp_slot] && from_w && !w_fp_na &&
-                w_fpu_o[w_fp_slot] |-> fpu_pipe_valid_i, clk_i, rst_ni)
+                w_fpu_o[w_fp_slot] |-> fpu_pipe_valid_i,
+                clk_i, rst_ni)
   end
 
   // Operand a is the integer source for moves and conversions to FP
