@@ -964,11 +964,14 @@ nothing else may write that register until the divide has. FP store data
 comes through the same select.
 
 The select sits behind the FP file read, and its controls come from the
-issue slot and from the W and divide-scoreboard registers, so they settle
-while the file is still being read. It adds one multiplexer level in front
-of the FMA's first stage and nothing else. An FP writer in E1 to E3 still
-holds the consumer, and so does a producer of the other thread or a divide
-whose response has not arrived.
+issue slot and from the W and divide-scoreboard registers. An FP writer in
+E1 to E3 still holds the consumer, and so does a producer of the other
+thread or a divide whose response has not arrived. Synthesized alone
+(``make synth-unit PNR_UNIT=issue``, slow corner, before placement), the
+issue stage takes 202 ps from the FP read data to the FPU request, 65 ps
+more than without the bypass, and 239 ps from the integer read data. The
+whole path from the FP file through issue into the first FMA stage has not
+been timed inside the core.
 
 The integer source of ``fmv.w.x``, ``fmv.d.x`` and the conversions to FP goes
 through a second copy of the integer bypass select that sees registered
@@ -998,7 +1001,7 @@ With no stall, a consumer issues this many cycles after its producer:
      - 4
    * - ``fdiv``, ``fsqrt``
      - FPU op, FP store data
-     - in the cycle its response is valid
+     - in the first cycle in which it has retired and its response is valid
    * - Integer op on an early ALU
      - integer source of an FPU op
      - 2
