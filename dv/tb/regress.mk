@@ -405,7 +405,7 @@ measure-fp-pairs measure-fp-chain: %: $(TB_SUITE)/%.result
 # from the difference between a long and a short chain so that the counter reads and calls cancel. The
 # limit is the issue distance that the design document gives for a multiply-add on the result of the one
 # before, and the slowest operand is held to it.
-TB_FP_FMA_ISSUE_CYCLES ?= 5
+TB_FP_FMA_ISSUE_CYCLES ?= 4
 $(call tb_add,suite,large,$(TB_FP_BUILD),fp_dependent_latency,1,fixed,0,off,target,$(TB_TARGET_ARGS))
 TB_FP_LATENCY_RUN := $(TB_SUITE)/fp_dependent_latency.large.off.target.s1
 
