@@ -46,8 +46,12 @@ module mln_fpu_divsqrt (
   fpu_req_t request_q;
   logic     accept;
 
-  // No request is taken while the unit is in reset
-  assign ready_o = rst_ni && (state_q == StateIdle);
+  // Ready is a flop of its own, cleared by reset and loaded with the next
+  // state's idle, so the reset net never reaches a data pin. It rises at the
+  // first clock edge after reset is released.
+  logic ready_q;
+
+  assign ready_o = ready_q;
   assign accept  = valid_i && ready_o && !flush_i;
 
   always_ff @(posedge clk_i) begin
@@ -261,9 +265,11 @@ module mln_fpu_divsqrt (
     if (!rst_ni) begin
       state_q <= StateIdle;
       count_q <= '0;
+      ready_q <= 1'b0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
+      ready_q <= (state_d == StateIdle);
     end
   end
 
@@ -335,5 +341,7 @@ module mln_fpu_divsqrt (
       state_q == StateRound && !special_q.valid |-> quotient_aligned[QuotientWidth-1-:2] != '0,
       clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
+  `MLN_ASSERT(ready_only_idle, ready_o |-> state_q == StateIdle, clk_i, rst_ni)
+  `MLN_ASSERT(idle_then_ready, state_q == StateIdle && !accept |=> ready_o, clk_i, rst_ni)
 
 endmodule

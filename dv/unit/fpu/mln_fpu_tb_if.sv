@@ -9,6 +9,7 @@ interface mln_fpu_tb_if (
   logic     rst_n;
   logic     hold;
   logic     flush;
+  logic     div_flush;
   logic     kill_e1;
   logic     pipe_valid;
   fpu_req_t pipe_req;

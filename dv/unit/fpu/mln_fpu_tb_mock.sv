@@ -34,7 +34,10 @@ module mln_fpu_tb_mock
     FaultDivWithdrawn,
     FaultDivFlushIgnored,
     FaultReadyInReset,
-    FaultPipeFlushIgnored
+    FaultPipeFlushIgnored,
+    FaultDivFlushedByPipe,
+    FaultPipeFlushedByDiv,
+    FaultReadyAfterReset
   } fault_e;
 
   fault_e fault = FaultNone;
@@ -63,7 +66,8 @@ module mln_fpu_tb_mock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (flush_i && fault != FaultPipeFlushIgnored) begin
+    end else if ((flush_i && fault != FaultPipeFlushIgnored) ||
+                 (div_flush_i && fault == FaultPipeFlushedByDiv)) begin
       valid_q <= '0;
     end else if (!hold_i) begin
       valid_q[0] <= pipe_valid_i;
@@ -91,7 +95,19 @@ module mln_fpu_tb_mock
   int unsigned answered_q;
   fpu_rsp_t    div_rsp_q;
 
-  assign div_ready_o = (!busy_q && !done_q && rst_ni) || (fault == FaultReadyInReset && !rst_ni);
+  // Ready comes up one cycle after reset is released
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  assign div_ready_o = (!busy_q && !done_q && (started_q || fault == FaultReadyAfterReset) && rst_ni) ||
+      (fault == FaultReadyInReset && !rst_ni);
   assign div_rsp_valid_o = done_q && !(fault == FaultDivWithdrawn && countdown_q == 1);
   assign div_rsp_o = div_rsp_q;
 
@@ -101,7 +117,8 @@ module mln_fpu_tb_mock
       done_q <= 1'b0;
       countdown_q <= 0;
       answered_q <= 0;
-    end else if (div_flush_i && fault != FaultDivFlushIgnored) begin
+    end else if ((div_flush_i && fault != FaultDivFlushIgnored) ||
+                 (flush_i && fault == FaultDivFlushedByPipe)) begin
       busy_q <= 1'b0;
       done_q <= 1'b0;
     end else if (div_valid_i && div_ready_o) begin

@@ -63,6 +63,7 @@ package mln_fpu_tb_pkg;
     bit          random;
     int unsigned drops;
     bit          reported;
+    bit          crossed_flush;
 
     function string describe();
       string integer_type = "";
@@ -259,6 +260,8 @@ package mln_fpu_tb_pkg;
     rand int unsigned hold_percent;
     rand int unsigned kill_percent;
     rand int unsigned flush_per_mille;
+    rand int unsigned div_flush_per_mille;
+    rand int unsigned joint_flush_percent;
     rand int unsigned div_valid_percent;
     rand int unsigned rsp_ready_percent;
 
@@ -267,6 +270,8 @@ package mln_fpu_tb_pkg;
       hold_percent inside {[0 : 60]};
       kill_percent inside {[0 : 40]};
       flush_per_mille inside {[0 : 30]};
+      div_flush_per_mille inside {[0 : 30]};
+      joint_flush_percent inside {[0 : 100]};
       div_valid_percent inside {[10 : 100]};
       rsp_ready_percent inside {[5 : 100]};
     }
@@ -274,12 +279,15 @@ package mln_fpu_tb_pkg;
     constraint c_phase {
       phase == PhaseStream ->
       valid_percent == 100 && hold_percent == 0 && kill_percent == 0 &&
-          flush_per_mille == 0 && rsp_ready_percent == 100;
-      phase == PhaseMixed -> hold_percent <= 20 && kill_percent <= 10 && flush_per_mille <= 5;
-      phase == PhaseHold -> hold_percent >= 30 && flush_per_mille == 0;
-      phase == PhaseKill -> kill_percent >= 20 && hold_percent <= 10 && flush_per_mille == 0;
-      phase == PhaseFlush -> flush_per_mille >= 10;
-      phase == PhaseBackpressure -> rsp_ready_percent <= 30 && flush_per_mille <= 2;
+          flush_per_mille == 0 && div_flush_per_mille == 0 && rsp_ready_percent == 100;
+      phase == PhaseMixed ->
+      hold_percent <= 20 && kill_percent <= 10 && flush_per_mille <= 5 && div_flush_per_mille <= 5;
+      phase == PhaseHold -> hold_percent >= 30 && flush_per_mille == 0 && div_flush_per_mille == 0;
+      phase == PhaseKill ->
+      kill_percent >= 20 && hold_percent <= 10 && flush_per_mille == 0 && div_flush_per_mille == 0;
+      phase == PhaseFlush -> flush_per_mille >= 10 || div_flush_per_mille >= 10;
+      phase == PhaseBackpressure ->
+      rsp_ready_percent <= 30 && flush_per_mille <= 2 && div_flush_per_mille <= 2;
     }
 
     // Once the pool is empty the outstanding work drains without stalls
@@ -289,6 +297,8 @@ package mln_fpu_tb_pkg;
       hold_percent = 0;
       kill_percent = 0;
       flush_per_mille = 0;
+      div_flush_per_mille = 0;
+      joint_flush_percent = 0;
       div_valid_percent = 100;
       rsp_ready_percent = 100;
     endfunction
@@ -303,6 +313,7 @@ package mln_fpu_tb_pkg;
     bit              rst_n;
     bit              hold;
     bit              flush;
+    bit              div_flush;
     bit              kill_e1;
     bit              pipe_valid;
     fpu_req_t        pipe_req;
@@ -329,8 +340,8 @@ package mln_fpu_tb_pkg;
 
     function void trace(fpu_cycle c);
       $display(
-          "mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b kill=%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
-          c.cycle, c.rst_n, c.hold, c.flush, c.kill_e1, c.pipe_valid, c.pipe_req.op.name(),
+          "mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b/%b kill=%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
+          c.cycle, c.rst_n, c.hold, c.flush, c.div_flush, c.kill_e1, c.pipe_valid, c.pipe_req.op.name(),
           c.pipe_req.tag, c.pipe_rsp_valid, c.pipe_rsp.tag, c.pipe_rsp.result, c.div_valid,
           c.div_ready, c.div_req.op.name(), c.div_req.tag, c.div_rsp_valid, c.div_rsp_ready,
           c.div_rsp.tag, c.div_rsp.result);
@@ -342,6 +353,7 @@ package mln_fpu_tb_pkg;
       sampled.rst_n = vif.rst_n;
       sampled.hold = vif.hold;
       sampled.flush = vif.flush;
+      sampled.div_flush = vif.div_flush;
       sampled.kill_e1 = vif.kill_e1;
       sampled.pipe_valid = vif.pipe_valid;
       sampled.pipe_req = vif.pipe_req;
@@ -398,6 +410,13 @@ package mln_fpu_tb_pkg;
     int unsigned    accepted_pipe;
     int unsigned    accepted_div;
     int unsigned    first_after_reset;
+    int unsigned    div_after_reset;
+    bit             div_waiting_after_reset;
+    int unsigned    pipe_only_flushes;
+    int unsigned    div_only_flushes;
+    int unsigned    joint_flushes;
+    int unsigned    pipe_across_div_flush;
+    int unsigned    div_across_pipe_flush;
 
     function new(fpu_vector_pool pool, int report_file);
       this.pool = pool;
@@ -455,11 +474,17 @@ package mln_fpu_tb_pkg;
         if (vector.expected_flags[flag]) flag_seen[op][flag]++;
       end
       if (vector.reported) failed[op][vector.req.fp_double][vector.random]++;
+      if (vector.crossed_flush && !vector.reported) begin
+        if (is_iterative(vector.req.op)) div_across_pipe_flush++;
+        else pipe_across_div_flush++;
+      end
+      vector.crossed_flush = 1'b0;
       delivered++;
     endfunction
 
     function void drop(fpu_vector vector);
       vector.reported = 1'b0;
+      vector.crossed_flush = 1'b0;
       pool.give_back(vector);
     endfunction
 
@@ -496,7 +521,20 @@ package mln_fpu_tb_pkg;
         drop_all();
         rsp_stalled = 1'b0;
         cycles_since_div_rsp = 0;
+        div_waiting_after_reset = 1'b0;
         return;
+      end
+
+      // Each flush belongs to its own unit. Work of the other unit that is in
+      // flight now must come out unchanged, which deliver() counts.
+      if (sampled.flush && sampled.div_flush) begin
+        joint_flushes++;
+      end else if (sampled.flush) begin
+        pipe_only_flushes++;
+        foreach (outstanding[tag]) outstanding[tag].crossed_flush = 1'b1;
+      end else if (sampled.div_flush) begin
+        div_only_flushes++;
+        foreach (stage[s]) if (stage[s] != null) stage[s].crossed_flush = 1'b1;
       end
 
       // Requests on the pins are the driver's vectors
@@ -562,10 +600,13 @@ package mln_fpu_tb_pkg;
     endfunction
 
     function void check_div(fpu_cycle sampled, fpu_vector div_vector, bit after_reset);
-      // One operation at a time, ready whenever the divider is idle
-      if (outstanding.size() != 0 && sampled.div_ready) begin
+      // One operation at a time, ready whenever the divider is idle, except
+      // in the first cycle after reset
+      if (after_reset && sampled.div_ready) begin
+        error(sampled, "divider ready in the first cycle after reset");
+      end else if (outstanding.size() != 0 && sampled.div_ready) begin
         error(sampled, "divider ready with an operation outstanding");
-      end else if (outstanding.size() == 0 && !sampled.div_ready) begin
+      end else if (outstanding.size() == 0 && !sampled.div_ready && !after_reset) begin
         error(sampled, "divider not ready while idle");
       end
 
@@ -613,7 +654,13 @@ package mln_fpu_tb_pkg;
       end
       if (sampled.div_rsp_valid && !sampled.div_rsp_ready) stalled_rsps++;
 
-      if (sampled.flush) begin
+      // A divide offered in the first cycle after reset is taken in the next
+      if (div_waiting_after_reset && sampled.div_valid && sampled.div_ready && !sampled.div_flush) begin
+        div_after_reset++;
+      end
+      div_waiting_after_reset = after_reset && sampled.div_valid;
+
+      if (sampled.div_flush) begin
         foreach (outstanding[tag]) begin
           drop(outstanding[tag]);
           flushed_div++;
@@ -631,7 +678,6 @@ package mln_fpu_tb_pkg;
         div_age = 0;
         div_latency = div_vector.req.fp_double ? DivLatencyDouble : DivLatencySingle;
         accepted_div++;
-        if (after_reset) first_after_reset++;
       end
       rsp_stalled = sampled.div_rsp_valid && !sampled.div_rsp_ready;
       stalled_rsp = sampled.div_rsp;
@@ -654,6 +700,7 @@ package mln_fpu_tb_pkg;
     bit                   div_offered;
     fpu_tag_t             pipe_tag;
     bit                   offer_after_reset;
+    bit                   div_wait_after_reset;
 
     function new(virtual mln_fpu_tb_if vif, fpu_vector_pool pool, fpu_scoreboard scoreboard,
                  fpu_traffic traffic);
@@ -697,23 +744,32 @@ package mln_fpu_tb_pkg;
     // After the monitor has sampled the cycle: which offers were taken
     function void observe(fpu_cycle sampled);
       if (pipe_offered && sampled.rst_n && !sampled.hold && !sampled.flush) pipe_vector = null;
-      if (div_offered && sampled.rst_n && sampled.div_ready && !sampled.flush) div_vector = null;
+      if (div_offered && sampled.rst_n && sampled.div_ready && !sampled.div_flush) div_vector = null;
     endfunction
 
     function void drive();
       bit flush = $urandom_range(999) < traffic.flush_per_mille;
+      bit div_flush = $urandom_range(999) < traffic.div_flush_per_mille ||
+          (flush && chance(traffic.joint_flush_percent));
       bit hold = chance(traffic.hold_percent);
       bit kill = chance(traffic.kill_percent);
       bit want_pipe = chance(traffic.valid_percent);
       bit want_div = chance(traffic.div_valid_percent);
       fpu_tag_t tag;
 
-      // A request in the first cycle after reset must be taken like any other
+      // A pipe request in the first cycle after reset must be taken like any
+      // other. A divide request waits there for ready, which rises one cycle
+      // later.
       if (offer_after_reset) begin
         flush = 1'b0;
+        div_flush = 1'b0;
         hold = 1'b0;
         want_pipe = 1'b1;
         want_div = 1'b1;
+        div_wait_after_reset = 1'b1;
+      end else if (div_wait_after_reset) begin
+        div_flush = 1'b0;
+        div_wait_after_reset = 1'b0;
       end
 
       if (pipe_vector == null && want_pipe) begin
@@ -728,11 +784,13 @@ package mln_fpu_tb_pkg;
       end
 
       // A pipe offer may be withdrawn at any time, a divide offer only in a
-      // flush cycle. Offers in a flush cycle are dropped by the design.
+      // cycle that flushes the divider. Offers in a flush cycle of their own
+      // port are dropped by the design.
       pipe_offered = pipe_vector != null && want_pipe;
-      div_offered  = div_vector != null && (!flush || chance(50));
+      div_offered  = div_vector != null && (!div_flush || chance(50));
 
       vif.flush <= flush;
+      vif.div_flush <= div_flush;
       vif.hold <= hold;
       vif.kill_e1 <= kill;
       vif.pipe_valid <= pipe_offered;
@@ -814,6 +872,7 @@ package mln_fpu_tb_pkg;
     task automatic idle_inputs();
       vif.hold <= 1'b0;
       vif.flush <= 1'b0;
+      vif.div_flush <= 1'b0;
       vif.kill_e1 <= 1'b0;
       vif.pipe_valid <= 1'b0;
       vif.pipe_req <= '0;
@@ -953,8 +1012,13 @@ package mln_fpu_tb_pkg;
           sb.accepted_pipe, sb.accepted_div, sb.killed, sb.flushed_pipe, sb.flushed_div,
           sb.reset_dropped);
       $display(
-          "mln_fpu_tb: held results=%0d stalled responses=%0d resets=%0d (%0d in traffic) first-cycle requests=%0d",
-          sb.held_results, sb.stalled_rsps, resets, resets_in_traffic, sb.first_after_reset);
+          "mln_fpu_tb: held results=%0d stalled responses=%0d resets=%0d (%0d in traffic) first-cycle requests=%0d divides after reset=%0d",
+          sb.held_results, sb.stalled_rsps, resets, resets_in_traffic, sb.first_after_reset,
+          sb.div_after_reset);
+      $display(
+          "mln_fpu_tb: flushes pipe only=%0d divider only=%0d both=%0d; kept across the other flush pipe=%0d div=%0d",
+          sb.pipe_only_flushes, sb.div_only_flushes, sb.joint_flushes, sb.pipe_across_div_flush,
+          sb.div_across_pipe_flush);
       $display(
           "mln_fpu_tb: phases stream=%0d mixed=%0d hold=%0d kill=%0d flush=%0d backpressure=%0d",
           phases[PhaseStream], phases[PhaseMixed], phases[PhaseHold], phases[PhaseKill],
@@ -965,7 +1029,10 @@ package mln_fpu_tb_pkg;
         sb.errors++;
       end
       if (sb.killed == 0 || sb.flushed_pipe == 0 || sb.flushed_div == 0 || sb.held_results == 0 ||
-          sb.stalled_rsps == 0 || (reset_count != 0 && resets_in_traffic == 0) || sb.first_after_reset == 0) begin
+          sb.stalled_rsps == 0 || (reset_count != 0 && resets_in_traffic == 0) ||
+          sb.first_after_reset == 0 || sb.div_after_reset == 0 || sb.pipe_only_flushes == 0 ||
+          sb.div_only_flushes == 0 || sb.joint_flushes == 0 || sb.pipe_across_div_flush == 0 ||
+          sb.div_across_pipe_flush == 0) begin
         $display("mln_fpu_tb: error: a kind of stimulus never reached the design");
         sb.errors++;
       end

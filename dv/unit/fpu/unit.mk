@@ -17,7 +17,7 @@ FPU_TB := $(FPU_DIR)/mln_fpu_tb_pkg.sv $(FPU_DIR)/mln_fpu_tb_if.sv $(FPU_DIR)/ml
 FPU_REFERENCE := $(FPU_DIR)/fpu_reference.py
 
 # Planted faults of the stand-in FPU and the error each must raise
-FPU_FAULTS := 1 2 3 4 5 6 7 8 9
+FPU_FAULTS := 1 2 3 4 5 6 7 8 9 10 11 12
 fpu_fault_error_1 := pipe: mismatch FpuMul
 fpu_fault_error_2 := pipe: mismatch FpuCvtIF
 fpu_fault_error_3 := pipe result with no operation
@@ -27,6 +27,9 @@ fpu_fault_error_6 := divide response dropped or changed
 fpu_fault_error_7 := divider not ready while idle|divide response with no operation|div: mismatch|div: tag
 fpu_fault_error_8 := valid or ready output high in reset
 fpu_fault_error_9 := pipe result with no operation
+fpu_fault_error_10 := divider ready with an operation outstanding|no divide response
+fpu_fault_error_11 := pipe result missing
+fpu_fault_error_12 := divider ready in the first cycle after reset
 
 .PHONY: unit-fpu fpu-test fpu-test-long fpu-reference fpu-selftest fpu-selftest-clean fpu-rtl
 
