@@ -6,6 +6,9 @@
 // special results, works out the addend shift from the exponents and forms
 // the eight partial products of the 53 x 53 multiply, all into the stage-1
 // register, so that the half can be laid out alone with flops on its outputs.
+// The multiplier and the exponent arithmetic start on the raw operand fields
+// and the operation picks its case at the end, which keeps the opcode decode
+// and the unboxing off the input paths.
 module mln_fpu_fma_front (
     input  logic                                                    clk_i,
     input  logic                                                    rst_ni,
@@ -130,40 +133,62 @@ module mln_fpu_fma_front (
     end
   end
 
-  // Addend alignment: the addend's unit bit sits ProductToTop bits above the
-  // product's at equal exponents. An addend more than that far above turns the
-  // product into sticky bits, one too far below is sticky itself.
-  exp_t exponent_a;
-  exp_t exponent_b;
-  exp_t exponent_c;
-  exp_t exponent_product;
-  exp_t exponent_difference;
-  exp_t exponent_top_product;
-  exp_t exponent_top_fma;
-  logic [ShamtWidth-1:0] addend_shamt;
-  logic product_zero;
+  // Raw fields for the datapath. An operand that is not NaN-boxed reads as a
+  // NaN, whose special result replaces the datapath's in stage 4, so the
+  // multiplier and the exponents can take the low word as it is.
+  raw_operand_t raw_a;
+  raw_operand_t raw_b;
+  raw_operand_t raw_c;
+  mantissa_t    mantissa_a;
+  mantissa_t    mantissa_b;
+  mantissa_t    mantissa_c;
+  exp_t         exponent_a;
+  exp_t         exponent_b;
+  exp_t         exponent_c;
+  logic         raw_zero_a;
+  logic         raw_zero_b;
+  logic         raw_zero_c;
 
-  assign exponent_a = effective_exponent(operand_a.exponent);
-  assign exponent_b = effective_exponent(multiplier.exponent);
-  assign exponent_c = effective_exponent(addend.exponent);
+  assign raw_a = raw_fields(req_i.operand_a[XLen-2:0], is_double);
+  assign raw_b = raw_fields(req_i.operand_b[XLen-2:0], is_double);
+  assign raw_c = raw_fields(req_i.operand_c[XLen-2:0], is_double);
+  assign mantissa_a = raw_a.mantissa;
+  assign mantissa_b = raw_b.mantissa;
+  assign mantissa_c = raw_c.mantissa;
+  assign exponent_a = raw_a.exponent;
+  assign exponent_b = raw_b.exponent;
+  assign exponent_c = raw_c.exponent;
+  assign raw_zero_a = (mantissa_a == '0);
+  assign raw_zero_b = (mantissa_b == '0);
+  assign raw_zero_c = (mantissa_c == '0);
+
+  // Addend alignment, worked out for a multiply-add (a x b + c) and for an
+  // add (a x 1 + b) side by side. The addend's unit bit sits ProductToTop bits
+  // above the product's at equal exponents. An addend more than that far above
+  // turns the product into sticky bits, one too far below is sticky itself.
+  exp_t exponent_product;
+  exp_t exponent_top_product;
+  exp_t exponent_top_sum;
+  alignment_t align_fma;
+  alignment_t align_add;
+  alignment_t align_mul;
+  alignment_t alignment;
+
   assign exponent_product = exponent_a + exponent_b - bias(is_double);
-  assign exponent_difference = exponent_c - exponent_product;
   assign exponent_top_product = exponent_product + exp_t'(ProductToTop);
-  assign product_zero = operand_a.is_zero || multiplier.is_zero;
+  assign exponent_top_sum = exponent_a + exp_t'(ProductToTop);
+
+  assign align_fma = align_addend(exponent_product, exponent_top_product, exponent_c, raw_zero_c,
+                                  raw_zero_a || raw_zero_b);
+  assign align_add = align_addend(exponent_a, exponent_top_sum, exponent_b, raw_zero_b, raw_zero_a);
+  assign align_mul = '{shamt: ShamtWidth'(AlignedWidth), exponent_top: exponent_top_product};
 
   always_comb begin
-    if (addend.is_zero) begin
-      addend_shamt = ShamtWidth'(AlignedWidth);
-      exponent_top_fma = exponent_top_product;
-    end else if (product_zero || $signed(exponent_difference) > $signed(exp_t'(ProductToTop))) begin
-      addend_shamt = '0;
-      exponent_top_fma = exponent_c;
-    end else if ($signed(exponent_difference) < -$signed(exp_t'(ProductWidth + 1))) begin
-      addend_shamt = ShamtWidth'(AlignedWidth);
-      exponent_top_fma = exponent_top_product;
-    end else begin
-      addend_shamt = ShamtWidth'(exp_t'(ProductToTop) - exponent_difference);
-      exponent_top_fma = exponent_top_product;
+    alignment = align_fma;
+    if (is_add_sub) begin
+      alignment = align_add;
+    end else if (is_mul) begin
+      alignment = align_mul;
     end
   end
 
@@ -186,20 +211,34 @@ module mln_fpu_fma_front (
   logic unused_fields;
   assign unused_fields = ^{req_i.tag, operand_a, multiplier, addend};
 
-  // Partial products
+  // Partial products of a x b. An add multiplies by one instead, so its rows
+  // are the chunks of a placed at the hidden bit of b, in chunk NumChunks - 1.
+  localparam int unsigned OneChunkShift = FractionWidth - (NumChunks - 1) * ChunkWidth;
+
+  partial_t [NumPartials-1:0] partial_product;
+  partial_t [NumPartials-1:0] partial_add;
   partial_t [NumPartials-1:0] partial;
   logic [NumChunks*ChunkWidth-1:0] multiplier_wide;
 
-  assign multiplier_wide = (NumChunks * ChunkWidth)'(multiplier.mantissa);
+  assign multiplier_wide = (NumChunks * ChunkWidth)'(mantissa_b);
 
   for (genvar chunk = 0; chunk < NumChunks; chunk++) begin : g_partial
     logic [ChunkWidth-1:0] multiplier_chunk;
     assign multiplier_chunk = multiplier_wide[chunk*ChunkWidth+:ChunkWidth];
-    assign partial[2*chunk] = PartialWidth'(operand_a.mantissa[ProductLowWidth-1:0]) *
+    assign partial_product[2*chunk] = PartialWidth'(mantissa_a[ProductLowWidth-1:0]) *
         PartialWidth'(multiplier_chunk);
-    assign partial[2*chunk+1] = PartialWidth'(operand_a.mantissa[Precision-1:ProductLowWidth]) *
-        PartialWidth'(multiplier_chunk);
+    assign partial_product[2*chunk+1] =
+        PartialWidth'(mantissa_a[Precision-1:ProductLowWidth]) * PartialWidth'(multiplier_chunk);
   end
+
+  always_comb begin
+    partial_add = '0;
+    partial_add[NumPartials-2] = PartialWidth'(mantissa_a[ProductLowWidth-1:0]) << OneChunkShift;
+    partial_add[NumPartials-1] = PartialWidth'(mantissa_a[Precision-1:ProductLowWidth]) <<
+        OneChunkShift;
+  end
+
+  assign partial = is_add_sub ? partial_add : partial_product;
 
   // Stage 1 register
   fma_stage1_t s1_d;
@@ -209,8 +248,8 @@ module mln_fpu_fma_front (
     s1_d.rm = round_mode_e'(req_i.rm);
     s1_d.convert = is_from_int || is_from_float;
     s1_d.special = special;
-    s1_d.addend_mantissa = addend.mantissa;
-    s1_d.addend_shamt = addend_shamt;
+    s1_d.addend_mantissa = is_mul ? '0 : (is_add_sub ? mantissa_b : mantissa_c);
+    s1_d.addend_shamt = alignment.shamt;
     s1_d.effective_subtraction = effective_subtraction;
     s1_d.addend_sign = addend_sign;
     if (is_from_int) begin
@@ -224,7 +263,7 @@ module mln_fpu_fma_front (
       s1_d.sign = operand_a.sign;
     end else begin
       s1_d.convert_value = '0;
-      s1_d.exponent_top = exponent_top_fma;
+      s1_d.exponent_top = alignment.exponent_top;
       s1_d.sign = product_sign;
     end
   end

@@ -98,6 +98,12 @@ package mln_fpu_pkg;
     special_t              special;
   } fma_stage1_t;
 
+  // Addend shift and the exponent of the sum window's top bit
+  typedef struct packed {
+    logic [ShamtWidth-1:0] shamt;
+    exp_t                  exponent_top;
+  } alignment_t;
+
   function automatic xlen_t unbox(xlen_t value, logic is_double);
     if (is_double || value[63:32] == SingleBox) begin
       return value;
@@ -148,6 +154,24 @@ package mln_fpu_pkg;
     return exp_t'(exponent) + exp_t'(exponent == '0);
   endfunction
 
+  // Mantissa and exponent straight from the register bits, without unboxing
+  typedef struct packed {
+    exp_t      exponent;
+    mantissa_t mantissa;
+  } raw_operand_t;
+
+  function automatic raw_operand_t raw_fields(logic [XLen-2:0] value, logic is_double);
+    raw_operand_t raw;
+    if (is_double) begin
+      raw.exponent = effective_exponent(value[62:52]);
+      raw.mantissa = {value[62:52] != '0, value[51:0]};
+    end else begin
+      raw.exponent = effective_exponent(ExpFieldWidth'(value[30:23]));
+      raw.mantissa = {value[30:23] != '0, value[22:0], SinglePad'(0)};
+    end
+    return raw;
+  endfunction
+
   function automatic exp_t bias(logic is_double);
     return is_double ? exp_t'(DoubleBias) : exp_t'(SingleBias);
   endfunction
@@ -162,6 +186,29 @@ package mln_fpu_pkg;
 
   function automatic xlen_t signed_zero(logic is_double, logic sign);
     return is_double ? {sign, 63'b0} : {SingleBox, sign, 31'b0};
+  endfunction
+
+  // Addend placement in the sum window for a product exponent and the exponent
+  // of the product's top window bit
+  function automatic alignment_t align_addend(exp_t exponent_product, exp_t exponent_top_product,
+                                              exp_t exponent_addend, logic addend_zero,
+                                              logic product_zero);
+    alignment_t alignment;
+    exp_t       difference;
+
+    difference = exponent_addend - exponent_product;
+    alignment.exponent_top = exponent_top_product;
+    if (addend_zero) begin
+      alignment.shamt = ShamtWidth'(AlignedWidth);
+    end else if (product_zero || $signed(difference) > $signed(exp_t'(ProductToTop))) begin
+      alignment.shamt = '0;
+      alignment.exponent_top = exponent_addend;
+    end else if ($signed(difference) < -$signed(exp_t'(ProductWidth + 1))) begin
+      alignment.shamt = ShamtWidth'(AlignedWidth);
+    end else begin
+      alignment.shamt = ShamtWidth'(exp_t'(ProductToTop) - difference);
+    end
+    return alignment;
   endfunction
 
   // Value of every rounding mode given the bits below the last kept one
