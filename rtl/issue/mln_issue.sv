@@ -443,6 +443,7 @@ module mln_issue (
   mln_pkg::reg_index_t fp_divide_rd;
   mln_pkg::xlen_t fp_divide_value;
   mln_pkg::seq_t fp_divide_seq;
+  mln_pkg::hpm_increments_t fp_hpm;
   logic div_write_valid;
   logic [NumSlots-1:0] fp_w_fpu;
   logic [NumSlots-1:0] fp_w_has_value;
@@ -696,7 +697,8 @@ module mln_issue (
       .spec_ctl_i          (spec_ctl_i),
       .fp_dirty_o          (fp_dirty_o),
       .flags_valid_o       (fp_flags_valid_o),
-      .flags_o             (fp_flags_o)
+      .flags_o             (fp_flags_o),
+      .hpm_o               (fp_hpm)
   );
 
   assign issue_take_o = ahead_blocked ? '0 : take;
@@ -1156,7 +1158,7 @@ module mln_issue (
   );
 
   always_comb begin
-    hpm_o = '0;
+    hpm_o = fp_hpm;
     hpm_o[mln_pkg::HpmDualIssue] = mln_pkg::HpmIncrementWidth'(&take);
     hpm_o[mln_pkg::HpmCascadedPair] = mln_pkg::HpmIncrementWidth'(cascade_pair);
     hpm_o[mln_pkg::HpmLoadUseBubble] = mln_pkg::HpmIncrementWidth'(load_use_bubble);

@@ -105,7 +105,10 @@ module mln_issue_fp (
     input  mln_pkg::spec_ctl_t spec_ctl_i,
     output logic               fp_dirty_o,
     output logic               flags_valid_o,
-    output mln_pkg::fp_flags_t flags_o
+    output mln_pkg::fp_flags_t flags_o,
+
+    // Performance events
+    output mln_pkg::hpm_increments_t hpm_o
 );
 
   import mln_pkg::*;
@@ -601,6 +604,28 @@ module mln_issue_fp (
   assign flags_valid_o = now_valid || commit_valid_q;
   assign flags_o = now_flags | commit_flags_q;
   assign fp_dirty_o = now_dirty || commit_dirty_q;
+
+  // ---------------------------------------------------------------------------
+  // Performance events
+  // ---------------------------------------------------------------------------
+
+  // The divider's ready is a flop that is low exactly while it holds an
+  // operation or its result, so the busy event needs no flop of its own
+  logic fma_issue;
+
+  assign fma_issue = fpu_pipe_valid_o && advance_i && !flush_i &&
+      fp_uop.fpu_op inside {FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuAdd, FpuSub, FpuMul, FpuCvtFF,
+                            FpuCvtIF};
+
+  always_comb begin
+    hpm_o = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      hpm_o[HpmFpRetired] += HpmIncrementWidth'(record_i[slot] && w_fpu_o[slot]);
+      hpm_o[HpmFpReplayed] += HpmIncrementWidth'(record_i[slot] && w_fpu_o[slot] && w_i[slot].behind);
+    end
+    hpm_o[HpmFpFmaIssued] = HpmIncrementWidth'(fma_issue);
+    hpm_o[HpmFpDivBusy] = HpmIncrementWidth'(!fpu_div_ready_i);
+  end
 
   // Only a few fields of the responses are needed here
   logic unused_fields;

@@ -872,10 +872,14 @@ package mln_pkg;
     HpmDualIssue          = 6'd28,
     HpmLoadUseBubble      = 6'd29,
     HpmStoreDrain         = 6'd30,
-    HpmWalk               = 6'd31
+    HpmWalk               = 6'd31,
+    HpmFpRetired          = 6'd32,
+    HpmFpFmaIssued        = 6'd33,
+    HpmFpDivBusy          = 6'd34,
+    HpmFpReplayed         = 6'd35
   } hpm_event_e;
 
-  localparam int unsigned NumHpmEvents = 32;
+  localparam int unsigned NumHpmEvents = 36;
   localparam int unsigned HpmIncrementWidth = 4;
 
   // Increment of every event this cycle, indexed by hpm_event_e

@@ -106,7 +106,7 @@ module mln_priv_counters (
   // Event values past the last event are not kept
   hpm_event_e event_written;
 
-  assign event_written = (csr_new[XLen-1:HpmEventWidth] == '0) ?
+  assign event_written = (csr_new < XLen'(NumHpmEvents)) ?
       hpm_event_e'(csr_new[HpmEventWidth-1:0]) : HpmNone;
 
   // Write strobes
