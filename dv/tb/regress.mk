@@ -256,12 +256,13 @@ $(call tb_add,suite,large,$(SW_BUILD),lrsc_snooped,10,fixed,50,exclusive,snoop_l
 $(call tb_add,suite,large,$(SW_BUILD),lrsc_snooped,11,random,50,simultaneous,snoop_lr,+snoop_line=80700000 +snoop_lr=1000)
 $(call tb_add,suite,small,$(SW_BUILD),lrsc_snooped,10,fixed,50,exclusive,snoop_lr,+snoop_line=80700000 +snoop_lr=1000)
 
-# Self-checking programs: interrupt latency, interrupts during re-execution, and a store dropped after its
-# fill erred
-$(foreach name,irq_latency spec_irq_reexecute,\
+# Self-checking programs: interrupt latency, interrupts during re-execution, FP event counts, and a store
+# dropped after its fill erred
+$(foreach name,irq_latency spec_irq_reexecute fp_hpm_events,\
   $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),$(name),1,fixed,0,exclusive,fixed)\
   $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),$(name),2,random,0,simultaneous,random)\
   $(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),$(name),1,fixed,0,exclusive,fixed))
+$(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),fp_hpm_events,1,fixed,0,off,fixed)
 $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclusive,fixed,+bad_lines=80a00000)
 $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,simultaneous,random,+bad_lines=80a00000)
 $(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),store_fill_error,1,fixed,0,exclusive,fixed,+bad_lines=80a00000)
@@ -310,7 +311,7 @@ $(foreach core,large small,\
   $(foreach name,ldst_forward dcache_set_conflict lrsc_amo,\
     $(call tb_sweep_policies,snoop_stores,$(core),$(SW_BUILD),$(name),9,random,0,+snoop_stores=300))\
   $(call tb_sweep_policies,snoop_lr,$(core),$(SW_BUILD),lrsc_snooped,11,random,50,+snoop_line=80700000 +snoop_lr=1000)\
-  $(foreach name,irq_latency spec_irq_reexecute,\
+  $(foreach name,irq_latency spec_irq_reexecute fp_hpm_events,\
     $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),$(name),2,random,0))\
   $(call tb_sweep_policies,random,$(core),$(TB_SELFCHECK_BUILD),store_fill_error,2,random,20,+bad_lines=80a00000))
 
