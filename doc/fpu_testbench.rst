@@ -6,6 +6,8 @@ the top level reach only a small part of the operand space of an FPU. It drives
 both ports of the FPU with reference vectors from Berkeley SoftFloat and checks
 the result bits, the five flags and the tag of every operation, while random
 hold, kill, flush, reset and backpressure patterns play on the control inputs.
+The pipeline flush and the divider's flush are driven apart, alone and
+together.
 It was written from the FPU section of the interface specification and the
 RISC-V F and D chapters, without the RTL.
 
@@ -137,15 +139,19 @@ driver, so combinational paths from the inputs to ``div_ready_o`` or
        drawn, so that every vector is checked exactly once and a retry meets
        new neighbours.
    * - ``fpu_traffic``
-     - Knobs of one traffic phase: valid, hold and kill rates, flush rate per
-       thousand cycles, divide request rate and response-ready rate. The
+     - Knobs of one traffic phase: valid, hold and kill rates, the rates of
+       ``flush_i`` and ``div_flush_i`` per thousand cycles, the share of
+       pipeline flushes that also flush the divider, divide request rate and
+       response-ready rate. The
        solver draws three profiles of each phase at the start, because
        ``randomize()`` is slow, and each phase of 100 to 2000 cycles picks one.
    * - ``fpu_driver``
      - Offers vectors on both ports with a tag each, drives random bits on a
        request whose valid is low, and keeps a divide request steady until it
-       is accepted, except that it may drop it in a flush cycle. It asserts
-       valid on both ports in the first cycle after every reset.
+       is accepted, except that it may drop it in a cycle that flushes the
+       divider. It asserts valid on both ports in the first cycle after every
+       reset and flushes neither port then or, for the divider, in the cycle
+       after.
    * - ``fpu_monitor``
      - Samples every pin once per cycle.
    * - ``fpu_scoreboard``
@@ -172,30 +178,38 @@ Checks
    * - Pipe result
      - ``pipe_valid_o`` is high exactly when the model's stage 4 holds an
        operation, and ``pipe_rsp_o`` then carries its expected result, flags
-       and tag. A hold keeps every stage, so the same result must stay. A
-       flush may hide the result in its own cycle.
+       and tag. A hold keeps every stage, so the same result must stay.
+       ``flush_i`` may hide the result in its own cycle.
    * - Pipe control
-     - A request is accepted when valid is high and hold and flush are low.
-       Kill with hold low drops stage 1. Flush drops every stage and wins over
-       hold.
+     - A request is accepted when valid is high and ``hold_i`` and
+       ``flush_i`` are low. Kill with hold low drops stage 1. ``flush_i``
+       drops every stage and wins over hold.
    * - Divide result
      - A response is taken when valid and ready are high and must match the
        outstanding operation with the same tag. A response with no operation
        is an error.
    * - Divide handshake
-     - The divider is ready exactly when no operation is outstanding, takes
-       one at a time, and is ready again in the cycle after its response is
-       taken. A response waiting for ready must not drop or change.
+     - The divider is ready exactly when no operation is outstanding, except
+       in the first cycle after reset, when it must not be ready. It takes
+       one operation at a time and is ready again in the cycle after its
+       response is taken. A response waiting for ready must not drop or
+       change.
    * - Divide latency
      - The response rises 29 cycles (single) or 58 cycles (double) after the
        acceptance cycle. No response within 4000 cycles stops the run.
    * - Flush on the divide port
-     - Drops the outstanding operation, a waiting response and a request
-       offered in the same cycle.
+     - ``div_flush_i`` drops the outstanding operation, a waiting response
+       and a request offered in the same cycle.
+   * - Flushes apart
+     - ``flush_i`` alone leaves the divider alone, and ``div_flush_i`` alone
+       leaves the pipelined stages alone. Every operation in flight in the
+       other unit must still return its expected result at its usual time,
+       and a request to the other port in that cycle is accepted.
    * - Reset
      - While reset is low, ``pipe_valid_o``, ``div_ready_o`` and
-       ``div_rsp_valid_o`` are low. Every operation is lost, and requests
-       offered in the first cycle after reset are accepted as usual.
+       ``div_rsp_valid_o`` are low. Every operation is lost. A pipe request
+       offered in the first cycle after reset is accepted as usual, and a
+       divide request offered then is accepted in the next cycle.
    * - Unknowns
      - No X or Z on a valid, a ready, or a result whose valid is high.
    * - Completeness
@@ -203,9 +217,13 @@ Checks
        formats, each rounding operation in every rounding mode, and every
        flag that an operation can raise is expected by at least one of its
        vectors (underflow only where the result can be inexact and tiny, so
-       not for add and subtract). Kills, flushes on both ports, held results, stalled responses,
-       resets in traffic and requests in the first cycle after reset must each
-       have happened at least once.
+       not for add and subtract). Kills, flushes of the pipe alone, of the
+       divider alone and of both, held results, stalled responses, resets in
+       traffic, pipe requests in the first cycle after reset and divide
+       requests accepted in the cycle after it must each have happened at
+       least once. At least one pipe result must have come out across a
+       flush of the divider alone, and one divide result across a flush of
+       the pipe alone.
 
 Every run starts from random flop values (``--x-initial unique`` and
 ``+verilator+rand+reset+2``). The run stops after 200 errors, and only the
@@ -215,13 +233,15 @@ rounding mode and the stimulus counts::
 
    mln_fpu_tb: FpuMadd    3392+2000 (0)            3384+2000 (0)
    ...
-   mln_fpu_tb: accepted pipe=206477 div=20295; dropped by kill=35439 flush pipe=1923 flush div=2380 reset=6
+   mln_fpu_tb: accepted pipe=188105 div=21359; dropped by kill=16661 flush pipe=2332 flush div=3447 reset=0
+   mln_fpu_tb: flushes pipe only=930 divider only=2321 both=1333; kept across the other flush pipe=1749 div=747
 
 Self-test
 ~~~~~~~~~
 
 ``mln_fpu_tb_mock`` stands in for the FPU and answers from the vector table,
-with the pipe, kill, hold, flush and divide timing of the specification. One
+with the pipe, kill, hold, flush, divide and reset timing of the
+specification. One
 clean run over 40,000 vectors must pass. Then each planted fault, chosen with
 ``+fault=N``, runs on 20,000 vectors and must fail with its own error.
 
@@ -259,6 +279,15 @@ clean run over 40,000 vectors must pass. Then each planted fault, chosen with
    * - 9
      - flush ignored by the pipe
      - pipe result with no operation
+   * - 10
+     - divider also flushed by ``flush_i``
+     - divider ready with an operation outstanding, or no response
+   * - 11
+     - pipe also flushed by ``div_flush_i``
+     - pipe result missing
+   * - 12
+     - divider ready in the first cycle after reset
+     - divider ready in the first cycle after reset
 
 Running
 ~~~~~~~
@@ -276,7 +305,7 @@ Running
    * - ``make fpu-reference``
      - Reference check and vector file only.
    * - ``make fpu-selftest``
-     - The clean run and the nine planted faults on the stand-in.
+     - The clean run and the twelve planted faults on the stand-in.
    * - ``make fpu-rtl``
      - ``fpu-rtl-vectors`` (every vector, no reset after the first) and
        ``fpu-rtl-reset`` (30,000 vectors, eight resets in traffic).

@@ -860,9 +860,12 @@ compare, sign-injection, class and move logic (``mln_fpu_misc``, 1,583 cells
 and no flops) and the FPU's own stage registers stay in ``mln_fpu`` and are
 not a layout unit.
 
-We ran ``make synth-unit PNR_UNIT=<unit>`` on each of the four with the RTL of
-this revision. The slack columns are the worst of each section of the report,
-at the slow corner before placement and without wire load.
+We ran ``make synth-unit PNR_UNIT=<unit>`` on ``fpu_fma_front``,
+``fpu_fma_back`` and ``fpu_divsqrt`` with the RTL of this revision, one at a
+time with two threads. ``fpu_to_int`` was not run again because its RTL has not
+changed, so its row comes from the revision before. The slack columns are the
+worst of each section of the report, at the slow corner before placement and
+without wire load.
 
 .. list-table::
    :header-rows: 1
@@ -875,11 +878,11 @@ at the slow corner before placement and without wire load.
      - From inputs (ps)
      - To outputs (ps)
    * - ``fpu_fma_front``
-     - 32,711
+     - 31,996
      - 474
-     - 2,310
-     - 230
-     - 1,326
+     - 2,304
+     - 347
+     - 1,325
    * - ``fpu_fma_back``
      - 16,386
      - 758
@@ -887,11 +890,11 @@ at the slow corner before placement and without wire load.
      - 425
      - 1,390
    * - ``fpu_divsqrt``
-     - 8,279
-     - 525
-     - 1,141
-     - 416
-     - 416
+     - 8,373
+     - 526
+     - 1,109
+     - 1,201
+     - 1,370
    * - ``fpu_to_int``
      - 3,039
      - 211
@@ -903,12 +906,67 @@ Every path inside a sub-unit keeps at least 1,010 ps. The input paths are
 timed against the SDC's budget of 1,000 ps for the driving side. For the back
 half that side is the front half's stage-1 register, so its 425 ps is a
 budget artefact. For the front half the inputs are the FPU request, which the
-issue stage builds from the FP register read in the cycle the op issues, and
-230 ps is below the 250 ps we aim to keep on the multiply-add stages. That
+issue stage builds from the FP register read in the cycle the op issues. That
 path (FP register read, operand select, unpack and partial products) has not
-been timed inside the core. The divider's input and output figures are
-``rst_ni`` to ``div_ready_o``, which the core reaches from its reset
-synchronizer.
+been timed inside the core.
+
+Stage slack of the multiply-add
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We aim to keep at least 250 ps on every stage of the multiply-add. The worst
+slack of each stage, from the same two runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 15 15
+
+   * - Stage
+     - Path
+     - Unit
+     - Slack (ps)
+   * - 1
+     - request to the partial products, 1,000 ps input budget
+     - front
+     - 347
+   * - 1
+     - request to the other stage-1 fields (exponent of the window top)
+     - front
+     - 394
+   * - 2
+     - stage-1 register to the product sum, 1,000 ps input budget
+     - back
+     - 425
+   * - 3
+     - stage-2 register to the sum and its leading-zero count
+     - back
+     - 1,042
+   * - 4
+     - stage-3 register to the rounded result
+     - back
+     - 1,010
+
+Stage 1 had 230 ps when the opcode decode and the unboxing sat in front of
+the multiplier. The decode of ``fadd``, ``fsub`` and ``fmul`` chose the
+multiplier (b, or one) and the addend (c, or b, or zero) before any arithmetic
+started, and the partial products waited for that choice and for the check
+that a single operand is NaN-boxed. The multiplier and the exponent
+arithmetic now start from the raw register fields, and an operand that is not
+boxed only matters through its special result, which replaces the datapath's
+in stage 4. The addend shift is worked out for a x b + c and for a x 1 + b
+side by side, and the operation picks one of them, or the fixed shift of
+``fmul``, at the end of the stage. An add takes its partial products from a
+alone, as the rows of a times the hidden bit of b. The worst input path now
+starts at ``fp_double``, which selects the mantissa and exponent fields of
+both formats for the whole multiplier. Four stages are kept, and the stage-1
+register holds the same fields as before, so the back half is unchanged.
+
+``fpu_divsqrt`` has no path from ``rst_ni`` any more. Its ready output comes
+from a flop of its own, which reset clears and which then loads the idle state
+of the next cycle, so it rises at the first clock edge after the release.
+OpenSTA finds no path from ``rst_ni`` to a data pin or an output of the
+synthesized unit with the SDC's reset settings (the reset pins themselves are
+not timed before placement). The worst input path is now ``flush_i`` (the
+FPU's ``div_flush_i``) into the request register.
 
 Synthesis of the LSU and the I-cache
 ------------------------------------
@@ -1336,12 +1394,12 @@ then reaches decode and the fetch queue. The worst path into fetch arrives at
 that W makes in the same cycle, against the rule that a hold must come from
 flops, and the room check adds a level in front of it.
 
-The FPU's worst path (-117,325 ps) comes from the unbuffered netlist. The
-divider's ready output is ANDed with the synchronized reset, because the FPU
-port rules ask for a low ready in reset and a request accepted in the first
-cycle after it, so the reset net (22,197 loads, not yet buffered) lies in a
-data path here. Placement buffers that net; if its delay still matters, the
-port rule has to give up the first cycle. The paths from the inputs
+The FPU's worst path (-117,325 ps) comes from the unbuffered netlist. In that
+revision the divider's ready output was ANDed with the synchronized reset, so
+the reset net (22,197 loads, not yet buffered) lay in a data path. The ready
+now comes from a flop and rises one cycle after the release (section
+"Synthesis of the FPU sub-units"), and the whole core has not been
+synthesized again since. The paths from the inputs
 all have positive slack (the worst is 531 ps, from ``hart_id_i``) now that the
 interrupt inputs are registered.
 

@@ -607,9 +607,22 @@ event shows in its counter one cycle after it happens.
    * - 31
      - page-table walks
      - count
+   * - 32
+     - FP ops retired
+     - count
+   * - 33
+     - FP ops issued into the multiply-add datapath
+     - count
+   * - 34
+     - cycles the FP divider is busy
+     - 1
+   * - 35
+     - FP ops replayed
+     - count
 
-Every cycle counts in exactly one of events 1 to 4, by the mode held during
-the cycle. Events 7 to 12 split the fail causes of ``fail_cause_e`` this way:
+A write of ``mhpmeventN`` with a value that names no event in this table
+selects 0, which counts nothing. Every cycle counts in exactly one of events 1
+to 4, by the mode held during the cycle. Events 7 to 12 split the fail causes of ``fail_cause_e`` this way:
 mispredict (both kinds), snoop, alias, poison, interrupt, and other (eviction,
 partial overlap, scout). Event 13 counts instructions appended to a deferred
 queue and event 14 instructions replayed at W. Event 17 adds the number of
@@ -629,6 +642,22 @@ both.
 Events 2 to 15 and 19 to 22 belong to speculation control and stay 0 until it
 is built. Until then every cycle is non-speculative and event 1 counts every
 cycle.
+
+Events 32, 33 and 35 count instructions executed by the FPU, that is every F
+and D instruction except the FP loads and stores. Event 32 counts them as they
+retire at W with a retire record, from either thread, so a deferred op counts
+once, at its replay, and an op of a scout epoch not at all. A divide or square
+root counts when it retires, not when its result is written. Event 35 counts
+the subset retired by the behind thread. Event 33 counts the ops that enter
+stage 1 of the FPU and use the multiply-add datapath (``fmadd``, ``fmsub``,
+``fnmsub``, ``fnmadd``, ``fadd``, ``fsub``, ``fmul`` and the conversions to FP),
+including ones that are killed or flushed later. An op that read an NA operand
+does not enter the FPU, so it is counted when it is replayed. Event 34 adds 1
+in every cycle in which the divider's ready is low. Apart from the first cycle
+after reset, which no counter can see because the event selectors reset to 0,
+these are the cycles in which the divider holds an operation or a result that
+has not been taken. A double divide or square root whose result is taken as
+soon as it is valid counts 58 cycles, a single one 29.
 
 FPU
 ---
@@ -656,7 +685,8 @@ root go through the iterative port, one at a time.
      - in
      - logic
      - Asynchronous reset, active low. Clears every valid and the divider
-       state. ``div_ready_o`` is low while it is asserted.
+       state. ``div_ready_o`` is low while it is asserted and in the first
+       cycle after its release.
    * - ``hold_i``
      - in
      - logic
@@ -703,8 +733,10 @@ root go through the iterative port, one at a time.
    * - ``div_ready_o``
      - out
      - logic
-     - High while the divider is idle and out of reset. A request is
-       accepted in a cycle with valid and ready high and ``div_flush_i`` low.
+     - High while the divider is idle, from the second cycle after reset
+       on. It comes from a flop and depends on no input of the same cycle.
+       A request is accepted in a cycle with valid and ready high and
+       ``div_flush_i`` low.
    * - ``div_req_i``
      - in
      - ``fpu_req_t``
@@ -726,7 +758,13 @@ root go through the iterative port, one at a time.
 A divide or square root accepted at clock edge 0 raises ``div_rsp_valid_o``
 at edge 57 for double and at edge 28 for single, whatever the operands. The requester must hold ``div_valid_i`` and ``div_req_i`` until
 ready, and the FPU holds ``div_rsp_valid_o`` and ``div_rsp_o`` until ready,
-except that ``div_flush_i`` may drop either.
+except that ``div_flush_i`` may drop either. A request offered in the first
+cycle after reset is therefore accepted one cycle later, at the first edge at
+which ready is high.
+
+The two flushes are independent. ``flush_i`` drops nothing in the divider and
+``div_flush_i`` drops nothing in the pipelined stages, whether they are
+asserted alone or together.
 
 Request fields
 ~~~~~~~~~~~~~~
