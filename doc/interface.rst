@@ -622,7 +622,8 @@ event shows in its counter one cycle after it happens.
 
 A write of ``mhpmeventN`` with a value that names no event in this table
 selects 0, which counts nothing. Every cycle counts in exactly one of events 1
-to 4, by the mode held during the cycle. Events 7 to 12 split the fail causes of ``fail_cause_e`` this way:
+to 4, by the mode held during the cycle. Events 7 to 12 split the fail causes
+of ``fail_cause_e`` this way:
 mispredict (both kinds), snoop, alias, poison, interrupt, and other (eviction,
 partial overlap, scout). Event 13 counts instructions appended to a deferred
 queue and event 14 instructions replayed at W. Event 17 adds the number of
