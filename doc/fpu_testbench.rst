@@ -7,9 +7,9 @@ both ports of the FPU with reference vectors from Berkeley SoftFloat and checks
 the result bits, the five flags and the tag of every operation, while random
 hold, kill, flush, reset and backpressure patterns play on the control inputs.
 The pipeline flush and the divider's flush are driven apart, alone and
-together.
-It was written from the FPU section of the interface specification and the
-RISC-V F and D chapters, without the RTL.
+together. It was written from the FPU section of the interface specification
+and the RISC-V F and D chapters. Its first version was written without the
+RTL.
 
 Reference vectors
 -----------------
