@@ -316,8 +316,9 @@ Running
    * - ``make fpu-coverage``
      - Outside CI: the CI vectors with eight resets on a build with
        ``--coverage-line``, and the line and branch coverage of each file of
-       ``rtl/fpu``. On the design as this was written, every one of 487 lines
-       and 215 branches was reached.
+       ``rtl/fpu``. In the last run, on the design with separate flushes and
+       the registered divider ready, every one of 493 lines and 228 branches
+       was reached.
 
 ``FPU_SEED`` and ``FPU_RANDOM`` select the vector file, and ``FPU_BUILD`` the
 build folder. A run that fails and is listed in ``dv/tb/known_failures.txt``
