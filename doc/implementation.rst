@@ -965,7 +965,9 @@ from a flop of its own, which reset clears and which then loads the idle state
 of the next cycle, so it rises at the first clock edge after the release.
 OpenSTA finds no path from ``rst_ni`` to a data pin or an output of the
 synthesized unit with the SDC's reset settings (the reset pins themselves are
-not timed before placement). The worst input path is now ``flush_i`` (the
+not timed before placement). The same holds for ``mln_fpu`` synthesized whole
+through the flow's ``synth`` target with ``MLN_UNIT=fpu``, which has no make
+target of ours. The worst input path is now ``flush_i`` (the
 FPU's ``div_flush_i``) into the request register.
 
 Synthesis of the LSU and the I-cache
