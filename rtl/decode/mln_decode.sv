@@ -1,12 +1,14 @@
-// D stage: decode into the two issue slots
+// D stage: decode into a four-entry buffer in front of issue
 
 `include "mln_assert.svh"
 
-// Two decoders work on the two oldest fetched instructions every cycle. The
-// issue slots are registers that stay compacted, so slot 1 is valid only when
-// slot 0 is. Whatever issue leaves behind moves down to slot 0 and the free
-// slots are refilled from the decoders in program order, so fetch_pop_o
-// follows issue_take_i within the cycle.
+// Two decoders work on the two oldest fetched instructions every cycle and
+// append them to a four-entry buffer whose first two entries are the issue
+// slots. We pop from the fetch queue only as many instructions as the
+// registered count leaves room for, so the pop never waits on the issue
+// decision, while the take still compacts the buffer in the same cycle.
+// With two entries left at the start of a cycle a full pair can issue and
+// two more arrive, which keeps dual issue going at steady state.
 module mln_decode #(
     parameter bit FpuPresent = 1'b0
 ) (
@@ -22,6 +24,10 @@ module mln_decode #(
   import mln_pkg::*;
 
   localparam int unsigned NumSlots = 2;
+  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned CountWidth = $clog2(BufferDepth + 1);
+
+  typedef logic [CountWidth-1:0] count_t;
 
   // Decoders
   uop_t [NumSlots-1:0] decoded;
@@ -35,60 +41,89 @@ module mln_decode #(
     );
   end
 
-  // Slots left after issue
-  uop_t [NumSlots-1:0] slot_d;
-  uop_t [NumSlots-1:0] slot_q;
-  uop_t                remaining;
-  logic                remaining_valid;
-  logic                both_remain;
-  logic                stay_full;
+  // Buffer state
+  uop_t   [BufferDepth-1:0] entry_q;
+  uop_t   [BufferDepth-1:0] entry_d;
+  count_t                   count_q;
+  count_t                   count_d;
+  count_t                   room;
+  count_t                   popped;
+  count_t                   taken;
 
-  assign both_remain = !issue_take_i[0];
-  assign stay_full = both_remain && slot_q[1].valid;
-  assign remaining = both_remain ? slot_q[0] : slot_q[1];
-  assign remaining_valid = both_remain ? slot_q[0].valid : (slot_q[1].valid && !issue_take_i[1]);
+  // Pop from the registered room only. A flush also empties the fetch queue
+  // in the same cycle, so a pop then does no harm and is not gated by it.
+  assign room = count_t'(BufferDepth) - count_q;
+  assign fetch_pop_o[0] = fetch_insn_i[0].valid && (room >= count_t'(1));
+  assign fetch_pop_o[1] = fetch_insn_i[1].valid && fetch_pop_o[0] && (room >= count_t'(2));
 
-  // Refill in program order
+  assign popped = count_t'(fetch_pop_o[0]) + count_t'(fetch_pop_o[1]);
+  assign taken = count_t'(issue_take_i[0]) + count_t'(issue_take_i[1]);
+
+  // Held entries, then this cycle's pops
+  uop_t [BufferDepth+1:0] appended;
+
   always_comb begin
-    slot_d = slot_q;
-    fetch_pop_o = '0;
-
-    if (flush_i) begin
-      slot_d[0].valid = 1'b0;
-      slot_d[1].valid = 1'b0;
-    end else if (!stay_full) begin
-      if (remaining_valid) begin
-        slot_d[0]   = remaining;
-        slot_d[1]   = decoded[0];
-        fetch_pop_o = {1'b0, fetch_insn_i[0].valid};
+    appended = '0;
+    for (int unsigned index = 0; index < BufferDepth; index++) begin
+      if (count_t'(index) < count_q) begin
+        appended[index] = entry_q[index];
+      end else if (count_t'(index) == count_q) begin
+        appended[index] = decoded[0];
       end else begin
-        slot_d = decoded;
-        fetch_pop_o = {fetch_insn_i[1].valid, fetch_insn_i[0].valid};
+        appended[index] = decoded[1];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q <= '0;
-    end else begin
-      slot_q <= slot_d;
+  // Compact by the take, which arrives last
+  always_comb begin
+    for (int unsigned index = 0; index < BufferDepth; index++) begin
+      if (issue_take_i[1]) begin
+        entry_d[index] = appended[index+2];
+      end else if (issue_take_i[0]) begin
+        entry_d[index] = appended[index+1];
+      end else begin
+        entry_d[index] = appended[index];
+      end
     end
   end
 
-  assign issue_uop_o = slot_q;
+  assign count_d = flush_i ? '0 : count_q + popped - taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_q <= entry_d;
+  end
+
+  // Issue slots
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      issue_uop_o[slot] = entry_q[slot];
+      issue_uop_o[slot].valid = count_q > count_t'(slot);
+    end
+  end
 
   `MLN_ASSERT_KNOWN(take_known, issue_take_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(flush_known, flush_i, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(pop_known, fetch_pop_o, clk_i, rst_ni)
   `MLN_ASSERT(take_in_order, issue_take_i[1] |-> issue_take_i[0], clk_i, rst_ni)
-  `MLN_ASSERT(take_only_valid,
-              (!issue_take_i[0] || slot_q[0].valid) && (!issue_take_i[1] || slot_q[1].valid),
-              clk_i, rst_ni)
-  `MLN_ASSERT(slots_compacted, slot_q[1].valid |-> slot_q[0].valid, clk_i, rst_ni)
+  `MLN_ASSERT(
+      take_only_valid,
+      (!issue_take_i[0] || issue_uop_o[0].valid) && (!issue_take_i[1] || issue_uop_o[1].valid),
+      clk_i, rst_ni)
+  `MLN_ASSERT(count_in_range, count_q <= count_t'(BufferDepth), clk_i, rst_ni)
   `MLN_ASSERT(fetch_in_order, fetch_insn_i[1].valid |-> fetch_insn_i[0].valid, clk_i, rst_ni)
   `MLN_ASSERT(pop_only_valid,
               (!fetch_pop_o[0] || fetch_insn_i[0].valid) && (!fetch_pop_o[1] || fetch_pop_o[0]),
               clk_i, rst_ni)
+  `MLN_ASSERT(pop_within_room, popped <= room, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // Fetch keeps offering an instruction until it is popped or flushed

@@ -1238,16 +1238,20 @@ module mln_decode_tb;
         end
       end
 
+      // A pop in a flush cycle is dropped with the rest of the fetch queue
       if (stage_flush) begin
-        if (stage_pop != 0) begin
-          errors++;
-          $display("stage: pop during flush");
-        end
         expected_queue.delete();
         fetch_queue.delete();
         next_pc = {$urandom, $urandom} & ~64'h1;
         flushes++;
       end else begin
+        // Decode pops what its buffer had room for at the start of the cycle
+        int unsigned room = 4 - expected_queue.size();
+        int unsigned popped = 32'(stage_pop[0]) + 32'(stage_pop[1]);
+        if (popped != ((visible < room) ? visible : room)) begin
+          errors++;
+          $display("stage: %0d popped with %0d offered and room for %0d", popped, visible, room);
+        end
         for (int unsigned slot = 0; slot < 2; slot++) begin
           if (stage_take[slot]) begin
             void'(expected_queue.pop_front());
@@ -1274,9 +1278,9 @@ module mln_decode_tb;
           errors++;
           $display("stage: free slot left empty with instructions waiting");
         end
-        if (expected_queue.size() > 2) begin
+        if (expected_queue.size() > 4) begin
           errors++;
-          $display("stage: %0d instructions held in two slots", expected_queue.size());
+          $display("stage: %0d instructions held in four entries", expected_queue.size());
         end
       end
       if (errors > 10) begin
