@@ -7,8 +7,9 @@
 // register file or through the bypass from any later stage of the same thread,
 // each with its NA flag, and an operand that is not ready at issue is picked up
 // from the W or E3 registers while its consumer is in E1 or E2. E1..E3 hold on
-// an LSU stall or a W hold, a mispredict in E1 kills the younger work, and a
-// trap, refetch or speculation fail at W flushes everything behind it.
+// an LSU stall or on a registered hold that covers every cycle in which W
+// waits, a mispredict in E1 kills the younger work, and a trap, refetch or
+// speculation fail at W flushes everything behind it.
 module mln_issue (
     input logic clk_i,
     input logic rst_ni,
@@ -199,6 +200,8 @@ module mln_issue (
   logic flush;
   logic retire_flush;
   logic w_hold;
+  logic hold_q;
+  logic hold_d;
   logic mispredict;
   logic mispredict_slot;
   logic kill_e1_slot1;
@@ -207,7 +210,7 @@ module mln_issue (
   logic stop;
   logic speculative;
 
-  assign advance = !lsu_stall_i && !w_hold;
+  assign advance = !lsu_stall_i && !hold_q;
   assign flush = retire_flush || fail_i;
   assign speculative = spec_ctl_i.mode != mln_pkg::ModeNonSpeculative;
 
@@ -1164,11 +1167,56 @@ module mln_issue (
   end
 
   // ---------------------------------------------------------------------------
+  // Registered hold
+  // ---------------------------------------------------------------------------
+
+  function automatic logic is_wfi(mln_pkg::unit_e unit, mln_pkg::sys_op_e sys_op, logic exception);
+    return unit == mln_pkg::UnitSys && sys_op == mln_pkg::SysWfi && !exception;
+  endfunction
+
+  // W only ever waits on a parked load or a wfi in slot 0. We hold in the next
+  // cycle whenever the pair that W will then see may contain one, so the
+  // hold comes from a flop and W still decides exactly which slot stays. A
+  // guess that W turns out not to need costs one bubble.
+  logic [NumSlots-1:0] e3_may_park;
+  logic [NumSlots-1:0] w_may_park;
+  logic e3_may_wait;
+  logic w_may_wait;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_may_park
+    assign e3_may_park[slot] = e3_q[slot].valid && mln_pipe_pkg::is_memory(
+        e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
+    ) && lsu_rsp_i.deferred && !e3_q[slot].na_a && !lsu_rsp_i.poisoned &&
+        !lsu_rsp_i.exception.valid;
+    assign w_may_park[slot] = w_keep[slot] && mln_pipe_pkg::is_memory(
+        w_q[slot].uop.unit, w_q[slot].uop.exception.valid
+    ) && w_q[slot].deferred && !w_park_done[slot] && !w_q[slot].na_a && !w_q[slot].poisoned &&
+        !w_q[slot].mem_exception.valid;
+  end
+
+  assign e3_may_wait = (|e3_may_park) || (e3_q[0].valid && is_wfi(
+      e3_q[0].uop.unit, e3_q[0].uop.sys_op, e3_q[0].uop.exception.valid
+  ));
+  assign w_may_wait = (|w_may_park) || (w_keep[0] && is_wfi(
+      w_q[0].uop.unit, w_q[0].uop.sys_op, w_q[0].uop.exception.valid
+  ));
+  assign hold_d = !flush && (advance ? e3_may_wait : w_may_wait);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage registers
   // ---------------------------------------------------------------------------
 
-  // While W holds, its registers are not final, so a held consumer keeps
-  // waiting for its W operand instead of taking it now
+  // Under the registered hold W may still wait on a load, so a held consumer
+  // picks its W operand only when the pipeline moves on or the LSU alone
+  // stalls, and W is then final
   always_comb begin
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       // E1
@@ -1177,7 +1225,7 @@ module mln_issue (
         e1_d[slot].valid = 1'b0;
       end else if (advance) begin
         e1_d[slot] = issued[slot];
-      end else if (!w_hold) begin
+      end else if (!hold_q) begin
         e1_d[slot].operand_a = e1_operand_a[slot];
         e1_d[slot].operand_b = e1_operand_b[slot];
         e1_d[slot].na_a = e1_na_a[slot];
@@ -1210,7 +1258,7 @@ module mln_issue (
         e2_d[slot].result  = exu_e1_result_i[slot];
         e2_d[slot].next_pc = exu_e1_next_pc_i[slot];
         e2_d[slot].mispredicted = e1_behind_mismatch[slot];
-      end else if (!w_hold) begin
+      end else if (!hold_q) begin
         e2_d[slot].operand_a = e2_operand_a[slot];
         e2_d[slot].operand_b = e2_operand_b[slot];
         e2_d[slot].na_a      = e2_na_a[slot];
@@ -1246,15 +1294,13 @@ module mln_issue (
       w_d[slot] = w_q[slot];
       if (flush) begin
         w_d[slot].valid = 1'b0;
-      end else if (w_hold) begin
+      end else if (!advance) begin
         w_d[slot].valid = w_keep[slot];
         if (w_park_done[slot]) begin
           w_d[slot].result = park_i.data;
           w_d[slot].mem_exception = park_i.exception;
           w_d[slot].deferred = 1'b0;
         end
-      end else if (!advance) begin
-        w_d[slot].valid = 1'b0;
       end else begin
         w_d[slot] = e3_q[slot];
         if (mln_pipe_pkg::is_memory(e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid)) begin
@@ -1330,6 +1376,8 @@ module mln_issue (
   `MLN_ASSERT(one_late_op, !(e2_q[0].valid && e2_q[0].late && e2_q[1].valid && e2_q[1].late),
               clk_i, rst_ni)
   `MLN_ASSERT(take_legal, take != 2'b10, clk_i, rst_ni)
+  `MLN_ASSERT(hold_covers_wait, w_hold |-> hold_q, clk_i, rst_ni)
+  `MLN_ASSERT(w_empties_on_advance, advance && !flush |-> !(|w_keep), clk_i, rst_ni)
   `MLN_ASSERT(take_valid,
               (!take[0] || issue_uop[0].valid) && (!take[1] || issue_uop[1].valid),
               clk_i, rst_ni)

@@ -397,9 +397,10 @@ module mln_issue_retire (
             stopped = 1'b1;
           end else if (sync_now && ((is_store[slot] && w_i[slot].sq_full) || na_read[slot] ||
                                     parked[slot] || poisoned_here)) begin
-            // The epoch closes this cycle, so the slot is decided again
-            // without speculation in the next one
-            act_wait[slot] = 1'b1;
+            // The epoch closes this cycle, so the slot is fetched again and
+            // runs without speculation. Waiting here instead would put W into
+            // the hold of the pipeline in the same cycle.
+            act_squash[slot] = 1'b1;
             stopped = 1'b1;
           end else if (is_store[slot] && w_i[slot].sq_full) begin
             // A store without a store-queue entry can never replay, so the
