@@ -1345,6 +1345,129 @@ port rule has to give up the first cycle. The paths from the inputs
 all have positive slack (the worst is 531 ps, from ``hart_id_i``) now that the
 interrupt inputs are registered.
 
+Hold of the pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+The figures above predate two RTL changes that take the hold of the pipeline
+off the decisions that W makes in the same cycle. The hold of E1..E3, issue,
+the LSU, the EXU, the FPU and the MMU is now
+
+``advance = !lsu_stall && !hold_q``
+
+where ``hold_q`` is a flop in ``mln_issue``. W still decides every slot
+exactly from its own registers, but that decision only reaches the W
+registers, the register files, the DQ append and the flop of the hold.
+
+We looked at three ways to get there.
+
+* Register the hold and give W a one-pair skid. The pair that leaves E3 in
+  the cycle W starts to wait lands in the skid. Every operand source that
+  names W (``OperandE1FromW0``, ``OperandE2FromW1`` and so on) then points at
+  the skid for the younger pair but at W for the waiting one, and the bypass
+  in the issue stage has to look at five stages. We found no simple rule for
+  this that keeps the pickup exact.
+* Kill the waiting op and everything younger and refetch. This suits rare
+  waits, but most W waits are parked loads. Killing a parked load gives up
+  its claim on the fill, so a snooped or evicted line can make it miss
+  again, and forward progress would no longer rest on the park.
+* Compute the wait one cycle early. This is what we do, with a guess that
+  may hold the pipeline in a cycle in which W turns out not to wait, but
+  never misses a wait.
+
+W can only wait on a slot that is a parked load or a ``wfi`` in slot 0. The
+table gives each wait of ``mln_issue_retire`` and how the hold covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - W waits when
+     - Covered by
+   * - A replayed load misses again and parks
+     - the parked guess
+   * - A load parks without speculation (policy off, speculation blocked
+       after a fail, no MSHR or an older divide still to write)
+     - the parked guess
+   * - An ahead load parks with every MSHR busy and no replay ready
+     - the parked guess
+   * - A parked load gets its data (one cycle)
+     - the parked guess of the cycle before
+   * - A ``wfi`` waits for its wake-up
+     - the ``wfi`` guess
+   * - The epoch closes while an ahead slot would defer
+     - No wait. The slot is squashed and fetched again without speculation.
+
+The guess for the next cycle is taken from the pair that W will hold then.
+When the pipeline moves, that is the E3 pair with the LSU's response: a
+memory op whose response is deferred, without an NA base, a poison or an
+exception, may park. When it does not move, it is the W slots that stay: a
+slot stays parked unless its data arrives this cycle. A slot 0 ``wfi`` may
+wait in both cases. The response of the L1D, DTLB and PMP in E3 therefore
+still decides the hold, but only through the flop. The assertion
+``hold_covers_wait`` in ``mln_issue`` checks that W never waits while the
+pipeline moves.
+
+A guess that W does not need costs one bubble. This happens once for every
+load that defers with its MSHR, for every miss that takes the first
+checkpoint, and for every ``wfi`` that is already woken. A load that parks
+and later gets its data loses nothing, because the hold drops in the cycle
+the data arrives, as before.
+
+A held consumer in E1 or E2 picks up its W operand only when the pipeline
+moves or the LSU alone stalls. While ``hold_q`` is set, W may still hold a
+load without its data, and the payload of a W slot that has left is kept
+until the pipeline moves again, so the operand is then final.
+
+Decode sits in front of the issue decision, which is still late because it
+contains the hold, the scoreboard and the pairing. Decode keeps four
+entries, of which the first two are the issue slots. It pops from the fetch
+queue as many instructions as its registered count has room for (two up to
+two entries held, one with three, none when full), so the pop and every state
+update of fetch, the RAS, the predictor and the I-cache no longer wait on
+``issue_take``. The take still compacts the four entries in the same cycle.
+With two entries at the start of a cycle a pair can issue and two arrive, so
+dual issue keeps going at steady state. A flush or redirect clears the
+entries, and fetch empties its queue in the same cycle, so a pop in that
+cycle needs no gating.
+
+The targets and the front-end measurement were run before and after both
+changes, at fixed latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measurement
+     - Before
+     - After
+   * - ``make target-ipc`` (``kernel_dep_add``)
+     - 1.947
+     - 1.947
+   * - ``make target-mlp``, cycles under the exclusive policy
+     - 141,322
+     - 141,488
+   * - ``make target-mlp``, cycle ratio to policy off
+     - 0.303
+     - 0.303
+   * - ``make target-mlp``, MSHRs busy on average
+     - 7.15
+     - 7.14
+   * - ``make target-redirect``, both builds
+     - 4.00
+     - 4.00
+   * - ``measure-fetch``, straight-line code and loop
+     - 1.983 and 1.988
+     - 1.983 and 1.988
+
+``make synth-unit PNR_UNIT=issue`` gives a worst flop-to-flop slack of
++1,089 ps after the changes (50,205 cells) and +1,159 ps before them (50,759
+cells). In both, the worst path runs from ``w_payload_q`` through the W
+decision to the sequence numbers and the next PC of W, which the changes
+leave alone. A unit alone cannot show the cone, because the hold only became
+long on its way through the other units. The whole core has not been
+synthesized with the changes, so the table above and the worst paths below
+still show the old cone.
+
 Worst paths per unit
 ~~~~~~~~~~~~~~~~~~~~
 
