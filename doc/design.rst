@@ -35,7 +35,8 @@ Units
        16-byte fetch, 32-entry ITLB, next-line prefetch.
    * - Decode
      - ``mln_decode``
-     - RVC expansion, two decoders, the two issue slots.
+     - RVC expansion, two decoders, a four-entry buffer whose first two
+       entries are the issue slots.
    * - Issue and retire
      - ``mln_issue``
      - Pairing, cascade steering, scoreboard, bypass select, the E1 to W
@@ -118,7 +119,7 @@ Pipeline
        16-byte block into the fetch queue.
    * - D
      - Two instructions from the fetch queue, RVC expansion, decode into
-       micro-ops, written into the two issue slots.
+       micro-ops, written into the four-entry buffer in front of issue.
    * - I
      - Register read, scoreboard, bypass select, pairing, cascade steering.
    * - E1
@@ -394,8 +395,8 @@ pair that issues in the deciding cycle is caught in E1. No NA reader can
 issue in the commit cycle itself, because the epoch has no NA register left
 and no in-flight producer with an NA result. W can still meet an instruction
 of the closing epoch that would defer without an NA operand (a poisoned op,
-or a store that found the store queue full). In a thread-sync cycle it holds
-such a slot for one cycle, and the slot is decided again without speculation.
+or a store that found the store queue full). In a thread-sync cycle it
+squashes such a slot, which is fetched again and runs without speculation.
 The commit thus comes one cycle later than a decision from W would give.
 
 .. list-table:: Fail causes
