@@ -1464,9 +1464,42 @@ changes, at fixed latency.
 cells). In both, the worst path runs from ``w_payload_q`` through the W
 decision to the sequence numbers and the next PC of W, which the changes
 leave alone. A unit alone cannot show the cone, because the hold only became
-long on its way through the other units. The whole core has not been
-synthesized with the changes, so the table above and the worst paths below
-still show the old cone.
+long on its way through the other units. What it does show is where the hold
+leaves ``mln_issue``. We timed the worst path from a flop to a few outputs of
+both netlists with OpenSTA (the output budget of the constraints applies).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Output of ``mln_issue``
+     - Slack before (ps)
+     - Slack after (ps)
+   * - ``exec_hold_o``
+     - 502
+     - 1,127
+   * - ``exu_hold_o``, ``fpu_hold_o``
+     - 443
+     - 1,075
+   * - ``issue_take_o``
+     - 362
+     - 387
+   * - ``decode_flush_o``
+     - 536
+     - 527
+   * - ``redirect_o``
+     - 185
+     - 84
+   * - ``lsu_req_o``
+     - 177
+     - 127
+
+The hold now leaves from ``hold_q`` and arrives about 630 ps earlier in every
+unit that it stalls. The take, the flush, the redirect and the LSU request
+still start at the W registers and pass the W decision, so those paths remain
+and are now the deepest of the cone. The whole core has not been synthesized
+with the changes, so the table of failing endpoints above and the worst paths
+below still show the old cone.
 
 Worst paths per unit
 ~~~~~~~~~~~~~~~~~~~~
