@@ -1430,6 +1430,13 @@ dual issue keeps going at steady state. A flush or redirect clears the
 entries, and fetch empties its queue in the same cycle, so a pop in that
 cycle needs no gating.
 
+``make synth-unit PNR_UNIT=decode`` shows the cost and the gain. The unit
+grows from 6,035 cells (754 flops) to 11,923 cells (1,511 flops). Before,
+the worst path to ``fetch_pop_o`` started at ``issue_take_i`` (228 ps of
+slack within the port budgets). After, no path joins the two, and the worst
+path to ``fetch_pop_o`` starts at ``fetch_insn_i`` (419 ps). The take still
+reaches the entries, with 1,077 ps of slack.
+
 The targets and the front-end measurement were run before and after both
 changes, at fixed latency.
 
