@@ -272,7 +272,7 @@ module mln_spec #(
 
   // The commit is decided one cycle ahead and enabled from this flop, so the
   // copies and the store-queue commit never wait on W or issue. A queue that
-  // was empty with nothing appended stays empty, and W holds back anything
+  // was empty with nothing appended stays empty, and W squashes anything
   // that would defer into the epoch in the commit cycle itself.
   assign commit_pending_d = commit_ready && !oldest_append && !take_arf_i && !take_cpf_i &&
       !scout_i && !fail_o && !commit && !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
