@@ -686,10 +686,10 @@ Bus interface
 The AXI4 master is 128 bits wide. Reads use IDs 0 to 7, one per outstanding
 read, shared by I-cache fills and prefetches, L1D fills and uncached loads.
 L1D fills ask the L2 for a unique copy, so the L2 snoops a line out of this
-core before any other agent uses it. L1D fill requests enter a two-entry
-buffer whose ready is a flop, so no path runs from the request to its ready.
-A write-back of a line whose fill waits in that buffer is held back like one
-behind the AR register. Dirty lines leave through a four-line
+core before any other agent uses it. The fill requests of each cache enter
+a two-entry buffer whose ready is a flop, so no path runs from the request to
+its ready. A write-back of a line whose fill waits in either buffer is held
+back like one behind the AR register. Dirty lines leave through a four-line
 write-back buffer, which also holds back any read of a line whose write has
 not received its B response. The snoop port is handled one snoop at a time:
 both L1 caches invalidate the line, dirty data is written back, and the

@@ -71,37 +71,66 @@ module mln_biu (
   logic writeback_valid;
   logic writeback_ready;
 
-  // L1D fill requests wait in a two-entry buffer, so that their ready comes
-  // from a flop and not from the line compare behind it. Two entries keep one
-  // request a cycle.
+  // Fill requests of both caches wait in two-entry buffers, so that their
+  // ready comes from a flop and not from the line compare behind it. Two
+  // entries keep one request a cycle.
   localparam int unsigned FillBufferDepth = 2;
 
-  fill_req_t [FillBufferDepth-1:0] fill_buffer_q;
-  logic      [                1:0] fill_count_q;
-  logic                            fill_push;
-  logic                            fill_pop;
-  logic                            fill_valid;
-  logic                            fill_ready;
-  logic                            fill_index;
+  fill_req_t [FillBufferDepth-1:0] ic_buffer_q;
+  logic      [                1:0] ic_count_q;
+  logic                            ic_push;
+  logic                            ic_pop;
+  logic                            ic_valid;
+  logic                            ic_ready;
+  logic                            ic_index;
 
-  assign dc_fill_req_ready_o = fill_count_q != 2'(FillBufferDepth);
-  assign fill_push = dc_fill_req_valid_i && dc_fill_req_ready_o;
-  assign fill_valid = fill_count_q != '0;
-  assign fill_pop = fill_valid && fill_ready;
-  assign fill_index = (fill_count_q == 2'd2) || ((fill_count_q == 2'd1) && !fill_pop);
+  assign ic_fill_req_ready_o = ic_count_q != 2'(FillBufferDepth);
+  assign ic_push = ic_fill_req_valid_i && ic_fill_req_ready_o;
+  assign ic_valid = ic_count_q != '0;
+  assign ic_pop = ic_valid && ic_ready;
+  assign ic_index = (ic_count_q == 2'd2) || ((ic_count_q == 2'd1) && !ic_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_buffer_q <= '0;
-      fill_count_q <= '0;
+      ic_buffer_q <= '0;
+      ic_count_q  <= '0;
     end else begin
-      if (fill_pop) begin
-        fill_buffer_q[0] <= fill_buffer_q[1];
+      if (ic_pop) begin
+        ic_buffer_q[0] <= ic_buffer_q[1];
       end
-      if (fill_push) begin
-        fill_buffer_q[fill_index] <= dc_fill_req_i;
+      if (ic_push) begin
+        ic_buffer_q[ic_index] <= ic_fill_req_i;
       end
-      fill_count_q <= fill_count_q + 2'(fill_push) - 2'(fill_pop);
+      ic_count_q <= ic_count_q + 2'(ic_push) - 2'(ic_pop);
+    end
+  end
+
+  fill_req_t [FillBufferDepth-1:0] dc_buffer_q;
+  logic      [                1:0] dc_count_q;
+  logic                            dc_push;
+  logic                            dc_pop;
+  logic                            dc_valid;
+  logic                            dc_ready;
+  logic                            dc_index;
+
+  assign dc_fill_req_ready_o = dc_count_q != 2'(FillBufferDepth);
+  assign dc_push = dc_fill_req_valid_i && dc_fill_req_ready_o;
+  assign dc_valid = dc_count_q != '0;
+  assign dc_pop = dc_valid && dc_ready;
+  assign dc_index = (dc_count_q == 2'd2) || ((dc_count_q == 2'd1) && !dc_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dc_buffer_q <= '0;
+      dc_count_q  <= '0;
+    end else begin
+      if (dc_pop) begin
+        dc_buffer_q[0] <= dc_buffer_q[1];
+      end
+      if (dc_push) begin
+        dc_buffer_q[dc_index] <= dc_fill_req_i;
+      end
+      dc_count_q <= dc_count_q + 2'(dc_push) - 2'(dc_pop);
     end
   end
 
@@ -111,7 +140,8 @@ module mln_biu (
   always_comb begin
     fill_buffered_line = 1'b0;
     for (int i = 0; i < FillBufferDepth; i++) begin
-      fill_buffered_line |= (fill_count_q > 2'(i)) && (fill_buffer_q[i].line == dc_writeback_i.line);
+      fill_buffered_line |= (dc_count_q > 2'(i)) && (dc_buffer_q[i].line == dc_writeback_i.line);
+      fill_buffered_line |= (ic_count_q > 2'(i)) && (ic_buffer_q[i].line == dc_writeback_i.line);
     end
   end
 
@@ -137,14 +167,14 @@ module mln_biu (
   ) u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ic_req_valid_i (ic_fill_req_valid_i),
-      .ic_req_ready_o (ic_fill_req_ready_o),
-      .ic_req_i       (ic_fill_req_i),
+      .ic_req_valid_i (ic_valid),
+      .ic_req_ready_o (ic_ready),
+      .ic_req_i       (ic_buffer_q[0]),
       .ic_beat_valid_o(ic_fill_beat_valid_o),
       .ic_beat_o      (ic_fill_beat_o),
-      .dc_req_valid_i (fill_valid),
-      .dc_req_ready_o (fill_ready),
-      .dc_req_i       (fill_buffer_q[0]),
+      .dc_req_valid_i (dc_valid),
+      .dc_req_ready_o (dc_ready),
+      .dc_req_i       (dc_buffer_q[0]),
       .dc_beat_valid_o(dc_fill_beat_valid_o),
       .dc_beat_o      (dc_fill_beat_o),
       .uc_req_valid_i (dc_uncached_req_valid_i && !dc_uncached_req_i.write),
@@ -223,9 +253,12 @@ module mln_biu (
       .wb_line_i       (wb_line)
   );
 
-  `MLN_ASSERT_HANDSHAKE(fill_request, dc_fill_req_valid_i, dc_fill_req_ready_o, dc_fill_req_i,
-                       clk_i, rst_ni)
-  `MLN_ASSERT(fill_buffer_bounded, fill_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
+  `MLN_ASSERT_HANDSHAKE(dc_fill_request, dc_fill_req_valid_i, dc_fill_req_ready_o, dc_fill_req_i,
+                        clk_i, rst_ni)
+  `MLN_ASSERT_HANDSHAKE(ic_fill_request, ic_fill_req_valid_i, ic_fill_req_ready_o, ic_fill_req_i,
+                        clk_i, rst_ni)
+  `MLN_ASSERT(ic_buffer_bounded, ic_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
+  `MLN_ASSERT(dc_buffer_bounded, dc_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
   `MLN_ASSERT(uncached_responses_apart, !(uc_read_rsp_valid && uc_write_rsp_valid), clk_i, rst_ni)
   `MLN_ASSERT(no_valid_in_reset_release,
               $rose(rst_ni) |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid,
