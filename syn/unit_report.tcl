@@ -46,19 +46,26 @@ proc list_paths {path_ends count} {
   }
 }
 
-# Cells
+# Cells. The top level of a split unit holds its sub-units as black boxes,
+# which have no Liberty cell.
 set registers [dict create]
 foreach cell [all_registers -cells] {
   dict set registers [get_full_name $cell] 1
 }
+proc is_black_box {cell} {
+  return [expr {[get_property $cell liberty_cell] eq ""}]
+}
 set cells 0
 set flops 0
 set macros 0
+set black_boxes {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
-  if {[get_property $cell is_memory]} {
+  if {[is_black_box $cell]} {
+    lappend black_boxes "[get_full_name $cell] ([get_property $cell ref_name])"
+  } elseif {[get_property $cell is_memory]} {
     incr macros
   } else {
     incr cells
@@ -73,7 +80,8 @@ foreach cell [get_cells -hierarchical *] {
 set sub_cells [dict create]
 set sub_flops [dict create]
 foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical] || [get_property $cell is_memory]} {
+  if {[get_property $cell is_hierarchical] || [is_black_box $cell]
+      || [get_property $cell is_memory]} {
     continue
   }
   set name [get_full_name $cell]
@@ -92,6 +100,10 @@ section "Cells"
 puts $report "cells $cells"
 puts $report "flops $flops"
 puts $report "macros $macros"
+puts $report "black boxes [llength $black_boxes]"
+foreach black_box [lsort $black_boxes] {
+  puts $report "  $black_box"
+}
 if {$cells == 0} {
   error "no cells in the netlist"
 }
@@ -118,11 +130,11 @@ foreach cell [get_cells -hierarchical *] {
 set subunits [lsort $subunits]
 
 proc subunit_of {name} {
-  global sub_cells
+  global kept_cells
   set parts [lrange [split $name /] 0 end-1]
   for {set depth [llength $parts]} {$depth > 0} {incr depth -1} {
     set prefix [join [lrange $parts 0 [expr {$depth - 1}]] /]
-    if {[info exists sub_cells($prefix)]} {
+    if {[info exists kept_cells($prefix)]} {
       return $prefix
     }
   }
@@ -130,14 +142,14 @@ proc subunit_of {name} {
 }
 if {[llength $subunits] > 0} {
   foreach subunit $subunits {
-    set sub_cells($subunit) 0
-    set sub_flops($subunit) 0
-    set sub_macros($subunit) 0
-    set sub_ends($subunit) {}
+    set kept_cells($subunit) 0
+    set kept_flops($subunit) 0
+    set kept_macros($subunit) 0
+    set kept_ends($subunit) {}
   }
   set rest_cells 0
   foreach cell [get_cells -hierarchical *] {
-    if {[get_property $cell is_hierarchical]} {
+    if {[get_property $cell is_hierarchical] || [is_black_box $cell]} {
       continue
     }
     set name [get_full_name $cell]
@@ -147,33 +159,33 @@ if {[llength $subunits] > 0} {
       continue
     }
     if {[get_property $cell is_memory]} {
-      incr sub_macros($subunit)
+      incr kept_macros($subunit)
     } else {
-      incr sub_cells($subunit)
+      incr kept_cells($subunit)
       if {[dict exists $registers $name]} {
-        incr sub_flops($subunit)
+        incr kept_flops($subunit)
       }
     }
   }
   foreach pin $register_ends {
     set subunit [subunit_of [get_full_name $pin]]
     if {$subunit ne ""} {
-      lappend sub_ends($subunit) $pin
+      lappend kept_ends($subunit) $pin
     }
   }
-  section "Cells per sub-unit"
+  section "Cells and worst slack per sub-unit"
   puts $report [format "%-16s %9s %8s %7s %11s" subunit cells flops macros wns_ps]
   foreach subunit $subunits {
     set worst "-"
-    if {[llength $sub_ends($subunit)] > 0} {
-      set path_ends [find_timing_paths -path_delay max -to $sub_ends($subunit) \
+    if {[llength $kept_ends($subunit)] > 0} {
+      set path_ends [find_timing_paths -path_delay max -to $kept_ends($subunit) \
         -group_path_count 1 -sort_by_slack]
       if {[llength $path_ends] > 0} {
         set worst [format "%.1f" [get_property [lindex $path_ends 0] slack]]
       }
     }
-    puts $report [format "%-16s %9d %8d %7d %11s" $subunit $sub_cells($subunit) \
-      $sub_flops($subunit) $sub_macros($subunit) $worst]
+    puts $report [format "%-16s %9d %8d %7d %11s" $subunit $kept_cells($subunit) \
+      $kept_flops($subunit) $kept_macros($subunit) $worst]
   }
   puts $report [format "%-16s %9d" "(top level)" $rest_cells]
 }
