@@ -53,7 +53,7 @@ foreach cell [all_registers -cells] {
   dict set registers [get_full_name $cell] 1
 }
 proc is_black_box {cell} {
-  return [expr {[get_property $cell liberty_cell] eq ""}]
+  return [expr {[get_property $cell liberty_cell] in {"" NULL}}]
 }
 set cells 0
 set flops 0
