@@ -5,7 +5,9 @@ set subunits {u_mmu/u_dtlb u_mmu/u_l2tlb u_mmu/u_walker u_mmu/u_walk_cache
   u_lsu/u_pipe u_lsu/u_pmp u_lsu/u_sq_data u_lsu/u_sq u_lsu/u_mshr u_lsu/u_dcache u_lsu/u_marks
   u_lsu/u_seq
   u_icache/u_pmp
-  u_fpu/u_fma_front u_fpu/u_fma_back u_fpu/u_divsqrt u_fpu/u_to_int}
+  u_fpu/u_fma_front u_fpu/u_fma_back u_fpu/u_divsqrt u_fpu/u_to_int
+  u_issue/u_fp u_issue/u_retire u_issue/u_operands
+  u_exu/u_multiplier u_exu/u_divider}
 foreach unit {u_regstate_int u_regstate_fp} {
   lappend subunits $unit/u_regstate.u_control
   foreach slice {0 1 2 3} {
@@ -150,6 +152,25 @@ foreach subunit $subunits {
   }
   puts $report [format "%-44s %9d %8d %7d" $subunit $sub_cells($subunit) $sub_flops($subunit) \
     $sub_macros($subunit)]
+}
+
+# What a split unit keeps outside its sub-units is laid out as <unit>_top
+foreach unit $units {
+  set split 0
+  set rest_cells $cells($unit)
+  set rest_flops $flops($unit)
+  set rest_macros $macros($unit)
+  foreach subunit $subunits {
+    if {[string first "$unit/" $subunit] == 0} {
+      set split 1
+      incr rest_cells -$sub_cells($subunit)
+      incr rest_flops -$sub_flops($subunit)
+      incr rest_macros -$sub_macros($subunit)
+    }
+  }
+  if {$split} {
+    puts $report [format "%-44s %9d %8d %7d" "$unit (top level)" $rest_cells $rest_flops $rest_macros]
+  }
 }
 
 section "Macros"
