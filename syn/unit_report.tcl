@@ -190,13 +190,19 @@ if {[llength $subunits] > 0} {
   puts $report [format "%-16s %9d" "(top level)" $rest_cells]
 }
 
+# The top level of the integer execution unit keeps no flop once its
+# multiplier and divider are black boxes
 section "Worst setup paths from a flop or macro to a flop or macro"
-set path_ends [find_timing_paths -path_delay max -from $register_starts -to $register_ends \
-  -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
-if {[llength $path_ends] == 0} {
-  error "no constrained path between registers"
+if {[llength $register_ends] == 0} {
+  puts $report "none: no flop or macro outside the black boxes"
+} else {
+  set path_ends [find_timing_paths -path_delay max -from $register_starts -to $register_ends \
+    -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $path_ends] == 0} {
+    error "no constrained path between registers"
+  }
+  list_paths $path_ends $paths_per_section
 }
-list_paths $path_ends $paths_per_section
 
 section "Worst setup paths from the inputs"
 list_paths [find_timing_paths -path_delay max -from [all_inputs -no_clocks] \
