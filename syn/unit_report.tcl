@@ -190,11 +190,11 @@ if {[llength $subunits] > 0} {
   puts $report [format "%-16s %9d" "(top level)" $rest_cells]
 }
 
-# The top level of the integer execution unit keeps no flop once its
-# multiplier and divider are black boxes
+# Some units have no flop, such as the issue stage's operand select and the
+# execution unit's top level without its multiplier and divider
 section "Worst setup paths from a flop or macro to a flop or macro"
 if {[llength $register_ends] == 0} {
-  puts $report "none: no flop or macro outside the black boxes"
+  puts $report "none: the unit has no flop or macro"
 } else {
   set path_ends [find_timing_paths -path_delay max -from $register_starts -to $register_ends \
     -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
