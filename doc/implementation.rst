@@ -11,12 +11,27 @@ routed alone from one configuration (``syn/config.mk``) and one SDC
 (``syn/constraints.sdc``).
 
 One layout run takes a unit of up to about 40,000 cells. The MMU, the LSU,
-the I-cache and the FPU are larger, so they are laid out as sub-units, which
-also keep their hierarchy in synthesis. The two register states are split
-into a control part and four bit slices each (see Synthesis of the register
-state). The PMP checkers of the LSU and the I-cache
-are instances of one module, so one layout of ``mln_pmp`` serves both; the
-walker keeps its own checker inside its layout.
+the I-cache, the FPU, the issue stage and the integer execution unit are
+larger, so they are laid out as sub-units, which also keep their hierarchy in
+synthesis. The two register states are split into a control part and four bit
+slices each (see Synthesis of the register state). The PMP checkers of the LSU
+and the I-cache are instances of one module, so one layout of ``mln_pmp``
+serves both; the walker keeps its own checker inside its layout.
+
+What a split unit holds outside its sub-units is its top level. It is laid out
+as ``<unit>_top``, which synthesizes ``mln_<unit>`` with its sub-units as black
+boxes (``SYNTH_BLACKBOXES``) and places them as macros, from abstracts that
+``make abstract`` writes from each sub-unit's routed layout. ``lsu_top``,
+``issue_top`` and ``exu_top`` exist so far.
+
+A unit laid out alone takes its module's default parameters, which are those
+of the large build. Where the core gives an instance other values, the unit
+gets them from ``mln_params_<unit>`` in ``syn/config.mk`` as top-level
+parameters (``VERILOG_TOP_PARAMS``). The FP register state and its parts get
+three read ports, one write port and no zero register that way, and the
+divider gets the 5-bit tag of the integer execution unit. The four slices of
+one register state are alike, so one layout of ``regstate_int_slice`` or
+``regstate_fp_slice`` serves all four.
 
 .. list-table:: Layout units
    :header-rows: 1
@@ -40,6 +55,26 @@ walker keeps its own checker inside its layout.
    * - ``pmp``
      - ``mln_pmp``
      - ``u_lsu.u_pmp``, ``u_icache.u_pmp``
+   * - ``fpu_fma_front``, ``fpu_fma_back``, ``fpu_divsqrt``, ``fpu_to_int``
+     - ``mln_fpu_fma_front`` and so on
+     - ``u_fpu.u_fma_front`` and so on
+   * - ``issue_fp``, ``issue_retire``, ``issue_operands``
+     - ``mln_issue_fp`` and so on
+     - ``u_issue.u_fp``, ``u_issue.u_retire``, ``u_issue.u_operands``
+   * - ``exu_multiplier``, ``exu_divider``
+     - ``mln_multiplier``, ``mln_divider``
+     - ``u_exu.u_multiplier``, ``u_exu.u_divider``
+   * - ``regstate_int_control``, ``regstate_fp_control``
+     - ``mln_regstate_control``
+     - ``u_regstate_int.u_regstate.u_control``, and the same in
+       ``u_regstate_fp``
+   * - ``regstate_int_slice``, ``regstate_fp_slice``
+     - ``mln_regstate_slice``
+     - ``u_regstate_int.u_regstate.gen_slice[0..3].u_slice``, and the same
+       in ``u_regstate_fp``
+   * - ``lsu_top``, ``issue_top``, ``exu_top``
+     - ``mln_lsu``, ``mln_issue``, ``mln_exu``
+     - ``u_lsu``, ``u_issue``, ``u_exu``, without their sub-units
 
 Running synthesis
 -----------------
@@ -60,8 +95,8 @@ path, or if a section of the report is missing.
    * - File
      - Contents
    * - ``mln_core_synth.txt``
-     - Cells, flops, macros and area per unit, cells per MMU sub-unit, the
-       macro list, a setup summary per unit, and the ten worst setup paths
+     - Cells, flops, macros and area per unit, cells per sub-unit and per
+       top level of a split unit, the macro list, a setup summary per unit, and the ten worst setup paths
        of every unit.
    * - ``mln_core_paths.txt``
      - The worst path of every unit in full, with fanout, capacitance and
@@ -81,7 +116,8 @@ The settings that matter in ``syn/config.mk`` are these.
      - Value
      - Why
    * - ``DESIGN_NAME``
-     - ``mln_core``, or ``mln_<unit>`` when ``MLN_UNIT`` is set
+     - ``mln_core``, or the module of the layout unit when ``MLN_UNIT`` is
+       set (``mln_<unit>`` unless ``mln_design_<unit>`` names another)
      - One configuration for the core and for every layout unit.
    * - ``VERILOG_FILES``
      - sources of ``rtl/mln_core.f``
@@ -93,7 +129,8 @@ The settings that matter in ``syn/config.mk`` are these.
      - ``Build mln_pkg::BuildLarge`` for the core
      - ``MLN_BUILD=mln_pkg::BuildSmall`` on the make command line
        synthesizes the small build. A unit takes its default
-       configuration, which is the large build.
+       configuration, which is the large build, and the parameters in
+       ``mln_params_<unit>``.
    * - ``SYNTH_HDL_FRONTEND``
      - ``slang``
      - Reads the packages and structs of the RTL as they are.
@@ -105,11 +142,17 @@ The settings that matter in ``syn/config.mk`` are these.
      - 1
      - The speed script had not finished mapping the LSU after 35 minutes.
    * - ``SYNTH_KEEP_MODULES``
-     - the units, the four MMU sub-units and the five sub-units of each
-       register state (``MLN_SUBUNITS``)
+     - the units and their layout sub-units (``MLN_SUBUNITS``)
      - Per-unit results and unit-by-unit layout. Logic is not optimized
        across these boundaries. A unit synthesized alone keeps its own
        sub-units.
+   * - ``SYNTH_BLACKBOXES``, ``SYNTH_CANONICALIZE_TCL``
+     - the sub-units of a split unit, and ``syn/blackbox.tcl``, for
+       ``<unit>_top`` only
+     - The top level is synthesized without its sub-units. The script
+       removes the parameters of the black-box instances, because the
+       netlist readers of OpenSTA and OpenROAD reject a parameter list on
+       a cell.
    * - ``ADDER_MAP_FILE``
      - empty
      - Keeps the parallel-prefix adders from synthesis.
@@ -167,6 +210,15 @@ the violation count cannot be read from the routing log, or when the result
 is not ``pass``. A layout of 20,000 cells takes about 5 GB of memory in
 detailed routing, so we run one layout or one synthesis at a time.
 
+The top level of a split unit (``lsu_top``, ``issue_top``, ``exu_top``) is
+laid out after its sub-units. ``make abstract PNR_UNIT=<sub-unit>`` runs the
+flow's ``do-generate_abstract`` on the routed database of a sub-unit in the
+same ``PNR_DIR`` and writes its LEF and a Liberty timing model per corner.
+``make pnr`` on the top level then adds these to ``ADDITIONAL_LEFS``,
+``WC_LIB_FILES`` and ``BC_LIB_FILES`` and places the sub-units as macros. It
+stops before the flow starts if an abstract is missing. No top level has been
+laid out yet, so this path through the flow has not been run.
+
 Layout of the bus interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -202,23 +254,62 @@ The run took 3 hours 7 minutes on two threads, 2 hours 32 minutes of it in
 detailed routing, which needed four iterations and peaked at 6.8 GB of
 memory. Global routing took 22 minutes and everything before it 10 minutes.
 
-That layout was of the earlier RTL. The L1D fill request now enters a
-two-entry buffer in ``mln_biu`` whose ready is the negation of its full flag,
-so ``dc_fill_req_ready_o`` comes from a flop and the path is gone. Two
-entries let a request in every cycle while the read path takes one out, so
-the throughput is unchanged; a fill waits one more cycle before AR. A
-write-back whose line matches a buffered fill is held back like one behind
-the AR register. The I-cache and uncached read requests still get their
-ready from the arbitration in the same cycle.
+That layout was of the earlier RTL. The fill requests of both caches now
+enter two-entry buffers in ``mln_biu`` whose ready is the negation of the full
+flag, so ``dc_fill_req_ready_o`` and ``ic_fill_req_ready_o`` come from flops
+and the paths from the requests to their readies are gone. Two entries let a
+request in every cycle while the read path takes one out, so the throughput is
+unchanged, and a fill waits one more cycle before AR. A write-back whose line
+matches a fill in either buffer is held back like one behind the AR register.
+Uncached read requests still get their ready from the arbitration in the same
+cycle.
 
-``make synth-unit PNR_UNIT=biu`` on this revision gives 20,578 cells and
-2,992 flops. The path from ``dc_fill_req_i`` to ``dc_fill_req_ready_o`` no
-longer exists. The worst path is now the I-cache's, ``ic_fill_req_i`` to
-``ic_fill_req_ready_o``, with 25 ps before placement, which the layout may
-well eat as it did on the L1D path; the same buffer would remove it. The
-next are ``dc_writeback_i`` to ``dc_writeback_ready_o`` (166 ps) and the AXI
-response to ``dc_uncached_req_ready_o`` (177 ps). Flop-to-flop paths keep
-1,795 ps. The layout has not been run again.
+The I-cache buffer was checked with ``make tb-run`` on the large build under
+all three policies: ``smoke``, ``fence_i_smc``, ``fe_smc_alias``,
+``fetch_loop``, ``io_uncached``, ``dcache_evict_reread``, ``lrsc_snooped``,
+``kernel_dram_loads`` and ``mem_writeback_256k``, each with fixed latency
+(seed 1) and with random latency and 20 snoops per 1,000 cycles (seed 3), and
+``smoke`` and ``io_uncached`` with a reset at cycle 700 (seed 4). All 60 runs
+pass.
+
+``make synth-unit PNR_UNIT=biu`` on this revision gives 18,732 cells and
+3,070 flops. ``ic_fill_req_ready_o`` now comes from the buffer's count flop
+with 1,296 ps of slack. The worst paths are ``dc_writeback_i`` to
+``dc_writeback_ready_o`` (161 ps, 5 ps less than before the I-cache buffer's
+line compares joined it) and the AXI response to ``dc_uncached_req_ready_o``
+(225 ps). Flop-to-flop paths keep 1,804 ps.
+
+``make pnr PNR_UNIT=biu NUM_CORES=2`` was started on this revision.
+Synthesis gave 18,732 cells (2,678 um\ :sup:`2`), and after clock-tree
+synthesis the design area was 3,140 um\ :sup:`2` at 47% utilization. These
+are the flow's own reports before detailed routing, with parasitics estimated
+from placement or from the global routes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Stage
+     - Worst setup slack (ps)
+     - Failing setup endpoints
+     - Hold violations
+   * - After clock-tree synthesis
+     - 62.6
+     - 0
+     - 0
+   * - After global routing
+     - 48.7
+     - 0
+     - 0
+
+In both the worst setup path is ``dc_writeback_i`` to
+``dc_writeback_ready_o``. It runs combinationally from the request through the
+line compares against the AR register and both fill buffers, and gets the
+500 ps that the two port budgets leave, so it is the path to watch in detailed
+routing. Global routing took 58 minutes on a loaded machine. The layout had
+not finished detailed routing when these figures were taken, so there is no
+routed result, router violation count or report from ``syn/pnr_report.tcl``
+for this revision yet.
 
 RAM macros
 ----------
@@ -988,9 +1079,15 @@ unit's inputs, which get the SDC's port budget.
 The whole LSU comes to 170,906 cells and 17,948 flops with its hierarchy
 kept. With the store queue in one piece it had 54,110 cells, so its data moved
 into ``mln_lsu_sq_data``, which takes the same writes and answers the forward
-and the drain. Every sub-unit is now under 40,000 cells. The top level of the
-LSU has no layout unit of its own yet, so ``make pnr PNR_UNIT=lsu`` still lays
-out the whole LSU.
+and the drain. Every sub-unit is now under 40,000 cells.
+
+The top level is the layout unit ``lsu_top``, with the eight sub-units as
+black boxes. ``make synth-unit PNR_UNIT=lsu_top`` gives 5,009 cells and 702
+flops besides the eight black boxes, the same count as the top-level row
+above. Paths into and out of a black box are not timed there, because a black
+box has no timing model. The worst flop-to-flop path inside the top level keeps
+1,806 ps and the worst from an input 890 ps (``spec_ctl_i`` to the registered
+``spec_fail_o``).
 
 The worst flop-to-flop path, -396 ps, starts at the tag RAM's output, goes
 through the hit compare of E3, which decides whether E3 searches the store
@@ -1030,6 +1127,153 @@ and replay results, now misses by 235 ps; it had 139 ps to spare while the
 checker was flattened into the I-cache, so the sub-unit boundary costs that
 path about 370 ps before placement.
 
+Synthesis of the issue stage and the integer execution unit
+-----------------------------------------------------------
+
+Both units came to more than 40,000 cells in the whole-core synthesis, so each
+is laid out as sub-units and a top level. We first ran ``make synth-unit`` on
+the whole issue stage with all six of its direct sub-modules kept, to see
+where the cells are, and then on each layout unit alone. The configuration now
+keeps only the three that are layout units.
+
+.. list-table:: ``make synth-unit PNR_UNIT=issue``, every sub-module kept
+   :header-rows: 1
+   :widths: 24 14 12 50
+
+   * - Sub-module
+     - Cells
+     - Flops
+     - Contents
+   * - ``u_retire``
+     - 8,654
+     - 81
+     - retire, trap and CSR decisions at W
+   * - ``u_operands``
+     - 5,967
+     - 0
+     - operand select with the four ``mln_issue_bypass`` instances
+   * - ``u_fp``
+     - 5,072
+     - 260
+     - FP issue, FP scoreboard and FP divide tracking
+   * - ``u_trace``
+     - 1,893
+     - 0
+     - retire trace records
+   * - ``u_scoreboard``
+     - 202
+     - 36
+     - integer divide scoreboard
+   * - ``u_pairing``
+     - 139
+     - 0
+     - dual-issue pairing
+   * - top level
+     - 32,938
+     - 6,171
+     - pipeline registers and everything else
+
+The issue stage comes to 54,865 cells with this hierarchy, more than the
+45,666 of the whole-core synthesis, which was of an earlier revision and
+flattened the stage. The retire, operand and FP parts are layout units
+(``issue_fp``, ``issue_retire``, ``issue_operands``). The trace, the divide
+scoreboard and the pairing are too small to be worth a layout of their own and
+stay in the top level (``issue_top``).
+
+The integer execution unit is split into the multiplier (``exu_multiplier``),
+the divider (``exu_divider``) and the top level (``exu_top``), which holds the
+two early ALUs, the late ALU and the branch unit. With both kept,
+``make synth-unit PNR_UNIT=exu`` gives 47,137 cells, of which the multiplier
+has 25,451, the divider 6,697 and the top level 14,989.
+
+.. list-table:: Layout units, ``make synth-unit`` on each alone
+   :header-rows: 1
+   :widths: 22 11 9 10 16 16 16
+
+   * - Unit
+     - Cells
+     - Flops
+     - Black boxes
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+   * - ``issue_top``
+     - 35,032
+     - 6,207
+     - 3
+     - 1,675
+     - -198
+     - -198
+   * - ``issue_retire``
+     - 8,680
+     - 81
+     - 0
+     - 1,912
+     - -555
+     - -555
+   * - ``issue_operands``
+     - 6,083
+     - 0
+     - 0
+     - no flop
+     - -141
+     - -141
+   * - ``issue_fp``
+     - 5,105
+     - 260
+     - 0
+     - 2,032
+     - -61
+     - -61
+   * - ``exu_top``
+     - 14,798
+     - 0
+     - 2
+     - no flop
+     - -564
+     - -564
+   * - ``exu_multiplier``
+     - 25,379
+     - 802
+     - 0
+     - 1,739
+     - 816
+     - 907
+   * - ``exu_divider``
+     - 6,648
+     - 344
+     - 0
+     - 1,470
+     - 977
+     - 1,352
+
+Every layout unit of both is under 40,000 cells. The largest is the issue
+stage's top level, and 5,846 of its 6,207 flops are the E1, E2, E3 and W
+payload registers of the two slots (``e1_payload_q``, ``e2_payload_q``,
+``e3_payload_q``, ``w_payload_q``).
+
+The top level of the integer execution unit has no flop. Its operands come
+from the issue stage's E1 register and its results go to the E2 register, so
+every path runs from an input to an output and gets the 500 ps that the two
+port budgets of the SDC leave. The worst, ``e1_entry_i`` through the branch
+unit to ``bp_update_o``, misses by 564 ps, and so do other E1 paths
+(``e1_mispredict_o``, ``e1_next_pc_o``, ``e1_result_o``). The worst of them
+takes about 1,064 ps inside the unit, so it is the two budgets that make it
+miss. A layout of ``exu_top`` against this SDC will fail setup on these paths
+unless its ports get budgets that match the flops on both sides, which would
+be a timing exception of its own. The whole ``exu`` had the same paths at
+-547 ps.
+
+The issue stage's parts have the same kind of path, because the registers on
+both sides of them sit in the top level or in other units. The operand select
+has no flop at all and misses by 141 ps (``behind_i`` to ``na_o``), the retire
+part misses by 555 ps from the W register's payload (``w_i``) to
+``redirect_o``, the FP part misses by 61 ps from ``issue_uop_i`` to
+``operand_o``, and the top level misses by 198 ps from ``replay_valid_i`` to
+``lsu_req_o``. Their flop-to-flop paths keep at least 1,675 ps. Layouts of
+these units against the SDC's port budgets will fail setup on the paths from
+an input to an output.
+
 Synthesis of the register state
 -------------------------------
 
@@ -1046,10 +1290,10 @@ Arrays in flops).
 
 ``make synth-unit PNR_UNIT=regstate_int`` and ``PNR_UNIT=regstate_fp`` keep the
 sub-units apart and list their cells in a ``Cells per sub-unit`` section of
-the report. These are the figures of the large build. A unit synthesized alone
-takes its default parameters, so the FP figures are for four read ports and
-two write ports, more than the core gives it (three and one). Every sub-unit
-is well under the 40,000 cells of one layout run.
+the report. These are the figures of the large build, taken before the FP
+side got its own parameters in ``syn/config.mk``, so the FP figures are for
+four read ports and two write ports, more than the core gives it (three and
+one). Every sub-unit is well under the 40,000 cells of one layout run.
 
 .. list-table::
    :header-rows: 1
@@ -1077,10 +1321,55 @@ control part and ends at a value flop of a slice, through the tag compare of a
 merge and the select, with 1,758 ps (integer) and 1,749 ps (FP) of slack before
 placement. ``make synth`` of the whole core has not been run since the split.
 
-The slices cannot yet be given to ``make pnr`` as units of their own. A slice
-laid out alone would take the module's default parameters, which are those of
-the integer side, while an FP slice in the core has no zero register, three
-read ports and one write port.
+The control part and a slice of each side are now layout units of their own
+(``regstate_int_control``, ``regstate_int_slice``, ``regstate_fp_control`` and
+``regstate_fp_slice``). The FP ones take no zero register, three read ports
+and one write port from ``mln_params_<unit>``, as the core gives them, and
+the integer ones keep the module defaults, which are the integer side's. We
+ran ``make synth-unit`` on each of the four. The slack columns are the worst
+of each section of the report, at the slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 10 16 17 17
+
+   * - Unit
+     - Cells
+     - Flops
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+   * - ``regstate_int_control``
+     - 8,469
+     - 496
+     - 2,067
+     - 133
+     - 133
+   * - ``regstate_int_slice``
+     - 21,930
+     - 1,984
+     - 2,227
+     - 190
+     - 190
+   * - ``regstate_fp_control``
+     - 5,500
+     - 512
+     - 2,120
+     - 154
+     - 154
+   * - ``regstate_fp_slice``
+     - 17,785
+     - 2,048
+     - 2,310
+     - 216
+     - 216
+
+With its own parameters an FP slice has 2,048 flops (four files of 32
+registers of 16 bits) and 5,153 cells fewer than with the integer side's. The
+worst input and output paths of every part run from the port straight through
+to an output (for example ``read_addr_i`` through the read multiplexer to
+``read_data_o``), so both port budgets of the SDC fall on one path and leave
+it 500 ps of the cycle.
 
 Synthesis of the whole core
 ---------------------------
@@ -1232,8 +1521,10 @@ FPU (50,094), the I-cache (48,152) and the issue stage (45,666). The integer
 execution unit is at 40,414. Each register state holds four copies of its 32
 registers (WRF, BRF, ARF and, in the large build, CPF) in flops, with the
 single-cycle copies between them and the read multiplexers, so it grew from
-28,597 cells to 109,393 when the checkpoints came in. Both register states have
-since been split for layout (see Synthesis of the register state).
+28,597 cells to 109,393 when the checkpoints came in. Both register states,
+the issue stage and the integer execution unit have since been split for
+layout (see Synthesis of the register state and Synthesis of the issue stage
+and the integer execution unit).
 
 Timing
 ~~~~~~
@@ -1887,10 +2178,14 @@ Paths from the inputs
 What was not run
 ----------------
 
-Only ``mln_biu`` has been laid out, before its fill request buffer, and that
-layout did not pass; it has not been run again. The other units, the
-sub-units and the small build have not been placed and routed. ``make synth``
-of the whole core was last run on the revision named at the start of its
-section, so debug mode, the triggers, FP deferral and the new sub-units have
-not been timed together. The flow's ``finish`` stage, DRC and LVS in KLayout,
-and a gate-level simulation of any netlist have not been run.
+Only ``mln_biu`` has been laid out to the end, before its fill request
+buffers, and that layout did not pass. Its layout on the current RTL had not
+finished routing (see Layout of the bus interface). The other units, the
+sub-units, the top levels of the split units (so ``make abstract`` too) and
+the small build have not been placed and routed. ``make synth`` of the whole
+core was last run on the revision named at the start of its section, so debug
+mode, the triggers, FP deferral and the new sub-units have not been timed
+together, and the new rows of its ``Cells per sub-unit`` section (the issue
+and execution sub-units and the top level of every split unit) have not been
+produced by a run. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
+gate-level simulation of any netlist have not been run.
