@@ -44,6 +44,9 @@ proc list_paths {path_ends count} {
       break
     }
   }
+  if {[dict size $listed] == 0} {
+    puts $report "none: no constrained path"
+  }
 }
 
 # Cells. The top level of a split unit holds its sub-units as black boxes,
