@@ -21,8 +21,9 @@ serves both; the walker keeps its own checker inside its layout.
 What a split unit holds outside its sub-units is its top level. It is laid out
 as ``<unit>_top``, which synthesizes ``mln_<unit>`` with its sub-units as black
 boxes (``SYNTH_BLACKBOXES``) and places them as macros, from abstracts that
-``make abstract`` writes from each sub-unit's routed layout. ``lsu_top``,
-``issue_top`` and ``exu_top`` exist so far.
+``make abstract`` writes from each sub-unit's routed layout. Every split
+unit has one: ``icache_top``, ``issue_top``, ``exu_top``, ``fpu_top``,
+``lsu_top`` and ``mmu_top``.
 
 A unit laid out alone takes its module's default parameters, which are those
 of the large build. Where the core gives an instance other values, the unit
@@ -72,9 +73,81 @@ one register state are alike, so one layout of ``regstate_int_slice`` or
      - ``mln_regstate_slice``
      - ``u_regstate_int.u_regstate.gen_slice[0..3].u_slice``, and the same
        in ``u_regstate_fp``
-   * - ``lsu_top``, ``issue_top``, ``exu_top``
-     - ``mln_lsu``, ``mln_issue``, ``mln_exu``
-     - ``u_lsu``, ``u_issue``, ``u_exu``, without their sub-units
+   * - ``icache_top``, ``issue_top``, ``exu_top``, ``fpu_top``,
+       ``lsu_top``, ``mmu_top``
+     - ``mln_<unit>``
+     - ``u_<unit>``, without its sub-units
+
+``make synth-unit`` gives these top levels, with their sub-units as black
+boxes. The slack columns are the worst of each section of the report, at the
+slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 11 9 9 10 15 14 14
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Black boxes
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+   * - ``icache_top``
+     - 30,512
+     - 4,213
+     - 10
+     - 1
+     - 1,635
+     - 72
+     - 72
+   * - ``issue_top``
+     - 35,032
+     - 6,207
+     - 0
+     - 3
+     - 1,675
+     - -198
+     - -198
+   * - ``exu_top``
+     - 14,798
+     - 0
+     - 0
+     - 2
+     - no flop
+     - -564
+     - -564
+   * - ``fpu_top``
+     - 2,932
+     - 292
+     - 0
+     - 4
+     - 2,153
+     - 768
+     - 1,184
+   * - ``lsu_top``
+     - 5,009
+     - 702
+     - 0
+     - 8
+     - 1,806
+     - 890
+     - 1,086
+   * - ``mmu_top``
+     - 135
+     - 0
+     - 0
+     - 4
+     - no flop
+     - no path
+     - no path
+
+The MMU's top level only connects its four sub-units. Its 135 cells lie
+between the ports and the black boxes, so it has no timed path. Paths into and out of a black box are not timed,
+because a black box has no timing model in synthesis. The negative figures of
+``issue_top`` and ``exu_top`` are discussed in Synthesis of the issue stage
+and the integer execution unit.
 
 Running synthesis
 -----------------

@@ -1,8 +1,9 @@
 # make pnr: layout of one unit with the OpenROAD flow
 
 PNR_UNITS := fetch icache decode issue exu regstate_int regstate_fp lsu priv biu pmp \
-  lsu_top lsu_pipe lsu_sq lsu_sq_data lsu_mshr lsu_dcache lsu_marks lsu_seq \
-  mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache fpu_fma_front fpu_fma_back fpu_divsqrt fpu_to_int \
+  lsu_top lsu_pipe lsu_sq lsu_sq_data lsu_mshr lsu_dcache lsu_marks lsu_seq icache_top \
+  mmu_top mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache \
+  fpu_top fpu_fma_front fpu_fma_back fpu_divsqrt fpu_to_int \
   issue_top issue_fp issue_retire issue_operands \
   exu_top exu_multiplier exu_divider \
   regstate_int_control regstate_int_slice regstate_fp_control regstate_fp_slice
