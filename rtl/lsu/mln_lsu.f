@@ -9,6 +9,8 @@ rtl/lsu/mln_lsu_uncached.sv
 rtl/common/mln_trigger_match.sv
 rtl/lsu/mln_lsu_front.sv
 rtl/lsu/mln_lsu_e3_queue.sv
+rtl/lsu/mln_lsu_e3_route.sv
+rtl/lsu/mln_lsu_e3_control.sv
 rtl/lsu/mln_lsu_pipe.sv
 rtl/lsu/mln_lsu_reservation.sv
 rtl/lsu/mln_lsu_park.sv

@@ -17,22 +17,22 @@ module mln_lsu_pipe #(
     input logic rst_ni,
 
     // Pipeline
-    input  mln_pkg::lsu_req_t   lsu_req_i,
-    input  logic                exec_hold_i,
-    input  logic                kill_e1_i,
-    output logic                lsu_stall_o,
-    output mln_pkg::lsu_rsp_t   lsu_rsp_o,
-    input  logic                lsu_oldest_i,
-    input  logic                flush_i,
-    output logic                irrevocable_o,
-    input  mln_pkg::spec_ctl_t  spec_ctl_i,
+    input  mln_pkg::lsu_req_t     lsu_req_i,
+    input  logic                  exec_hold_i,
+    input  logic                  kill_e1_i,
+    output logic                  lsu_stall_o,
+    output mln_pkg::lsu_rsp_t     lsu_rsp_o,
+    input  logic                  lsu_oldest_i,
+    input  logic                  flush_i,
+    output logic                  irrevocable_o,
+    input  mln_pkg::spec_ctl_t    spec_ctl_i,
     input  mln_pkg::trigger_cfg_t trigger_cfg_i,
 
     // PMP check of the DTLB answer
-    output mln_pkg::paddr_t    pmp_addr_o,
-    output logic         [4:0] pmp_size_bytes_o,
-    output mln_pkg::access_e   pmp_access_o,
-    input  logic               pmp_allow_i,
+    output mln_pkg::paddr_t        pmp_addr_o,
+    output logic             [4:0] pmp_size_bytes_o,
+    output mln_pkg::access_e       pmp_access_o,
+    input  logic                   pmp_allow_i,
 
     // DTLB
     output logic               dtlb_req_valid_o,
@@ -61,24 +61,24 @@ module mln_lsu_pipe #(
     output mln_pkg::line_addr_t       lookup_line_o,
 
     // Store queue
-    output logic                                                 sq_write_o,
-    output mln_pkg::sq_entry_t                                   sq_write_entry_o,
-    output logic                                                 sq_write_virtual_bit_o,
-    input  logic                                                 sq_full_i,
-    input  logic                                                 sq_empty_i,
-    input  mln_pkg::sq_pointer_t                                 sq_tail_i,
-    output logic                                                 sq_update_o,
-    output mln_pkg::sq_index_t                                   sq_update_index_o,
-    output mln_lsu_pkg::sq_update_t                              sq_update_data_o,
-    input  logic                                                 sq_update_addr_known_i,
-    output mln_lsu_pkg::word_addr_t                              sq_search_word_o,
-    output mln_lsu_pkg::byte_mask_t                              sq_search_mask_o,
-    output mln_pkg::sq_pointer_t                                 sq_search_limit_o,
-    output logic                                                 sq_bypass_valid_o,
-    input  mln_lsu_pkg::sq_forward_t                             sq_search_i,
-    output mln_pkg::sq_index_t                                   sq_forward_index_o,
-    input  mln_lsu_pkg::word_t                                   sq_forward_data_i,
-    output logic                                                 sq_wanted_o,
+    output logic                     sq_write_o,
+    output mln_pkg::sq_entry_t       sq_write_entry_o,
+    output logic                     sq_write_virtual_bit_o,
+    input  logic                     sq_full_i,
+    input  logic                     sq_empty_i,
+    input  mln_pkg::sq_pointer_t     sq_tail_i,
+    output logic                     sq_update_o,
+    output mln_pkg::sq_index_t       sq_update_index_o,
+    output mln_lsu_pkg::sq_update_t  sq_update_data_o,
+    input  logic                     sq_update_addr_known_i,
+    output mln_lsu_pkg::word_addr_t  sq_search_word_o,
+    output mln_lsu_pkg::byte_mask_t  sq_search_mask_o,
+    output mln_pkg::sq_pointer_t     sq_search_limit_o,
+    output logic                     sq_bypass_valid_o,
+    input  mln_lsu_pkg::sq_forward_t sq_search_i,
+    output mln_pkg::sq_index_t       sq_forward_index_o,
+    input  mln_lsu_pkg::word_t       sq_forward_data_i,
+    output logic                     sq_wanted_o,
 
     // MSHRs
     output mln_lsu_pkg::mshr_alloc_t mshr_alloc_o,
@@ -116,15 +116,6 @@ module mln_lsu_pipe #(
 
   import mln_pkg::*;
   import mln_lsu_pkg::*;
-
-  localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
-  localparam int unsigned SetTopBit = LineOffsetWidth + SetWidth - 1;
-
-  // The set index takes bit 12 from the virtual address in the large build
-  function automatic set_t set_of(logic [SetTopBit:LineOffsetWidth] index);
-    return set_t'(index);
-  endfunction
-
 
   logic hold;
   logic advance;
@@ -181,9 +172,9 @@ module mln_lsu_pipe #(
   );
 
   // Load and store triggers on the virtual address, registered into E3
-  logic                         e2_trigger_hit;
-  logic                         e2_trigger_debug;
-  logic     [NumTriggers-1:0]   unused_trigger_match;
+  logic                   e2_trigger_hit;
+  logic                   e2_trigger_debug;
+  logic [NumTriggers-1:0] unused_trigger_match;
 
   mln_trigger_match u_trigger_match (
       .cfg_i          (trigger_cfg_i),
@@ -201,37 +192,37 @@ module mln_lsu_pipe #(
   // E3 registers
   // ---------------------------------------------------------------------------
 
-  logic               e3_valid_q;
-  lsu_op_t            e3_q;
-  xlen_t              e3_vaddr_q;
-  logic               e3_misaligned_q;
-  logic               e3_trigger_q;
-  logic               e3_trigger_debug_q;
-  dtlb_rsp_t          e3_tlb_q;
-  logic               e3_pmp_allow_q;
-  e3_state_e          e3_state_q;
-  sq_forward_t        e3_forward_q;
-  mshr_index_t        e3_mshr_q;
-  logic               e3_guard_q;
-  logic               e3_started_q;
-  logic               e3_store_pending_q;
-  logic               e3_update_pending_q;
-  way_t               e3_way_q;
-  word_t              e3_old_word_q;
-  lsu_rsp_t           e3_result_q;
-  park_entry_t        e3_park_q;
-  logic               retry_seen_q;
-  logic               e3_tlb_own_q;
+  logic        e3_valid_q;
+  lsu_op_t     e3_q;
+  xlen_t       e3_vaddr_q;
+  logic        e3_misaligned_q;
+  logic        e3_trigger_q;
+  logic        e3_trigger_debug_q;
+  dtlb_rsp_t   e3_tlb_q;
+  logic        e3_pmp_allow_q;
+  e3_state_e   e3_state_q;
+  sq_forward_t e3_forward_q;
+  mshr_index_t e3_mshr_q;
+  logic        e3_guard_q;
+  logic        e3_started_q;
+  logic        e3_store_pending_q;
+  logic        e3_update_pending_q;
+  way_t        e3_way_q;
+  word_t       e3_old_word_q;
+  lsu_rsp_t    e3_result_q;
+  park_entry_t e3_park_q;
+  logic        retry_seen_q;
+  logic        e3_tlb_own_q;
 
   // Reservation
-  logic               reservation_valid;
+  logic        reservation_valid;
 
   // ---------------------------------------------------------------------------
   // PMP on the DTLB answer, registered into E3
   // ---------------------------------------------------------------------------
 
   // E3 repeats a lookup only while E2 stands still, so one checker serves both
-  mem_size_e pmp_size;
+  mem_size_e   pmp_size;
 
   always_comb begin
     if (e3_valid_q && (e3_state_q == E3TlbWait)) begin
@@ -248,136 +239,77 @@ module mln_lsu_pipe #(
   assign pmp_size_bytes_o = 5'd1 << pmp_size;
 
   // ---------------------------------------------------------------------------
-  // E3 decode, from E3 registers only
+  // E3 decode and control
   // ---------------------------------------------------------------------------
 
-  paddr_t     e3_paddr;
-  line_addr_t e3_line;
-  set_t       e3_set;
+  paddr_t       e3_paddr;
+  line_addr_t   e3_line;
+  set_t         e3_set;
   word_offset_t e3_offset;
-  byte_mask_t e3_mask;
-  word_t      e3_store_lanes;
-  logic       e3_is_read;
-  logic       e3_is_fence;
-  logic       e3_io;
-  logic       e3_needs_order;
-  logic       e3_uncommitted;
-  logic       e3_speculative;
-  logic       e3_new_entry;
-  logic       e3_store_blocked;
-  logic       e3_kill;
-  exc_cause_e cause_misaligned;
-  exc_cause_e cause_page;
-  exc_cause_e cause_access;
-  e3_route_e  route;
-  exc_cause_e route_cause;
-  logic       reservation_match;
+  byte_mask_t   e3_mask;
+  word_t        e3_store_lanes;
+  logic         e3_speculative;
+  logic         e3_uncommitted;
+  logic         e3_new_entry;
+  logic         e3_store_blocked;
+  logic         e3_needs_order;
+  e3_route_e    route;
+  logic         poison;
+  exc_cause_e   route_cause;
+  exc_cause_e   cause_access;
+  logic         e3_free;
+  logic         e3_kill;
 
-  assign e3_paddr = e3_tlb_q.paddr;
-  assign e3_line = e3_paddr[PaWidth-1:LineOffsetWidth];
-  assign e3_set = set_of(e3_vaddr_q[SetTopBit:LineOffsetWidth]);
-  assign e3_offset = e3_vaddr_q[WordOffsetWidth-1:0];
-  assign e3_mask = size_mask(e3_q.size) << e3_offset;
-  assign e3_store_lanes = e3_q.store_data << {e3_offset, 3'b000};
-  assign e3_is_read = (e3_q.op == LsuLoad) || (e3_q.op == LsuLr);
-  assign e3_is_fence = (e3_q.op == LsuFence) || (e3_q.op == LsuFenceI) || (e3_q.op == LsuSfenceVma);
-  assign e3_io = pma_is_io(e3_paddr);
-  assign cause_misaligned = e3_is_read ? ExcLoadMisaligned : ExcStoreMisaligned;
-  assign cause_page = e3_is_read ? ExcLoadPageFault : ExcStorePageFault;
-  assign cause_access = e3_is_read ? ExcLoadAccessFault : ExcStoreAccessFault;
-  assign reservation_match = reservation_valid && (reservation_line_o == e3_line);
-  assign e3_kill = e3_valid_q && failed(e3_uncommitted, e3_q.epoch, spec_ctl_i.fail,
-                                        spec_ctl_i.fail_epochs);
+  mln_lsu_e3_route #(
+      .Cfg(Cfg)
+  ) u_e3_route (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .e3_valid_i        (e3_valid_q),
+      .e3_i              (e3_q),
+      .e3_vaddr_i        (e3_vaddr_q),
+      .e3_misaligned_i   (e3_misaligned_q),
+      .e3_trigger_i      (e3_trigger_q),
+      .e3_trigger_debug_i(e3_trigger_debug_q),
+      .e3_tlb_i          (e3_tlb_q),
+      .e3_pmp_allow_i    (e3_pmp_allow_q),
+      .e3_state_i        (e3_state_q),
+      .spec_live_i       (spec_live),
+      .sq_full_i         (sq_full_i),
+      .paddr_o           (e3_paddr),
+      .line_o            (e3_line),
+      .set_o             (e3_set),
+      .offset_o          (e3_offset),
+      .mask_o            (e3_mask),
+      .store_lanes_o     (e3_store_lanes),
+      .speculative_o     (e3_speculative),
+      .uncommitted_o     (e3_uncommitted),
+      .new_entry_o       (e3_new_entry),
+      .store_blocked_o   (e3_store_blocked),
+      .needs_order_o     (e3_needs_order),
+      .route_o           (route),
+      .poison_o          (poison),
+      .route_cause_o     (route_cause),
+      .cause_access_o    (cause_access),
+      .free_o            (e3_free)
+  );
 
-  // Ops of an uncommitted epoch are never performed outside the L1D and SQ.
-  // Whether an ahead op is speculative is read from the mode now, not from
-  // its issue: an op issued just before a missing load took the checkpoint
-  // belongs to the new epoch, and one still in flight at thread sync is
-  // already committed.
-  assign e3_speculative = e3_q.behind || (spec_live && !e3_q.scout);
-  assign e3_uncommitted = e3_speculative || e3_q.scout;
-
-  // A store takes a new entry unless it is scout or a replay of its own entry
-  assign e3_new_entry = (e3_q.op == LsuStore) && !e3_q.scout && !e3_q.behind;
-  assign e3_store_blocked = e3_new_entry && sq_full_i && !e3_uncommitted;
-
-  // Serializing ops wait until they are oldest and every older store is in the L1D
-  assign e3_needs_order = (e3_q.op == LsuLr) || (e3_q.op == LsuSc) || (e3_q.op == LsuAmo) ||
-      e3_is_fence;
-
-  always_comb begin
-    route_cause = cause_access;
-    if (e3_q.base_na) begin
-      route = RouteUnknown;
-    end else if (e3_trigger_q) begin
-      route = RouteFault;
-      route_cause = e3_trigger_debug_q ? ExcTriggerDebug : ExcBreakpoint;
-    end else if (e3_misaligned_q) begin
-      route = RouteFault;
-      route_cause = cause_misaligned;
-    end else if (e3_is_fence) begin
-      route = RouteFence;
-    end else if (e3_tlb_q.page_fault) begin
-      route = RouteFault;
-      route_cause = cause_page;
-    end else if (e3_tlb_q.access_fault) begin
-      route = RouteFault;
-    end else if (!e3_tlb_q.hit) begin
-      route = RouteTlbMiss;
-    end else if (e3_tlb_q.ad_needed) begin
-      route = e3_uncommitted ? RoutePoison : RouteUpdate;
-    end else if (!e3_pmp_allow_q) begin
-      route = RouteFault;
-    end else if (e3_io && (e3_q.op != LsuLoad) && (e3_q.op != LsuStore)) begin
-      route = RouteFault;
-    end else if (e3_io) begin
-      route = e3_uncommitted ? RoutePoison : RouteIo;
-    end else begin
-      route = RouteCache;
-    end
-  end
-
-  // The op leaves E3 this cycle unless the pipeline holds it
-  logic e3_free;
-
-  always_comb begin
-    e3_free = 1'b0;
-    unique case (e3_state_q)
-      E3Done, E3Write: e3_free = 1'b1;
-      E3Check, E3Lookup: begin
-        unique case (route)
-          RouteFault, RoutePoison: e3_free = 1'b1;
-          RouteUnknown: e3_free = (e3_q.op == LsuStore) ? !e3_store_blocked : 1'b1;
-          RouteCache: begin
-            if (e3_q.op == LsuStore) begin
-              e3_free = !e3_store_blocked;
-            end else begin
-              e3_free = (e3_state_q == E3Lookup) && (e3_q.op == LsuLoad);
-            end
-          end
-          default: e3_free = 1'b0;
-        endcase
-      end
-      default: e3_free = 1'b0;
-    endcase
-  end
+  assign e3_kill = e3_valid_q && failed(
+      e3_uncommitted, e3_q.epoch, spec_ctl_i.fail, spec_ctl_i.fail_epochs
+  );
 
   // A fail that drops the E3 op does not lift the stall in its own cycle, so
   // the stall never waits on the fail decision either
   assign stall = e3_valid_q && !e3_free;
 
-  // ---------------------------------------------------------------------------
-  // E3 control
-  // ---------------------------------------------------------------------------
-
   e3_state_e     e3_state_d;
   logic          finish_now;
   logic          to_done;
   lsu_rsp_t      result;
-  park_entry_t   park_next;
   park_entry_t   park_result;
   logic          store_accept;
   logic          store_update;
+  logic          tlb_port;
   logic          uncached_start;
   logic          guard_set;
   logic          guard_clear;
@@ -389,335 +321,94 @@ module mln_lsu_pipe #(
   logic          load_mark;
   logic          partial_fail;
   mshr_index_t   mshr_d;
-  xlen_t         amo_old;
-  xlen_t         amo_operand;
-  xlen_t         amo_new;
   word_t         write_word;
-  logic          lookup_mine;
-  logic          mshr_done_mine;
-  logic          order_ready;
   logic          uncached_done;
   logic          uncached_idle;
-  uncached_req_t uncached_start_req;
-  logic          forward_ready;
-  logic          match_done_now;
+  uncached_rsp_t uncached_rsp;
 
-  assign lookup_mine = lookup_i.valid &&
-      ((lookup_i.client == ClientE3) || (lookup_i.client == ClientE2));
-  assign mshr_done_mine = mshr_done_i.valid && (mshr_done_i.index == e3_mshr_q);
-  assign order_ready = lsu_oldest_i && sq_empty_i;
-  assign match_done_now = mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i);
-
-  // A forward past a store whose address is unknown needs the line, where the
-  // alias bit goes; without it the load is treated as a miss.
-  assign forward_ready = e3_forward_q.overlap && e3_forward_q.covered &&
-      e3_forward_q.data_known && !(e3_forward_q.unknown_older && e3_speculative && !lookup_i.hit);
-
-  // AMO arithmetic on the word read in the previous step
-  assign amo_old = load_extract(e3_old_word_q, e3_offset, e3_q.size, 1'b0);
-  assign amo_operand = (e3_q.size == Size4) ? XLen'(signed'(e3_q.store_data[31:0])) :
-      e3_q.store_data;
-  always_comb begin
-    if (e3_q.op == LsuAmo) begin
-      amo_new = amo_compute(e3_q.amo_op, amo_old, amo_operand);
-    end else begin
-      amo_new = e3_q.store_data;
-    end
-  end
-
-  assign write_word = merge_bytes(e3_old_word_q, amo_new << {e3_offset, 3'b000}, e3_mask);
-
-  always_comb begin
-    park_next = '0;
-    park_next.state = ParkLookup;
-    park_next.vaddr = e3_vaddr_q;
-    park_next.paddr = e3_paddr;
-    park_next.set = e3_set;
-    park_next.size = e3_q.size;
-    park_next.mem_unsigned = e3_q.mem_unsigned;
-    park_next.speculative = e3_speculative;
-    park_next.behind = e3_q.behind;
-    park_next.epoch = e3_q.epoch;
-    park_next.sq_age = e3_q.behind ? e3_q.sq_age : sq_tail_i;
-    park_next.store = e3_forward_q.index;
-    park_next.mshr = mshr_match_index_i;
-  end
-
-  always_comb begin
-    e3_state_d = e3_state_q;
-    finish_now = 1'b0;
-    to_done = 1'b0;
-    result = '0;
-    result.vaddr = e3_vaddr_q;
-    park_result = park_next;
-    store_accept = 1'b0;
-    store_update = 1'b0;
-    tlb_request = 1'b0;
-    uncached_start = 1'b0;
-    guard_set = 1'b0;
-    guard_clear = 1'b0;
-    reservation_set = 1'b0;
-    reservation_clear = 1'b0;
-    capture_old = 1'b0;
-    started = 1'b0;
-    amo_write = 1'b0;
-    load_mark = 1'b0;
-    partial_fail = 1'b0;
-    mshr_d = e3_mshr_q;
-    e3_req_o = 1'b0;
-    e3_lock_o = 1'b0;
-    e3_access_o = '0;
-    e3_access_o.set = e3_set;
-    e3_access_o.tag = e3_paddr[PaWidth-1:PageOffsetWidth];
-    e3_access_o.word = e3_vaddr_q[LineOffsetWidth-1:WordOffsetWidth];
-    e3_access_o.way = e3_way_q;
-    e3_access_o.wdata = write_word;
-    mshr_alloc_o = '0;
-    mshr_alloc_o.line = e3_line;
-    mshr_alloc_o.set = e3_set;
-    mshr_alloc_o.prefetch = e3_q.scout || (e3_q.op == LsuStore);
-    mshr_alloc_o.speculative = e3_speculative;
-    mshr_alloc_o.epoch = e3_q.epoch;
-    mshr_join_o = '0;
-    mshr_join_o.index = mshr_match_index_i;
-    mshr_join_o.speculative = e3_speculative;
-
-    if (e3_valid_q && !e3_kill) begin
-      unique case (e3_state_q)
-        E3Check, E3Lookup: begin
-          e3_state_d = E3Check;
-          if (route == RouteFault) begin
-            finish_now = 1'b1;
-            result.exception.valid = 1'b1;
-            result.exception.cause = route_cause;
-            result.exception.tval = e3_vaddr_q;
-          end else if (route == RoutePoison) begin
-            finish_now = 1'b1;
-            result.poisoned = 1'b1;
-          end else if (route == RouteUnknown) begin
-            // Base not known yet: a load only records its age, a store books
-            // its place in the queue
-            if (e3_q.op == LsuStore) begin
-              if (!e3_store_blocked) begin
-                finish_now = 1'b1;
-                store_accept = e3_new_entry && !sq_full_i;
-                result.sq_full = e3_new_entry && sq_full_i;
-              end
-            end else begin
-              finish_now = 1'b1;
-              result.deferred = 1'b1;
-            end
-          end else if (route == RouteFence) begin
-            if (order_ready) begin
-              to_done = 1'b1;
-            end
-          end else if (route == RouteTlbMiss) begin
-            // A miss answered in E2 may be stale, because walks of older ops
-            // can end (and their retry be used up) before this op reaches E3,
-            // so the first E3 lookup does not wait for a retry.
-            if (retry_seen_q || !e3_tlb_own_q) begin
-              tlb_request = 1'b1;
-              e3_state_d  = E3TlbWait;
-            end
-          end else if (route == RouteUpdate) begin
-            if (lsu_oldest_i) begin
-              tlb_request = 1'b1;
-              e3_state_d  = E3TlbWait;
-            end
-          end else if (route == RouteIo) begin
-            if (lsu_oldest_i && !flush_i && !drain_busy_i && uncached_idle &&
-                ((e3_q.op == LsuLoad) || sq_empty_i)) begin
-              uncached_start = 1'b1;
-              started = 1'b1;
-              e3_state_d = E3Uncached;
-            end
-          end else if (e3_q.op == LsuStore) begin
-            if (!e3_store_blocked) begin
-              finish_now = 1'b1;
-              store_accept = e3_new_entry && !sq_full_i;
-              store_update = e3_q.behind;
-              result.sq_full = e3_new_entry && sq_full_i;
-              result.mem_write = !e3_q.scout && !result.sq_full;
-              result.mem_wdata = size_truncate(e3_q.store_data, e3_q.size);
-            end
-            // The drain takes one store at a time, so a store that misses
-            // fetches its line now rather than when it reaches the head
-            if ((e3_state_q == E3Lookup) && lookup_mine && !lookup_i.hit && !mshr_match_i &&
-                mshr_free_i) begin
-              mshr_alloc_o.valid = 1'b1;
-            end
-          end else if ((e3_state_q == E3Lookup) && lookup_mine && (e3_q.op == LsuLoad)) begin
-            // Load lookup: a hit or forward finishes, anything else parks
-            finish_now = 1'b1;
-            if (forward_ready) begin
-              result.data = load_extract(sq_forward_data_i, e3_offset, e3_q.size,
-                                         e3_q.mem_unsigned);
-              load_mark = lookup_i.hit && e3_forward_q.unknown_older;
-            end else if (e3_q.behind && (e3_forward_q.unknown_older ||
-                         (e3_forward_q.overlap && !e3_forward_q.data_known))) begin
-              // A replayed store just ahead has not filled in its entry yet
-              result.deferred = 1'b1;
-              park_result.state = ParkLookup;
-            end else if (e3_forward_q.overlap && e3_forward_q.covered &&
-                         !e3_forward_q.data_known) begin
-              result.deferred = 1'b1;
-              park_result.state = ParkHeld;
-            end else if (e3_forward_q.overlap && !e3_forward_q.covered) begin
-              result.deferred = 1'b1;
-              if (e3_speculative && !e3_q.scout && !e3_forward_q.committed) begin
-                partial_fail = 1'b1;
-                park_result.state = ParkHeld;
-              end else begin
-                park_result.state = ParkWaitStore;
-              end
-            end else if (lookup_i.hit) begin
-              result.data = load_extract(lookup_i.word, e3_offset, e3_q.size, e3_q.mem_unsigned);
-              load_mark = 1'b1;
-            end else begin
-              result.deferred = 1'b1;
-              if (mshr_match_i) begin
-                if (match_done_now) begin
-                  park_result.state = ParkLookup;
-                end else begin
-                  mshr_join_o.valid = !e3_q.scout;
-                  result.mshr_wait = 1'b1;
-                  result.mshr_index = mshr_match_index_i;
-                  park_result.state = ParkWaitMshr;
-                  park_result.mshr = mshr_match_index_i;
-                end
-              end else if (mshr_free_i) begin
-                mshr_alloc_o.valid = 1'b1;
-                result.mshr_wait = 1'b1;
-                result.mshr_index = mshr_alloc_index_i;
-                park_result.state = ParkWaitMshr;
-                park_result.mshr = mshr_alloc_index_i;
-              end else begin
-                park_result.state = ParkWaitFree;
-              end
-            end
-            park_result.valid = result.deferred && !e3_q.scout;
-          end else if ((e3_state_q == E3Lookup) && lookup_mine) begin
-            // Lookup result of an LR, SC or AMO, all non-speculative
-            guard_clear = 1'b1;
-            if (lookup_i.hit) begin
-              if (e3_q.op == LsuLr) begin
-                to_done = 1'b1;
-                result.data = load_extract(lookup_i.word, e3_offset, e3_q.size, 1'b0);
-                reservation_set = 1'b1;
-              end else begin
-                capture_old = 1'b1;
-                e3_req_o = 1'b1;
-                e3_lock_o = 1'b1;
-                e3_state_d = E3Write;
-              end
-            end else if (e3_q.op == LsuSc) begin
-              to_done = 1'b1;
-              result.data = XLen'(1);
-              reservation_clear = 1'b1;
-            end else if (mshr_match_i) begin
-              if (!match_done_now) begin
-                mshr_join_o.valid = 1'b1;
-                mshr_d = mshr_match_index_i;
-                e3_state_d = E3WaitMshr;
-              end
-            end else if (mshr_free_i) begin
-              mshr_alloc_o.valid = 1'b1;
-              mshr_alloc_o.prefetch = 1'b0;
-              mshr_d = mshr_alloc_index_i;
-              e3_state_d = E3WaitMshr;
-            end else begin
-              e3_state_d = E3WaitFree;
-            end
-          end else if ((e3_q.op == LsuLoad) || order_ready) begin
-            // Cacheable access that still needs its lookup
-            if ((e3_q.op == LsuSc) && !reservation_match) begin
-              to_done = 1'b1;
-              result.data = XLen'(1);
-              reservation_clear = 1'b1;
-            end else begin
-              e3_req_o = 1'b1;
-              e3_access_o.read = 1'b1;
-              e3_lock_o = (e3_q.op == LsuAmo) || (e3_q.op == LsuSc);
-              if (e3_grant_i) begin
-                started = e3_q.op != LsuLoad;
-                e3_state_d = E3Lookup;
-              end
-            end
-          end
-        end
-
-        E3Write: begin
-          e3_req_o = 1'b1;
-          e3_access_o.write = 1'b1;
-          amo_write = 1'b1;
-          finish_now = 1'b1;
-          result.mem_write = 1'b1;
-          result.mem_wdata = size_truncate(amo_new, e3_q.size);
-          if (e3_q.op == LsuAmo) begin
-            result.data = amo_old;
-          end else begin
-            reservation_clear = 1'b1;
-          end
-        end
-
-        E3TlbWait: begin
-          e3_state_d = E3Check;
-        end
-
-        E3WaitMshr: begin
-          if (mshr_done_mine) begin
-            if (mshr_done_i.error) begin
-              to_done = 1'b1;
-              result.exception.valid = 1'b1;
-              result.exception.cause = cause_access;
-              result.exception.tval = e3_vaddr_q;
-            end else begin
-              guard_set  = 1'b1;
-              e3_state_d = E3Check;
-            end
-          end
-        end
-
-        E3WaitFree: begin
-          if (mshr_done_i.valid) begin
-            e3_state_d = E3Check;
-          end
-        end
-
-        E3Uncached: begin
-          if (uncached_done) begin
-            to_done = 1'b1;
-            if (uncached_rsp_i.error) begin
-              result.exception.valid = 1'b1;
-              result.exception.cause = cause_access;
-              result.exception.tval  = e3_vaddr_q;
-            end else if (e3_q.op == LsuStore) begin
-              result.mem_write = 1'b1;
-              result.mem_wdata = size_truncate(e3_q.store_data, e3_q.size);
-            end else begin
-              result.data = load_extract(uncached_rsp_i.rdata, '0, e3_q.size, e3_q.mem_unsigned);
-            end
-          end
-        end
-
-        default: begin
-        end
-      endcase
-    end
-
-    if (finish_now || to_done) begin
-      e3_state_d = E3Done;
-    end
-  end
+  mln_lsu_e3_control u_e3_control (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .e3_valid_i         (e3_valid_q),
+      .e3_i               (e3_q),
+      .e3_vaddr_i         (e3_vaddr_q),
+      .e3_state_i         (e3_state_q),
+      .e3_forward_i       (e3_forward_q),
+      .e3_mshr_i          (e3_mshr_q),
+      .e3_old_word_i      (e3_old_word_q),
+      .e3_way_i           (e3_way_q),
+      .retry_seen_i       (retry_seen_q),
+      .e3_tlb_own_i       (e3_tlb_own_q),
+      .e3_kill_i          (e3_kill),
+      .paddr_i            (e3_paddr),
+      .line_i             (e3_line),
+      .set_i              (e3_set),
+      .offset_i           (e3_offset),
+      .mask_i             (e3_mask),
+      .speculative_i      (e3_speculative),
+      .new_entry_i        (e3_new_entry),
+      .store_blocked_i    (e3_store_blocked),
+      .route_i            (route),
+      .poison_i           (poison),
+      .route_cause_i      (route_cause),
+      .cause_access_i     (cause_access),
+      .lsu_oldest_i       (lsu_oldest_i),
+      .flush_i            (flush_i),
+      .drain_busy_i       (drain_busy_i),
+      .e3_req_o           (e3_req_o),
+      .e3_lock_o          (e3_lock_o),
+      .e3_access_o        (e3_access_o),
+      .e3_grant_i         (e3_grant_i),
+      .lookup_i           (lookup_i),
+      .sq_full_i          (sq_full_i),
+      .sq_empty_i         (sq_empty_i),
+      .sq_tail_i          (sq_tail_i),
+      .sq_forward_data_i  (sq_forward_data_i),
+      .mshr_alloc_o       (mshr_alloc_o),
+      .mshr_join_o        (mshr_join_o),
+      .mshr_free_i        (mshr_free_i),
+      .mshr_alloc_index_i (mshr_alloc_index_i),
+      .mshr_match_i       (mshr_match_i),
+      .mshr_match_index_i (mshr_match_index_i),
+      .mshr_done_i        (mshr_done_i),
+      .uncached_idle_i    (uncached_idle),
+      .uncached_done_i    (uncached_done),
+      .uncached_rsp_i     (uncached_rsp),
+      .reservation_valid_i(reservation_valid),
+      .reservation_line_i (reservation_line_o),
+      .state_o            (e3_state_d),
+      .finish_o           (finish_now),
+      .done_o             (to_done),
+      .result_o           (result),
+      .park_o             (park_result),
+      .store_accept_o     (store_accept),
+      .store_update_o     (store_update),
+      .tlb_port_o         (tlb_port),
+      .tlb_request_o      (tlb_request),
+      .uncached_start_o   (uncached_start),
+      .guard_set_o        (guard_set),
+      .guard_clear_o      (guard_clear),
+      .reservation_set_o  (reservation_set),
+      .reservation_clear_o(reservation_clear),
+      .capture_old_o      (capture_old),
+      .started_o          (started),
+      .amo_write_o        (amo_write),
+      .load_mark_o        (load_mark),
+      .partial_fail_o     (partial_fail),
+      .mshr_o             (mshr_d),
+      .write_word_o       (write_word)
+  );
 
   assign lsu_stall_o = stall;
   assign hold = exec_hold_i || stall;
   assign advance = !hold;
 
-  // Queue positions are read at the output, because only E3 moves the tail
+  // Queue positions are read at the output, because only E3 moves the tail.
+  // A fail flushes the stage that takes the response, so it need not wait
+  // for the kill.
   always_comb begin
     lsu_rsp_o = (e3_state_q == E3Done) ? e3_result_q : result;
-    lsu_rsp_o.valid = e3_valid_q && !e3_kill && ((e3_state_q == E3Done) || finish_now);
+    lsu_rsp_o.valid = e3_valid_q && ((e3_state_q == E3Done) || finish_now);
     lsu_rsp_o.sq_age = e3_q.behind ? e3_q.sq_age : sq_tail_i;
     lsu_rsp_o.sq_index = e3_q.behind ? e3_q.sq_index : sq_tail_i[SqIndexWidth-1:0];
   end
@@ -802,14 +493,18 @@ module mln_lsu_pipe #(
   // DTLB port
   // ---------------------------------------------------------------------------
 
+  // E3 asks only while it stalls the pipeline, when E1 cannot ask, so the
+  // address select need not wait for the kill
   assign dtlb_req_valid_o = e1_request || tlb_request;
-  assign dtlb_req_vaddr_o = tlb_request ? e3_vaddr_q : e1_vaddr;
-  assign dtlb_req_access_o = tlb_request ? access_of(e3_q.op) : e1_access;
+  assign dtlb_req_vaddr_o = tlb_port ? e3_vaddr_q : e1_vaddr;
+  assign dtlb_req_access_o = tlb_port ? access_of(e3_q.op) : e1_access;
   assign dtlb_req_ad_allowed_o = tlb_request && lsu_oldest_i && !e3_uncommitted;
 
   // ---------------------------------------------------------------------------
   // Uncached port
   // ---------------------------------------------------------------------------
+
+  uncached_req_t uncached_start_req;
 
   always_comb begin
     uncached_start_req = '0;
@@ -830,7 +525,9 @@ module mln_lsu_pipe #(
       .req_valid_o(uncached_req_valid_o),
       .req_ready_i(uncached_req_ready_i),
       .req_o      (uncached_req_o),
-      .rsp_valid_i(uncached_rsp_valid_i)
+      .rsp_valid_i(uncached_rsp_valid_i),
+      .rsp_i      (uncached_rsp_i),
+      .rsp_o      (uncached_rsp)
   );
 
   // ---------------------------------------------------------------------------
@@ -838,7 +535,7 @@ module mln_lsu_pipe #(
   // ---------------------------------------------------------------------------
 
   assign guard_o.valid = e3_valid_q && e3_guard_q;
-  assign guard_o.line = e3_line;
+  assign guard_o.line  = e3_line;
 
   // Raised the cycle after the access starts; a flush in the starting cycle
   // finds nothing performed yet and no uncached request sent.
@@ -846,20 +543,19 @@ module mln_lsu_pipe #(
   // so this covers only the op in E3 and the uncached access on the bus.
   assign irrevocable_o = (e3_valid_q && e3_started_q) || !uncached_idle;
 
+  // Stores that E3 performs itself: the write of an AMO or SC, and an I/O
+  // store once its response is in
+  logic uncached_store_done;
+
+  assign uncached_store_done = e3_valid_q && (e3_state_q == E3Uncached) && uncached_done &&
+      !uncached_rsp.error && (e3_q.op == LsuStore);
+
   always_comb begin
     drain_o = '0;
-    if (amo_write) begin
-      drain_o.valid = 1'b1;
-      drain_o.paddr = {e3_paddr[PaWidth-1:WordOffsetWidth], 3'b000};
-      drain_o.byte_mask = e3_mask;
-      drain_o.data = write_word;
-    end else if (e3_valid_q && (e3_state_q == E3Uncached) && uncached_done &&
-                 !uncached_rsp_i.error && (e3_q.op == LsuStore)) begin
-      drain_o.valid = 1'b1;
-      drain_o.paddr = {e3_paddr[PaWidth-1:WordOffsetWidth], 3'b000};
-      drain_o.byte_mask = e3_mask;
-      drain_o.data = e3_store_lanes;
-    end
+    drain_o.valid = amo_write || uncached_store_done;
+    drain_o.paddr = {e3_paddr[PaWidth-1:WordOffsetWidth], 3'b000};
+    drain_o.byte_mask = e3_mask;
+    drain_o.data = (e3_state_q == E3Write) ? write_word : e3_store_lanes;
   end
 
   mln_lsu_reservation u_reservation (
@@ -948,7 +644,7 @@ module mln_lsu_pipe #(
         e3_park_q <= '0;
       end else begin
         e3_state_q <= e3_state_d;
-        e3_park_q <= park_captured;
+        e3_park_q  <= park_captured;
         if (e3_req_o && e3_grant_i && e3_access_o.read) begin
           e3_forward_q <= sq_search_i;
         end
@@ -998,18 +694,9 @@ module mln_lsu_pipe #(
               flush_i |-> !(e3_valid_q && (e3_started_q || (e3_state_q == E3Write))), clk_i, rst_ni)
   `MLN_ASSERT(rmw_write_granted, (e3_valid_q && (e3_state_q == E3Write)) |-> e3_grant_i, clk_i,
               rst_ni)
-  `MLN_ASSERT(lookup_result_present, (e3_valid_q && (e3_state_q == E3Lookup)) |-> lookup_mine,
-              clk_i, rst_ni)
-  `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_q && started) |-> lsu_oldest_i, clk_i, rst_ni)
-  `MLN_ASSERT(serializing_never_speculative,
-              (e3_valid_q && (e3_needs_order || (route == RouteIo) || (route == RouteUpdate)))
-              |-> !e3_uncommitted, clk_i, rst_ni)
-  `MLN_ASSERT(uncached_result_for_e3, uncached_done |-> (e3_valid_q && (e3_state_q == E3Uncached)),
-              clk_i, rst_ni)
   `MLN_ASSERT(response_when_finished, lsu_rsp_o.valid |-> !lsu_stall_o, clk_i, rst_ni)
   `MLN_ASSERT(stall_matches_finish,
-              (e3_valid_q && !e3_kill && (e3_state_q != E3Done)) |-> (finish_now == e3_free),
-              clk_i, rst_ni)
+              (e3_valid_q && (e3_state_q != E3Done)) |-> (finish_now == e3_free), clk_i, rst_ni)
   `MLN_ASSERT(park_only_for_loads, park_enter_o.valid |-> (e3_q.op == LsuLoad), clk_i, rst_ni)
   `MLN_ASSERT(replayed_store_has_no_new_entry, sq_write_o |-> !e3_q.behind, clk_i, rst_ni)
   `MLN_ASSERT(scout_never_writes_queue, sq_write_o |-> !e3_q.scout, clk_i, rst_ni)

@@ -205,8 +205,7 @@ package mln_lsu_pkg;
     RouteUpdate,
     RouteIo,
     RouteCache,
-    RouteUnknown,
-    RoutePoison
+    RouteUnknown
   } e3_route_e;
 
   // The load parked at W
@@ -257,7 +256,8 @@ package mln_lsu_pkg;
   typedef enum logic [1:0] {
     UncachedIdle,
     UncachedRequest,
-    UncachedResponse
+    UncachedResponse,
+    UncachedDone
   } uncached_state_e;
 
   typedef enum logic [2:0] {

@@ -3,9 +3,9 @@
 `include "mln_assert.svh"
 
 // One I/O access at a time: the request is held until the bus interface takes
-// it, and the response is handed to E3. An access already sent runs to its
-// response even if a flush has dropped the op, so the bus never sees a
-// request without a taker.
+// it, and the response is registered and handed to E3 in the next cycle. An
+// access already sent runs to its response even if a flush has dropped the
+// op, so the bus never sees a request without a taker.
 module mln_lsu_uncached (
     input logic clk_i,
     input logic rst_ni,
@@ -16,12 +16,14 @@ module mln_lsu_uncached (
     input  logic                   flush_i,
     output logic                   idle_o,
     output logic                   done_o,
+    output mln_pkg::uncached_rsp_t rsp_o,
 
     // Bus interface
     output logic                   req_valid_o,
     input  logic                   req_ready_i,
     output mln_pkg::uncached_req_t req_o,
-    input  logic                   rsp_valid_i
+    input  logic                   rsp_valid_i,
+    input  mln_pkg::uncached_rsp_t rsp_i
 );
 
   import mln_lsu_pkg::*;
@@ -29,9 +31,13 @@ module mln_lsu_uncached (
   uncached_state_e        state_q;
   logic                   owned_q;
   mln_pkg::uncached_req_t req_q;
+  mln_pkg::uncached_rsp_t rsp_q;
 
+  // The response comes from flops, so the bus never reaches the pipeline's
+  // outputs in the cycle it answers
   assign idle_o = state_q == UncachedIdle;
-  assign done_o = (state_q == UncachedResponse) && rsp_valid_i && owned_q && !flush_i;
+  assign done_o = (state_q == UncachedDone) && owned_q;
+  assign rsp_o = rsp_q;
   assign req_valid_o = state_q == UncachedRequest;
   assign req_o = req_q;
 
@@ -40,6 +46,7 @@ module mln_lsu_uncached (
       state_q <= UncachedIdle;
       owned_q <= 1'b0;
       req_q   <= '0;
+      rsp_q   <= '0;
     end else begin
       unique case (state_q)
         UncachedIdle: begin
@@ -54,11 +61,15 @@ module mln_lsu_uncached (
             state_q <= UncachedResponse;
           end
         end
-        default: begin
+        UncachedResponse: begin
           if (rsp_valid_i) begin
-            state_q <= UncachedIdle;
-            owned_q <= 1'b0;
+            state_q <= UncachedDone;
+            rsp_q   <= rsp_i;
           end
+        end
+        default: begin
+          state_q <= UncachedIdle;
+          owned_q <= 1'b0;
         end
       endcase
       if (flush_i) begin
@@ -70,6 +81,8 @@ module mln_lsu_uncached (
   `MLN_ASSERT(start_when_idle, start_i |-> idle_o, clk_i, rst_ni)
   `MLN_ASSERT(start_not_with_flush, !(start_i && flush_i), clk_i, rst_ni)
   `MLN_ASSERT(response_expected, rsp_valid_i |-> (state_q == UncachedResponse), clk_i, rst_ni)
+  `MLN_ASSERT(no_flush_at_response, (state_q == UncachedDone) && owned_q |-> !flush_i, clk_i,
+              rst_ni)
   `MLN_ASSERT_HANDSHAKE(request, req_valid_o, req_ready_i, req_o, clk_i, rst_ni)
 
 endmodule
