@@ -118,11 +118,11 @@ foreach cell [get_cells -hierarchical *] {
 set subunits [lsort $subunits]
 
 proc subunit_of {name} {
-  global sub_cells
+  global part_cells
   set parts [lrange [split $name /] 0 end-1]
   for {set depth [llength $parts]} {$depth > 0} {incr depth -1} {
     set prefix [join [lrange $parts 0 [expr {$depth - 1}]] /]
-    if {[info exists sub_cells($prefix)]} {
+    if {[info exists part_cells($prefix)]} {
       return $prefix
     }
   }
@@ -130,10 +130,10 @@ proc subunit_of {name} {
 }
 if {[llength $subunits] > 0} {
   foreach subunit $subunits {
-    set sub_cells($subunit) 0
-    set sub_flops($subunit) 0
-    set sub_macros($subunit) 0
-    set sub_ends($subunit) {}
+    set part_cells($subunit) 0
+    set part_flops($subunit) 0
+    set part_macros($subunit) 0
+    set part_ends($subunit) {}
   }
   set rest_cells 0
   foreach cell [get_cells -hierarchical *] {
@@ -147,33 +147,33 @@ if {[llength $subunits] > 0} {
       continue
     }
     if {[get_property $cell is_memory]} {
-      incr sub_macros($subunit)
+      incr part_macros($subunit)
     } else {
-      incr sub_cells($subunit)
+      incr part_cells($subunit)
       if {[dict exists $registers $name]} {
-        incr sub_flops($subunit)
+        incr part_flops($subunit)
       }
     }
   }
   foreach pin $register_ends {
     set subunit [subunit_of [get_full_name $pin]]
     if {$subunit ne ""} {
-      lappend sub_ends($subunit) $pin
+      lappend part_ends($subunit) $pin
     }
   }
   section "Cells per sub-unit"
   puts $report [format "%-16s %9s %8s %7s %11s" subunit cells flops macros wns_ps]
   foreach subunit $subunits {
     set worst "-"
-    if {[llength $sub_ends($subunit)] > 0} {
-      set path_ends [find_timing_paths -path_delay max -to $sub_ends($subunit) \
+    if {[llength $part_ends($subunit)] > 0} {
+      set path_ends [find_timing_paths -path_delay max -to $part_ends($subunit) \
         -group_path_count 1 -sort_by_slack]
       if {[llength $path_ends] > 0} {
         set worst [format "%.1f" [get_property [lindex $path_ends 0] slack]]
       }
     }
-    puts $report [format "%-16s %9d %8d %7d %11s" $subunit $sub_cells($subunit) \
-      $sub_flops($subunit) $sub_macros($subunit) $worst]
+    puts $report [format "%-16s %9d %8d %7d %11s" $subunit $part_cells($subunit) \
+      $part_flops($subunit) $part_macros($subunit) $worst]
   }
   puts $report [format "%-16s %9d" "(top level)" $rest_cells]
 }
