@@ -3,11 +3,11 @@
 `include "mln_assert.svh"
 
 // Virtually indexed and physically tagged, four ways of 64-byte lines. F1 reads
-// the tag row, the four data ways and the ITLB; F2 compares the tags, checks
-// PMP on the translated block and either delivers the block or tells fetch to
-// replay it once ready rises again, after a walk, a fill or a PMP scan. With
-// 8 KiB ways bit 12 of the index is virtual, so a line may sit in two sets and
-// every invalidation looks at both.
+// the tag row, the four data ways and the ITLB, and checks PMP on the
+// translated block; F2 compares the tags and either delivers the block or
+// tells fetch to replay it once ready rises again, after a walk, a fill or a
+// PMP scan. With 8 KiB ways bit 12 of the index is virtual, so a line may sit
+// in two sets and every invalidation looks at both.
 module mln_icache #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -171,7 +171,7 @@ module mln_icache #(
   logic [Sets-1:0][IcacheWays-1:0] valid_q;
 
   // ---------------------------------------------------------------------------
-  // F1: translation
+  // F1: translation and PMP
   // ---------------------------------------------------------------------------
 
   logic itlb_miss;
@@ -179,6 +179,7 @@ module mln_icache #(
   logic itlb_page_fault;
   logic itlb_access_fault;
   ppn_t itlb_ppn;
+  ppn_t lookup_ppn;
   logic walk_start;
   logic walk_idle;
   logic walk_issued;
@@ -194,6 +195,7 @@ module mln_icache #(
       .page_fault_o     (itlb_page_fault),
       .access_fault_o   (itlb_access_fault),
       .ppn_o            (itlb_ppn),
+      .lookup_ppn_o     (lookup_ppn),
       .walk_start_i     (walk_start),
       .walk_idle_o      (walk_idle),
       .cancel_i         (fetch_flush_i),
@@ -208,18 +210,73 @@ module mln_icache #(
       .walk_issued_o    (walk_issued)
   );
 
-  // Page offset and set index bits of the F2 block
-  logic                            f2_valid_q;
-  logic [SetHigh:BlockOffsetWidth] f2_vaddr_q;
+  // The checker takes the PMP state and privilege of the cycle before, so the
+  // range decode of every entry starts from flops rather than from the CSR
+  // inputs. A lookup made in the cycle the state changes is checked against
+  // the old state, and F2 sends it back to be fetched again.
+  pmp_state_t pmp_state_q;
+  priv_e      pmp_priv_q;
+  logic       pmp_debug_mode_q;
+  logic       pmp_changed;
+
+  assign pmp_changed = (csr_ctx_i.pmp != pmp_state_q) || (csr_ctx_i.priv != pmp_priv_q) ||
+      (csr_ctx_i.debug_mode != pmp_debug_mode_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_valid_q <= 1'b0;
-      f2_vaddr_q <= '0;
+      pmp_state_q      <= '0;
+      pmp_priv_q       <= PrivM;
+      pmp_debug_mode_q <= 1'b0;
+    end else begin
+      pmp_state_q      <= csr_ctx_i.pmp;
+      pmp_priv_q       <= csr_ctx_i.priv;
+      pmp_debug_mode_q <= csr_ctx_i.debug_mode;
+    end
+  end
+
+  // A denied block is scanned word by word through the same checker, which
+  // is free because fetch waits meanwhile
+  logic                                scan_active_q;
+  logic   [ $clog2(WordsPerBlock)-1:0] scan_word_q;
+  logic   [PaWidth-1:BlockOffsetWidth] scan_block_q;
+  logic   [         WordsPerBlock-2:0] scan_allow_q;
+  paddr_t                              pmp_addr;
+  logic                                pmp_match_allow;
+  logic                                pmp_allow;
+
+  assign pmp_addr = scan_active_q ? {scan_block_q, scan_word_q, 2'b00} :
+      {lookup_ppn, fetch_pc_i[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)};
+
+  mln_pmp u_pmp (
+      .pmp_i       (pmp_state_q),
+      .addr_i      (pmp_addr),
+      .size_bytes_i(scan_active_q ? 5'd4 : 5'(FetchBytes)),
+      .access_i    (AccessExecute),
+      .priv_i      (pmp_priv_q),
+      .allow_o     (pmp_match_allow)
+  );
+
+  // PMP does not apply in debug mode
+  assign pmp_allow = pmp_match_allow || pmp_debug_mode_q;
+
+  // Page offset and set index bits of the F2 block
+  logic                            f2_valid_q;
+  logic [SetHigh:BlockOffsetWidth] f2_vaddr_q;
+  logic                            f2_pmp_allow_q;
+  logic                            f2_pmp_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_valid_q     <= 1'b0;
+      f2_vaddr_q     <= '0;
+      f2_pmp_allow_q <= 1'b0;
+      f2_pmp_stale_q <= 1'b0;
     end else begin
       f2_valid_q <= lookup && !fetch_squash_i && !fetch_flush_i;
       if (lookup) begin
-        f2_vaddr_q <= fetch_pc_i[SetHigh:BlockOffsetWidth];
+        f2_vaddr_q     <= fetch_pc_i[SetHigh:BlockOffsetWidth];
+        f2_pmp_allow_q <= pmp_allow;
+        f2_pmp_stale_q <= pmp_changed;
       end
     end
   end
@@ -239,49 +296,6 @@ module mln_icache #(
     itlb_ppn, f2_vaddr_q[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)
   };
   assign f2_line = f2_block[PaWidth-1:LineOffsetWidth];
-
-  // PMP runs in F2 on the translated block, beside the tag compare. The
-  // registers below hold the PMP state and privilege of the cycle before, so
-  // F2 sees what F1 saw when it looked the block up.
-  pmp_state_t f2_pmp_state_q;
-  priv_e      f2_priv_q;
-  logic       f2_debug_mode_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f2_pmp_state_q  <= '0;
-      f2_priv_q       <= PrivM;
-      f2_debug_mode_q <= 1'b0;
-    end else begin
-      f2_pmp_state_q  <= csr_ctx_i.pmp;
-      f2_priv_q       <= csr_ctx_i.priv;
-      f2_debug_mode_q <= csr_ctx_i.debug_mode;
-    end
-  end
-
-  // A denied block is scanned word by word through the same checker, which
-  // is free because fetch waits meanwhile
-  logic                                scan_active_q;
-  logic   [ $clog2(WordsPerBlock)-1:0] scan_word_q;
-  logic   [PaWidth-1:BlockOffsetWidth] scan_block_q;
-  logic   [         WordsPerBlock-2:0] scan_allow_q;
-  paddr_t                              pmp_addr;
-  logic                                pmp_match_allow;
-  logic                                pmp_allow;
-
-  assign pmp_addr = scan_active_q ? {scan_block_q, scan_word_q, 2'b00} : f2_block;
-
-  mln_pmp u_pmp (
-      .pmp_i       (f2_pmp_state_q),
-      .addr_i      (pmp_addr),
-      .size_bytes_i(scan_active_q ? 5'd4 : 5'(FetchBytes)),
-      .access_i    (AccessExecute),
-      .priv_i      (f2_priv_q),
-      .allow_o     (pmp_match_allow)
-  );
-
-  // PMP does not apply in debug mode
-  assign pmp_allow = pmp_match_allow || f2_debug_mode_q;
 
   // Only debug mode fetches from I/O, and only from the debug module's range
   logic f2_fetch_denied;
@@ -380,7 +394,7 @@ module mln_icache #(
   always_comb begin
     f2_live = f2_valid_q && !fetch_flush_i;
 
-    allow_words = replay_pmp_valid_q ? replay_pmp_allow_q : {WordsPerBlock{pmp_allow}};
+    allow_words = replay_pmp_valid_q ? replay_pmp_allow_q : {WordsPerBlock{f2_pmp_allow_q}};
     for (int position = 0; position < BlockHalfwords; position++) begin
       denied[position] = !allow_words[position/2];
     end
@@ -414,7 +428,9 @@ module mln_icache #(
       end else if (itlb_access_fault || f2_fetch_denied) begin
         fetch_rsp_o.valid = 1'b1;
         fetch_rsp_o.fault = '1;
-      end else if (!replay_pmp_valid_q && !pmp_allow) begin
+      end else if (f2_pmp_stale_q) begin
+        fetch_rsp_o.replay = 1'b1;
+      end else if (!replay_pmp_valid_q && !f2_pmp_allow_q) begin
         fetch_rsp_o.replay = 1'b1;
         scan_start = 1'b1;
         wait_next = WaitPmpScan;

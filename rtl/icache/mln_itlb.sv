@@ -22,6 +22,7 @@ module mln_itlb (
     output logic          page_fault_o,
     output logic          access_fault_o,
     output mln_pkg::ppn_t ppn_o,
+    output mln_pkg::ppn_t lookup_ppn_o,
 
     // Walk control from F2
     input  logic walk_start_i,
@@ -105,10 +106,8 @@ module mln_itlb (
     fault_hit = fault_valid_q && (fault_vpn_q == lookup_vpn);
   end
 
-  // Physical page of the lookup in F1
-  ppn_t lookup_ppn;
-
-  assign lookup_ppn = (translate && (|match)) ? leaf_ppn(
+  // Physical page of the lookup in F1, for the PMP check
+  assign lookup_ppn_o = (translate && (|match)) ? leaf_ppn(
       hit_entry.ppn, hit_entry.page_size, lookup_vpn[2*LevelBits-1:0]
   ) : lookup_vaddr_i[PaWidth-1:PageOffsetWidth];
 
@@ -149,7 +148,7 @@ module mln_itlb (
         page_fault_q <= 1'b1;
       end else if (|match) begin
         page_fault_q <= !permitted;
-        ppn_q        <= lookup_ppn;
+        ppn_q        <= lookup_ppn_o;
       end else if (fault_hit) begin
         page_fault_q   <= fault_page_q;
         access_fault_q <= !fault_page_q;

@@ -1002,7 +1002,7 @@ module mln_fetch_tb;
       $display(
           "%0d F2 fault pc %h cause %0d: miss %0d pf %0d af %0d ppn %h pmp %0d rpmp %0d/%b rfault %0d",
           cycle, u_fetch.f2_pc_q, ic_rsp.cause, u_icache.itlb_miss, u_icache.itlb_page_fault,
-          u_icache.itlb_access_fault, u_icache.itlb_ppn, u_icache.pmp_allow,
+          u_icache.itlb_access_fault, u_icache.itlb_ppn, u_icache.f2_pmp_allow_q,
           u_icache.replay_pmp_valid_q, u_icache.replay_pmp_allow_q, u_icache.replay_fault_q);
     end
     walk_fire <= walk_req_valid && walk_req_ready;
