@@ -356,7 +356,7 @@ module mln_lsu #(
       .search_word_i      (sq_search_word),
       .search_mask_i      (sq_search_mask),
       .search_limit_i     (sq_search_limit),
-      .bypass_valid_i     (sq_bypass_valid && !park_grant),
+      .bypass_valid_i     (sq_bypass_valid && !park_search),
       .search_o           (sq_search),
       .entry_valid_o      (sq_entry_valid),
       .data_write_o       (sq_data_write),
@@ -388,10 +388,16 @@ module mln_lsu #(
   );
 
   // The parked load searches in the cycle it is granted the arrays, which no
-  // pipeline stage is then
-  assign sq_search_word = park_grant ? park_search_word : pipe_search_word;
-  assign sq_search_mask = park_grant ? park_search_mask : pipe_search_mask;
-  assign sq_search_limit = park_grant ? park_search_limit : pipe_search_limit;
+  // pipeline stage is then. The select is taken from the requests rather than
+  // the grant, which waits on the lookups of the drain and the walker: when
+  // the parked load asks and E3 does not read, E2 cannot win the arrays
+  // either, so nobody else needs the search.
+  logic park_search;
+
+  assign park_search = park_req && !(e3_req && e3_access.read);
+  assign sq_search_word = park_search ? park_search_word : pipe_search_word;
+  assign sq_search_mask = park_search ? park_search_mask : pipe_search_mask;
+  assign sq_search_limit = park_search ? park_search_limit : pipe_search_limit;
   assign sq_forward_index = (lookup.client == ClientPark) ? park_forward_index : pipe_forward_index;
 
   mln_lsu_park u_park (
@@ -905,6 +911,9 @@ module mln_lsu #(
   `MLN_ASSERT(late_entry_kept, !late_dropped, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_mark_candidate, {pipe_mark_candidate.valid, park_mark_candidate.valid},
                      clk_i, rst_ni)
+  `MLN_ASSERT(park_searches_when_granted, park_grant |-> park_search, clk_i, rst_ni)
+  `MLN_ASSERT(pipe_searches_when_granted, (e2_grant || (e3_grant && e3_access.read)) |-> !park_search,
+              clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_drain_record, {sq_drain.valid, pipe_drain.valid, ptw_drain.valid},
                       clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)

@@ -40,6 +40,7 @@ module mln_lsu_e3_control (
 
     // Pipeline
     input logic lsu_oldest_i,
+    input logic ordered_i,
     input logic flush_i,
     input logic drain_busy_i,
 
@@ -138,17 +139,18 @@ module mln_lsu_e3_control (
       (((route_i == RouteTlbMiss) && (retry_seen_i || !e3_tlb_own_i)) ||
        ((route_i == RouteUpdate) && !poison_i && lsu_oldest_i));
 
-  // Array requests, also outside the state machine: the arbiter's grants
-  // steer the store-queue search, so the request must not wait for the tag
-  // compare or the mode. An SC or AMO keeps the arrays locked in its lookup
-  // cycle whether it hit or not.
+  // Array requests, also outside the state machine: a read request takes the
+  // store-queue search, so it must not wait for the tag compare, the mode or
+  // lsu_oldest_i. An LR, SC or AMO asks one cycle after it became the oldest
+  // with the store queue empty (ordered_i), and an SC or AMO keeps the arrays
+  // locked in its lookup cycle whether it hit or not.
   logic cache_op;
   logic array_read;
   logic lock_hold;
 
   assign cache_op = e3_valid_i && ((e3_state_i == E3Check) || (e3_state_i == E3Lookup)) &&
       (route_i == RouteCache) && (e3_i.op != LsuStore);
-  assign array_read = cache_op && !looked_up && ((e3_i.op == LsuLoad) || order_ready) &&
+  assign array_read = cache_op && !looked_up && ((e3_i.op == LsuLoad) || ordered_i) &&
       !((e3_i.op == LsuSc) && !reservation_match);
   assign lock_hold = cache_op && looked_up && locked_op;
   assign e3_req_o = array_read || lock_hold || (e3_valid_i && (e3_state_i == E3Write));
@@ -338,7 +340,7 @@ module mln_lsu_e3_control (
             end else begin
               state_o = E3WaitFree;
             end
-          end else if ((e3_i.op == LsuLoad) || order_ready) begin
+          end else if ((e3_i.op == LsuLoad) || ordered_i) begin
             // Cacheable access that still needs its lookup
             if ((e3_i.op == LsuSc) && !reservation_match) begin
               done_o = 1'b1;

@@ -326,6 +326,19 @@ module mln_lsu_pipe #(
   logic          uncached_idle;
   uncached_rsp_t uncached_rsp;
 
+  // The E3 op is oldest with an empty store queue and stays in E3. Both hold
+  // in the next cycle: nothing older can appear, and no store enters the
+  // queue while E3 holds an op.
+  logic          ordered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_q <= 1'b0;
+    end else begin
+      ordered_q <= e3_valid_q && lsu_oldest_i && sq_empty_i && hold && !flush_i && !e3_kill;
+    end
+  end
+
   mln_lsu_e3_control u_e3_control (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -353,6 +366,7 @@ module mln_lsu_pipe #(
       .route_cause_i      (route_cause),
       .cause_access_i     (cause_access),
       .lsu_oldest_i       (lsu_oldest_i),
+      .ordered_i          (ordered_q),
       .flush_i            (flush_i),
       .drain_busy_i       (drain_busy_i),
       .e3_req_o           (e3_req_o),
