@@ -614,9 +614,14 @@ Side effects
 I/O accesses and accesses that need an A/D update are made only in
 non-speculative mode. A speculative or replayed one is not performed; it comes
 back poisoned, so every epoch fails and the core makes it once without
-speculation. Faults found by speculative ops come back as exceptions, which
+speculation. The bus response of an I/O access is registered before E3 uses
+it, which costs one cycle per access and keeps the bus off the pipeline's
+outputs. Faults found by speculative ops come back as exceptions, which
 the issue side turns into poisoned deferred-queue entries. LR, SC, AMOs and
-fences wait at issue for non-speculative mode.
+fences wait at issue for non-speculative mode. In E3 an LR, SC or AMO asks
+for the L1D one cycle after it has become the oldest op with the store queue
+empty, and an SC or AMO keeps the arrays locked through its lookup cycle
+whether it hits or not.
 
 PMP for loads and stores is checked in E2 on the DTLB output and registered
 into E3, next to the translation, so nothing in E3 that comes from the tag
@@ -637,7 +642,8 @@ Speculation ports of the LSU
      - Mode, oldest and current epoch, and one-cycle commit and fail pulses.
        E3 treats every ahead op as speculative while the mode is not
        non-speculative. A fail drops the E1 to E3 ops and the parked load of
-       the failed epochs.
+       the failed epochs. An E3 op that the fail drops may still show a
+       response in the fail cycle, which the flush of that cycle discards.
    * - ``spec_fail_o``
      - out
      - A fail found by the memory system (snoop, eviction, alias, partial
@@ -676,8 +682,12 @@ the walker. The walker reads page-table entries through the L1D, keeps non-leaf
 entries in a walk cache, and supports 4 KiB, 2 MiB and 1 GiB pages with ASIDs
 and global pages. It sets A and D with a compare-and-swap in the L1D, only for
 the oldest instruction (or for a fetch with the pipeline empty). PMP is checked
-on the physical address in E2 for loads and stores, in F2 for fetch, and on
-every page-table read. ``sfence.vma`` and writes to ``satp`` or the PMP
+on the physical address in E2 for loads and stores, in F1 for fetch with the
+result used in F2, and on every page-table read. The I-cache checks against
+its own copy of the PMP registers, privilege and debug mode, registered one
+cycle earlier. A lookup made in the cycle that this state changes is answered
+with a replay and checked again, so the first fetch after a trap, a return or
+a PMP write can be looked up twice. ``sfence.vma`` and writes to ``satp`` or the PMP
 registers flush the TLBs and the walk cache.
 
 Bus interface

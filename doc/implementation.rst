@@ -589,12 +589,12 @@ unit reports, not a timing of the whole core.
      - -445
      - -445
    * - ``icache``
-     - 48,911
-     - 4,213
+     - 55,653
+     - 4,953
      - 10
-     - 1,212
-     - 139
-     - 139
+     - 792
+     - -148
+     - 73
    * - ``mmu_dtlb``
      - 18,533
      - 2,797
@@ -914,11 +914,15 @@ Synthesis of the LSU and the I-cache
 ------------------------------------
 
 ``make synth-unit`` keeps the sub-units of the unit it synthesizes, and its
-report then has a ``Cells per sub-unit`` section. We ran it on ``lsu`` and
-``icache`` with the RTL of this revision (``SYN_JOBS=2``, one synthesis at a
-time). The LSU took 38 minutes on a busy machine. The worst slack of a
-sub-unit is that of any path that ends in it, including paths from the
+report then has a ``Cells per sub-unit`` section. We ran it on ``lsu``,
+``lsu_pipe``, ``lsu_dcache`` and ``icache`` (``PNR_JOBS=2``) on a machine
+that other jobs kept busy, where the LSU took about an hour. The worst slack
+of a sub-unit is that of any path that ends in it, including paths from the
 unit's inputs, which get the SDC's port budget.
+
+The LSU figures below are from the run after the E3 split and the response
+changes, before the change of the store-queue search select described
+further down, which has not been synthesized yet.
 
 .. list-table:: ``make synth-unit PNR_UNIT=lsu``
    :header-rows: 1
@@ -931,74 +935,147 @@ unit's inputs, which get the SDC's port budget.
      - Worst slack (ps)
      - Contents
    * - ``u_pipe``
-     - 12,813
-     - 1,245
+     - 14,058
+     - 1,315
      - 0
-     - -709
+     - -394
      - E1 to E3, reservation, uncached port
    * - ``u_pmp``
-     - 21,831
+     - 22,324
      - 0
      - 0
      - no endpoint
      - PMP check of the DTLB answer
    * - ``u_sq``
-     - 26,107
+     - 26,078
      - 2,770
      - 0
-     - 210
+     - 512
      - store-queue addresses, states and search
    * - ``u_sq_data``
      - 30,115
      - 3,072
      - 0
-     - 333
+     - 436
      - store data
    * - ``u_mshr``
-     - 26,900
+     - 26,876
      - 4,749
      - 0
-     - 545
+     - 612
      - MSHRs and fill buffers
    * - ``u_dcache``
-     - 24,556
+     - 25,166
      - 2,606
      - 18
-     - -304
+     - 68
      - L1D arrays, arbiter, valid, dirty and PLRU bits
    * - ``u_marks``
-     - 16,450
+     - 16,416
      - 2,048
      - 0
-     - 622
+     - 733
      - speculative-read and alias bits
    * - ``u_seq``
-     - 7,125
+     - 8,188
      - 756
      - 0
-     - 311
+     - 630
      - line sequencer, write-back and snoop control
    * - top level
      - 5,009
-     - not counted
+     - 702
      - 0
      - not counted
      - parked load, drain, walker port, late marks, fail merge
 
-The whole LSU comes to 170,906 cells and 17,948 flops with its hierarchy
-kept. With the store queue in one piece it had 54,110 cells, so its data moved
-into ``mln_lsu_sq_data``, which takes the same writes and answers the forward
-and the drain. Every sub-unit is now under 40,000 cells. The top level of the
-LSU has no layout unit of its own yet, so ``make pnr PNR_UNIT=lsu`` still lays
-out the whole LSU.
+The whole LSU comes to 174,230 cells and 18,018 flops with its
+hierarchy kept. Every sub-unit is under 40,000 cells. The top level of the
+LSU has no layout unit of its own yet, so ``make pnr PNR_UNIT=lsu`` still
+lays out the whole LSU.
 
-The worst flop-to-flop path, -396 ps, starts at the tag RAM's output, goes
-through the hit compare of E3, which decides whether E3 searches the store
-queue itself, and ends in the search result registers of E3 and of the parked
-load. Keeping the hierarchy adds the sub-unit boundaries to it. The worst path
-from an input, -1,102 ps, runs from ``spec_ctl_i`` (a fail) through the kill
-of the E3 op to ``drain_o`` and ``lsu_rsp_o``, which gets 500 ps between its
-two port budgets. Neither has been fixed.
+These are the worst slacks of the four units before and after the changes
+below, from the same flow and SDC. The LSU's figures after are those of the
+run above, and the others include every change. Paths from an input to an
+output get the 500 ps that the two port budgets leave.
+
+.. list-table:: Worst setup slack (ps) of ``make synth-unit``
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Unit
+     - Flop to flop, before
+     - Flop to flop, after
+     - From an input, before
+     - From an input, after
+     - To an output, before
+     - To an output, after
+   * - ``lsu``
+     - -431
+     - -399
+     - -1,037
+     - -396
+     - -1,037
+     - -172
+   * - ``lsu_pipe``
+     - 871
+     - 1,365
+     - -1,012
+     - -157
+     - -1,012
+     - -157
+   * - ``lsu_dcache``
+     - 1,294
+     - 1,294
+     - 43
+     - 43
+     - 43
+     - 43
+   * - ``icache``
+     - 764
+     - 792
+     - -209
+     - -148
+     - 63
+     - 73
+
+The worst LSU path went from the tag RAM through the hit compare of a
+read-modify-write (an AMO, SC, drain or walker update asks to keep the arrays
+once it hits), through the arbiter's grant of the parked load, which chose the
+store-queue search input, to the search results of E3 and of the parked load.
+It stayed at -399 ps after the E3 split, because the drain and the walker
+still ask after their hit. The search input is now chosen from the requests
+instead: the parked load searches whenever it asks and E3 does not read,
+because E2 cannot win the arrays in that case either. For the same reason an
+LR, SC or AMO asks for its read one cycle after it has become the oldest op
+with the store queue empty, rather than in the cycle ``lsu_oldest_i`` rises,
+which costs each of them one cycle. An SC or AMO keeps the arrays locked
+through its lookup cycle whether it hits or not, at the cost of one idle array
+cycle on a miss. The LSU has not been synthesized with these three changes
+yet.
+
+The worst input path before ran from the mode and fail fields of
+``spec_ctl_i`` through the kill of the E3 op and the whole E3 state machine to
+``drain_o`` and ``lsu_rsp_o``. The E3 state machine (``mln_lsu_e3_control``)
+now gives one-bit decisions, and the response, the array request and the drain
+record are put together beside it. A fail no longer changes those decisions:
+it only stops the E3 op's effects inside the LSU (store-queue writes, marks,
+MSHR requests, the DTLB request, uncached starts and the reservation). The
+response of a killed op may still go out, and the flush that comes with every
+fail discards it. The uncached response is registered in
+``mln_lsu_uncached``, so the bus no longer reaches the outputs in the cycle it
+answers. The route of an E3 op no longer depends on the mode: only the poison
+of an I/O access or A/D update does.
+
+After the E3 split the other paths of the LSU that miss are the lookup and
+the forward data into ``lsu_rsp_o`` (-172 ps to the outputs) and
+``lsu_oldest_i`` into the search results (-396 ps), which the search select
+change is meant to take out of the search. Alone, ``lsu_pipe`` still has paths from
+its inputs to its outputs that miss the 500 ps left between two port budgets
+(-157 ps from the mode in ``spec_ctl_i`` to the alias and partial-overlap fail
+of ``fail_o``, -145 ps to the load data of ``lsu_rsp_o``). They run through
+the store-queue and lookup answers of E3 and meet a flop only in a
+neighbouring sub-unit or unit.
 
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1
@@ -1011,24 +1088,30 @@ two port budgets. Neither has been fixed.
      - Worst slack (ps)
      - Contents
    * - ``u_pmp``
-     - 22,003
+     - 22,246
      - 0
      - 0
      - no endpoint
      - PMP check of the fetch address
    * - top level
-     - 30,777
-     - 4,213
+     - 33,407
+     - 4,953
      - 10
-     - -235
-     - everything else, ITLB included
+     - -148
+     - everything else, ITLB and PMP state included
 
-The I-cache comes to 52,770 cells, and both parts are under 40,000. The
-worst flop-to-flop path keeps 735 ps. The worst path from an input,
-``fetch_pc_i`` through the PMP checker into ``f2_pmp_allow_q`` and the scan
-and replay results, now misses by 235 ps; it had 139 ps to spare while the
-checker was flattened into the I-cache, so the sub-unit boundary costs that
-path about 370 ps before placement.
+The I-cache checked PMP in F1 directly on the CSR inputs, so the range decode
+of all 16 entries came after the input budget. It now checks against its own
+copy of the PMP registers, privilege and debug mode, registered every cycle,
+and a lookup made in the cycle that state changes is replayed from F2. The
+check stays in F1, because in F2 it would lie on the path to ``fetch_rsp_o``:
+a version that checked in F2 gave -134 ps to the outputs and would have
+added the checker to the loop between the I-cache and fetch. The worst input
+path now starts at ``fetch_pc_i`` and runs through the ITLB's match and the
+checker's compare into ``f2_pmp_allow_q``, at -148 ps. It cannot be
+registered without a cycle on every fetch, and inside the core it starts at
+fetch's own request register rather than after a 1,000 ps budget.
+
 
 Synthesis of the register state
 -------------------------------
