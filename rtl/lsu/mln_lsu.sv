@@ -151,6 +151,7 @@ module mln_lsu #(
   logic                             pipe_sq_wanted;
   logic                             ptw_sq_wanted;
   logic                             park_sq_wanted;
+  logic                             park_search;
 
   // MSHRs
   mshr_alloc_t                      pipe_alloc;
@@ -392,8 +393,6 @@ module mln_lsu #(
   // the grant, which waits on the lookups of the drain and the walker: when
   // the parked load asks and E3 does not read, E2 cannot win the arrays
   // either, so nobody else needs the search.
-  logic park_search;
-
   assign park_search = park_req && !(e3_req && e3_access.read);
   assign sq_search_word = park_search ? park_search_word : pipe_search_word;
   assign sq_search_mask = park_search ? park_search_mask : pipe_search_mask;
