@@ -920,10 +920,6 @@ that other jobs kept busy, where the LSU took about an hour. The worst slack
 of a sub-unit is that of any path that ends in it, including paths from the
 unit's inputs, which get the SDC's port budget.
 
-The LSU figures below are from the run after the E3 split and the response
-changes, before the change of the store-queue search select described
-further down, which has not been synthesized yet.
-
 .. list-table:: ``make synth-unit PNR_UNIT=lsu``
    :header-rows: 1
    :widths: 22 14 12 10 16 26
@@ -935,69 +931,68 @@ further down, which has not been synthesized yet.
      - Worst slack (ps)
      - Contents
    * - ``u_pipe``
-     - 14,058
-     - 1,315
+     - 14,365
+     - 1,316
      - 0
-     - -394
+     - 315
      - E1 to E3, reservation, uncached port
    * - ``u_pmp``
-     - 22,324
+     - 21,922
      - 0
      - 0
      - no endpoint
      - PMP check of the DTLB answer
    * - ``u_sq``
-     - 26,078
+     - 26,127
      - 2,770
      - 0
-     - 512
+     - 534
      - store-queue addresses, states and search
    * - ``u_sq_data``
-     - 30,115
+     - 30,042
      - 3,072
      - 0
-     - 436
+     - 460
      - store data
    * - ``u_mshr``
-     - 26,876
+     - 27,063
      - 4,749
      - 0
-     - 612
+     - 622
      - MSHRs and fill buffers
    * - ``u_dcache``
-     - 25,166
+     - 25,163
      - 2,606
      - 18
-     - 68
+     - 85
      - L1D arrays, arbiter, valid, dirty and PLRU bits
    * - ``u_marks``
-     - 16,416
+     - 16,510
      - 2,048
      - 0
-     - 733
+     - 720
      - speculative-read and alias bits
    * - ``u_seq``
-     - 8,188
+     - 8,235
      - 756
      - 0
-     - 630
+     - 639
      - line sequencer, write-back and snoop control
    * - top level
-     - 5,009
+     - 5,175
      - 702
      - 0
      - not counted
      - parked load, drain, walker port, late marks, fail merge
 
-The whole LSU comes to 174,230 cells and 18,018 flops with its
+The whole LSU comes to 174,602 cells and 18,019 flops with its
 hierarchy kept. Every sub-unit is under 40,000 cells. The top level of the
 LSU has no layout unit of its own yet, so ``make pnr PNR_UNIT=lsu`` still
 lays out the whole LSU.
 
 These are the worst slacks of the four units before and after the changes
-below, from the same flow and SDC. The LSU's figures after are those of the
-run above, and the others include every change. Paths from an input to an
-output get the 500 ps that the two port budgets leave.
+below, from the same flow and SDC. Paths from an input to an output get the
+500 ps that the two port budgets leave.
 
 .. list-table:: Worst setup slack (ps) of ``make synth-unit``
    :header-rows: 1
@@ -1012,11 +1007,11 @@ output get the 500 ps that the two port budgets leave.
      - To an output, after
    * - ``lsu``
      - -431
-     - -399
+     - 114
      - -1,037
-     - -396
+     - -144
      - -1,037
-     - -172
+     - -183
    * - ``lsu_pipe``
      - 871
      - 1,365
@@ -1043,16 +1038,15 @@ The worst LSU path went from the tag RAM through the hit compare of a
 read-modify-write (an AMO, SC, drain or walker update asks to keep the arrays
 once it hits), through the arbiter's grant of the parked load, which chose the
 store-queue search input, to the search results of E3 and of the parked load.
-It stayed at -399 ps after the E3 split, because the drain and the walker
-still ask after their hit. The search input is now chosen from the requests
-instead: the parked load searches whenever it asks and E3 does not read,
+It stayed at -399 ps after the E3 split alone, because the drain and the
+walker still ask after their hit. The search input is now chosen from the
+requests instead: the parked load searches whenever it asks and E3 does not read,
 because E2 cannot win the arrays in that case either. For the same reason an
 LR, SC or AMO asks for its read one cycle after it has become the oldest op
 with the store queue empty, rather than in the cycle ``lsu_oldest_i`` rises,
 which costs each of them one cycle. An SC or AMO keeps the arrays locked
 through its lookup cycle whether it hits or not, at the cost of one idle array
-cycle on a miss. The LSU has not been synthesized with these three changes
-yet.
+cycle on a miss.
 
 The worst input path before ran from the mode and fail fields of
 ``spec_ctl_i`` through the kill of the E3 op and the whole E3 state machine to
@@ -1067,15 +1061,19 @@ fail discards it. The uncached response is registered in
 answers. The route of an E3 op no longer depends on the mode: only the poison
 of an I/O access or A/D update does.
 
-After the E3 split the other paths of the LSU that miss are the lookup and
-the forward data into ``lsu_rsp_o`` (-172 ps to the outputs) and
-``lsu_oldest_i`` into the search results (-396 ps), which the search select
-change is meant to take out of the search. Alone, ``lsu_pipe`` still has paths from
-its inputs to its outputs that miss the 500 ps left between two port budgets
-(-157 ps from the mode in ``spec_ctl_i`` to the alias and partial-overlap fail
-of ``fail_o``, -145 ps to the load data of ``lsu_rsp_o``). They run through
-the store-queue and lookup answers of E3 and meet a flop only in a
-neighbouring sub-unit or unit.
+Every flop-to-flop path of the LSU now has positive slack, but the worst
+ones stay below 250 ps. They run inside ``u_dcache`` from the tag RAM through
+the hit compare of a drain or walker read-modify-write to the write enable
+(114 ps) and the addresses (127 ps) of the data and tag RAMs. Most of the
+paths from the inputs and to the outputs that still miss run through the E3
+response: the
+mode in ``spec_ctl_i`` to the load data of ``lsu_rsp_o`` (-144 ps), the store
+queue and the lookup to ``lsu_rsp_o`` (-183 ps and -179 ps), and the mode to
+``fill_store_error_o``, ``hpm_o`` and ``dtlb_req_valid_o`` (-143 ps to
+-79 ps). Alone, ``lsu_pipe`` has the same kind of paths from its inputs to its
+outputs (-157 ps from the mode to the alias and partial-overlap fail of
+``fail_o``, -145 ps to the load data). Each of them meets a flop only in the
+neighbouring unit, which the whole core's synthesis times.
 
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1
