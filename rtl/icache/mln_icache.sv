@@ -210,6 +210,30 @@ module mln_icache #(
       .walk_issued_o    (walk_issued)
   );
 
+  // The checker takes the PMP state and privilege of the cycle before, so the
+  // range decode of every entry starts from flops rather than from the CSR
+  // inputs. A lookup made in the cycle the state changes is checked against
+  // the old state, and F2 sends it back to be fetched again.
+  pmp_state_t pmp_state_q;
+  priv_e      pmp_priv_q;
+  logic       pmp_debug_mode_q;
+  logic       pmp_changed;
+
+  assign pmp_changed = (csr_ctx_i.pmp != pmp_state_q) || (csr_ctx_i.priv != pmp_priv_q) ||
+      (csr_ctx_i.debug_mode != pmp_debug_mode_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_state_q      <= '0;
+      pmp_priv_q       <= PrivM;
+      pmp_debug_mode_q <= 1'b0;
+    end else begin
+      pmp_state_q      <= csr_ctx_i.pmp;
+      pmp_priv_q       <= csr_ctx_i.priv;
+      pmp_debug_mode_q <= csr_ctx_i.debug_mode;
+    end
+  end
+
   // A denied block is scanned word by word through the same checker, which
   // is free because fetch waits meanwhile
   logic                                scan_active_q;
@@ -224,32 +248,35 @@ module mln_icache #(
       {lookup_ppn, fetch_pc_i[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)};
 
   mln_pmp u_pmp (
-      .pmp_i       (csr_ctx_i.pmp),
+      .pmp_i       (pmp_state_q),
       .addr_i      (pmp_addr),
       .size_bytes_i(scan_active_q ? 5'd4 : 5'(FetchBytes)),
       .access_i    (AccessExecute),
-      .priv_i      (csr_ctx_i.priv),
+      .priv_i      (pmp_priv_q),
       .allow_o     (pmp_match_allow)
   );
 
   // PMP does not apply in debug mode
-  assign pmp_allow = pmp_match_allow || csr_ctx_i.debug_mode;
+  assign pmp_allow = pmp_match_allow || pmp_debug_mode_q;
 
   // Page offset and set index bits of the F2 block
   logic                            f2_valid_q;
   logic [SetHigh:BlockOffsetWidth] f2_vaddr_q;
   logic                            f2_pmp_allow_q;
+  logic                            f2_pmp_stale_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_valid_q     <= 1'b0;
       f2_vaddr_q     <= '0;
       f2_pmp_allow_q <= 1'b0;
+      f2_pmp_stale_q <= 1'b0;
     end else begin
       f2_valid_q <= lookup && !fetch_squash_i && !fetch_flush_i;
       if (lookup) begin
         f2_vaddr_q     <= fetch_pc_i[SetHigh:BlockOffsetWidth];
         f2_pmp_allow_q <= pmp_allow;
+        f2_pmp_stale_q <= pmp_changed;
       end
     end
   end
@@ -401,6 +428,8 @@ module mln_icache #(
       end else if (itlb_access_fault || f2_fetch_denied) begin
         fetch_rsp_o.valid = 1'b1;
         fetch_rsp_o.fault = '1;
+      end else if (f2_pmp_stale_q) begin
+        fetch_rsp_o.replay = 1'b1;
       end else if (!replay_pmp_valid_q && !f2_pmp_allow_q) begin
         fetch_rsp_o.replay = 1'b1;
         scan_start = 1'b1;
