@@ -1,18 +1,24 @@
 # Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
 
-MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu
+MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu,common
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
 # Wall-clock limit of a row's build and of its test, each. On a machine with a
 # load average of about 30, the unoptimized core build of a top-level row took
 # more than 900 s, so the limit leaves room for a loaded CI machine.
 MUTANT_TIMEOUT ?= 1800
+# The compiler cache that the rows share (empty for none), and a C++
+# optimization level for the mutant models (empty for Verilator's own)
+MUTANT_CCACHE ?= $(MUTANT_DIR)/ccache
+MUTANT_OPT ?=
 MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
-              --timeout $(MUTANT_TIMEOUT)
+              --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_OPT),--opt=$(MUTANT_OPT)) \
+              $(if $(MUTANT_CCACHE),--ccache $(MUTANT_CCACHE))
 
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
+.PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
 # One make target per row, longest test first, so that make -j runs the rows
 # alongside the other CI targets in its own job slots. A row must not wait on
@@ -40,12 +46,15 @@ MUTANT_SW = $(MUTANT_DIR)/sw
 MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
 MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
 MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
+MUTANT_DEBUG = $(MUTANT_DIR)/tb/debug
 MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
-               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS))
+               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS)) --seed $(MUTANT_DEBUG)=$(TB_DEBUG_BUILD)
 
 mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
 	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
+	@$(MAKE) --no-print-directory -s TB_BUILD=$(MUTANT_DIR)/tb $(MUTANT_DEBUG)/rom/debug_rom.hex \
+	  $(MUTANT_DEBUG_CASES:%=$(MUTANT_DEBUG)/%.hex)
 
 $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS)): $(FPU_REFERENCE)
 	@mkdir -p $(@D)
@@ -98,3 +107,43 @@ mutant-spec: mutant-spec-build
 	    $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$$policy || exit 1; \
 	  done; \
 	done
+
+# Top-level check of debug mode and the triggers: every self-checking debug and
+# trigger program with the testbench's debug module and ROM under the exclusive
+# policy, and those that must fail an epoch on the way also under the
+# simultaneous one
+MUTANT_DEBUG_CASES := $(TB_TRIGGER_NAMES) $(TB_DEBUG_NAMES)
+
+mutant-debug-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_DEBUG_ROM) $(MUTANT_DEBUG_CASES:%=$(TB_DEBUG_BUILD)/%.hex)
+
+mutant-debug: mutant-debug-build
+	@mkdir -p $(TB_BUILD)/runs
+	@debug_run() { \
+	  name=$$1; policy=$$2; shift 2; log=$(TB_BUILD)/runs/$$name.large.$$policy.debug.s1.log; \
+	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(TB_DEBUG_BUILD)/$$name.hex \
+	    +commits=none +seed=1 +latency=fixed +snoop_rate=0 +policy=$$policy +verilator+seed+1 \
+	    +verilator+rand+reset+2 "$$@" ) > $$log 2>&1 || true; \
+	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$name under $$policy, see $$log"; exit 1; }; }; \
+	$(foreach name,$(MUTANT_DEBUG_CASES),debug_run $(name) exclusive $(call tb_debug_args,$(name)); ) \
+	$(foreach name,$(TB_DEBUG_SPECULATIVE),debug_run $(name) simultaneous $(call tb_debug_args,$(name)); ) \
+	echo "PASS mutant-debug"
+
+# Speculation must still pay off: the four-loads kernel under the exclusive
+# policy and with speculation off, held to the limits of target-mlp. A fault
+# that fails every epoch leaves the results right but loses the speedup.
+MUTANT_MLP_LOG = $(TB_BUILD)/runs/kernel_dram_loads.large.$(1).fixed.s1.log
+
+mutant-mlp-build: $(TB_BUILD)/large/Vmln_tb_top $(SW_BUILD)/kernel_dram_loads.hex $(SW_BUILD)/kernel_dram_loads.commits
+
+mutant-mlp: mutant-mlp-build
+	@for policy in off exclusive; do \
+	  $(MAKE) -s tb-run NAME=kernel_dram_loads SEED=1 POLICY=$$policy TB_ARGS=$(TB_TARGET_ARGS) || exit 1; \
+	done
+	@$(TB_COUNTERS); off=$$(tb_delta $(call MUTANT_MLP_LOG,off) b00); on=$$(tb_delta $(call MUTANT_MLP_LOG,exclusive) b00); \
+	busy=$$(tb_delta $(call MUTANT_MLP_LOG,exclusive) b03); outstanding=$$(tb_delta $(call MUTANT_MLP_LOG,exclusive) b04); \
+	if [ -z "$$off" ] || [ -z "$$on" ] || [ -z "$$busy" ] || [ -z "$$outstanding" ] || [ "$$off" -eq 0 ] || [ "$$outstanding" -eq 0 ]; then \
+	  echo "FAIL mutant-mlp: a counter read is missing or zero"; exit 1; fi; \
+	awk -v off=$$off -v on=$$on -v busy=$$busy -v out=$$outstanding 'BEGIN { \
+	  ratio = on / off; mshrs = busy / out; \
+	  printf "%s mutant-mlp: cycle ratio %.3f, %.2f MSHRs busy on average\n", (ratio <= 0.6 && mshrs >= 6) ? "PASS" : "FAIL", ratio, mshrs; \
+	  exit !(ratio <= 0.6 && mshrs >= 6) }'
