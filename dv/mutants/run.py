@@ -25,10 +25,10 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 # Tests from the longest row to the shortest, so that a parallel run does not
 # end on a long one; a test missing here goes last
-TEST_ORDER = ["mutant-spec", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
+TEST_ORDER = ["mutant-spec", "mutant-top", "mutant-debug", "mutant-mlp", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
               "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
 # The top-level tests all build the same testbench model
-MODEL = {"mutant-spec": "core", "mutant-top": "core", "mutant-debug": "core"}
+MODEL = {"mutant-spec": "core", "mutant-top": "core", "mutant-debug": "core", "mutant-mlp": "core"}
 FIELDS = ["id", "unit", "test", "verdict", "build_seconds", "test_seconds", "detail"]
 
 
@@ -84,12 +84,14 @@ def find_line(lines, text, recorded):
 
 
 def tree_fingerprint():
-    """Hash of the sources that a copy is made from, before any mutation."""
+    """Hash of the sources that a copy is made from, before any mutation. The
+    mutant table and scripts build nothing and are left out."""
     digest = hashlib.sha256()
     for item in COPY:
         source = Path(item)
         files = [source] if source.is_file() else sorted(
-            path for path in source.rglob("*") if path.is_file() and "build" not in path.parts)
+            path for path in source.rglob("*") if path.is_file() and "build" not in path.parts
+            and not path.is_relative_to("dv/mutants"))
         for path in files:
             digest.update(str(path).encode() + b"\0" + path.read_bytes())
     return digest.hexdigest()[:16]
