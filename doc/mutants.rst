@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Forty-four one-line faults are planted in copies of the RTL to check that the
+Fifty-two one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -31,23 +31,48 @@ are caught by ``mutant-fpu``, the two design runs of ``make fpu-test`` (every
 SoftFloat vector, then the shorter run with eight resets in traffic) without
 its self-test of the testbench, which does not use the RTL. Unlike
 ``fpu-test``, ``mutant-fpu`` does not read the known-failures list, so a listed
-failure of the FPU testbench still kills a mutant. The table was committed
-before any run.
+failure of the FPU testbench still kills a mutant. Rows in the trigger logic,
+single step and ``dret`` are caught by ``mutant-debug``, which runs every
+self-checking debug and ``trig_`` program with the testbench's debug module and
+ROM under the exclusive policy, and the three that must fail an epoch on the
+way also under the simultaneous one. ``mutant-mlp`` runs the four-loads kernel
+with speculation off and under the exclusive policy and holds it to the limits
+of ``target-mlp``. It catches faults that leave every result right but make
+speculation fail where it should not. The table was committed before any run.
 
 How a mutant is run
 -------------------
 
 Each row is a make target of its own (``build/mutants/results/ID.result``),
-so ``make -j`` runs the rows in its job slots next to the other CI targets.
-The rows are listed longest test first (``mutant-spec``, ``mutant-top``,
-``unit-lsu``, ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then
-the short unit tests), so that a parallel run does not end on a long one. A
+so ``make -j`` runs the rows in its job slots next to the other CI targets. A
 row runs ``dv/mutants/run.py``, which copies the tree, finds the row's line by
-its text within ten lines of the recorded number, applies the change, builds
-the row's test with unoptimized C++ and runs it. The programs of the
-top-level rows and the FPU vectors do not depend on the RTL, so the first row
-to start makes them in ``build/mutants`` while the others wait, and every copy
-gets them from there. Each row removes its old result first.
+its text, applies the change, builds the row's test and runs it. A line whose
+text occurs once in the file is found wherever it has moved to. A line whose
+text repeats must be within ten lines of the recorded number, and the nearest
+one is taken. The programs of the top-level rows, the debug programs and ROM
+and the FPU vectors do not depend on the RTL, so the first row to start makes
+them in ``build/mutants`` while the others wait, and every copy gets them from
+there. Each row removes its old result first.
+
+The rows share a compiler cache (ccache, in ``build/mutants/ccache``). Before
+the first row of a model builds, ``run.py`` builds that model once from an
+unmutated copy to fill the cache, while the other rows of the model wait.
+The top-level tests share one model. A row then recompiles only the C++
+files that its mutation changes (M17, for example, changes 2 of the 17 files
+of the fetch model). A mutation that adds or removes a signal changes the
+model's header, which every file includes, so that row compiles in full.
+Verilator would group the files into as many large units as it has build
+jobs, and any change would then recompile half the model, so the copies run
+Verilator through a wrapper that adds ``--output-groups 0``. The models keep
+Verilator's own C++ optimization. With ``-O0`` a build took about a quarter
+less time, but the tests ran seven to more than nine times longer (test
+plan, "CI time"). ``MUTANT_CCACHE=`` turns the cache off.
+
+The first row of every model is listed first, longest test first
+(``mutant-spec``, ``unit-lsu``, ``unit-spec``, ``mutant-fpu``, ``unit-fetch``,
+``unit-pipe``, then the short unit tests), then the second row of every model,
+and so on. The warm-up builds of all models thus start together, and the
+later rows find the cache filled.
 
 A test that fails kills the mutant. A mutant that does not build, or whose
 build or test does not finish within ``MUTANT_TIMEOUT`` seconds of wall-clock
