@@ -287,7 +287,7 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 46
+     - 52
      - every row of the mutant table
    * - ``tb-sweep``
      - no
@@ -311,72 +311,117 @@ Every make target that runs tests, with its number of runs:
 CI time
 ~~~~~~~
 
-Before the suite was cut to its CI set, ``make -j8 ci`` took 1,887 s on the
-8-core CI machine, three times the ten-minute aim. In ``make ci`` the models
-that the most runs wait for start first, then the mutant rows, longest test
-first, in make's own job slots, and the short top-level runs fill the slots at
-the end.
+``make ci`` runs with ``make -j8`` on the 8-core CI machine and aims at about
+ten minutes. The models that the most runs wait for start first, then the
+mutant rows, and the short top-level runs fill the slots at the end. Before
+the suite was cut to its CI set, ``make -j8 ci`` took 1,887 s. The last
+``.ci/run`` on a fresh clone with an empty HOME before the mutant builds were
+changed took 1,921 s of wall time and 232 minutes of user CPU, so the run is
+bound by CPU and not by the number of slots. Most of that CPU went to
+Verilator builds, one full model per mutant row.
 
-The last ``.ci/run`` on a fresh clone with an empty HOME passed in 1,921 s of
-wall time (232 minutes of user CPU) on the 8-core development machine, with
-a separate run of two mutant rows sharing the machine for its first ten
-minutes. That is still about three times the aim. Most of the time goes to
-building Verilator models: each mutant row builds its own (40 s to 350 s of
-wall time per row), the two core models and the two multi-core models take
-several minutes each, and the suite's 413 runs come after them.
+Mutant builds
+^^^^^^^^^^^^^
 
-The CPU time of each part was measured on a fresh clone with ``make -j4 ci``,
-with every recipe timed through a shell wrapper (user plus system time). The
-machine was shared, with a load average of 25 to 30 from other work, so wall
-times of that run were three to four times its CPU times and are not given
-here. The run was stopped after 2,800 s, before the suite and the mutant rows
-had run, to leave the machine to the final ``.ci/run``.
+We measured single rows on a fresh clone with
+``make build/mutants/results/ID.result``, one row at a time and two compile
+jobs per build. The machine was shared, with a load average of 25 to 39 from
+other work (the core model alone took 870 s of wall time for 319 s of CPU),
+so the wall times are far above those of an idle machine, and only the rows
+of the table can be compared with each other.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 55 15 15 15
 
-   * - Part of ``make ci``
-     - Jobs
-     - CPU time (s)
-   * - Testbench models of the large and small build
-     - 2
-     - 380
-   * - Multi-core models of both builds (three cores each)
-     - 2
-     - 926
-   * - Unit testbenches (all but the pipeline and RAM ones, which had not
-       finished), the AXI self-test and the program generator
-     - 15
-     - 958
-   * - Multi-core runs
-     - 22
-     - 159
-   * - Programs: compile, QEMU reference and image
-     - 276
+   * - Row and setup
+     - Build (s)
+     - Test (s)
+     - CPU (s)
+   * - M51 (``mutant-spec``, core model), as before
+     - 436
+     - 105
+     - not taken
+   * - M51 with ``-O0`` in effect
+     - 312
+     - more than 960
+     - not taken
+   * - M51 after an unmutated build of the core model (477 s) filled the
+       cache
      - 77
-   * - Lint
-     - 6
-     - 25
-   * - RAM shapes for ``unit-ram`` (Yosys)
-     - 1
-     - 21
+     - 44
+     - 467 with the warm-up
+   * - M52 (``mutant-spec``) with the cache filled
+     - 153
+     - 3
+     - 105
+   * - M01 (``unit-fetch``), as before
+     - 410
+     - 9
+     - not taken
+   * - M01 with ``-O0`` in effect, files not grouped, cache empty
+     - 313
+     - 66
+     - 125
+   * - M05 (``unit-fetch``), files not grouped, cache empty
+     - 420
+     - 9
+     - 155
 
-The multi-core models cost six times the CPU of the runs that use them. In
-the same conditions a mutant row of a unit test took 300 s to build and 20 to
-125 s to run, and the unoptimized core build of a top-level row did not finish
-within 900 s, which is why the row limit is 1,800 s. The suite runs, unit test
-runs, elaboration and mutant rows were not timed with CPU, so no 8-job figure
-is derived from these numbers.
+The old runner set ``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` to ``-O0``
+in the environment, but Verilator's makefile assigns them itself, so the
+mutant models were built with Verilator's default optimization all along.
+With ``-O0`` in effect a build was about a quarter shorter, but the tests ran
+seven times longer (``unit-fetch``) and more than nine times longer (the
+first program of ``mutant-spec`` alone took 72 s of CPU), so the models keep
+the default. A row now takes its objects from the compiler cache that an
+unmutated build of its model filled (mutants document). Verilating the core
+model takes about 80 s of the 77 s to 153 s that such a row still spends on
+its build under this load. We did not try fewer Verilator threads per build,
+because the run is bound by CPU.
 
-``.ci/run`` was run once on a fresh clone with an empty home folder
-(``make -j8 ci``) while the load average from other work was 30 to 55. After
-42 minutes only the large testbench model (192 s of CPU in the measured run)
-had been built, and seven mutant rows (M07, M13, M29, M32, M36 and M39 of the
-top-level tests, M20 of ``unit-lsu``) had reached the build limit of 900 s
-that applied then. The run was stopped there. No CI time of the new
-composition has been measured yet, and ``make ci`` has not been shown to pass
-with it.
+Parts of ``make ci``
+^^^^^^^^^^^^^^^^^^^^
+
+Each part was measured alone on a fresh clone with two jobs under the same
+load, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 15 15
+
+   * - Part
+     - Make target
+     - Wall (s)
+     - CPU (s)
+   * - Testbench model of the large build
+     - ``make build/tb/large/Vmln_tb_top``
+     - 870
+     - 319
+   * - Debug mutant test on the unmutated core
+     - ``make mutant-debug``
+     - 69
+     - 29
+   * - Four-loads mutant test on the unmutated core
+     - ``make mutant-mlp``
+     - 194
+     - 71
+
+No whole ``make mutants`` has been timed, before or after the change. A run of
+``make -j4 mutants`` on a fresh clone was stopped after 22 minutes, because
+under a load average near 40 the warm-up build of the core model had
+compiled only 13 of its 65 files by then. In that time the warm-up builds of
+the FPU, LSU and speculation-control models finished, and M42 built in 91 s
+from the cache (159 s of test). M34 took 389 s to build, about as long as a
+full build. Why it gained so little from the cache was not examined. The new
+rows and M32 were then run one by one on the clone whose cache held the core
+model (mutants document, "Results"). The CI time of the whole ``.ci/run``
+after the change has not been measured, so the 1,921 s above is still the
+last figure.
+
+The suite was not timed again. A run of ``make -j2 tb-suite`` was started and
+stopped while it still built its models, to leave the machine to the mutant
+run, and the suite itself is unchanged.
 
 Performance targets
 -------------------
