@@ -81,11 +81,9 @@ row that writes no result fails too. The summary prints one line per row with
 its verdict and the seconds its build and its test took. Any mutant that is
 not killed and not listed in ``dv/mutants/waivers.tsv`` fails the target.
 
-Two mutants are waived. M39 changes a line that only feeds a lint sink with no
-load (``unused_cpf`` in the register state), so it cannot change any output.
-M32 survived ``mutant-spec``: a faulting speculative memory op that is not
-marked poisoned faults again at replay, which also fails every epoch, so only
-the counted fail cause differs (known issues).
+One mutant is waived. M39 changes a line that only feeds a lint sink with no
+load (``unused_cpf`` in the small build's register state), so it cannot
+change any output.
 
 History of the table
 --------------------
@@ -161,10 +159,34 @@ History of the table
        part) and M52 (slice) were drawn in its place with ``mutant-spec``
        as their test. M39's line moved to the control part unchanged and
        its waiver stands.
+   * - M53 to M58
+     - Added by hand for the at-least compare of the trigger comparator,
+       ``mte`` in the trigger unit, the NAPOT mask, the ``icount``
+       decrement, the single-step issue limit and the legality of
+       ``dret``, with ``mutant-debug`` as their test. The single-step row
+       turns ``debug_step_i && step_issued_q`` into ``||``, which stops
+       issue for the whole step (``step_issued_q`` is only set during a
+       step), the same as dropping the second term. All six were killed in
+       their first run.
+   * - M32
+     - Survived ``mutant-spec`` and was waived on the grounds that a
+       faulting memory op left unpoisoned faults again at replay. That is
+       the opposite fault. The row's mutation marks every deferred memory
+       op poisoned, so each epoch that defers a load fails when the op
+       reaches the head of its DQ, and the program re-executes without
+       speculation. Results still match the reference, but the four-loads
+       kernel loses its speedup (cycle ratio 1.007 and 1.94 MSHRs busy,
+       against 0.303 and 7.15 unmutated). Its test is now ``mutant-mlp``,
+       which kills it, and its waiver was withdrawn.
 
 Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. In the last ``.ci/run`` every one of the 46 rows was run: 44 were killed,
-and M32 and M39 survived and are waived, so the target passed.
+run. In the last ``.ci/run`` every one of the 46 rows then in the table was
+run: 44 were killed, and M32 and M39 survived and were waived, so the target
+passed. Since then M53 to M58, and M32 with ``mutant-mlp``, were each run
+alone through ``make build/mutants/results/ID.result`` on a copy of the
+current tree, and all seven were killed. M34 and M42 were killed again in a
+whole run that was stopped early (test plan, "CI time"). No whole
+``make mutants`` has passed on the current table yet.
