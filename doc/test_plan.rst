@@ -367,6 +367,19 @@ of the table can be compared with each other.
      - 420
      - 9
      - 155
+   * - M53, M55, M56, M57 and M58 (``mutant-debug``) with the core model
+       in the cache, two rows at a time
+     - 57 to 219
+     - 1 to 25
+     - 61 to 112
+   * - M54 (``mutant-debug``) with the core model in the cache, alone
+     - 605
+     - 2
+     - 405
+   * - M32 (``mutant-mlp``) with the core model in the cache
+     - 141
+     - 254
+     - 169
 
 The old runner set ``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` to ``-O0``
 in the environment, but Verilator's makefile assigns them itself, so the
