@@ -372,7 +372,7 @@ of the table can be compared with each other.
      - 57 to 219
      - 1 to 25
      - 61 to 112
-   * - M54 (``mutant-debug``) with the core model in the cache, alone
+   * - M54 (``mutant-debug``) with the core model in the cache
      - 605
      - 2
      - 405
