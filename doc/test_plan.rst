@@ -324,8 +324,8 @@ Mutant builds
 ^^^^^^^^^^^^^
 
 We measured single rows on a fresh clone with
-``make build/mutants/results/ID.result``, one row at a time and two compile
-jobs per build. The machine was shared, with a load average of 25 to 39 from
+``make build/mutants/results/ID.result``, one or two rows at a time and two
+compile jobs per build. The machine was shared, with a load average of 25 to 39 from
 other work (the core model alone took 870 s of wall time for 319 s of CPU),
 so the wall times are far above those of an idle machine, and only the rows
 of the table can be compared with each other.
@@ -389,9 +389,9 @@ seven times longer (``unit-fetch``) and more than nine times longer (the
 first program of ``mutant-spec`` alone took 72 s of CPU), so the models keep
 the default. A row now takes its objects from the compiler cache that an
 unmutated build of its model filled (mutants document). Verilating the core
-model takes about 80 s of the 77 s to 153 s that such a row still spends on
-its build under this load. We did not try fewer Verilator threads per build,
-because the run is bound by CPU.
+model took 26 s to 82 s of wall time in these runs, and the cache cannot
+save that part. We did not try fewer Verilator threads per build, because
+the run is bound by CPU.
 
 Parts of ``make ci``
 ^^^^^^^^^^^^^^^^^^^^
@@ -427,8 +427,8 @@ compiled only 13 of its 65 files by then. In that time the warm-up builds of
 the FPU, LSU and speculation-control models finished, and M42 built in 91 s
 from the cache (159 s of test). M34 took 389 s to build, about as long as a
 full build. Why it gained so little from the cache was not examined. The new
-rows and M32 were then run one by one on the clone whose cache held the core
-model (mutants document, "Results"). The CI time of the whole ``.ci/run``
+rows and M32 were then run two at a time on the clone whose cache held the
+core model (mutants document, "Results"). The CI time of the whole ``.ci/run``
 after the change has not been measured, so the 1,921 s above is still the
 last figure.
 
