@@ -389,7 +389,7 @@ seven times longer (``unit-fetch``) and more than nine times longer (the
 first program of ``mutant-spec`` alone took 72 s of CPU), so the models keep
 the default. A row now takes its objects from the compiler cache that an
 unmutated build of its model filled (mutants document). Verilating the core
-model took 26 s to 82 s of wall time in these runs, and the cache cannot
+model took 28 s to 88 s of wall time in these runs, and the cache cannot
 save that part. We did not try fewer Verilator threads per build, because
 the run is bound by CPU.
 
