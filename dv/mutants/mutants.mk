@@ -4,8 +4,8 @@ MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
 # Wall-clock limit of a row's build and of its test, each. On a machine with a
-# load average of about 30, the unoptimized core build of a top-level row took
-# more than 900 s, so the limit leaves room for a loaded CI machine.
+# load average of about 30, the core build of a top-level row took more than
+# 900 s, so the limit leaves room for a loaded CI machine.
 MUTANT_TIMEOUT ?= 1800
 # The compiler cache that the rows share (empty for none), and a C++
 # optimization level for the mutant models (empty for Verilator's own)
@@ -20,7 +20,8 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
-# One make target per row, longest test first, so that make -j runs the rows
+# One make target per row, in the order that run.py lists them (the first row
+# of each model, then the second, and so on), so that make -j runs the rows
 # alongside the other CI targets in its own job slots. A row must not wait on
 # another target, or make puts it behind every target listed after it, so the
 # first row to start makes the shared inputs under a lock and the others wait
