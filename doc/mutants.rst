@@ -185,8 +185,6 @@ Results
 The closing summary of ``make mutants`` gives the verdict of every row of a
 run. In the last ``.ci/run`` every one of the 46 rows then in the table was
 run: 44 were killed, and M32 and M39 survived and were waived, so the target
-passed. Since then M53 to M58, and M32 with ``mutant-mlp``, were each run
-alone through ``make build/mutants/results/ID.result`` on a copy of the
-current tree, and all seven were killed. M34 and M42 were killed again in a
-whole run that was stopped early (test plan, "CI time"). No whole
-``make mutants`` has passed on the current table yet.
+passed. The last ``make -j4 mutants`` on the current table ran all 52 rows:
+51 were killed, among them M53 to M58 and M32 with ``mutant-mlp``, and M39
+survived and is waived, so the target passed (test plan, "CI time").

@@ -420,17 +420,18 @@ load, except where the table says otherwise.
      - 194
      - 71
 
-No whole ``make mutants`` has been timed, before or after the change. A run of
-``make -j4 mutants`` on a fresh clone was stopped after 22 minutes, because
-under a load average near 40 the warm-up build of the core model had
-compiled only 13 of its 65 files by then. In that time the warm-up builds of
-the FPU, LSU and speculation-control models finished, and M42 built in 91 s
-from the cache (159 s of test). M34 took 389 s to build, about as long as a
-full build. Why it gained so little from the cache was not examined. The new
-rows and M32 were then run two at a time on the clone whose cache held the
-core model (mutants document, "Results"). The CI time of the whole ``.ci/run``
-after the change has not been measured, so the 1,921 s above is still the
-last figure.
+A whole ``make -j4 mutants`` on a fresh clone with an empty cache took 2,564 s
+of wall time and 6,804 s of CPU (user plus system), while the load average
+from other work fell from about 25 to 8. All 52 rows were run: 51 were
+killed, and M39 survived and is waived, so the target passed. The rows spent
+11,140 s building and 1,350 s testing in all, counted per row in wall time,
+and the warm-up builds of the ten models came on top. No whole run of the
+old ``make mutants`` was timed, so there is no figure to set against this
+one. An earlier attempt at the same run was stopped after 22 minutes, under
+a load average near 40, when the warm-up build of the core model had
+compiled only 13 of its 65 files. The CI time of the whole ``.ci/run`` after
+the change has not been measured, so the 1,921 s above is still the last
+figure.
 
 The suite was not timed again. A run of ``make -j2 tb-suite`` was started and
 stopped while it still built its models, to leave the machine to the mutant
