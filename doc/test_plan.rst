@@ -425,7 +425,7 @@ of wall time and 6,804 s of CPU (user plus system), while the load average
 from other work fell from about 25 to 8. All 52 rows were run: 51 were
 killed, and M39 survived and is waived, so the target passed. The rows spent
 11,140 s building and 1,350 s testing in all, counted per row in wall time,
-and the warm-up builds of the ten models came on top. No whole run of the
+and the warm-up builds of the nine models came on top. No whole run of the
 old ``make mutants`` was timed, so there is no figure to set against this
 one. An earlier attempt at the same run was stopped after 22 minutes, under
 a load average near 40, when the warm-up build of the core model had
