@@ -176,7 +176,9 @@ document (section "Suite"), some of them on the small build. The directed
 and FP programs under speculation off and on the small build, and the other
 bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
-``make tb-sweep`` on the current RTL passed all 2,165 of its runs.
+``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
+added since (the new debug, trigger and FP programs) have passed in
+their designers' runs but the whole sweep has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -199,35 +201,36 @@ the suite is a sweep run of the same name, so no check was dropped. The last
      - 125
      - every policy of both builds
    * - Self-checking programs
-     - 9
-     - 15
+     - 13
+     - 20
      - every policy of both builds
    * - Kernel runs and target results
      - 11
      - 0
      - the targets run in the suite only
-   * - 14 FP programs and 8 generated ``fp`` seeds, with 3 programs also
-       under forced fails, and the FP pair measurement
-     - 42
-     - 301
+   * - 16 FP programs and 8 generated ``fp`` seeds, with 3 programs also
+       under forced fails, the FP pair and chain measurements and the
+       dependent multiply-add check
+     - 50
+     - 327
      - as for directed programs, and forced fails under every policy of both
-       builds; ``make tb-fp`` runs the same 301 alone
-   * - 15 debug programs with the debug module
-     - 12
-     - 150
+       builds; ``make tb-fp`` runs the same 327 alone
+   * - 18 debug programs with the debug module
+     - 16
+     - 180
      - every policy of both builds, fixed latency and random latency with
        snoops
    * - ``debug_trigger_ref``, compared with QEMU
      - 1
      - 10
      - as for the debug programs
-   * - 3 ``trig_`` programs
-     - 3
-     - 30
+   * - 4 ``trig_`` programs
+     - 4
+     - 40
      - as for the debug programs
    * - Total
-     - 413
-     - 2,165
+     - 430
+     - 2,236
      -
 
 Every make target that runs tests, with its number of runs:
@@ -259,8 +262,8 @@ Every make target that runs tests, with its number of runs:
      - large build with seeds 1 to 3, small build with seed 1
    * - ``unit-fpu`` (``fpu-test``)
      - yes
-     - 12
-     - 10 self-test runs on the stand-in FPU, the vector run and the reset
+     - 15
+     - 13 self-test runs (one clean, twelve planted faults) on the stand-in FPU, the vector run and the reset
        run on the design, after the SoftFloat vectors are made and checked
    * - ``unit-lsu``, ``unit-mmu``, ``unit-ram``
      - yes
@@ -281,7 +284,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 413
+     - 430
      - the CI set above, with the four target results
    * - ``mc-suite``
      - yes
@@ -295,7 +298,7 @@ Every make target that runs tests, with its number of runs:
      - every row of the mutant table
    * - ``tb-sweep``
      - no
-     - 2,165
+     - 2,236
      - the sweep above
    * - ``tb-regress``
      - no

@@ -484,6 +484,20 @@ forced-fail runs snoop (section "Snoops").
        its IPC.
    * - ``review_o4_fp_pair``
      - Design review O4 with FP (section "Design-review programs").
+   * - ``fp_bypass_chain``
+     - Dependent chains through every FP bypass source (multiply-add to
+       multiply-add, FP load, FP store data, moves and conversions both ways,
+       divide to multiply-add) in both formats, and a missing ``fld`` whose
+       NA flag goes through each source and is replayed. A chain of 128
+       dependent ``fmadd.d`` between counter reads gives
+       ``measure-fp-chain`` its figure.
+   * - ``fp_dependent_latency``
+     - A long and a short chain of dependent ``fmadd.d`` through ``rs1``,
+       ``rs2`` and ``rs3`` in turn, each between reads of ``mcycle``.
+       ``check-fp-latency`` takes the difference, so the counter reads and
+       calls cancel, and fails when the slowest operand needs more cycles
+       per link than ``TB_FP_FMA_ISSUE_CYCLES`` (4, the design document's
+       figure).
 
 The suite runs each program on the large build under each policy (the
 simultaneous one at random latency with snoops, seed 3) and on the small
@@ -1183,6 +1197,15 @@ Running
      - Bound on the latency of an interrupt raised through 0x0020_0004 (512).
    * - ``+timeout=N``, ``+hang=N``
      - Watchdog limits in cycles (20,000,000 and 20,000).
+   * - ``+require_fp_replay=N``, ``+require_fp_speculative=N``,
+       ``+require_fp_failed=N``
+     - The run fails unless the retire trace holds at least N F or D
+       records that were replayed, that ran ahead in an open epoch, or that
+       were dropped when their epoch failed. Every run prints the three
+       counts. The suite asks for them in ``fp_load_miss_fma`` and the
+       ``fp`` seeds 1 and 2, with minimums well below the counts measured
+       on the revision that added them, so that timing changes do not break
+       the check.
    * - ``+debug_rom=FILE``, ``+halt_latency_max=N``
      - Debug module with its ROM image, and the bound on the latency of a
        requested halt (512), section "Debug module".
@@ -1221,6 +1244,16 @@ Running
      - IPC of ``fp_int_pairs`` with speculation off, between its counter
        reads. No figure is required, so it fails only when it cannot be
        measured.
+   * - ``make measure-fp-chain``
+     - Cycles per dependent ``fmadd.d`` in ``fp_bypass_chain`` with
+       speculation off. No figure is required.
+   * - ``make check-fp-latency``
+     - Cycles per dependent ``fmadd.d`` through each operand in
+       ``fp_dependent_latency``, against ``TB_FP_FMA_ISSUE_CYCLES``.
+   * - ``make gen-fp-gaps``
+     - Fails when an F or D opcode is drawn fewer than
+       ``GEN_FP_MIN_DRAWS`` (4) times over the ``fp`` profile's seeds 1 to 8.
+       Part of ``make test``.
    * - ``make tb-fp``
      - Every FP program and generated ``fp`` seed under every policy of both
        builds and the FP forced fails (section "FP programs"), with the
@@ -1240,6 +1273,11 @@ Some cases cannot be compared with QEMU because they use the registers at
 ``+commits=none``. The scoreboard then compares nothing and takes every store
 that retires as committed, so the bus-side checks still apply in full, and the
 program's finisher write gives the verdict.
+
+``fp_hpm_events`` programs the hpm event selectors for the four FP events
+(interface document), runs straight-line FP code, five divides and a chain
+behind a missing load, and checks the exact counts, with between one and
+eight replays when speculation is on.
 
 Interrupt latency is measured by the testbench for every interrupt raised
 through 0x0020_0004. It counts from the first rising edge at which the core
@@ -1515,6 +1553,15 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
        ``mepc``, ``mcause``, ``sepc``, ``scause``, ``tcontrol`` and
        ``dcsr.prv`` keep their values. An ``mret`` to S and an ``sret`` to U
        outside debug mode.
+   * - ``debug_priority_spec``
+     - Written from the Debug Specification's cause table alone: a halt
+       request held while an ``ebreak`` with ``ebreakm`` set, an execute
+       trigger with action 1, and both, reach the head of the program, and
+       against a step. It requires trigger over ``ebreak`` over step, and
+       one position for the halt request across the three cases (the
+       specification's table puts it above both, and allows it below them
+       for compatibility). Its requests are raised while the hart is halted,
+       so it runs with ``+halt_latency_max=10000``.
    * - ``debug_trigger_ref``
      - Execute, load and store triggers with action 0 in S-mode, the load
        behind a cold miss and the stores with an address or data from one,
