@@ -700,7 +700,9 @@ L1D fills ask the L2 for a unique copy, so the L2 snoops a line out of this
 core before any other agent uses it. The fill requests of each cache enter
 a two-entry buffer whose ready is a flop, so no path runs from the request to
 its ready. A write-back of a line whose fill waits in either buffer is held
-back like one behind the AR register. Dirty lines leave through a four-line
+back like one behind the AR register, and while it is held it does not hold
+back that fill, because each would otherwise wait on the other (a snoop that
+evicts a dirty line just after an I-cache fill of it was buffered). Dirty lines leave through a four-line
 write-back buffer, which also holds back any read of a line whose write has
 not received its B response. The snoop port is handled one snoop at a time:
 both L1 caches invalidate the line, dirty data is written back, and the

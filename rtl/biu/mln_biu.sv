@@ -64,7 +64,8 @@ module mln_biu (
   // A write-back entering the buffer in this cycle holds back reads of its
   // line too, and a write-back of a line whose read waits on AR is held back
   // until the read is accepted, so AR never carries a line that has a
-  // write-back outstanding.
+  // write-back outstanding. A write-back held back behind a buffered fill of
+  // its line does not hold back that fill, or each would wait on the other.
   logic [NumWriteback:0] read_block_valid;
   line_addr_t [NumWriteback:0] read_block_line;
   logic writeback_behind_read;
@@ -145,7 +146,7 @@ module mln_biu (
     end
   end
 
-  assign read_block_valid = {dc_writeback_valid_i, wb_pending};
+  assign read_block_valid = {dc_writeback_valid_i && !fill_buffered_line, wb_pending};
   assign read_block_line = {dc_writeback_i.line, wb_line};
   assign writeback_behind_read = fill_buffered_line || (axi_req_o.ar_valid
       && (axi_req_o.ar.addr[PaWidth-1:LineOffsetWidth] == dc_writeback_i.line));
