@@ -28,30 +28,28 @@ Features not yet built
        still depends on W. The run before speculation control gave
        -1,327 ps. Debug mode, the triggers, FP deferral and the new
        sub-units have not been synthesized together.
-   * - Units over the 40,000-cell layout limit
-     - The issue stage (45,666 cells) and the integer execution unit
-       (40,414) have no layout split. The LSU's own top level (5,009
-       cells) has no layout unit, so ``make pnr PNR_UNIT=lsu`` still lays
-       out the whole LSU. The register states are
-       split into a control part and four 16-bit slices, each under the
-       limit, but ``make pnr`` cannot take a slice alone yet, because a slice
-       laid out alone takes the integer side's default parameters.
+   * - Top levels of split units are not laid out
+     - Every layout unit is under 40,000 cells after ``make synth-unit``,
+       the largest being ``issue_top`` at 35,032. The whole-unit targets
+       (``issue``, ``exu``, ``icache``, ``lsu``, ``regstate_int``,
+       ``regstate_fp``) still lay out the whole unit. No ``<unit>_top``
+       has been laid out, and neither ``make abstract`` nor the layout of
+       a top level with its sub-units as macros has been run.
+   * - Port budgets of split units
+     - ``exu_top``, ``issue_retire``, ``issue_operands``, ``issue_fp`` and
+       ``issue_top`` have paths from an input to an output that miss the
+       500 ps the shared SDC leaves them, by 564, 555, 141, 61 and 198 ps
+       (``make synth-unit``). Their layouts will fail setup on those paths
+       until they get port budgets that match the flops on both sides.
    * - Layout of every unit
-     - Only ``mln_biu`` has been laid out, before the two-entry buffer that
-       now takes L1D fill requests, and that layout missed setup by 3.3 ps
-       on the path from ``dc_fill_req_i`` to ``dc_fill_req_ready_o``, which
-       the buffer removes. It has not been laid out again; the I-cache's
-       fill request path (``ic_fill_req_i`` to ``ic_fill_req_ready_o``) is
-       at +25 ps before layout and probably needs the same buffer. The
-       other units, the sub-units, the small build, the flow's finish
-       stage, DRC and LVS and a gate-level simulation have not been run.
-   * - Mutant rows for triggers and single step
-     - Rows that need the debug module's programs as their test (the trigger
-       comparator, ``mte``, the NAPOT mask, the ``icount`` decrement, the
-       single-step issue limit and the ``dret`` legality) were each killed
-       in a run on a copy, but ``make mutants`` has no target that runs
-       debug programs yet, so they are not in the table. The two debug rows
-       that ``unit-priv`` kills are.
+     - ``make pnr PNR_UNIT=biu`` on the BIU with both fill-request buffers
+       reached detailed routing with +48.7 ps worst setup and no hold
+       violation after global routing (``dc_writeback_i`` to
+       ``dc_writeback_ready_o``, a path from input to output), and stopped
+       there without a routed result on a heavily loaded machine. The
+       earlier BIU layout, before the buffers, missed setup by 3.3 ps. The
+       other units, the sub-units, the small build, the flow's finish stage,
+       DRC and LVS and a gate-level simulation have not been run.
 
 Targets not met
 ---------------
@@ -138,13 +136,6 @@ Weaknesses and open points
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
        fail, so these runs require at least one (``+min_fails=1``).
-   * - Mutant M32 is waived
-     - It stops a speculative memory op with an exception from being
-       marked poisoned in the DQ. The op then faults again when it is
-       replayed, and a fault during replay fails every epoch and re-executes
-       without speculation, so the trap stays precise and every program
-       still matches the reference. Only the fail cause that is counted
-       differs, and no test checks the fail-cause counters yet.
    * - One replay per cycle
      - The behind thread issues one DQ entry per cycle, although the DQ
        banks can read two. Replay of long DQs takes longer than it could.
@@ -190,15 +181,45 @@ Weaknesses and open points
        stays off until an instruction retires. This ends the livelock seen
        in ``mc_lock`` at fixed latency, at the cost of the older epoch's
        work.
-   * - ``mln_lsu_pipe.sv`` is over the file size rule
-     - E1, E2, the reservation and the E3 queue moved to files of their own,
-       but the E3 control is still 992 lines, 735 of logic.
+   * - Files over the size rule
+     - ``mln_issue.sv`` (1,426 lines, about 1,220 without blank and comment
+       lines), ``mln_lsu.sv`` (925, 817), ``mln_issue_retire.sv`` (851,
+       683) and ``mln_icache.sv`` (762, 618) are past the house limit of
+       about 600 lines of logic. The pipeline registers of the issue stage
+       and the LSU's late-mark queue and fail merge are the natural pieces
+       to move out; ``mln_lsu_pipe.sv`` was split and is now under it.
    * - LSU and I-cache timing alone
-     - ``make synth-unit`` gives the LSU -396 ps flop to flop (tag RAM
-       through the hit compare to the store-queue search result) and
-       -1,102 ps from ``spec_ctl_i`` to ``drain_o``. The I-cache input path
-       through its PMP sub-unit is at -235 ps (it was +139 ps before the
-       checker became its own sub-unit).
+     - ``make synth-unit PNR_UNIT=lsu`` now gives +114 ps flop to flop, under
+       the 250 ps aim, on the tag RAM through the drain and walker
+       read-modify-write into the data RAM's write enable and address
+       (+127 ps on the next path). From the mode in ``spec_ctl_i`` to
+       ``lsu_rsp_o`` data the LSU misses its 500 ps port budget by 144 ps,
+       from the store queue and lookup to ``lsu_rsp_o`` by 183 and 179 ps,
+       and from the mode to ``fill_store_error_o``, ``hpm_o`` and
+       ``dtlb_req_valid_o`` by 79 to 143 ps. The I-cache input path is
+       ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
+       be registered without adding a cycle to every fetch.
+   * - LSU behaviour changes for timing rest on reasoning
+     - ``lsu_rsp_o.valid`` can now be high for an op killed in the fail
+       cycle, because every fail flushes the pipeline, which holds in
+       ``mln_core`` and in the LSU testbench. The arrays of an LR, SC or AMO
+       are asked for one cycle after it became oldest with an empty store
+       queue (``ordered_q``), which assumes that both stay so while E3
+       holds the op; an assertion checks it only when the access starts. An
+       I/O access and an LR, SC or AMO take one more cycle, a missing SC or
+       AMO holds the arrays one idle cycle, and the first fetch after a
+       trap, a return or a PMP write can be looked up twice.
+   * - The pipeline hold is a guess from E3
+     - W only waits on a parked load or a ``wfi``, so the hold of the
+       pipeline is set one cycle ahead from E3 whenever the pair W will hold
+       might wait (an E3 memory op that the LSU defers, a W slot that stays
+       parked, a ``wfi``). A guess that was not needed costs one bubble; its
+       cost was measured only through the target kernels, which did not
+       move. The assertion ``hold_covers_wait`` checks that W never waits
+       while the pipeline moves and never fired.
+   * - The squash at thread sync is not aimed at
+     - A slot that would wait at W while its epoch commits is now squashed
+       and fetched again. No directed program is shown to reach this case.
    * - Committed stores drain one fill at a time
      - Committed stores to lines that miss drain one write-allocate fill
        after another. The debug module saw the HALTED write 1,301 cycles
@@ -259,16 +280,26 @@ Floating point
 
    * - Item
      - Reason
-   * - No bypass for FP operands
-     - An FP operand, and the integer source of a move or conversion, waits
-       until no op in flight writes it and is then read from the register
-       file, so a dependent multiply-add issues five cycles after its
-       producer.
+   * - FP bypass only from registers at W
+     - FP operands are taken from the W register, the FPU's result
+       registers and a finished divide, so a dependent multiply-add issues
+       four cycles after its producer (``check-fp-latency`` measures 4.00
+       through each operand). A consumer still waits while an FP producer
+       of the other thread is in flight, which costs cycles under the
+       simultaneous policy, and an FPU result with an integer destination is
+       offered to the integer bypass only from W.
    * - Multiply-add input slack
-     - ``make synth-unit`` gives the front half of the multiply-add 230 ps
-       on its input path against the SDC budget, under the 250 ps aim. That
-       path starts at the issue stage's FP register read and has not been
-       timed inside the core.
+     - ``make synth-unit`` now gives the front half of the multiply-add
+       347 ps on its input path against the SDC budget. In the whole-core
+       run the front's partial products are reached through the issue
+       take from the W decision and fail with the rest of that cone (see
+       "Timing at 400 MHz for the whole core").
+   * - FP performance events are untimed in the core
+     - FP events 32, 33 and 35 are registered in the privilege unit only, and
+       the path from W into that register has not been looked at in a
+       whole-core report. ``fp_hpm_events`` is self-checking, its bounds
+       assume no fail inside the chain, and no run on a broken design has
+       shown it failing.
    * - FP stores at the start of ``fp_load_miss_fma``
      - With speculation off the part before the main loop went from 128,326
        to 137,960 cycles when FP ops stopped being serializing, with stalls
@@ -281,34 +312,35 @@ Floating point
        is left as it is and was the probable cause of a hang fixed since.
    * - Weaker FP checks
      - The FP NA check only says that no FP register is NA outside
-       speculation. When a replayed integer divide and a replayed FP divide
-       are both pending, speculation control sees only the integer one's
-       tag. The FPU testbench drives both flushes from one signal, so the
-       divider's own flush is not tested alone.
+       speculation. Speculation control takes the tag of a pending replayed
+       divide only for its integer NA-producer assertions, and the commit
+       waits on either divide, so both can only be pending in the oldest
+       epoch. A producer check for FP registers would need the FP divide's
+       tag as a signal of its own and is not built.
    * - Flags of failed epochs are seen only where a program reads them
      - A leaked flag that committed work also raises is hidden by the OR, so
        ``fp_epoch_flags`` gives its two paths different flags. Forced fails
        can only show lost flags, because re-execution raises the same flags
        again.
-   * - No cover points for FP speculation
-     - That FP ops were replayed (2,245 replayed FP records in
-       ``fp_load_miss_fma``, 82 to 405 in each ``fp`` seed) was counted from
-       one traced run per program and is not checked in CI.
+   * - FP cover minimums of ``fp_load_miss_fma`` under the exclusive policy
+     - The run shows only 1 to 4 run-ahead FP records and no FP record in a
+       failed epoch, so only its replays are required there
+       (``+require_fp_replay=1000``); the other cover runs require all three
+       counts.
    * - Design review O4's exact slot arrangement cannot arise
      - An ``fld`` and an ``fmadd.d`` never pair under the rule of one FP op
        per pair, so ``review_o4_fp_pair`` runs the ``fmadd.d`` one cycle
        behind the load.
-   * - Generator gaps in the ``fp`` profile
-     - Seeds 1 to 8 never draw ``fcvt.wu.s`` and draw ``fsgnj.s`` once; the
-       trap of an invalid ``frm`` is rare there and is covered by
-       ``fp_frm_dynamic``.
+   * - Invalid ``frm`` in the ``fp`` profile
+     - The trap of an invalid ``frm`` is rare in the generated seeds and is
+       covered by ``fp_frm_dynamic``.
    * - FPU testbench leaves unused request fields at 0
      - ``int_word`` and ``int_unsigned`` are 0 outside the conversions, as
        decode sends them, so the FPU is not shown to ignore them there.
    * - Layout units of the FPU
-     - The FPU is laid out as four sub-units, each under 40,000 cells; the
-       compare and move logic (``mln_fpu_misc``, 1,583 cells) and the FPU's
-       stage registers stay at its top and are not a layout unit.
+     - The FPU is laid out as four sub-units and its top level
+       (``fpu_top``, 2,932 cells with the compare and move logic and the
+       stage registers), none of which has been through layout.
 
 Debug mode and triggers
 -----------------------
@@ -319,13 +351,15 @@ Debug mode and triggers
 
    * - Item
      - Reason
-   * - A halt request beats an ``ebreak`` or trigger hit at W
-     - The request is taken in front of the instruction, so ``dcsr.cause``
-       is 3 where the specification's priority gives the ``ebreak`` or
-       trigger; the ``ebreak`` or hit happens again after the resume.
-   * - ``mret`` and ``sret`` in debug mode
-     - Not special-cased; they can lower the privilege, which the debug
-       specification leaves open.
+   * - Debug entry priority when causes meet
+     - A halt request is taken in front of the instruction at W, above an
+       ``ebreak`` or trigger hit, which is the order of the Debug
+       Specification's cause table (the older order with the halt request
+       below them is also allowed there). ``debug_cause_priority`` and
+       ``debug_priority_spec`` hold the request over the resume, so the
+       halt is taken while W is still empty; no run makes a request arrive
+       in exactly the cycle an ``ebreak`` is at W, and a step against an
+       ``icount`` hit is not tested.
    * - Every ``dret`` invalidates the I-cache
      - This keeps program-buffer words from going stale, and the debug module
        must answer four-beat line fills.
@@ -336,10 +370,9 @@ Debug mode and triggers
      - PMP is off in debug mode (so a locked entry cannot block the ROM) and
        the hpm counters stop with ``stopcount`` in step with their registered
        increments; no program has a locked PMP entry over the debug range.
-       The I-cache keeps its own PMP bypass in debug mode. With every PMP
-       entry off it only matters if an ``mret`` or ``sret`` in debug mode has
-       lowered the privilege (see above), because the I-cache checks fetches
-       at the current privilege while loads and stores run as M.
+       The I-cache keeps its own PMP bypass in debug mode. Now that ``mret``
+       and ``sret`` are illegal in debug mode the privilege there is always
+       M, so the bypass only repeats what the PMP-off rule gives.
    * - Debug addresses are timed as inputs
      - ``dm_halt_addr_i`` and ``dm_exception_addr_i`` are static, but the
        SDC has no exception for them.
@@ -350,10 +383,16 @@ Debug mode and triggers
    * - Stores to the debug range
      - The testbench matches them against the bus order only, not against
        retired stores.
-   * - Trigger hit bits come from ``tval``
-     - A load or store whose address equals its own PC does not set
-       ``hit0``, and a store hit also sets ``hit0`` of a matching load-only
-       trigger, and the reverse.
+   * - Trigger hit bits follow the kind of access
+     - W reports with each trap whether the access was a load, a store or
+       both, and ``hit0`` is set on the triggers of that kind that match,
+       not from a mask carried with the op. This gives the same result
+       because every CSR write, trap or return fetches the younger
+       instructions again, so the trigger settings at the trap are those
+       the instruction was matched with.
+   * - ``debug_priority_spec`` relaxes the halt bound
+     - Its requests are raised while the hart is halted, so it runs with
+       ``+halt_latency_max=10000``.
    * - Load and store triggers compare the lowest byte
      - An access that covers the trigger address without starting at it
        does not match.
