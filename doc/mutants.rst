@@ -178,6 +178,13 @@ History of the table
        kernel loses its speedup (cycle ratio 1.007 and 1.94 MSHRs busy,
        against 0.303 and 7.15 unmutated). Its test is now ``mutant-mlp``,
        which kills it, and its waiver was withdrawn.
+   * - M09, M20
+     - M09's line left the design when decode became a four-entry buffer
+       that pops by its registered room, so the row was drawn again on the
+       pop of the second instruction (``&&`` to ``||``). M20's line moved
+       with the E3 control into ``mln_lsu_e3_control.sv`` unchanged. Both
+       were killed by their unit tests (``unit-decode``, ``unit-lsu``) in a
+       run of the two rows alone.
 
 Results
 -------
