@@ -50,7 +50,8 @@ not met yet; `doc/known_issues.rst` lists that and every other open point.
 - FPU for IEEE 754 single and double: four-stage fused multiply-add, iterative
   divide and square root through a completion port, conversions, all rounding
   modes and flags. FP operations defer and replay like integer ones, one pairs
-  with an integer op per cycle, and accrued flags are kept per epoch.
+  with an integer op per cycle, accrued flags are kept per epoch, and FP
+  results reach dependent ops through the bypass from registers.
 - Debug mode per the RISC-V debug specification's execution-based interface:
   halt requests, `ebreak` entry, `dret`, single step, `dcsr`, `dpc` and
   `dscratch0/1`, with the halt and exception addresses as ports
@@ -97,24 +98,31 @@ alone:
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row |
+| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, the builds sharing one compiler cache |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | places and routes one layout unit (outside CI) |
+| `make abstract PNR_UNIT=<unit>` | writes the macro views of a routed sub-unit for the layout of its `<unit>_top` (outside CI) |
 
-Place and route runs unit by unit, each unit from the same `syn/config.mk` and
-`syn/constraints.sdc`. The layout units are `fetch`, `icache` with its PMP
-checker as `pmp`, `decode`, `issue`, `exu`, `regstate_int`, `regstate_fp`,
-`priv` and `biu`; the LSU split into `lsu_pipe`, `lsu_sq`, `lsu_sq_data`,
-`lsu_mshr`, `lsu_dcache`, `lsu_marks`, `lsu_seq` and `pmp`; the MMU split into
-`mmu_dtlb`, `mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; and the FPU split
-into `fpu_fma_front`, `fpu_fma_back`, `fpu_divsqrt` and `fpu_to_int`. The
-integer and FP register states are each synthesized as a control part and four
-16-bit slices (largest 22,938 cells), which `make pnr` cannot yet take alone,
-and the LSU's own top level and the issue stage have no split (known issues).
+Place and route runs unit by unit, each unit from the same `syn/config.mk`
+and `syn/constraints.sdc`. The layout units are `fetch`, `decode`, `priv` and
+`biu`; the I-cache split into `icache_top` and `pmp`; the LSU split into
+`lsu_top`, `lsu_pipe`, `lsu_sq`, `lsu_sq_data`, `lsu_mshr`, `lsu_dcache`,
+`lsu_marks`, `lsu_seq` and `pmp`; the MMU split into `mmu_top`, `mmu_dtlb`,
+`mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; the FPU split into `fpu_top`,
+`fpu_fma_front`, `fpu_fma_back`, `fpu_divsqrt` and `fpu_to_int`; the issue
+stage split into `issue_top`, `issue_fp`, `issue_retire` and
+`issue_operands`; the integer execution unit split into `exu_top`,
+`exu_multiplier` and `exu_divider`; and each register state split into a
+control part and four identical 16-bit slices, laid out as
+`regstate_int_control`, `regstate_int_slice`, `regstate_fp_control` and
+`regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
+abstracts that `make abstract` writes from their layouts. The largest unit is
+`issue_top` at 35,032 cells (`make synth-unit`). Only the BIU has been taken
+into layout, and no top level has (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
