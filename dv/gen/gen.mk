@@ -79,6 +79,9 @@ GEN_FP_MIN_DRAWS ?= 4
 
 UNIT_TESTS += gen-fp-gaps
 
-gen-fp-gaps: $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S)
+# The suite's inputs are made by a make of their own that also builds the generator, so the programs
+# here are drawn only after it, by a second one, and the two never build the generator at once
+gen-fp-gaps: | tb-suite-inputs
+	@$(MAKE) --no-print-directory -s -f $(firstword $(MAKEFILE_LIST)) $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S)
 	@awk -v opcodes="$(GEN_FP_OPCODES)" -v minimum=$(GEN_FP_MIN_DRAWS) -v table=$(GEN_BUILD)/fp_opcodes.txt \
-	  -f $(GEN_DIR)/fp_opcode_gaps.awk $^
+	  -f $(GEN_DIR)/fp_opcode_gaps.awk $(GEN_FP_NAMES:%=$(GEN_BUILD)/%.S)
