@@ -1590,14 +1590,14 @@ it 500 ps of the cycle.
 Synthesis of the whole core
 ---------------------------
 
-The figures in this section come from ``make synth`` on the revision in which
-speculation control, the FP register state and the FPU were first complete,
-with FP operations still serialized. Debug mode, the triggers, FP deferral and
-the LSU, I-cache and FPU sub-units came later and have not been synthesized
-together with the rest.
+The figures in this section come from ``make synth`` on the revision with the
+registered hold of the pipeline, the four-entry decode buffer, the FP operand
+bypass, the divider's registered ready and the LSU and I-cache timing
+changes. The only RTL change after it is the BIU's rule that a write-back held
+behind a buffered fill of its line does not hold back that fill.
 
-The large build synthesizes to 690,071 standard cells (66,616 of them flops)
-and 108 macros. Cell area is 83,746 um\ :sup:`2` and macro area
+The large build synthesizes to 751,890 standard cells (69,341 of them flops)
+and 108 macros. Cell area is 91,296 um\ :sup:`2` and macro area
 39,472 um\ :sup:`2`. Areas are the Liberty cell areas, without placement
 density or halos. The ``mln_core`` row holds the reset synchronizer, the
 counter sums and the registered trace.
@@ -1613,134 +1613,275 @@ counter sums and the registered trace.
      - Cell area (um\ :sup:`2`)
      - Macro area (um\ :sup:`2`)
    * - ``u_fetch``
-     - 36,697
-     - 3,438
+     - 38,986
+     - 3,502
      - 12
-     - 4,331
+     - 4,589
      - 7,338
    * - ``u_icache``
-     - 48,152
-     - 4,213
+     - 55,986
+     - 4,953
      - 10
-     - 5,739
+     - 6,830
      - 11,696
    * - ``u_decode``
-     - 6,138
-     - 754
+     - 11,446
+     - 1,511
      - 0
-     - 764
+     - 1,513
      - 0
    * - ``u_issue``
-     - 45,666
-     - 6,032
+     - 56,767
+     - 6,549
      - 0
-     - 5,744
+     - 6,883
      - 0
    * - ``u_exu``
-     - 40,414
+     - 43,047
      - 1,146
      - 0
-     - 4,490
+     - 4,777
      - 0
    * - ``u_regstate_int``
-     - 109,393
+     - 96,001
      - 8,432
      - 0
-     - 12,638
+     - 11,907
      - 0
    * - ``u_regstate_fp``
-     - 83,330
+     - 76,670
      - 8,704
      - 0
-     - 10,503
+     - 9,856
      - 0
    * - ``u_fpu``
-     - 50,094
-     - 2,063
+     - 63,564
+     - 2,261
      - 0
-     - 5,583
+     - 6,989
      - 0
    * - ``u_spec``
-     - 22,672
-     - 2,817
+     - 19,570
+     - 1,795
      - 56
-     - 2,800
+     - 2,252
      - 4,615
    * - ``u_lsu``
-     - 140,554
-     - 17,653
+     - 174,904
+     - 18,019
      - 18
-     - 17,817
+     - 21,172
      - 11,696
    * - ``u_mmu``
-     - 58,343
+     - 57,882
      - 5,154
      - 12
-     - 7,116
+     - 7,100
      - 4,128
    * - ``u_priv``
-     - 23,727
-     - 2,303
+     - 31,758
+     - 3,248
      - 0
-     - 2,832
+     - 3,885
      - 0
    * - ``u_biu``
-     - 18,723
-     - 2,912
+     - 18,581
+     - 3,070
      - 0
-     - 2,496
+     - 2,586
      - 0
    * - ``mln_core``
-     - 6,168
-     - 995
+     - 6,728
+     - 997
      - 0
-     - 893
+     - 957
      - 0
    * - Total
-     - 690,071
-     - 66,616
+     - 751,890
+     - 69,341
      - 108
-     - 83,746
+     - 91,296
      - 39,472
 
-The MMU's layout sub-units:
+The layout sub-units, and the top level of each unit that is split (what
+stays in the unit outside its sub-units):
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 52 16 16 16
 
    * - Sub-unit
      - Cells
      - Flops
      - Macros
    * - ``u_mmu/u_dtlb``
-     - 18,542
+     - 18,422
      - 2,797
      - 0
    * - ``u_mmu/u_l2tlb``
-     - 14,838
+     - 15,099
      - 1,543
      - 12
    * - ``u_mmu/u_walker``
-     - 21,015
+     - 20,416
      - 252
      - 0
    * - ``u_mmu/u_walk_cache``
-     - 3,813
+     - 3,794
      - 562
      - 0
+   * - ``u_lsu/u_pipe``
+     - 14,122
+     - 1,316
+     - 0
+   * - ``u_lsu/u_pmp``
+     - 22,020
+     - 0
+     - 0
+   * - ``u_lsu/u_sq_data``
+     - 30,039
+     - 3,072
+     - 0
+   * - ``u_lsu/u_sq``
+     - 26,259
+     - 2,770
+     - 0
+   * - ``u_lsu/u_mshr``
+     - 27,053
+     - 4,749
+     - 0
+   * - ``u_lsu/u_dcache``
+     - 25,482
+     - 2,606
+     - 18
+   * - ``u_lsu/u_marks``
+     - 16,506
+     - 2,048
+     - 0
+   * - ``u_lsu/u_seq``
+     - 8,279
+     - 756
+     - 0
+   * - ``u_icache/u_pmp``
+     - 21,987
+     - 0
+     - 0
+   * - ``u_fpu/u_fma_front``
+     - 31,027
+     - 474
+     - 0
+   * - ``u_fpu/u_fma_back``
+     - 18,044
+     - 758
+     - 0
+   * - ``u_fpu/u_divsqrt``
+     - 8,489
+     - 526
+     - 0
+   * - ``u_fpu/u_to_int``
+     - 3,129
+     - 211
+     - 0
+   * - ``u_issue/u_fp``
+     - 6,024
+     - 260
+     - 0
+   * - ``u_issue/u_retire``
+     - 8,492
+     - 81
+     - 0
+   * - ``u_issue/u_operands``
+     - 7,346
+     - 0
+     - 0
+   * - ``u_exu/u_multiplier``
+     - 21,560
+     - 802
+     - 0
+   * - ``u_exu/u_divider``
+     - 6,647
+     - 344
+     - 0
+   * - ``u_regstate_int/u_regstate.u_control``
+     - 8,565
+     - 496
+     - 0
+   * - ``u_regstate_int/u_regstate.gen_slice[0].u_slice``
+     - 21,859
+     - 1,984
+     - 0
+   * - ``u_regstate_int/u_regstate.gen_slice[1].u_slice``
+     - 21,859
+     - 1,984
+     - 0
+   * - ``u_regstate_int/u_regstate.gen_slice[2].u_slice``
+     - 21,859
+     - 1,984
+     - 0
+   * - ``u_regstate_int/u_regstate.gen_slice[3].u_slice``
+     - 21,859
+     - 1,984
+     - 0
+   * - ``u_regstate_fp/u_regstate.u_control``
+     - 5,528
+     - 512
+     - 0
+   * - ``u_regstate_fp/u_regstate.gen_slice[0].u_slice``
+     - 17,785
+     - 2,048
+     - 0
+   * - ``u_regstate_fp/u_regstate.gen_slice[1].u_slice``
+     - 17,785
+     - 2,048
+     - 0
+   * - ``u_regstate_fp/u_regstate.gen_slice[2].u_slice``
+     - 17,785
+     - 2,048
+     - 0
+   * - ``u_regstate_fp/u_regstate.gen_slice[3].u_slice``
+     - 17,787
+     - 2,048
+     - 0
+   * - ``u_icache``, top level
+     - 33,999
+     - 4,953
+     - 10
+   * - ``u_issue``, top level
+     - 34,905
+     - 6,208
+     - 0
+   * - ``u_exu``, top level
+     - 14,840
+     - 0
+     - 0
+   * - ``u_regstate_int``, top level
+     - 0
+     - 0
+     - 0
+   * - ``u_regstate_fp``, top level
+     - 0
+     - 0
+     - 0
+   * - ``u_fpu``, top level
+     - 2,875
+     - 292
+     - 0
+   * - ``u_lsu``, top level
+     - 5,144
+     - 702
+     - 0
+   * - ``u_mmu``, top level
+     - 151
+     - 0
+     - 0
 
-At this revision seven units are over the 40,000 cells that one layout run can
-take: the LSU (140,554), the integer register state (109,393), the FP register
-state (83,330), the MMU (58,343, which is laid out as its four sub-units), the
-FPU (50,094), the I-cache (48,152) and the issue stage (45,666). The integer
-execution unit is at 40,414. Each register state holds four copies of its 32
-registers (WRF, BRF, ARF and, in the large build, CPF) in flops, with the
-single-cycle copies between them and the read multiplexers, so it grew from
-28,597 cells to 109,393 when the checkpoints came in. Both register states,
-the issue stage and the integer execution unit have since been split for
-layout (see Synthesis of the register state and Synthesis of the issue stage
-and the integer execution unit).
+Every layout unit is under the 40,000 cells that one layout run can take. The
+largest are the issue stage's top level (34,905 cells, most of them the E1
+to W payload registers), the I-cache's top level (33,999) and the front half
+of the multiply-add (31,027). Each register state holds four copies of its
+32 registers (WRF, BRF, ARF and, in the large build, CPF) in flops, with the
+single-cycle copies between them and the read multiplexers, which is why it
+is laid out as a control part and four bit slices.
 
 Timing
 ~~~~~~
@@ -1762,102 +1903,109 @@ from registers and from the inputs.
      - WNS (ps)
      - TNS (ps)
    * - ``u_fetch``
-     - 7,026
-     - 2,512
-     - -1,349
-     - -2,924,711
+     - 7,090
+     - 2,576
+     - -942
+     - -1,868,381
    * - ``u_icache``
-     - 7,713
-     - 2,743
-     - -783
-     - -360,702
+     - 9,933
+     - 2,816
+     - -688
+     - -592,087
    * - ``u_decode``
-     - 2,262
-     - 754
-     - -934
-     - -677,677
+     - 1,517
+     - 1,511
+     - -711
+     - -884,015
    * - ``u_issue``
-     - 6,316
-     - 5,962
-     - -875
-     - -3,114,223
+     - 6,951
+     - 6,537
+     - -624
+     - -1,378,319
    * - ``u_exu``
      - 1,174
      - 142
-     - -777
-     - -97,289
+     - -565
+     - -69,364
    * - ``u_regstate_int``
      - 9,424
-     - 7,700
-     - -1,092
-     - -3,386,527
+     - 8,432
+     - -566
+     - -3,190,421
    * - ``u_regstate_fp``
      - 9,728
-     - 4,608
-     - -1,154
-     - -3,272,234
+     - 8,704
+     - -560
+     - -3,739,472
    * - ``u_fpu``
-     - 2,093
-     - 150
-     - -117,325
-     - -16,779,135
+     - 2,293
+     - 755
+     - -1,166
+     - -586,525
    * - ``u_spec``
-     - 9,379
-     - 632
-     - -1,192
-     - -404,802
+     - 8,389
+     - 360
+     - -1,594
+     - -462,646
    * - ``u_lsu``
-     - 42,289
-     - 11,890
-     - -1,816
-     - -11,751,041
+     - 43,387
+     - 9,784
+     - -890
+     - -5,885,609
    * - ``u_mmu``
      - 9,006
-     - 3,904
-     - -854
-     - -243,647
+     - 4,391
+     - -531
+     - -605,079
    * - ``u_priv``
-     - 6,909
-     - 445
-     - -894
-     - -55,934
+     - 9,744
+     - 25
+     - -665
+     - -4,364
    * - ``u_biu``
-     - 4,640
+     - 5,114
      - 0
      - 0
      - 0
    * - ``mln_core``
-     - 4,262
-     - 115
-     - -1,082
-     - -104,360
+     - 4,270
+     - 204
+     - -151
+     - -14,813
 
-Nearly every failing endpoint sits behind one cone. The worst path of every
-unit except the BIU starts at the tail pointer of the second deferred queue
-(``u_spec/gen_dq[1].gen_queue.u_dq.tail_o``). It computes the free room of the
-queue that the ahead thread appends to (a subtraction and two compares in
-``mln_spec``), passes the defer decision of the W stage in ``u_issue``, returns
-to ``u_spec`` and comes back to ``u_issue`` as the hold of the pipeline, which
-then reaches decode and the fetch queue. The worst path into fetch arrives at
-3,829 ps. The hold of the whole pipeline therefore still depends on decisions
-that W makes in the same cycle, against the rule that a hold must come from
-flops, and the room check adds a level in front of it.
+The worst slack is -1,594 ps, into the DQ's replay read in ``u_spec``. The
+run before the changes of this revision, on the same flow and SDC, gave
+-1,901 ps into the LSU (leaving out the reset net that then reached the
+divider's ready as data, which gave -127,205 ps), and the run before debug
+mode and FP deferral gave -1,816 ps. Every unit except the BIU still fails,
+and nearly every failing path still starts at the tail pointer of the second
+deferred queue (``u_spec/gen_dq[1].gen_queue.u_dq.tail_o``). On the worst
+path into fetch the room check of the DQ takes 1,070 ps, of which 508 ps is
+one inverter that drives 22 loads before any buffering, and the W decision in
+``u_issue`` another 885 ps. Read from the units that the worst paths pass
+through, the path then no longer goes through the hold. It goes back into
+``u_spec`` as the fail,
+commit and replay decisions of that cycle, which pick the replay entry and
+read address of the DQ (the worst path), and into ``u_issue`` as the flush of
+E1 to W. The flush then gates the E1 branch resolution, which reaches the
+return stack and the fetch queue (-943 ps), the divider's operands
+(-565 ps), the FPU's first stage (-1,166 ps) and the W-time state of the
+register files (-566 ps). The LSU, which led the last run at -1,901 ps, is at
+-890 ps, and the hpm counters at -665 ps.
 
-The FPU's worst path (-117,325 ps) comes from the unbuffered netlist. In that
-revision the divider's ready output was ANDed with the synchronized reset, so
-the reset net (22,197 loads, not yet buffered) lay in a data path. The ready
-now comes from a flop and rises one cycle after the release (section
-"Synthesis of the FPU sub-units"), and the whole core has not been
-synthesized again since. The paths from the inputs
-all have positive slack (the worst is 531 ps, from ``hart_id_i``) now that the
-interrupt inputs are registered.
+What would close it is a flush that leaves W from a flop: the fail, trap,
+refetch and squash decided at W would kill the younger stages one cycle
+later, with the E1 branch resolution and the LSU requests of that cycle
+suppressed from flops of their own, and the replay read of the DQ started
+from the registered decision. That is a change of the same size as the
+registered hold, and it has not been made.
 
 Hold of the pipeline
 ~~~~~~~~~~~~~~~~~~~~
 
-The figures above predate two RTL changes that take the hold of the pipeline
-off the decisions that W makes in the same cycle. The hold of E1..E3, issue,
-the LSU, the EXU, the FPU and the MMU is now
+Two RTL changes take the hold of the pipeline off the decisions that W makes
+in the same cycle, and the figures above include them. The hold of E1..E3,
+issue, the LSU, the EXU, the FPU and the MMU is
 
 ``advance = !lsu_stall && !hold_q``
 
@@ -2011,9 +2159,7 @@ both netlists with OpenSTA (the output budget of the constraints applies).
 The hold now leaves from ``hold_q`` and arrives about 630 ps earlier in every
 unit that it stalls. The take, the flush, the redirect and the LSU request
 still start at the W registers and pass the W decision, so those paths remain
-and are now the deepest of the cone. The whole core has not been synthesized
-with the changes, so the table of failing endpoints above and the worst paths
-below still show the old cone.
+and are now the deepest of the cone, as the whole-core figures above show.
 
 Worst paths per unit
 ~~~~~~~~~~~~~~~~~~~~
@@ -2033,33 +2179,27 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,349
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.entry_q[726]/D``
-   * - -1,346
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.block0[177]/D``
-   * - -1,344
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.fetch_insn_o[74]/D``
-   * - -1,341
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.block1[157]/D``
-   * - -1,210
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.count_o[2]/D``
-   * - -1,163
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_ras.entry_q[593]/D``
-   * - -1,007
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.head_position_q[1]/D``
-   * - -991
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_queue.head_fresh_q/D``
-   * - -906
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fetch/u_predictor.queue_q[45]/D``
+   * - -942
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_ras.entry_q[559]/D``
+   * - -722
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_queue.block0[128]/D``
+   * - -716
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_queue.fetch_insn_o[195]/D``
+   * - -711
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/history_q[0]/D``
+   * - -711
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_queue.entry_q[838]/D``
+   * - -691
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_queue.block1[100]/D``
+   * - -688
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fetch/u_ras.pointer_o[3]/D``
 
 ``u_icache``
 ~~~~~~~~~~~~
@@ -2071,36 +2211,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -783
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.error_q[1]/D``
-   * - -774
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.state_q[0]/D``
-   * - -772
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.line_o[14]/D``
-   * - -772
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.set_o[6]/D``
-   * - -770
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.no_alloc_q[0]/D``
-   * - -768
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.way_o[0]/D``
-   * - -768
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -688
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.set_o[8]/D``
+   * - -688
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.line_o[44]/D``
+   * - -688
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.way_o[2]/D``
+   * - -688
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.has_data_o[1]/D``
+   * - -687
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.no_alloc_q[1]/D``
+   * - -687
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/u_mshr.state_q[4]/D``
+   * - -685
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_icache/u_mshr.prefetch_q[0]/D``
-   * - -742
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/u_mshr.has_data_o[0]/D``
-   * - -693
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/probe_set_q[1]/D``
-   * - -693
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_icache/probe_line_q[8]/D``
+   * - -683
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/probe_tag_q[13]/D``
+   * - -675
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/wait_beat_q[1]/D``
+   * - -674
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_icache/scan_block_q[21]/D``
 
 ``u_decode``
 ~~~~~~~~~~~~
@@ -2112,9 +2252,15 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -934
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_decode/issue_uop_o[276]/D``
+   * - -711
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_decode/issue_uop_o[179]/D``
+   * - -643
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_decode/count_q[2]/D``
+   * - -608
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_decode/entry_q[920]/D``
 
 ``u_issue``
 ~~~~~~~~~~~
@@ -2126,36 +2272,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -875
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/w_payload_q[0][1265]/D``
-   * - -687
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.seq_o[14]/D``
-   * - -677
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.epoch_q/D``
-   * - -671
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.recorded_o/D``
-   * - -671
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.speculative_q/D``
-   * - -632
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_fp.fpu_div_req_o[100]/D``
-   * - -622
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.tag_o[4]/D``
-   * - -611
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/seq_q[15]/D``
-   * - -603
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.behind_o/D``
-   * - -599
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_issue/u_scoreboard.outstanding_o/D``
+   * - -624
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.seq_o[14]/D``
+   * - -593
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/fpu_div_req_o[134]/D``
+   * - -590
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.retired_o/D``
+   * - -589
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.discarded_o/D``
+   * - -588
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.outstanding_o/D``
+   * - -583
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.epoch_q/D``
+   * - -583
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.recorded_o/D``
+   * - -583
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.speculative_q/D``
+   * - -581
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.behind_o/D``
+   * - -581
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_issue/u_fp/u_divide_scoreboard.rd_o[4]/D``
 
 ``u_exu``
 ~~~~~~~~~
@@ -2167,36 +2313,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -777
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.dividend_q[15]/D``
-   * - -752
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.divisor_q[13]/D``
-   * - -638
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.op_q[0]/D``
-   * - -638
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.tag_o[0]/D``
-   * - -624
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.word_q/D``
-   * - -583
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_divider.state_q[0]/D``
-   * - 202
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_multiplier.stage1_rows_q[465]/D``
-   * - 217
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_multiplier.high_carry_q[61]/D``
-   * - 226
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_multiplier.low_sum_q[3]/D``
-   * - 227
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_exu/u_multiplier.stage1_op_q[0]/D``
+   * - -565
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/divisor_q[10]/D``
+   * - -555
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/dividend_q[12]/D``
+   * - -385
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/tag_o[1]/D``
+   * - -371
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/word_q/D``
+   * - -371
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/op_q[0]/D``
+   * - -354
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_exu/u_divider/state_q[0]/D``
+   * - 1,104
+     - ``u_issue/e1_payload_q[0][569]/Q``
+     - ``u_exu/u_multiplier/stage1_rows_q[52]/D``
+   * - 1,193
+     - ``u_lsu/u_sq/data_write_index_o[1]/QN``
+     - ``u_exu/u_multiplier/stage1_rows_q[324]/D``
+   * - 1,201
+     - ``u_lsu/u_sq/data_write_index_o[1]/QN``
+     - ``u_exu/u_multiplier/stage1_word_q/D``
+   * - 1,209
+     - ``u_lsu/u_pipe/e3_tlb_q[37]/QN``
+     - ``u_exu/u_multiplier/stage1_rows_q[304]/D``
 
 ``u_regstate_int``
 ~~~~~~~~~~~~~~~~~~
@@ -2208,15 +2354,15 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,092
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_regstate_int/u_regstate.arf_q[835]/D``
-   * - -496
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_regstate_int/u_regstate.wrf_tag_o[138]/D``
-   * - -483
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_regstate_int/u_regstate.wrf_na_o[11]/D``
+   * - -566
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_int/u_regstate.gen_slice[0].u_slice/wrf_q[54]/D``
+   * - -476
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_int/u_regstate.gen_slice[0].u_slice/arf_q[486]/D``
+   * - -451
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_int/u_regstate.gen_slice[0].u_slice/cpf_q[261]/D``
 
 ``u_regstate_fp``
 ~~~~~~~~~~~~~~~~~
@@ -2228,9 +2374,15 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,154
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_regstate_fp/u_regstate.arf_q[0][116]/D``
+   * - -560
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_fp/u_regstate.gen_slice[0].u_slice/cpf_q[1][101]/D``
+   * - -536
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_fp/u_regstate.gen_slice[0].u_slice/wrf_q[11][10]/D``
+   * - -529
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_regstate_fp/u_regstate.gen_slice[0].u_slice/arf_q[0][181]/D``
 
 ``u_fpu``
 ~~~~~~~~~
@@ -2242,36 +2394,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -117,325
-     - ``u_reset_sync.sync_q[1]/QN``
-     - ``u_fpu/u_divsqrt.request_q[198]/D``
-   * - -117,314
-     - ``u_reset_sync.sync_q[1]/QN``
-     - ``u_fpu/u_divsqrt.is_double/D``
-   * - -117,285
-     - ``u_reset_sync.sync_q[1]/QN``
-     - ``u_fpu/u_divsqrt.state_q[3]/D``
-   * - -515
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -1,166
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_fma_front/partial_o[157]/D``
+   * - -1,096
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_fma_front/s1_o[70]/D``
+   * - -915
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_to_int/s1_q[0]/D``
+   * - -836
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/stage_q[37]/D``
+   * - -542
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_fpu/valid_q[1]/D``
-   * - -419
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_fpu/u_divsqrt.state_q[4]/D``
-   * - 973
-     - ``u_issue/u_fp.fpu_div_req_o[203]/Q``
-     - ``u_fpu/u_fma.partial_q[239]/D``
-   * - 1,001
-     - ``u_issue/u_fp.fpu_div_req_o[203]/Q``
-     - ``u_fpu/u_fma.s1_q[142]/D``
-   * - 1,009
-     - ``u_fpu/u_divsqrt.exponent_q[2]/Q``
-     - ``u_fpu/u_divsqrt.rsp_o[44]/D``
-   * - 1,012
-     - ``u_fpu/u_fma.s3_q[73]/Q``
-     - ``u_fpu/pipe_rsp_o[31]/D``
-   * - 1,060
-     - ``u_issue/u_fp.fpu_div_req_o[193]/Q``
-     - ``u_fpu/u_to_int.s1_q[0]/D``
+   * - -498
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_divsqrt/ready_o/D``
+   * - -494
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_divsqrt/request_q[143]/D``
+   * - -472
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_divsqrt/is_double/D``
+   * - -453
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_fpu/u_divsqrt/state_q[0]/D``
+   * - 961
+     - ``u_fpu/u_fma_back/s3_q[86]/Q``
+     - ``u_fpu/u_fma_back/result_o[10]/D``
 
 ``u_spec``
 ~~~~~~~~~~
@@ -2283,36 +2435,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,192
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/raddr_in[4]``
-   * - -923
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/commit_instret_o[14]/D``
-   * - -912
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/instret_q[6]/D``
-   * - -896
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/open_q[1]/D``
-   * - -822
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/oldest_q/D``
-   * - -796
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -1,594
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/gen_dq[0].gen_queue.u_dq.replay_o[0]/D``
+   * - -1,551
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/gen_dq[0].gen_queue.u_dq.gen_bank[1].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/ren_in``
+   * - -1,381
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/gen_dq[0].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/raddr_in[4]``
+   * - -995
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_spec/gen_dq[1].gen_queue.u_dq.head_valid_o/D``
-   * - -727
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/replaying_q/D``
-   * - -718
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.replay_o[6]/D``
-   * - -631
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -886
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/gen_dq[0].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.read_q/D``
+   * - -349
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_spec/redirect_cycles_q[1]/D``
-   * - -601
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -315
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_spec/redirect_young_q/D``
+   * - -231
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/redirect_timing_q/D``
+   * - 15
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/start_q[195]/D``
+   * - 23
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[6]/D``
 
 ``u_lsu``
 ~~~~~~~~~
@@ -2324,36 +2476,12 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,816
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_park.forward_q[9]/D``
-   * - -1,816
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_pipe.e3_forward_q[9]/D``
-   * - -1,812
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_sq.tail_o[6]/D``
-   * - -1,755
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_sq.retire_q[5]/D``
-   * - -1,740
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_park.forward_index_o[2]/D``
-   * - -1,740
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_pipe.sq_forward_index_o[2]/D``
-   * - -1,484
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_dcache.plru_q[154]/D``
-   * - -1,428
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/we_in``
-   * - -1,384
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_dcache.g_way[0].g_bank[0].u_data_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram_256x64.u_macro/addr_in[1]``
-   * - -1,384
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_lsu/u_dcache.u_tag_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/addr_in[0]``
+   * - -890
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_lsu/spec_fail_o[5]/D``
+   * - -797
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_lsu/u_sq_data/data_q[1853]/D``
 
 ``u_mmu``
 ~~~~~~~~~
@@ -2365,36 +2493,27 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -854
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -531
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_mmu/u_dtlb/vaddr_q[62]/D``
-   * - -800
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -478
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_mmu/u_dtlb/access_q[0]/D``
-   * - -800
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -477
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_mmu/u_dtlb/ad_allowed_q/D``
-   * - -675
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
+   * - -352
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
      - ``u_mmu/u_dtlb/lookup_q/D``
-   * - -125
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_walk_cache/entry_q[42]/D``
-   * - -112
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_walk_cache/valid_q[4]/D``
-   * - -98
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_dtlb/valid_q[12]/D``
-   * - -88
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_dtlb/entry_q[1035]/D``
-   * - -66
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_dtlb/victim_q[4]/D``
-   * - -40
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_mmu/u_l2tlb/valid_q[192]/D``
+   * - -188
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_mmu/u_dtlb/entry_q[2548]/D``
+   * - -185
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_mmu/u_dtlb/valid_q[1]/D``
+   * - -148
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_mmu/u_l2tlb/valid_q[1000]/D``
 
 ``u_priv``
 ~~~~~~~~~~
@@ -2406,36 +2525,36 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -894
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_counters.hpm_q[24]/D``
-   * - -610
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_irq.mlnerr_q[0]/D``
-   * - -141
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.stval_q[33]/D``
-   * - -132
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.sepc_q[10]/D``
-   * - -130
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.mtval_q[52]/D``
-   * - -127
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.scause_q[10]/D``
-   * - -120
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.mepc_q[42]/D``
-   * - -111
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_counters.minstret_q[63]/D``
-   * - -88
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.mcause_q[5]/D``
-   * - -78
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``u_priv/u_status.status_q[5]/D``
+   * - -665
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_counters.hpm_q[96]/D``
+   * - -66
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_counters.minstret_q[57]/D``
+   * - -7
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_fp.fs_o[0]/D``
+   * - 5
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_fp.fflags_q[4]/D``
+   * - 41
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.stval_q[10]/D``
+   * - 51
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.mepc_q[20]/D``
+   * - 52
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.mtval_q[10]/D``
+   * - 52
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.scause_q[7]/D``
+   * - 53
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.mcause_q[21]/D``
+   * - 53
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``u_priv/u_status.sepc_q[26]/D``
 
 ``u_biu``
 ~~~~~~~~~
@@ -2447,36 +2566,30 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 1,010
-     - ``u_lsu/u_seq.evict_line_o[14]/QN``
-     - ``u_biu/u_read.id_slot_q[43]/D``
-   * - 1,017
-     - ``u_lsu/u_seq.evict_line_o[14]/QN``
-     - ``u_biu/u_read.ar_o[0]/D``
-   * - 1,044
-     - ``u_lsu/u_seq.evict_line_o[14]/QN``
-     - ``u_biu/u_read.prefer_icache_q/D``
-   * - 1,058
-     - ``u_lsu/u_seq.evict_line_o[14]/QN``
-     - ``u_biu/u_read.id_busy_q[2]/D``
-   * - 1,103
-     - ``u_lsu/u_seq.evict_line_o[14]/QN``
-     - ``u_biu/u_read.ar_valid_o/D``
-   * - 1,746
-     - ``u_lsu/u_seq.evict_line_o[12]/QN``
-     - ``u_biu/u_write.wb_line_o[30]/D``
-   * - 1,754
-     - ``u_lsu/u_seq.evict_line_o[12]/QN``
-     - ``u_biu/u_write.entry_data_q[519]/D``
-   * - 1,754
-     - ``u_lsu/u_seq.evict_line_o[12]/QN``
-     - ``u_biu/u_write.next_entry[1]/D``
-   * - 1,754
-     - ``u_lsu/u_seq.evict_line_o[12]/QN``
-     - ``u_biu/u_write.order_q[2]/D``
-   * - 1,760
-     - ``u_lsu/u_seq.evict_line_o[12]/QN``
-     - ``u_biu/u_write.order_count_q[0]/D``
+   * - 1,667
+     - ``u_lsu/u_seq/evict_valid_o/QN``
+     - ``u_biu/dc_buffer_q[47]/D``
+   * - 1,670
+     - ``u_lsu/u_seq/evict_line_o[30]/QN``
+     - ``u_biu/dc_buffer_q[66]/D``
+   * - 1,672
+     - ``u_lsu/u_seq/evict_line_o[10]/QN``
+     - ``u_biu/u_read.id_slot_q[76]/D``
+   * - 1,692
+     - ``u_lsu/u_seq/evict_line_o[10]/QN``
+     - ``u_biu/u_read.ar_o[57]/D``
+   * - 1,696
+     - ``u_lsu/u_seq/evict_line_o[33]/QN``
+     - ``u_biu/u_write.wb_line_o[124]/D``
+   * - 1,701
+     - ``u_lsu/u_seq/evict_line_o[33]/QN``
+     - ``u_biu/u_write.entry_data_q[800]/D``
+   * - 1,708
+     - ``u_lsu/u_seq/evict_line_o[10]/QN``
+     - ``u_biu/u_read.id_busy_q[4]/D``
+   * - 1,717
+     - ``u_lsu/u_seq/evict_line_o[33]/QN``
+     - ``u_biu/u_write.wb_pending_o[1]/D``
 
 ``mln_core``
 ~~~~~~~~~~~~
@@ -2488,20 +2601,23 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - -1,082
-     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[1]/QN``
-     - ``trace_o[70]/D``
+   * - -151
+     - ``u_spec/gen_dq[1].gen_queue.u_dq.tail_o[5]/QN``
+     - ``trace_o[509]/D``
+   * - 1,215
+     - ``u_lsu/u_pipe/e3_vaddr_q[0]/QN``
+     - ``trace_o[50]/D``
    * - 1,265
      - ``u_biu/u_snoop.state_q[0]/QN``
      - ``snoop_ready_o``
-   * - 1,306
+   * - 1,302
      - ``u_biu/u_read.ar_o[4]/QN``
      - ``axi_req_o[14]``
    * - 1,306
-     - ``u_biu/u_write.aw_o[14]/QN``
+     - ``u_biu/u_write.aw_o[4]/QN``
      - ``axi_req_o[220]``
-   * - 1,333
-     - ``u_biu/u_read.r_ready_o/QN``
+   * - 1,326
+     - ``u_biu/u_write.b_ready_o/QN``
      - ``axi_req_o[0]``
    * - 1,346
      - ``u_biu/u_write.aw_valid_o/QN``
@@ -2509,15 +2625,12 @@ unit is written to ``build/syn/mln_core_paths.txt``.
    * - 1,347
      - ``u_biu/u_write.w_valid_o/QN``
      - ``axi_req_o[214]``
-   * - 1,355
+   * - 1,352
      - ``u_biu/u_read.ar_valid_o/QN``
      - ``axi_req_o[67]``
    * - 1,362
      - ``u_biu/u_snoop.state_q[3]/QN``
      - ``snoop_ack_o``
-   * - 1,365
-     - ``u_biu/u_write.w_o[31]/QN``
-     - ``axi_req_o[100]``
 
 Paths from the inputs
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2529,30 +2642,21 @@ Paths from the inputs
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 531
-     - ``hart_id_i[38]``
-     - ``u_mmu/u_walk_cache/entry_q[2]/D``
-   * - 554
-     - ``hart_id_i[14]``
-     - ``u_icache/u_itlb.entry_q[995]/D``
-   * - 559
-     - ``hart_id_i[38]``
-     - ``u_mmu/u_dtlb/entry_q[1490]/D``
-   * - 566
-     - ``hart_id_i[14]``
-     - ``u_mmu/u_walk_cache/valid_q[4]/D``
-   * - 567
-     - ``hart_id_i[14]``
-     - ``u_icache/u_itlb.valid_q[12]/D``
-   * - 569
-     - ``hart_id_i[38]``
-     - ``u_mmu/u_dtlb/valid_q[12]/D``
-   * - 589
-     - ``hart_id_i[38]``
-     - ``u_mmu/u_dtlb/victim_q[4]/D``
-   * - 612
-     - ``hart_id_i[38]``
-     - ``u_mmu/u_l2tlb/valid_q[192]/D``
+   * - 464
+     - ``hart_id_i[19]``
+     - ``u_icache/u_itlb.entry_q[247]/D``
+   * - 500
+     - ``hart_id_i[19]``
+     - ``u_mmu/u_dtlb/entry_q[2470]/D``
+   * - 526
+     - ``hart_id_i[19]``
+     - ``u_mmu/u_dtlb/valid_q[1]/D``
+   * - 527
+     - ``hart_id_i[19]``
+     - ``u_icache/u_itlb.valid_q[27]/D``
+   * - 568
+     - ``hart_id_i[19]``
+     - ``u_mmu/u_l2tlb/valid_q[864]/D``
 
 What was not run
 ----------------
@@ -2562,9 +2666,6 @@ buffers, and that layout did not pass. Its layout on the current RTL had not
 finished routing (see Layout of the bus interface). The other units, the
 sub-units, the top levels of the split units (so ``make abstract`` too) and
 the small build have not been placed and routed. ``make synth`` of the whole
-core was last run on the revision named at the start of its section, so debug
-mode, the triggers, FP deferral and the new sub-units have not been timed
-together, and the new rows of its ``Cells per sub-unit`` section (the issue
-and execution sub-units and the top level of every split unit) have not been
-produced by a run. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
+core was last run on the revision named at the start of its section, one
+BIU change before the current RTL. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
 gate-level simulation of any netlist have not been run.

@@ -18,16 +18,6 @@ Features not yet built
        simulation (formal document) outside CI; the NA proof through
        speculation control alone took 1,542 s on a loaded machine. Both stay
        out of ``make ci`` until its time is within the aim (see CI time).
-   * - Timing at 400 MHz for the whole core
-     - Not met. ``make synth`` on the revision with speculation control and
-       the FPU gives a worst slack of -1,816 ps (into the LSU), and every
-       unit except the BIU fails. Nearly every failing path goes through
-       the defer decision at W into the hold of the whole pipeline in the
-       same cycle (implementation document, "Synthesis of the whole core").
-       The room check of the DQ now starts from a flop; the hold itself
-       still depends on W. The run before speculation control gave
-       -1,327 ps. Debug mode, the triggers, FP deferral and the new
-       sub-units have not been synthesized together.
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
        the largest being ``issue_top`` at 35,032. The whole-unit targets
@@ -60,6 +50,20 @@ Targets not met
 
    * - Target
      - Result
+   * - Timing at 400 MHz for the whole core
+     - Not met after two rounds of pipelining. The best figure is the last
+       ``make synth``: -1,594 ps worst setup slack before placement, into the
+       DQ's replay read in ``u_spec``, with every unit except the BIU failing
+       (the LSU at -890 ps). The rounds took the DQ room check and the commit
+       from flops, made the hold of the pipeline a flop (``hold_q``), put a
+       four-entry buffer in decode so that fetch no longer waits on the
+       issue take, and retimed the LSU and the FMA front. What remains is
+       the flush, the fail and the replay choice made at W in the same cycle
+       as the room check of the DQ, which still reach fetch, the divider,
+       the FPU and the register files (implementation document, "Synthesis
+       of the whole core", which names the change that would close it). The
+       run before speculation control gave -1,327 ps and the one before this
+       round -1,901 ps.
    * - CI time of about ten minutes on the 8-core machine
      - Not met. The last ``.ci/run`` on a fresh clone took 1,921 s on the
        8-core development machine, although the suite was cut to a
