@@ -145,9 +145,10 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (96 redirects; small build 4.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Worst interrupt latency in the latency tests | 4 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
-| Worst halt-request latency to debug entry in the suite's debug runs (103 entries) | 197 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
+| Worst halt-request latency to debug entry in the suite's debug runs (150 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.874 | none | `make tb-suite` (`measure-fp-pairs`) |
-| Whole-core setup slack at 400 MHz, slow corner, before placement | -1,816 ps (revision before debug mode and FP deferral) | none negative at 400 MHz | `make synth` |
+| Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
+| Whole-core setup slack at 400 MHz, slow corner, before placement | -1,594 ps (one BIU change before the current RTL) | none negative at 400 MHz | `make synth` |
 | `.ci/run` on a fresh clone, 8 cores | 1,921 s | about 600 s | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
