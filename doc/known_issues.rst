@@ -65,16 +65,17 @@ Targets not met
        run before speculation control gave -1,327 ps and the one before this
        round -1,901 ps.
    * - CI time of about ten minutes on the 8-core machine
-     - Not met. The last ``.ci/run`` on a fresh clone took 1,921 s on the
-       8-core development machine, although the suite was cut to a
-       fixed-seed CI set (413 runs) and the mutant rows run as make jobs
-       beside the other targets. Most of the time goes to Verilator builds,
-       one per mutant row (test plan, "CI time").
+     - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
+       1,598 s on the 8-core development machine (1,921 s before the mutant
+       builds shared a compiler cache), with the suite cut to a fixed-seed
+       CI set (430 runs) and the mutant rows run as make jobs beside the
+       other targets. Most of the time still goes to Verilator builds of the
+       mutant rows (test plan, "CI time").
 
 The performance targets were met in the last run of ``make test``.
-``target-mlp`` measured a cycle ratio of 0.303 (141,322 cycles under the
-exclusive policy, 466,969 with speculation off) and 7.15 MSHRs busy on
-average over 128,000 cycles with a miss outstanding; ``target-redirect``
+``target-mlp`` measured a cycle ratio of 0.303 (141,488 cycles under the
+exclusive policy, 466,969 with speculation off) and 7.14 MSHRs busy on
+average over 128,176 cycles with a miss outstanding; ``target-redirect``
 4.00 cycles on both builds; ``target-ipc`` 1.947. Note that with speculation
 off the kernel took about half the cycles it took before speculation control
 was wired in (891,929 then), so the baseline of the ratio has moved.

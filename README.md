@@ -139,17 +139,17 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Four-loads kernel, cycles under the exclusive policy relative to off | 0.303 (141,322 and 466,969 cycles) | at most 0.6 | `make target-mlp` |
-| Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.15 | at least 6 | `make target-mlp` |
+| Four-loads kernel, cycles under the exclusive policy relative to off | 0.303 (141,488 and 466,969 cycles) | at most 0.6 | `make target-mlp` |
+| Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.14 | at least 6 | `make target-mlp` |
 | Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (96 redirects; small build 4.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Worst interrupt latency in the latency tests | 4 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 | Worst halt-request latency to debug entry in the suite's debug runs (150 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
-| IPC of an FP and integer pair loop | 1.874 | none | `make tb-suite` (`measure-fp-pairs`) |
+| IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -1,594 ps (one BIU change before the current RTL) | none negative at 400 MHz | `make synth` |
-| `.ci/run` on a fresh clone, 8 cores | 1,921 s | about 600 s | `.ci/run` |
+| `.ci/run` on a fresh clone, 8 cores | 1,598 s | about 600 s | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
