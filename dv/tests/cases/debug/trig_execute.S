@@ -1,20 +1,9 @@
 // Execute triggers: CSR fields, tcontrol, and each match kind in M-mode and U-mode
-#include "mln_test.h"
+#include "trig_test.h"
 
-#define TYPE_DISABLED   (15 << 60)
-#define TYPE_MC6        (6 << 60)
-#define TYPE_ICOUNT     (3 << 60)
 #define TYPE_MCONTROL   (2 << 60)
 #define DMODE           (1 << 59)
-#define HIT0            (1 << 22)
 #define ACTION_DEBUG    (1 << 12)
-#define MATCH(value)    ((value) << 7)
-#define MODE_M          (1 << 6)
-#define MODE_S          (1 << 4)
-#define MODE_U          (1 << 3)
-#define EXECUTE         (1 << 2)
-#define MSTATUS_MPP     (3 << 11)
-#define TCONTROL_MTE    (1 << 3)
 #define TCONTROL_MPTE   (1 << 7)
 
 // Select a trigger and write its tdata2 from a label, then its tdata1

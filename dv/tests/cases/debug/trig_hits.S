@@ -1,42 +1,6 @@
 // hit0 after load, store and AMO hits on a word watched by a load-only and a store-only trigger, and after
 // a load from its own address
-#include "mln_test.h"
-
-#define TYPE_DISABLED   (15 << 60)
-#define TYPE_MC6        (6 << 60)
-#define HIT0            (1 << 22)
-#define MODE_M          (1 << 6)
-#define STORE           (1 << 1)
-#define LOAD            (1 << 0)
-#define TCONTROL_MTE    (1 << 3)
-
-.macro trigger_on index, reg, control
-    li      t0, \index
-    csrw    tselect, t0
-    csrw    tdata2, \reg
-    li      t0, \control
-    csrw    tdata1, t0
-.endm
-
-.macro trigger_off index
-    li      t0, \index
-    csrw    tselect, t0
-    li      t0, TYPE_DISABLED
-    csrw    tdata1, t0
-.endm
-
-// Fail unless the last trap was a breakpoint at label with this tval and count
-.macro expect_break label, tval_reg, count, code
-    mln_expect_trap MLN_CAUSE_BREAKPOINT, \count, \code
-    mln_expect_tval \tval_reg, \code + 1
-    la      t6, mln_trap_frame
-    ld      t5, MLN_TF_EPC(t6)
-    la      t4, \label
-    beq     t4, t5, .Lepc_ok\@
-    li      a0, \code + 2
-    j       mln_fail_exit
-.Lepc_ok\@:
-.endm
+#include "trig_test.h"
 
 // Fail unless hit0 of trigger index reads as given (0 or HIT0), then clear it
 .macro expect_hit index, value, code

@@ -1,15 +1,11 @@
 // icount trigger: exact counts in U-mode and M-mode, pending, and the held-back M-mode count
-#include "mln_test.h"
+#include "trig_test.h"
 
-#define TYPE_DISABLED   (15 << 60)
-#define TYPE_ICOUNT     (3 << 60)
 #define ICOUNT_HIT      (1 << 24)
 #define COUNT(value)    ((value) << 10)
 #define ICOUNT_M        (1 << 9)
 #define ICOUNT_PENDING  (1 << 8)
 #define ICOUNT_U        (1 << 6)
-#define MSTATUS_MPP     (3 << 11)
-#define TCONTROL_MTE    (1 << 3)
 
 .macro enter_user label
     li      t0, MSTATUS_MPP
