@@ -81,6 +81,7 @@ rtl/fpu/mln_fpu_fma_back.sv
 rtl/fpu/mln_fpu_to_int.sv
 rtl/fpu/mln_fpu_divsqrt.sv
 rtl/fpu/mln_fpu.sv
+rtl/biu/mln_biu_fill_buffer.sv
 rtl/biu/mln_biu.sv
 rtl/biu/mln_biu_read.sv
 rtl/biu/mln_biu_snoop.sv

@@ -73,67 +73,45 @@ module mln_biu (
   logic writeback_ready;
 
   // Fill requests of both caches wait in two-entry buffers, so that their
-  // ready comes from a flop and not from the line compare behind it. Two
-  // entries keep one request a cycle.
+  // ready comes from a flop and not from the line compare behind it
   localparam int unsigned FillBufferDepth = 2;
 
-  fill_req_t [FillBufferDepth-1:0] ic_buffer_q;
-  logic      [                1:0] ic_count_q;
-  logic                            ic_push;
-  logic                            ic_pop;
   logic                            ic_valid;
   logic                            ic_ready;
-  logic                            ic_index;
-
-  assign ic_fill_req_ready_o = ic_count_q != 2'(FillBufferDepth);
-  assign ic_push = ic_fill_req_valid_i && ic_fill_req_ready_o;
-  assign ic_valid = ic_count_q != '0;
-  assign ic_pop = ic_valid && ic_ready;
-  assign ic_index = (ic_count_q == 2'd2) || ((ic_count_q == 2'd1) && !ic_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ic_buffer_q <= '0;
-      ic_count_q  <= '0;
-    end else begin
-      if (ic_pop) begin
-        ic_buffer_q[0] <= ic_buffer_q[1];
-      end
-      if (ic_push) begin
-        ic_buffer_q[ic_index] <= ic_fill_req_i;
-      end
-      ic_count_q <= ic_count_q + 2'(ic_push) - 2'(ic_pop);
-    end
-  end
-
-  fill_req_t [FillBufferDepth-1:0] dc_buffer_q;
-  logic      [                1:0] dc_count_q;
-  logic                            dc_push;
-  logic                            dc_pop;
+  fill_req_t                       ic_head;
+  logic      [FillBufferDepth-1:0] ic_entry_valid;
+  fill_req_t [FillBufferDepth-1:0] ic_entry;
   logic                            dc_valid;
   logic                            dc_ready;
-  logic                            dc_index;
+  fill_req_t                       dc_head;
+  logic      [FillBufferDepth-1:0] dc_entry_valid;
+  fill_req_t [FillBufferDepth-1:0] dc_entry;
 
-  assign dc_fill_req_ready_o = dc_count_q != 2'(FillBufferDepth);
-  assign dc_push = dc_fill_req_valid_i && dc_fill_req_ready_o;
-  assign dc_valid = dc_count_q != '0;
-  assign dc_pop = dc_valid && dc_ready;
-  assign dc_index = (dc_count_q == 2'd2) || ((dc_count_q == 2'd1) && !dc_pop);
+  mln_biu_fill_buffer u_ic_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (ic_fill_req_valid_i),
+      .req_ready_o   (ic_fill_req_ready_o),
+      .req_i         (ic_fill_req_i),
+      .buffer_valid_o(ic_valid),
+      .buffer_ready_i(ic_ready),
+      .buffer_o      (ic_head),
+      .entry_valid_o (ic_entry_valid),
+      .entry_o       (ic_entry)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dc_buffer_q <= '0;
-      dc_count_q  <= '0;
-    end else begin
-      if (dc_pop) begin
-        dc_buffer_q[0] <= dc_buffer_q[1];
-      end
-      if (dc_push) begin
-        dc_buffer_q[dc_index] <= dc_fill_req_i;
-      end
-      dc_count_q <= dc_count_q + 2'(dc_push) - 2'(dc_pop);
-    end
-  end
+  mln_biu_fill_buffer u_dc_buffer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_valid_i   (dc_fill_req_valid_i),
+      .req_ready_o   (dc_fill_req_ready_o),
+      .req_i         (dc_fill_req_i),
+      .buffer_valid_o(dc_valid),
+      .buffer_ready_i(dc_ready),
+      .buffer_o      (dc_head),
+      .entry_valid_o (dc_entry_valid),
+      .entry_o       (dc_entry)
+  );
 
   // Lines of buffered fills count as waiting on AR
   logic fill_buffered_line;
@@ -141,8 +119,8 @@ module mln_biu (
   always_comb begin
     fill_buffered_line = 1'b0;
     for (int i = 0; i < FillBufferDepth; i++) begin
-      fill_buffered_line |= (dc_count_q > 2'(i)) && (dc_buffer_q[i].line == dc_writeback_i.line);
-      fill_buffered_line |= (ic_count_q > 2'(i)) && (ic_buffer_q[i].line == dc_writeback_i.line);
+      fill_buffered_line |= dc_entry_valid[i] && (dc_entry[i].line == dc_writeback_i.line);
+      fill_buffered_line |= ic_entry_valid[i] && (ic_entry[i].line == dc_writeback_i.line);
     end
   end
 
@@ -170,12 +148,12 @@ module mln_biu (
       .rst_ni         (rst_ni),
       .ic_req_valid_i (ic_valid),
       .ic_req_ready_o (ic_ready),
-      .ic_req_i       (ic_buffer_q[0]),
+      .ic_req_i       (ic_head),
       .ic_beat_valid_o(ic_fill_beat_valid_o),
       .ic_beat_o      (ic_fill_beat_o),
       .dc_req_valid_i (dc_valid),
       .dc_req_ready_o (dc_ready),
-      .dc_req_i       (dc_buffer_q[0]),
+      .dc_req_i       (dc_head),
       .dc_beat_valid_o(dc_fill_beat_valid_o),
       .dc_beat_o      (dc_fill_beat_o),
       .uc_req_valid_i (dc_uncached_req_valid_i && !dc_uncached_req_i.write),
@@ -254,12 +232,6 @@ module mln_biu (
       .wb_line_i       (wb_line)
   );
 
-  `MLN_ASSERT_HANDSHAKE(dc_fill_request, dc_fill_req_valid_i, dc_fill_req_ready_o, dc_fill_req_i,
-                        clk_i, rst_ni)
-  `MLN_ASSERT_HANDSHAKE(ic_fill_request, ic_fill_req_valid_i, ic_fill_req_ready_o, ic_fill_req_i,
-                        clk_i, rst_ni)
-  `MLN_ASSERT(ic_buffer_bounded, ic_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
-  `MLN_ASSERT(dc_buffer_bounded, dc_count_q <= 2'(FillBufferDepth), clk_i, rst_ni)
   `MLN_ASSERT(uncached_responses_apart, !(uc_read_rsp_valid && uc_write_rsp_valid), clk_i, rst_ni)
   `MLN_ASSERT(no_valid_in_reset_release,
               $rose(rst_ni) |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid,
