@@ -222,9 +222,6 @@ Weaknesses and open points
        cost was measured only through the target kernels, which did not
        move. The assertion ``hold_covers_wait`` checks that W never waits
        while the pipeline moves and never fired.
-   * - The BIU's two fill-request buffers are written out twice
-     - The I-cache's buffer in ``mln_biu`` repeats the L1D's line for line;
-       one small buffer module would serve both.
    * - The squash at thread sync is not aimed at
      - A slot that would wait at W while its epoch commits is now squashed
        and fetched again. No directed program is shown to reach this case.
