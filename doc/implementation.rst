@@ -1593,8 +1593,10 @@ Synthesis of the whole core
 The figures in this section come from ``make synth`` on the revision with the
 registered hold of the pipeline, the four-entry decode buffer, the FP operand
 bypass, the divider's registered ready and the LSU and I-cache timing
-changes. The only RTL change after it is the BIU's rule that a write-back held
-behind a buffered fill of its line does not hold back that fill.
+changes. The only RTL changes after it are in the BIU: the rule that a
+write-back held behind a buffered fill of its line does not hold back that
+fill, and the two fill-request buffers made one module
+(``mln_biu_fill_buffer``) with the same logic.
 
 The large build synthesizes to 751,890 standard cells (69,341 of them flops)
 and 108 macros. Cell area is 91,296 um\ :sup:`2` and macro area
@@ -2666,6 +2668,6 @@ buffers, and that layout did not pass. Its layout on the current RTL had not
 finished routing (see Layout of the bus interface). The other units, the
 sub-units, the top levels of the split units (so ``make abstract`` too) and
 the small build have not been placed and routed. ``make synth`` of the whole
-core was last run on the revision named at the start of its section, one
-BIU change before the current RTL. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
+core was last run on the revision named at the start of its section, before
+the two BIU changes named there. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
 gate-level simulation of any netlist have not been run.
