@@ -66,8 +66,8 @@ Targets not met
        round -1,901 ps.
    * - CI time of about ten minutes on the 8-core machine
      - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
-       1,598 s on the 8-core development machine (1,921 s before the mutant
-       builds shared a compiler cache), with the suite cut to a fixed-seed
+       1,734 s on the 8-core development machine (1,598 s in the run before
+       it, 1,921 s before the mutant builds shared a compiler cache), with the suite cut to a fixed-seed
        CI set (430 runs) and the mutant rows run as make jobs beside the
        other targets. Most of the time still goes to Verilator builds of the
        mutant rows (test plan, "CI time").

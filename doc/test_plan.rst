@@ -440,7 +440,8 @@ compiled only 13 of its 65 files. The CI time of the whole ``.ci/run`` after
 the change, on a fresh clone with an empty HOME and an empty cache, took
 1,598 s of wall time and 189 minutes of user CPU (``.ci/run``), with all 52
 rows run (51 killed, M39 survived and waived), ``tb-suite`` 430 passed and
-``mc-suite`` 23 passed.
+``mc-suite`` 23 passed. The next run, after the BIU's fill buffers became one
+module, took 1,734 s and 204 minutes of user CPU with the same results.
 
 The suite was not timed again. A run of ``make -j2 tb-suite`` was started and
 stopped while it still built its models, to leave the machine to the mutant
