@@ -151,8 +151,12 @@ feeding a simple operation issues its consumer one cycle later on the late
 ALU, so a load costs one bubble; an early-ALU consumer issues two cycles
 later. Results are forwarded from E1, E2, E3 and W.
 
-Branches resolve in E1. A mispredicted branch redirects fetch from E1, which
-costs five cycles, and kills the younger slot in E1 and everything in D and I.
+Branches resolve in E1. The branch unit's operands are flops inside
+``mln_exu``, so a mispredicted branch redirects fetch in its E1 cycle through
+compare and fetch's next-PC mux alone, which costs five cycles. Nothing else
+sees the outcome in that cycle. It registers a kill, and in the next cycle the
+younger slot (by then in E2), E1, I and the decode buffer are killed, nothing
+issues and fetch takes no other E1 redirect (see "The E1 kill" below).
 The multiplier is pipelined over E1 to E3 and accepts one operation a cycle.
 The divider is iterative: a divide retires at W with its destination still
 busy in the scoreboard, and the quotient or remainder is written later through
@@ -176,6 +180,220 @@ taken within a few hundred cycles even behind a cold page-table walk, inside
 the 512-cycle limit of the specification. A debug halt request and the end
 of a single step take the same path, as an interrupt that no enable masks
 (debug mode document).
+
+Flush and the shadow cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every decision made at W acts from a flop. W decides a flush in one cycle, the
+flush is registered, and in the next cycle, which we call the shadow cycle,
+the registered flush does the work: it kills E1 to W, the decode buffer and
+fetch, sends fetch its redirect, restores the register state, clears the
+failed DQs and rewinds every surviving DQ to its oldest unretired entry. A
+flush comes from any of these W decisions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 30 35
+
+   * - Source
+     - Decided by
+     - Restart
+   * - exception (trap)
+     - ``mln_issue_retire``
+     - trap vector
+   * - interrupt, debug halt request, end of a single step
+     - ``mln_issue_retire``
+     - trap vector or debug entry
+   * - ``mret``, ``sret``, ``dret``
+     - ``mln_issue_retire``
+     - ``xepc`` or ``dpc``
+   * - serializing restart (CSR write, ``wfi``, ``fence.i``,
+       ``sfence.vma``)
+     - ``mln_issue_retire``
+     - next instruction
+   * - squash of an ahead load waiting for an MSHR, or of a slot that would
+       defer into a committing epoch
+     - ``mln_issue_retire``
+     - the squashed instruction
+   * - second checkpoint take (refetch of the new epoch)
+     - ``mln_issue_retire``
+     - first instruction of the new epoch
+   * - fail of any cause (table "Fail causes")
+     - ``mln_spec``
+     - per the table
+
+The decision cycle is an ordinary cycle for everything but W. W retires the
+instructions older than the flush point and nothing younger, and the stages E1
+to E3, issue, decode and fetch run on as if nothing happened, since the
+decision reaches them only through its flop. Whatever they do in that cycle is
+either undone by the registered flush or harmless. Fetch is redirected, the
+store-queue entries that E3 wrote are released because W never marked them,
+a divide sent from E1 is flushed, and a speculative-read or alias bit set by a
+load that is then killed only makes a later fail more likely. Predictor
+training by a branch in E1 is also allowed, because the branch lies on a path
+that the restart may take again.
+
+In the shadow cycle every E1 to W slot is invalid for every decision,
+including the decisions that act a cycle later. Neither thread issues. In
+detail, the shadow cycle makes
+
+* no SQ write and no SQ mark,
+* no L1D, DTLB or L2 TLB state change (speculative-read, alias, LRU or valid
+  bits, MSHR allocation, walker start, A/D update),
+* no I/O or uncached request, and no LR, SC or AMO access,
+* no branch redirect and no predictor update,
+* no CSR write, trap, ``xret`` or interrupt taken,
+* no DQ append, checkpoint take, retire or trace record,
+* no register write from W and no hpm increment from a slot.
+
+The late writes are not slots and go ahead: the FMA result one cycle after W
+and the divider's completion port both write in the shadow cycle, and the
+restore takes them into account as described under "Register state". So do
+the events that come from outside the pipeline (fills, snoops, evictions,
+drains of committed stores, walks already started), which are neither lost
+nor applied twice (see "Fail timing").
+
+Each unit gates these with its own registered copy of the flush. The flops
+sit in ``mln_issue`` and are replicated, one per consuming unit (fetch,
+decode, execution unit, LSU, FPU, speculation control, privilege unit), so no
+unit sees the W decision of the same cycle and no flop drives more than one
+unit. The restore and the DQ clear come from the fail flops of ``mln_spec``.
+
+The E1 kill
+~~~~~~~~~~~
+
+A branch of the ahead thread that mispredicts in E1 redirects fetch in that
+cycle, straight from ``mln_exu``, and is otherwise invisible in its own cycle:
+the DQ, W, the register state and the return-stack repair see it only from a
+flop. The kill is registered in ``mln_issue`` and in ``mln_exu``, and in the
+next cycle it kills every ahead-thread instruction younger than the branch:
+
+* the younger slot of the branch's pair, in E2 if E1 moved on and still in E1
+  if E1 held,
+* everything issued in the resolving cycle, now in E1,
+* the issue slots and the decode buffer.
+
+Nothing issues in that cycle and fetch takes no other E1 redirect, so a
+wrong-path branch cannot redirect again. Replays of the behind thread in E1 or
+E2 are not killed, because they are not on the branch's path. A branch in E1
+redirects only once, in the first cycle it is in E1 with E1 moving on, and
+only when neither the registered flush nor the registered kill is set.
+
+For example, take ``beq`` in slot 0 and ``sw`` in slot 1 in E1, and ``bne``
+in I. The ``beq`` mispredicts, fetch turns to its target in the same cycle,
+and the pair moves on while the ``bne`` moves into E1. In the next cycle the
+``sw`` is killed in E2 before it writes the store queue, the ``bne`` is killed
+in E1 and cannot redirect, and the decode buffer is emptied.
+
+A mispredicted branch therefore costs five cycles as before: the redirect
+leaves E1 in the resolving cycle, F1 fetches the target in the next one, and
+the target reaches I three cycles later.
+
+Operand registers
+~~~~~~~~~~~~~~~~~
+
+A unit that computes in its first stage holds the operands of that stage in
+its own flops, loaded in the issue cycle from the issue stage's operand select.
+The E1 operands of the early ALUs and the branch unit are flops in
+``mln_exu``, so the redirect path is flop, compare, next-PC mux in fetch. An
+operand that an ALU picks up from W in E1 comes from the W result flops of
+``mln_issue`` through a select in ``mln_exu``. A branch never picks up in E1:
+a branch whose operand would only be ready in W waits one cycle at issue, so
+its compare starts from a flop.
+
+Timing of restarts
+~~~~~~~~~~~~~~~~~~
+
+The registered flush adds one cycle to every restart from W. A replayed
+branch that mispredicts resolves in E1, fails from W three cycles later, and
+the redirect reaches fetch in the shadow cycle, five cycles after the branch
+resolved when nothing stalls, inside the specification's limit of 10. A
+pending interrupt, a debug halt request and the end of a single step are taken
+at W as before and redirect fetch one cycle later. An interrupt or halt
+request that becomes pending in a shadow cycle waits until W holds a valid
+instruction again, or until the pipeline is empty, and is then taken as
+usual. Neither adds more than a few cycles to the bound of a few hundred
+cycles given above, so the 512-cycle limit still holds.
+
+Cover points of the flush
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each coincidence below is a named SVA cover property in the unit that sees it.
+"Shadow" means the cycle after a registered flush, "kill" the cycle after an
+E1 mispredict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Name
+     - Unit
+     - Coincidence
+   * - ``cover_shadow_store_e3``
+     - ``mln_lsu``
+     - A valid store in E3 in a shadow cycle.
+   * - ``cover_shadow_load_mark_e2``
+     - ``mln_lsu``
+     - A valid load in E2 in a shadow cycle that hits a line whose
+       speculative-read or alias bit it would set.
+   * - ``cover_shadow_branch_e1``
+     - ``mln_exu``
+     - A valid branch in E1 in a shadow cycle whose compare mismatches its
+       prediction.
+   * - ``cover_shadow_csr_write_w``
+     - ``mln_issue_retire``
+     - A CSR instruction that writes, valid in W in a shadow cycle.
+   * - ``cover_shadow_defer_pair_w``
+     - ``mln_issue_retire``
+     - Two valid W slots in a shadow cycle that would both defer.
+   * - ``cover_shadow_io_w``
+     - ``mln_issue_retire``
+     - A valid load or store to an I/O region in W in a shadow cycle after a
+       trap, interrupt or ``xret``.
+   * - ``cover_shadow_interrupt``
+     - ``mln_issue_retire``
+     - An interrupt pending and enabled in a shadow cycle.
+   * - ``cover_shadow_halt_request``
+     - ``mln_issue_retire``
+     - A debug halt request in a shadow cycle.
+   * - ``cover_shadow_snoop``
+     - ``mln_lsu``
+     - A snoop accepted in a shadow cycle.
+   * - ``cover_shadow_fill``
+     - ``mln_lsu``
+     - An L1D fill writing its line in a shadow cycle.
+   * - ``cover_shadow_lsu_fail``
+     - ``mln_spec``
+     - A fail request of the LSU arriving in a shadow cycle.
+   * - ``cover_commit_meets_fail``
+     - ``mln_spec``
+     - A commit decided in the cycle before, in a shadow cycle whose
+       registered fail names its epoch.
+   * - ``cover_fail_older_after_younger``
+     - ``mln_spec``
+     - A fail of epoch 1 alone registered, and in its shadow cycle a fail
+       naming the older epoch.
+   * - ``cover_fail_younger_after_older``
+     - ``mln_spec``
+     - A fail of every epoch registered, and in its shadow cycle a fail
+       naming the younger epoch.
+   * - ``cover_kill_younger_store``
+     - ``mln_issue``
+     - A kill cycle with a store of the younger slot in E2 (T1).
+   * - ``cover_kill_branch_e1``
+     - ``mln_issue``
+     - A kill cycle with an ahead-thread branch in E1 (T1).
+   * - ``cover_kill_held``
+     - ``mln_issue``
+     - A kill cycle in which E1 held, so the younger slot is still in E1.
+   * - ``cover_take_rewinds_replay``
+     - ``mln_spec``
+     - A second checkpoint take with refetch registered while a replay of a
+       surviving DQ is in E1 to W (T3).
+   * - ``cover_young_fail_head_buffered``
+     - ``mln_spec``
+     - A fail of epoch 1 alone registered while the head buffer of DQ 0
+       holds a valid entry (T4).
 
 Register state
 --------------
@@ -227,7 +445,12 @@ with a missing load in slot 1, the ARF takes a0 with the increment, and when a
 replayed load merges x7 in the cycle the younger epoch fails, the WRF comes
 back from the CPF with x7 already valid. A restore from the ARF clears every NA
 bit of the WRF and the CPF, since a fail of every epoch leaves no producer to
-wait for. The register port control is given by these inputs.
+wait for. The restore takes place in the shadow cycle of its fail, when no W
+slot writes, so the only writes that meet it are the late ones (an FMA one
+cycle after W, a divider completion) and the merges of replays. A merge into
+the CPF is included in a restore from the CPF. A late write to the WRF belongs
+to a failed epoch and is overwritten by the restore, while its merge into the
+BRF stays. The register port control is given by these inputs.
 
 .. list-table::
    :header-rows: 1
@@ -423,12 +646,13 @@ Fails of the LSU and interrupts are registered for one cycle in ``mln_spec``,
 and a fail that is pending blocks the commit. A replayed branch resolves in E1
 but fails from W, so that the replays older than it have retired and the only
 younger work in the pipeline belongs to the ahead thread. Fetch then restarts
-four cycles after the branch resolved (E1, E2, E3, W) when nothing stalls,
-inside the specification's limit of 10. The events 19 to 22 count these
-cycles.
+five cycles after the branch resolved (E1, E2, E3, W and the shadow cycle)
+when nothing stalls, inside the specification's limit of 10. The events 19 to
+22 count these cycles.
 
-A fail flushes the pipeline, restores the WRF, clears the failed DQs and sends
-the replay pointer of a surviving DQ back to its head, so replays killed in
+A fail is decided in one cycle and acts in the next, the shadow cycle of its
+flush (see "Fail timing" below). It flushes the pipeline, restores the WRF,
+clears the failed DQs and rewinds every surviving DQ, so replays killed in
 flight issue again. The redirect carries the history and return-stack pointer
 saved with the epoch, or, for the branch case, the branch's history updated
 with its real outcome. After a fail of every epoch, no new checkpoint is
@@ -436,8 +660,9 @@ taken until the instruction that caused the fail has retired: the mispredicted
 branch, the poisoned or faulting instruction, or the first instruction for an
 LSU, interrupt or scout fail. A fail of the younger epoch alone moves that
 epoch's start to the branch's correct path, so a later fail of it restarts
-there. A squash of an ahead load at W also sends the replay pointer back to
-the head, because the flush kills replays in flight. The oldest instruction
+there. Every other flush (a squash at W, a second checkpoint take, a trap or a
+restart) also rewinds every DQ, because it kills replays in flight too. The
+oldest instruction
 after a fail of every epoch runs without speculation, so with a fill latency
 of *L* cycles it retires within 2 *L* + 12 cycles of the fail: one
 instruction fill, one data fill, the eight stages, the redirect and the cycle
@@ -451,6 +676,58 @@ record after such a fail comes within 2048 cycles. The assertion cannot use
 600 cycles) and delays write responses, so no single *L* applies. Note that
 2048 cycles is not a proven worst case either: six reads at the longest random
 latency would exceed it.
+
+Fail timing
+~~~~~~~~~~~
+
+``mln_spec`` decides a fail in the decision cycle from its own flops (the
+registered LSU fail request, the registered interrupt, the scout state and
+the DQ head) and from the W slots (a replayed branch that mispredicted, a
+replay that faulted). Only ``mln_issue`` sees that decision in its own cycle,
+to register its flush and the redirect. Everything the fail changes in
+``mln_spec`` is registered with it and acts in the shadow cycle: the WRF
+restore from the ARF or the CPF, the DQ clear, the rewind, the release of the
+failed store-queue entries and read bits (through ``spec_ctl``) and the
+epoch bookkeeping. The ``spec_event`` record of the fail is given in the
+decision cycle, as before, so the records of that cycle are still dropped by
+it.
+
+A rewind sets the replay pointer of every surviving DQ back to its head,
+which is the oldest entry whose replay has not retired. The head buffer,
+which holds the entry at the replay pointer read one cycle ahead, is invalid
+from the shadow cycle until the rewound entry has been read, so nothing at or
+behind the old replay pointer can issue ahead of the rewound one. For example,
+with DQ 0 replaying, W retires entry H in the decision cycle of an epoch-1
+fail while the head buffer already holds H+5. In the shadow cycle DQ 0 is
+rewound to H+1 and the buffer is dropped, H+1 is read, and it issues in the
+cycle after.
+
+The commit is decided one cycle ahead. A commit does not fire in a cycle
+whose registered fail names its epoch, and the decision of the commit in the
+decision cycle of a fail already sees that fail. A commit that fires in the
+decision cycle of a fail that names the same epoch (an LSU request that
+arrived in that cycle) wins, and the fail is then applied to the epochs still
+open after the commit or dropped if none is left.
+
+Two fails in consecutive cycles resolve by the older epoch they name. W makes
+no decision in a shadow cycle, so a second fail there can only come from the
+LSU, the interrupt or the scout state. If it names an epoch that the first
+fail already failed, or a younger one, it is dropped. If it names an older
+epoch (the first fail failed epoch 1 alone and the second names the oldest),
+it is taken and acts in the following cycle, which is a second shadow cycle.
+
+Events that arrive in a shadow cycle are neither lost nor applied twice:
+
+* An LSU fail request is registered as usual and is taken next cycle, unless
+  the registered fail already failed its epoch.
+* A snoop, a fill or an eviction proceeds in the LSU. A fill of a failed
+  epoch completes as a prefetch, and a read bit cleared by the fail is not
+  set again, because no slot is valid.
+* A pending interrupt or halt request stays pending and is taken at W once
+  the shadow cycle is over. In speculative mode it fails every epoch from the
+  registered interrupt, one cycle later than it would otherwise.
+* A late write (FMA, divider) of a surviving instruction is written, and one
+  of a failed epoch is dropped by the restore.
 
 Scout
 ~~~~~

@@ -293,6 +293,14 @@ Requests that meet on one address
        update already sent
      - The access completes and its instruction retires, then the interrupt
        is taken.
+   * - a pending interrupt or debug halt request in the cycle after the core
+       has decided a trap, return, refetch or fail
+     - It is not taken in that cycle. It stays pending and is taken at the
+       first instruction of the restart, which does not execute.
+   * - an I/O load or store, AMO, LR or SC right behind an instruction that
+       traps, takes an interrupt or returns (``mret``, ``sret``, ``dret``)
+     - The access is not made behind it. It is made once, when the
+       instruction is fetched again.
    * - a debug halt request and a pending interrupt
      - The halt is taken. Interrupts are masked in debug mode, so the
        interrupt is taken after ``dret`` if it is still pending and enabled.
@@ -642,7 +650,9 @@ Events 19 to 22 measure a replayed branch or indirect jump that resolves
 mispredicted in E1. The latency is counted from the cycle the branch resolves
 to the cycle the fetch unit receives the redirect to the first correct-path
 instruction, both included, and is added when the redirect is sent (a sum
-above 15 is counted as 15). A branch whose redirect is cancelled by another
+above 15 is counted as 15). The fail is decided at W and the redirect is sent
+one cycle later from a register, so with nothing stalling the latency is five
+cycles: E1, E2, E3, W and that cycle. A branch whose redirect is cancelled by another
 fail adds nothing. Events 19
 and 20 count the case where only epoch 1 fails and fetch goes to the branch's
 correct target. Events 21 and 22 count the case where every epoch fails and
