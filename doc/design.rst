@@ -246,10 +246,13 @@ detail, the shadow cycle makes
 * no DQ append, checkpoint take, retire or trace record,
 * no register write from W and no hpm increment from a slot.
 
-The late writes are not slots and go ahead: the FMA result one cycle after W
-and the divider's completion port both write in the shadow cycle, and the
-restore takes them into account as described under "Register state". So do
-the events that come from outside the pipeline (fills, snoops, evictions,
+FP results, the multiply-add's included, are written at W through the W
+slot's port, so a killed slot never writes one. The only late write is the
+divider's completion port (integer, FP divide and square root), which is not a
+slot and goes ahead in the shadow cycle for a divide that retired before the
+flush. The restore takes it into account as described under "Register state",
+and when the registered fail names the divide's epoch the completion writes
+nothing and gives no late record. So do the events that come from outside the pipeline (fills, snoops, evictions,
 drains of committed stores, walks already started), which are neither lost
 nor applied twice (see "Fail timing").
 
@@ -268,16 +271,29 @@ the DQ, W, the register state and the return-stack repair see it only from a
 flop. The kill is registered in ``mln_issue`` and in ``mln_exu``, and in the
 next cycle it kills every ahead-thread instruction younger than the branch:
 
-* the younger slot of the branch's pair, in E2 if E1 moved on and still in E1
-  if E1 held,
+* the younger slot of the branch's pair, now in E2,
 * everything issued in the resolving cycle, now in E1,
 * the issue slots and the decode buffer.
 
 Nothing issues in that cycle and fetch takes no other E1 redirect, so a
 wrong-path branch cannot redirect again. Replays of the behind thread in E1 or
 E2 are not killed, because they are not on the branch's path. A branch in E1
-redirects only once, in the first cycle it is in E1 with E1 moving on, and
-only when neither the registered flush nor the registered kill is set.
+redirects only in the cycle in which E1 moves on, so it redirects once and its
+younger slot is always in E2 in the kill cycle. It does not redirect while the
+registered flush or the registered kill is set.
+
+The kill also undoes what the killed slots started in the resolving cycle. A
+divide of a killed slot (integer, or FP divide and square root) may already
+have been sent to its divider from E1, so the divider is flushed in the kill
+cycle and the divide scoreboard drops it. Only one divide is in flight, so the
+flush cannot reach another. The LSU drops the killed memory ops in E1 and E2,
+and the FPU the killed ops in its stages 1 and 2, each from its own kill flop.
+A poisoned op that issued in the resolving cycle stops the ahead thread only
+until the kill, which clears that stop together with the op.
+
+Each unit gives the registered flush priority over the registered kill when
+both are set in one cycle (an E1 mispredict in the decision cycle of a flush),
+so the redirect, the global history and the return stack come from the flush.
 
 For example, take ``beq`` in slot 0 and ``sw`` in slot 1 in E1, and ``bne``
 in I. The ``beq`` mispredicts, fetch turns to its target in the same cycle,
@@ -378,14 +394,15 @@ E1 mispredict.
      - A fail of every epoch registered, and in its shadow cycle a fail
        naming the younger epoch.
    * - ``cover_kill_younger_store``
-     - ``mln_issue``
+     - ``mln_issue_stages``
      - A kill cycle with a store of the younger slot in E2 (T1).
    * - ``cover_kill_branch_e1``
-     - ``mln_issue``
+     - ``mln_issue_stages``
      - A kill cycle with an ahead-thread branch in E1 (T1).
-   * - ``cover_kill_held``
-     - ``mln_issue``
-     - A kill cycle in which E1 held, so the younger slot is still in E1.
+   * - ``cover_kill_stalled``
+     - ``mln_issue_stages``
+     - A kill cycle in which the pipeline holds, so the killed slots stay in
+       their stages and must stay dead.
    * - ``cover_take_rewinds_replay``
      - ``mln_spec``
      - A second checkpoint take with refetch registered while a replay of a
@@ -442,15 +459,13 @@ that takes the checkpoint, and the write of a divide that completes in that
 cycle. The commit (ARF from CPF) and the restore from the CPF include the
 merges of the same cycle. For example, when ``addi a0,a0,8`` in slot 0 pairs
 with a missing load in slot 1, the ARF takes a0 with the increment, and when a
-replayed load merges x7 in the cycle the younger epoch fails, the WRF comes
-back from the CPF with x7 already valid. A restore from the ARF clears every NA
+replayed divide merges x7 in the shadow cycle of a fail of the younger epoch,
+the WRF comes back from the CPF with x7 already valid. A restore from the ARF clears every NA
 bit of the WRF and the CPF, since a fail of every epoch leaves no producer to
 wait for. The restore takes place in the shadow cycle of its fail, when no W
-slot writes, so the only writes that meet it are the late ones (an FMA one
-cycle after W, a divider completion) and the merges of replays. A merge into
-the CPF is included in a restore from the CPF. A late write to the WRF belongs
-to a failed epoch and is overwritten by the restore, while its merge into the
-BRF stays. The register port control is given by these inputs.
+slot writes, so the only write that meets it is a divider completion. Its
+merge into the CPF is included in a restore from the CPF, and a write of a
+failed epoch is not made. The register port control is given by these inputs.
 
 .. list-table::
    :header-rows: 1
@@ -483,9 +498,10 @@ from the control part.
 
 The selects follow the rules above. A restore wins over the ahead writes of
 its cycle, the higher write port wins over the lower one, and an ahead write
-wins over a merge to the same WRF register. For example, when a replayed load
-merges x7 in the cycle the younger epoch fails, the WRF select of x7 names the
-merge port, while every other register of the WRF selects the CPF.
+wins over a merge to the same WRF register. For example, when a replayed
+divide merges x7 in the shadow cycle of a fail of the younger epoch, the WRF
+select of x7 names the merge port, while every other register of the WRF
+selects the CPF.
 
 Speculation
 -----------
@@ -605,7 +621,10 @@ nothing defers into it, and, when it is also the current epoch, no ahead
 instruction between E1 and W read an NA operand. At the commit the LSU makes
 the epoch's stores committed, the retired-instruction count of the epoch is
 added to ``minstret``, and if a younger epoch is open the ARF takes the CPF.
-The commit of the last epoch is thread sync.
+The commit of the last epoch is thread sync. An ahead instruction of the
+committing epoch that retires at W in the commit cycle is committed with it:
+a store marked in that cycle becomes committed at once, and the retire count
+and the FP flags of that cycle are included in what the commit adds.
 
 The commit is a wide one-cycle operation (the ARF copy, the store-queue
 commit and the clear of a column of read and alias bits), so its enable comes
@@ -726,8 +745,8 @@ Events that arrive in a shadow cycle are neither lost nor applied twice:
 * A pending interrupt or halt request stays pending and is taken at W once
   the shadow cycle is over. In speculative mode it fails every epoch from the
   registered interrupt, one cycle later than it would otherwise.
-* A late write (FMA, divider) of a surviving instruction is written, and one
-  of a failed epoch is dropped by the restore.
+* A divider completion of a surviving divide is written. One of a failed
+  epoch writes nothing and gives no late record.
 
 Scout
 ~~~~~

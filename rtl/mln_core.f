@@ -46,6 +46,12 @@ rtl/issue/mln_issue_bypass.sv
 rtl/issue/mln_issue_operands.sv
 rtl/issue/mln_issue_pairing.sv
 rtl/issue/mln_issue_retire.sv
+rtl/issue/mln_issue_restart.sv
+rtl/issue/mln_issue_stages.sv
+rtl/issue/mln_issue_flush.sv
+rtl/issue/mln_issue_entry.sv
+rtl/issue/mln_issue_writeback.sv
+rtl/issue/mln_issue_select.sv
 rtl/issue/mln_issue_scoreboard.sv
 rtl/issue/mln_issue_trace.sv
 rtl/regstate/mln_regstate_control.sv

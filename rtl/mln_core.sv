@@ -113,6 +113,7 @@ module mln_core #(
   logic fp_take_include;
   logic fpu_hold;
   logic fpu_kill_e1;
+  logic fpu_kill_e2;
   logic fpu_div_flush;
   logic [31:0] fp_wrf_na;
   na_tag_t [31:0] fp_wrf_tag;
@@ -178,15 +179,18 @@ module mln_core #(
   trace_event_t spec_event;
 
   // Execution units
-  logic exu_hold;
-  mln_pipe_pkg::pipe_entry_t exu_e1_entry[NumSlots];
+  logic exu_pipe_hold;
+  logic exu_flush;
+  mln_pipe_pkg::pipe_entry_t exu_issue_entry[NumSlots];
+  xlen_t exu_w_result[NumSlots];
+  logic exu_w_na[NumSlots];
   xlen_t exu_e1_operand_a[NumSlots];
   xlen_t exu_e1_operand_b[NumSlots];
-  logic exu_e1_advance;
   xlen_t exu_e1_result[NumSlots];
   logic exu_e1_mispredict[NumSlots];
   pc_t exu_e1_next_pc[NumSlots];
-  logic exu_e1_train[NumSlots];
+  redirect_t exu_e1_redirect;
+  logic exu_e1_redirect_slot;
   alu_op_e exu_late_op;
   logic exu_late_word;
   xlen_t exu_late_operand_a;
@@ -206,6 +210,9 @@ module mln_core #(
   lsu_req_t lsu_req;
   logic exec_hold;
   logic kill_e1;
+  logic kill_e2;
+  logic spec_flush;
+  logic priv_flush;
   logic lsu_stall;
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
@@ -388,6 +395,7 @@ module mln_core #(
       .issue_take_o        (issue_take),
       .decode_flush_o      (decode_flush),
       .redirect_o          (redirect),
+      .priv_flush_o        (priv_flush),
       .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),
@@ -438,15 +446,19 @@ module mln_core #(
       .squash_o            (squash),
       .behind_div_pending_o(behind_div_pending),
       .behind_div_tag_o    (behind_div_tag),
-      .exu_hold_o          (exu_hold),
-      .exu_e1_entry_o      (exu_e1_entry),
-      .exu_e1_operand_a_o  (exu_e1_operand_a),
-      .exu_e1_operand_b_o  (exu_e1_operand_b),
-      .exu_e1_advance_o    (exu_e1_advance),
+      .spec_flush_o        (spec_flush),
+      .exu_pipe_hold_o     (exu_pipe_hold),
+      .exu_flush_o         (exu_flush),
+      .exu_issue_entry_o   (exu_issue_entry),
+      .exu_w_result_o      (exu_w_result),
+      .exu_w_na_o          (exu_w_na),
+      .exu_e1_operand_a_i  (exu_e1_operand_a),
+      .exu_e1_operand_b_i  (exu_e1_operand_b),
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
-      .exu_e1_train_o      (exu_e1_train),
+      .exu_e1_redirect_i   (exu_e1_redirect),
+      .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
       .exu_late_operand_a_o(exu_late_operand_a),
@@ -464,6 +476,7 @@ module mln_core #(
       .lsu_req_o           (lsu_req),
       .exec_hold_o         (exec_hold),
       .kill_e1_o           (kill_e1),
+      .kill_e2_o           (kill_e2),
       .lsu_stall_i         (lsu_stall),
       .lsu_rsp_i           (lsu_rsp),
       .lsu_oldest_o        (lsu_oldest),
@@ -511,6 +524,7 @@ module mln_core #(
       .fpu_hold_o          (fpu_hold),
       .fpu_flush_o         (fpu_flush),
       .fpu_kill_e1_o       (fpu_kill_e1),
+      .fpu_kill_e2_o       (fpu_kill_e2),
       .fpu_div_flush_o     (fpu_div_flush),
       .fpu_pipe_valid_o    (fpu_pipe_valid_in),
       .fpu_pipe_req_o      (fpu_pipe_req),
@@ -672,16 +686,20 @@ module mln_core #(
   mln_exu u_exu (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .hold_i          (exu_hold),
-      .e1_entry_i      (exu_e1_entry),
-      .e1_operand_a_i  (exu_e1_operand_a),
-      .e1_operand_b_i  (exu_e1_operand_b),
-      .e1_advance_i    (exu_e1_advance),
+      .lsu_stall_i     (lsu_stall),
+      .pipe_hold_i     (exu_pipe_hold),
+      .flush_i         (exu_flush),
+      .issue_entry_i   (exu_issue_entry),
+      .w_result_i      (exu_w_result),
+      .w_na_i          (exu_w_na),
+      .e1_operand_a_o  (exu_e1_operand_a),
+      .e1_operand_b_o  (exu_e1_operand_b),
       .e1_result_o     (exu_e1_result),
       .e1_mispredict_o (exu_e1_mispredict),
       .e1_next_pc_o    (exu_e1_next_pc),
+      .e1_redirect_o   (exu_e1_redirect),
+      .e1_redirect_slot_o(exu_e1_redirect_slot),
       .bp_update_o     (bp_update),
-      .e1_train_i      (exu_e1_train),
       .late_op_i       (exu_late_op),
       .late_word_i     (exu_late_word),
       .late_operand_a_i(exu_late_operand_a),
@@ -891,6 +909,9 @@ module mln_core #(
   // FP NA bits live only while an epoch is open, as on the integer side
   `MLN_ASSERT(fp_na_only_speculative, spec_ctl.mode == ModeNonSpeculative |->
               fp_wrf_na == '0 && fp_cpf_na == '0, clk_i, rst_n)
+
+  logic unused_flush_copies;
+  assign unused_flush_copies = ^{kill_e2, spec_flush, priv_flush, fpu_kill_e2};
 
   logic unused_fp_tags;
   assign unused_fp_tags = ^{fp_wrf_tag, fp_cpf_tag};

@@ -2,26 +2,36 @@
 
 `include "mln_assert.svh"
 
-// Holds the two early ALUs and the branch unit of E1, the late ALU of E2, the
-// three-stage multiplier and the iterative divider. The stage registers and the
-// operand bypass belong to mln_issue, which hands over resolved operands and
-// takes the results back. A non-branch that fetch predicted taken counts as a
-// mispredict to its fall-through PC.
+// Holds the E1 stage register with its operands, the two early ALUs and the
+// branch unit of E1, the late ALU of E2, the three-stage multiplier and the
+// iterative divider. The E1 register is loaded in the issue cycle from the
+// operand select of mln_issue, so a mispredicted branch redirects fetch from
+// our own flops through the compare alone. A non-branch that fetch predicted
+// taken counts as a mispredict to its fall-through PC.
 module mln_exu (
     input logic clk_i,
     input logic rst_ni,
-    input logic hold_i,
+
+    // Pipeline control: the LSU stall, the registered hold of mln_issue, and
+    // our own copies of the registered flush
+    input logic lsu_stall_i,
+    input logic pipe_hold_i,
+    input logic flush_i,
+
+    // Entries entering E1, and the W results an E1 operand may pick up
+    input mln_pipe_pkg::pipe_entry_t issue_entry_i[mln_pipe_pkg::NumSlots],
+    input mln_pkg::xlen_t            w_result_i   [mln_pipe_pkg::NumSlots],
+    input logic                      w_na_i       [mln_pipe_pkg::NumSlots],
 
     // E1 early ALUs and branch unit
-    input  mln_pipe_pkg::pipe_entry_t e1_entry_i     [mln_pipe_pkg::NumSlots],
-    input  mln_pkg::xlen_t            e1_operand_a_i [mln_pipe_pkg::NumSlots],
-    input  mln_pkg::xlen_t            e1_operand_b_i [mln_pipe_pkg::NumSlots],
-    input  logic                      e1_advance_i,
-    output mln_pkg::xlen_t            e1_result_o    [mln_pipe_pkg::NumSlots],
-    output logic                      e1_mispredict_o[mln_pipe_pkg::NumSlots],
-    output mln_pkg::pc_t              e1_next_pc_o   [mln_pipe_pkg::NumSlots],
-    output mln_pkg::bp_update_t       bp_update_o,
-    input  logic                      e1_train_i     [mln_pipe_pkg::NumSlots],
+    output mln_pkg::xlen_t      e1_operand_a_o    [mln_pipe_pkg::NumSlots],
+    output mln_pkg::xlen_t      e1_operand_b_o    [mln_pipe_pkg::NumSlots],
+    output mln_pkg::xlen_t      e1_result_o       [mln_pipe_pkg::NumSlots],
+    output logic                e1_mispredict_o   [mln_pipe_pkg::NumSlots],
+    output mln_pkg::pc_t        e1_next_pc_o      [mln_pipe_pkg::NumSlots],
+    output mln_pkg::redirect_t  e1_redirect_o,
+    output logic                e1_redirect_slot_o,
+    output mln_pkg::bp_update_t bp_update_o,
 
     // E2 late ALU
     input  mln_pkg::alu_op_e late_op_i,
@@ -44,29 +54,122 @@ module mln_exu (
     output mln_pkg::reg_index_t div_tag_o
 );
 
+  localparam int unsigned NumSlots = mln_pipe_pkg::NumSlots;
   localparam int unsigned DivTagWidth = $bits(mln_pkg::reg_index_t);
 
-  mln_pkg::xlen_t alu_result[mln_pipe_pkg::NumSlots];
-  logic           is_branch [mln_pipe_pkg::NumSlots];
-  logic           is_mul    [mln_pipe_pkg::NumSlots];
-  logic           is_div    [mln_pipe_pkg::NumSlots];
+  typedef mln_pipe_pkg::pipe_entry_t entry_t;
+
+  // ---------------------------------------------------------------------------
+  // E1 register
+  // ---------------------------------------------------------------------------
+
+  logic advance;
+  logic kill_q;
+  entry_t e1_payload_q[NumSlots];
+  logic [NumSlots-1:0] e1_valid_q;
+  entry_t e1_entry[NumSlots];
+  entry_t e1_d[NumSlots];
+  logic e1_na_a[NumSlots];
+  logic e1_na_b[NumSlots];
+  logic e1_na[NumSlots];
+
+  assign advance = !lsu_stall_i && !pipe_hold_i;
+
+  // In the cycle after a flush every slot is dead, and in the cycle after a
+  // mispredict every ahead-thread slot is, because both were issued behind it
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_e1_entry
+    always_comb begin
+      e1_entry[slot] = e1_payload_q[slot];
+      e1_entry[slot].valid = e1_valid_q[slot] && !flush_i &&
+          !(kill_q && !e1_payload_q[slot].behind);
+    end
+
+    // Operand pickup from W
+    always_comb begin
+      e1_operand_a_o[slot] = e1_entry[slot].operand_a;
+      e1_na_a[slot] = e1_entry[slot].na_a;
+      unique case (e1_entry[slot].src_a)
+        mln_pipe_pkg::OperandE1FromW0: begin
+          e1_operand_a_o[slot] = w_result_i[0];
+          e1_na_a[slot] = w_na_i[0];
+        end
+        mln_pipe_pkg::OperandE1FromW1: begin
+          e1_operand_a_o[slot] = w_result_i[1];
+          e1_na_a[slot] = w_na_i[1];
+        end
+        default: ;
+      endcase
+      e1_operand_b_o[slot] = e1_entry[slot].operand_b;
+      e1_na_b[slot] = e1_entry[slot].na_b;
+      unique case (e1_entry[slot].src_b)
+        mln_pipe_pkg::OperandE1FromW0: begin
+          e1_operand_b_o[slot] = w_result_i[0];
+          e1_na_b[slot] = w_na_i[0];
+        end
+        mln_pipe_pkg::OperandE1FromW1: begin
+          e1_operand_b_o[slot] = w_result_i[1];
+          e1_na_b[slot] = w_na_i[1];
+        end
+        default: ;
+      endcase
+    end
+
+    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot] || e1_entry[slot].na_c;
+
+    // Same rules as the E1 register of mln_issue: a held slot takes its W
+    // operand once W is final
+    always_comb begin
+      e1_d[slot] = e1_entry[slot];
+      if (advance) begin
+        e1_d[slot] = issue_entry_i[slot];
+      end else if (!pipe_hold_i) begin
+        e1_d[slot].operand_a = e1_operand_a_o[slot];
+        e1_d[slot].operand_b = e1_operand_b_o[slot];
+        e1_d[slot].na_a = e1_na_a[slot];
+        e1_d[slot].na_b = e1_na_b[slot];
+        if (mln_pipe_pkg::operand_in_e1(e1_entry[slot].src_a)) begin
+          e1_d[slot].src_a = mln_pipe_pkg::OperandReady;
+        end
+        if (mln_pipe_pkg::operand_in_e1(e1_entry[slot].src_b)) begin
+          e1_d[slot].src_b = mln_pipe_pkg::OperandReady;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        e1_valid_q[slot] <= 1'b0;
+      end else begin
+        e1_valid_q[slot] <= e1_d[slot].valid;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      e1_payload_q[slot] <= e1_d[slot];
+    end
+  end
+
+  mln_pkg::xlen_t alu_result[NumSlots];
+  logic           is_branch [NumSlots];
+  logic           is_mul    [NumSlots];
+  logic           is_div    [NumSlots];
 
   // Early ALUs
-  for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_early
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_early
     mln_alu u_alu (
-        .op_i    (e1_entry_i[slot].uop.alu_op),
-        .word_i  (e1_entry_i[slot].uop.word),
-        .a_i     (e1_operand_a_i[slot]),
-        .b_i     (e1_operand_b_i[slot]),
+        .op_i    (e1_entry[slot].uop.alu_op),
+        .word_i  (e1_entry[slot].uop.word),
+        .a_i     (e1_operand_a_o[slot]),
+        .b_i     (e1_operand_b_o[slot]),
         .result_o(alu_result[slot])
     );
 
-    assign is_branch[slot] = e1_entry_i[slot].valid && !e1_entry_i[slot].uop.exception.valid &&
-        e1_entry_i[slot].uop.unit == mln_pkg::UnitBranch;
-    assign is_mul[slot] = e1_entry_i[slot].valid && !e1_entry_i[slot].uop.exception.valid &&
-        e1_entry_i[slot].uop.unit == mln_pkg::UnitMul;
-    assign is_div[slot] = e1_entry_i[slot].valid && !e1_entry_i[slot].uop.exception.valid &&
-        e1_entry_i[slot].uop.unit == mln_pkg::UnitDiv;
+    assign is_branch[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+        e1_entry[slot].uop.unit == mln_pkg::UnitBranch;
+    assign is_mul[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+        e1_entry[slot].uop.unit == mln_pkg::UnitMul;
+    assign is_div[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+        e1_entry[slot].uop.unit == mln_pkg::UnitDiv;
   end
 
   // Branch unit, shared by the two slots
@@ -78,18 +181,20 @@ module mln_exu (
   logic branch_mispredict;
   mln_pkg::xlen_t branch_link;
 
+  // A branch never picks up an operand in E1, so the compare starts from the
+  // E1 register
   assign branch_slot = is_branch[1];
-  assign branch_rs1  = e1_operand_a_i[branch_slot];
-  assign branch_rs2  = e1_operand_b_i[branch_slot];
+  assign branch_rs1  = e1_entry[branch_slot].operand_a;
+  assign branch_rs2  = e1_entry[branch_slot].operand_b;
 
   mln_branch_unit u_branch_unit (
-      .op_i        (e1_entry_i[branch_slot].uop.branch_op),
+      .op_i        (e1_entry[branch_slot].uop.branch_op),
       .rs1_i       (branch_rs1),
       .rs2_i       (branch_rs2),
-      .pc_i        (e1_entry_i[branch_slot].uop.pc),
-      .imm_i       (e1_entry_i[branch_slot].uop.imm),
-      .compressed_i(e1_entry_i[branch_slot].uop.compressed),
-      .pred_i      (e1_entry_i[branch_slot].uop.pred),
+      .pc_i        (e1_entry[branch_slot].uop.pc),
+      .imm_i       (e1_entry[branch_slot].uop.imm),
+      .compressed_i(e1_entry[branch_slot].uop.compressed),
+      .pred_i      (e1_entry[branch_slot].uop.pred),
       .taken_o     (branch_taken),
       .next_pc_o   (branch_next_pc),
       .mispredict_o(branch_mispredict),
@@ -97,7 +202,7 @@ module mln_exu (
   );
 
   // Results and control-flow check per slot
-  for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_result
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result
     always_comb begin
       if (is_branch[slot]) begin
         e1_result_o[slot]     = branch_link;
@@ -105,10 +210,41 @@ module mln_exu (
         e1_mispredict_o[slot] = branch_mispredict;
       end else begin
         e1_result_o[slot] = alu_result[slot];
-        e1_next_pc_o[slot] = e1_entry_i[slot].next_pc;
-        e1_mispredict_o[slot] = e1_entry_i[slot].valid && !e1_entry_i[slot].uop.exception.valid &&
-            e1_entry_i[slot].uop.pred.taken;
+        e1_next_pc_o[slot] = e1_entry[slot].next_pc;
+        e1_mispredict_o[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+            e1_entry[slot].uop.pred.taken;
       end
+    end
+  end
+
+  // Mispredict of the ahead thread, oldest slot first. An ahead branch with
+  // an NA operand follows its prediction and defers, and a replayed branch
+  // that mispredicts fails speculation from W instead of redirecting here.
+  logic [NumSlots-1:0] ahead_mismatch;
+  logic mispredict_slot;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_mismatch
+    assign ahead_mismatch[slot] = e1_entry[slot].valid && !e1_entry[slot].behind &&
+        e1_mispredict_o[slot] && !(is_branch[slot] && e1_na[slot]);
+  end
+
+  assign mispredict_slot = !ahead_mismatch[0];
+
+  always_comb begin
+    e1_redirect_o = '0;
+    e1_redirect_o.valid = (|ahead_mismatch) && advance;
+    e1_redirect_o.pc = e1_next_pc_o[mispredict_slot];
+    e1_redirect_o.cause = mln_pkg::RedirectMispredict;
+  end
+
+  assign e1_redirect_slot_o = mispredict_slot;
+
+  // The slots behind a redirect are killed in the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= e1_redirect_o.valid;
     end
   end
 
@@ -121,17 +257,17 @@ module mln_exu (
   logic branch_rd_link;
   logic branch_update_valid;
 
-  assign branch_rd_link = e1_entry_i[branch_slot].uop.rd_write && is_link_register(
-      e1_entry_i[branch_slot].uop.rd
+  assign branch_rd_link = e1_entry[branch_slot].uop.rd_write && is_link_register(
+      e1_entry[branch_slot].uop.rd
   );
 
   always_comb begin
-    unique case (e1_entry_i[branch_slot].uop.branch_op)
+    unique case (e1_entry[branch_slot].uop.branch_op)
       mln_pkg::BrJal: branch_kind = branch_rd_link ? mln_pkg::BtbCall : mln_pkg::BtbJump;
       mln_pkg::BrJalr: begin
         if (branch_rd_link) begin
           branch_kind = mln_pkg::BtbIndirectCall;
-        end else if (is_link_register(e1_entry_i[branch_slot].uop.rs1)) begin
+        end else if (is_link_register(e1_entry[branch_slot].uop.rs1)) begin
           branch_kind = mln_pkg::BtbReturn;
         end else begin
           branch_kind = mln_pkg::BtbIndirect;
@@ -143,21 +279,22 @@ module mln_exu (
 
   // A branch in slot 1 behind a mispredicted slot 0 is on the wrong path
   // A replayed branch, or one whose operands are NA, does not train fetch
-  assign branch_update_valid = (is_branch[0] || is_branch[1]) && e1_advance_i &&
-      !(branch_slot && e1_mispredict_o[0]) && e1_train_i[branch_slot];
+  assign branch_update_valid = (is_branch[0] || is_branch[1]) && advance &&
+      !(branch_slot && e1_mispredict_o[0]) && !e1_entry[branch_slot].behind &&
+      !e1_na[branch_slot];
 
   always_comb begin
     bp_update_o = '0;
     bp_update_o.valid = branch_update_valid;
-    bp_update_o.pc = e1_entry_i[branch_slot].uop.pc;
-    bp_update_o.compressed = e1_entry_i[branch_slot].uop.compressed;
+    bp_update_o.pc = e1_entry[branch_slot].uop.pc;
+    bp_update_o.compressed = e1_entry[branch_slot].uop.compressed;
     bp_update_o.kind = branch_kind;
-    bp_update_o.conditional = !(e1_entry_i[branch_slot].uop.branch_op inside {mln_pkg::BrJal, mln_pkg::BrJalr});
+    bp_update_o.conditional = !(e1_entry[branch_slot].uop.branch_op inside {mln_pkg::BrJal, mln_pkg::BrJalr});
     bp_update_o.taken = branch_taken;
-    bp_update_o.target      = (e1_entry_i[branch_slot].uop.branch_op == mln_pkg::BrJalr) ? branch_next_pc :
-        e1_entry_i[branch_slot].uop.pc + mln_pkg::pc_t'({{32{e1_entry_i[branch_slot].uop.imm[31]}}, e1_entry_i[branch_slot].uop.imm});
+    bp_update_o.target      = (e1_entry[branch_slot].uop.branch_op == mln_pkg::BrJalr) ? branch_next_pc :
+        e1_entry[branch_slot].uop.pc + mln_pkg::pc_t'({{32{e1_entry[branch_slot].uop.imm[31]}}, e1_entry[branch_slot].uop.imm});
     bp_update_o.mispredict = branch_mispredict;
-    bp_update_o.pred = e1_entry_i[branch_slot].uop.pred;
+    bp_update_o.pred = e1_entry[branch_slot].uop.pred;
   end
 
   // Late ALU
@@ -177,12 +314,12 @@ module mln_exu (
   mln_multiplier u_multiplier (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .hold_i  (hold_i),
+      .hold_i  (!advance),
       .valid_i (is_mul[0] || is_mul[1]),
-      .op_i    (e1_entry_i[mul_slot].uop.mul_op),
-      .word_i  (e1_entry_i[mul_slot].uop.word),
-      .a_i     (e1_operand_a_i[mul_slot]),
-      .b_i     (e1_operand_b_i[mul_slot]),
+      .op_i    (e1_entry[mul_slot].uop.mul_op),
+      .word_i  (e1_entry[mul_slot].uop.word),
+      .a_i     (e1_operand_a_o[mul_slot]),
+      .b_i     (e1_operand_b_o[mul_slot]),
       .valid_o (mul_valid_o),
       .result_o(mul_result_o)
   );
@@ -200,11 +337,11 @@ module mln_exu (
       .flush_i    (div_flush_i),
       .req_valid_i(div_send_i),
       .req_ready_o(div_ready_o),
-      .op_i       (e1_entry_i[div_slot].uop.div_op),
-      .word_i     (e1_entry_i[div_slot].uop.word),
-      .a_i        (e1_operand_a_i[div_slot]),
-      .b_i        (e1_operand_b_i[div_slot]),
-      .tag_i      (e1_entry_i[div_slot].uop.rd),
+      .op_i       (e1_entry[div_slot].uop.div_op),
+      .word_i     (e1_entry[div_slot].uop.word),
+      .a_i        (e1_operand_a_o[div_slot]),
+      .b_i        (e1_operand_b_o[div_slot]),
+      .tag_i      (e1_entry[div_slot].uop.rd),
       .rsp_valid_o(div_rsp_valid_o),
       .rsp_ready_i(div_rsp_ready_i),
       .result_o   (div_result_o),
@@ -220,6 +357,21 @@ module mln_exu (
               clk_i, rst_ni)
   `MLN_ASSERT(div_rsp_stable, div_rsp_valid_o && !div_rsp_ready_i && !div_flush_i |=> $stable
                               (div_result_o), clk_i, rst_ni)
+  `MLN_ASSERT(branch_operands_in_register,
+              is_branch[branch_slot] |-> e1_entry[branch_slot].src_a == mln_pipe_pkg::OperandReady &&
+              e1_entry[branch_slot].src_b == mln_pipe_pkg::OperandReady, clk_i, rst_ni)
+
+  // Nothing of the list acts from a dead slot
+  `MLN_ASSERT(no_redirect_after_flush, flush_i |-> !e1_redirect_o.valid && !bp_update_o.valid,
+              clk_i, rst_ni)
+  `MLN_ASSERT(no_redirect_after_kill, kill_q |-> !e1_redirect_o.valid, clk_i, rst_ni)
+  `MLN_ASSERT(no_divide_after_flush, flush_i |-> !div_send_i, clk_i, rst_ni)
+
+  // An E1 mispredict in the cycle after a flush, which must not redirect
+  `MLN_COVER(cover_shadow_branch_e1, flush_i && e1_valid_q[branch_slot] &&
+             e1_payload_q[branch_slot].uop.unit == mln_pkg::UnitBranch &&
+             !e1_payload_q[branch_slot].behind && branch_mispredict, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(redirect_valid_known, e1_redirect_o.valid, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(bp_update_valid_known, bp_update_o.valid, clk_i, rst_ni)
 
 endmodule

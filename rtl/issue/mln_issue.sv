@@ -5,11 +5,9 @@
 // Issues up to two uops a cycle from the decode slots, or one replay from the
 // DQ head, into E1 and carries them through E2, E3 and W. Operands come from the
 // register file or through the bypass from any later stage of the same thread,
-// each with its NA flag, and an operand that is not ready at issue is picked up
-// from the W or E3 registers while its consumer is in E1 or E2. E1..E3 hold on
-// an LSU stall or on a registered hold that covers every cycle in which W
-// waits, a mispredict in E1 kills the younger work, and a trap, refetch or
-// speculation fail at W flushes everything behind it.
+// each with its NA flag. A trap, refetch or speculation fail decided at W, and
+// a mispredict in E1, act from registers in the next cycle: the flush kills
+// everything behind W, the mispredict the younger work of the ahead thread.
 module mln_issue (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +21,7 @@ module mln_issue (
 
     // Fetch
     output mln_pkg::redirect_t redirect_o,
+    output logic               priv_flush_o,
 
     // Register state
     output logic                                                  rf_read_behind_o,
@@ -77,17 +76,21 @@ module mln_issue (
     output logic                              squash_o,
     output logic                              behind_div_pending_o,
     output mln_pkg::na_tag_t                  behind_div_tag_o,
+    output logic                              spec_flush_o,
 
     // Execution units
-    output logic                      exu_hold_o,
-    output mln_pipe_pkg::pipe_entry_t exu_e1_entry_o      [mln_pipe_pkg::NumSlots],
-    output mln_pkg::xlen_t            exu_e1_operand_a_o  [mln_pipe_pkg::NumSlots],
-    output mln_pkg::xlen_t            exu_e1_operand_b_o  [mln_pipe_pkg::NumSlots],
-    output logic                      exu_e1_advance_o,
+    output logic                      exu_pipe_hold_o,
+    output logic                      exu_flush_o,
+    output mln_pipe_pkg::pipe_entry_t exu_issue_entry_o   [mln_pipe_pkg::NumSlots],
+    output mln_pkg::xlen_t            exu_w_result_o      [mln_pipe_pkg::NumSlots],
+    output logic                      exu_w_na_o          [mln_pipe_pkg::NumSlots],
+    input  mln_pkg::xlen_t            exu_e1_operand_a_i  [mln_pipe_pkg::NumSlots],
+    input  mln_pkg::xlen_t            exu_e1_operand_b_i  [mln_pipe_pkg::NumSlots],
     input  mln_pkg::xlen_t            exu_e1_result_i     [mln_pipe_pkg::NumSlots],
     input  logic                      exu_e1_mispredict_i [mln_pipe_pkg::NumSlots],
     input  mln_pkg::pc_t              exu_e1_next_pc_i    [mln_pipe_pkg::NumSlots],
-    output logic                      exu_e1_train_o      [mln_pipe_pkg::NumSlots],
+    input  mln_pkg::redirect_t        exu_e1_redirect_i,
+    input  logic                      exu_e1_redirect_slot_i,
     output mln_pkg::alu_op_e          exu_late_op_o,
     output logic                      exu_late_word_o,
     output mln_pkg::xlen_t            exu_late_operand_a_o,
@@ -107,6 +110,7 @@ module mln_issue (
     output mln_pkg::lsu_req_t lsu_req_o,
     output logic              exec_hold_o,
     output logic              kill_e1_o,
+    output logic              kill_e2_o,
     input  logic              lsu_stall_i,
     input  mln_pkg::lsu_rsp_t lsu_rsp_i,
     output logic                lsu_oldest_o,
@@ -158,6 +162,7 @@ module mln_issue (
     output logic                      fpu_hold_o,
     output logic                      fpu_flush_o,
     output logic                      fpu_kill_e1_o,
+    output logic                      fpu_kill_e2_o,
     output logic                      fpu_div_flush_o,
     output logic                      fpu_pipe_valid_o,
     output mln_pkg::fpu_req_t         fpu_pipe_req_o,
@@ -190,29 +195,29 @@ module mln_issue (
   entry_t e2_q[NumSlots];
   entry_t e3_q[NumSlots];
   entry_t w_q[NumSlots];
-  entry_t e1_d[NumSlots];
-  entry_t e2_d[NumSlots];
-  entry_t e3_d[NumSlots];
-  entry_t w_d[NumSlots];
+  entry_t issued[NumSlots];
 
   // Pipeline control
   logic advance;
+  logic hold_q;
   logic flush;
+  logic shadow;
+  logic kill;
+  logic kill_slot;
   logic retire_flush;
   logic w_hold;
-  logic hold_q;
-  logic hold_d;
   logic mispredict;
   logic mispredict_slot;
-  logic kill_e1_slot1;
   logic pipe_busy;
   logic barrier_in_flight;
   logic stop;
   logic speculative;
 
-  assign advance = !lsu_stall_i && !hold_q;
+  // The decision of this cycle; it acts from mln_issue_flush in the next one
   assign flush = retire_flush || fail_i;
   assign speculative = spec_ctl_i.mode != mln_pkg::ModeNonSpeculative;
+  assign mispredict = exu_e1_redirect_i.valid;
+  assign mispredict_slot = exu_e1_redirect_slot_i;
 
   always_comb begin
     pipe_busy = 1'b0;
@@ -226,211 +231,105 @@ module mln_issue (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Operand pickup in E1 and E2, with NA flags
-  // ---------------------------------------------------------------------------
-
-  function automatic mln_pkg::xlen_t pick_in_e1(mln_pipe_pkg::operand_src_e source,
-                                                mln_pkg::xlen_t operand, mln_pkg::xlen_t w_slot0,
-                                                mln_pkg::xlen_t w_slot1);
-    mln_pkg::xlen_t value;
-    unique case (source)
-      mln_pipe_pkg::OperandE1FromW0: value = w_slot0;
-      mln_pipe_pkg::OperandE1FromW1: value = w_slot1;
-      default: value = operand;
-    endcase
-    return value;
-  endfunction
-
-  function automatic mln_pkg::xlen_t pick_in_e2(mln_pipe_pkg::operand_src_e source,
-                                                mln_pkg::xlen_t operand, mln_pkg::xlen_t cascade,
-                                                mln_pkg::xlen_t e3_slot0, mln_pkg::xlen_t e3_slot1,
-                                                mln_pkg::xlen_t w_slot0, mln_pkg::xlen_t w_slot1);
-    mln_pkg::xlen_t value;
-    unique case (source)
-      mln_pipe_pkg::OperandE2Cascade: value = cascade;
-      mln_pipe_pkg::OperandE2FromE3Slot0: value = e3_slot0;
-      mln_pipe_pkg::OperandE2FromE3Slot1: value = e3_slot1;
-      mln_pipe_pkg::OperandE2FromW0: value = w_slot0;
-      mln_pipe_pkg::OperandE2FromW1: value = w_slot1;
-      default: value = operand;
-    endcase
-    return value;
-  endfunction
-
-  function automatic logic pick_na_in_e1(mln_pipe_pkg::operand_src_e source, logic na,
-                                         logic w_slot0, logic w_slot1);
-    logic value;
-    unique case (source)
-      mln_pipe_pkg::OperandE1FromW0: value = w_slot0;
-      mln_pipe_pkg::OperandE1FromW1: value = w_slot1;
-      default: value = na;
-    endcase
-    return value;
-  endfunction
-
-  function automatic logic pick_na_in_e2(mln_pipe_pkg::operand_src_e source, logic na,
-                                         logic cascade, logic e3_slot0, logic e3_slot1,
-                                         logic w_slot0, logic w_slot1);
-    logic value;
-    unique case (source)
-      mln_pipe_pkg::OperandE2Cascade: value = cascade;
-      mln_pipe_pkg::OperandE2FromE3Slot0: value = e3_slot0;
-      mln_pipe_pkg::OperandE2FromE3Slot1: value = e3_slot1;
-      mln_pipe_pkg::OperandE2FromW0: value = w_slot0;
-      mln_pipe_pkg::OperandE2FromW1: value = w_slot1;
-      default: value = na;
-    endcase
-    return value;
-  endfunction
-
-  mln_pkg::xlen_t e1_operand_a[NumSlots];
-  mln_pkg::xlen_t e1_operand_b[NumSlots];
+  // Stage registers
   mln_pkg::xlen_t e2_operand_a[NumSlots];
   mln_pkg::xlen_t e2_operand_b[NumSlots];
-  logic e1_na_a[NumSlots];
-  logic e1_na_b[NumSlots];
-  logic e2_na_a[NumSlots];
-  logic e2_na_b[NumSlots];
   logic e1_na[NumSlots];
   logic e2_na[NumSlots];
-  logic w_na[NumSlots];
   logic e3_na[NumSlots];
-  logic cascade_na;
+  logic w_na[NumSlots];
+  logic e1_behind_mismatch[NumSlots];
+  logic e1_killed[NumSlots];
+  logic e2_killed[NumSlots];
+  logic [NumSlots-1:0] w_keep;
+  logic [NumSlots-1:0] w_park_done;
+  logic [NumSlots-1:0] w_dead;
 
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_na
-    assign w_na[slot] = mln_pipe_pkg::result_na(
-        w_q[slot].na_a, w_q[slot].na_b, w_q[slot].na_c, w_q[slot].deferred
-    );
-    assign e3_na[slot] = mln_pipe_pkg::result_na(
-        e3_q[slot].na_a, e3_q[slot].na_b, e3_q[slot].na_c, e3_q[slot].deferred
-    );
-  end
-
-  assign cascade_na = mln_pipe_pkg::result_na(
-      e2_q[0].na_a, e2_q[0].na_b, e2_q[0].na_c, e2_q[0].deferred
+  mln_issue_stages u_stages (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .lsu_stall_i         (lsu_stall_i),
+      .flush_i             (flush),
+      .shadow_i            (shadow),
+      .kill_i              (kill),
+      .kill_slot_i         (kill_slot),
+      .advance_o           (advance),
+      .hold_o              (hold_q),
+      .issued_i            (issued),
+      .exu_e1_operand_a_i  (exu_e1_operand_a_i),
+      .exu_e1_operand_b_i  (exu_e1_operand_b_i),
+      .exu_e1_result_i     (exu_e1_result_i),
+      .exu_e1_mispredict_i (exu_e1_mispredict_i),
+      .exu_e1_next_pc_i    (exu_e1_next_pc_i),
+      .exu_late_result_i   (exu_late_result_i),
+      .exu_mul_result_i    (exu_mul_result_i),
+      .lsu_rsp_i           (lsu_rsp_i),
+      .park_i              (park_i),
+      .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .w_keep_i            (w_keep),
+      .w_park_done_i       (w_park_done),
+      .e1_o                (e1_q),
+      .e2_o                (e2_q),
+      .e3_o                (e3_q),
+      .w_o                 (w_q),
+      .e1_killed_o         (e1_killed),
+      .e2_killed_o         (e2_killed),
+      .w_dead_o            (w_dead),
+      .e2_operand_a_o      (e2_operand_a),
+      .e2_operand_b_o      (e2_operand_b),
+      .e1_na_o             (e1_na),
+      .e2_na_o             (e2_na),
+      .e3_na_o             (e3_na),
+      .w_na_o              (w_na),
+      .e1_behind_mismatch_o(e1_behind_mismatch)
   );
 
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_pickup
-    assign e1_operand_a[slot] = pick_in_e1(
-        e1_q[slot].src_a, e1_q[slot].operand_a, w_q[0].result, w_q[1].result
-    );
-    assign e1_operand_b[slot] = pick_in_e1(
-        e1_q[slot].src_b, e1_q[slot].operand_b, w_q[0].result, w_q[1].result
-    );
-    assign e2_operand_a[slot] = pick_in_e2(
-        e2_q[slot].src_a,
-        e2_q[slot].operand_a,
-        e2_q[0].result,
-        e3_q[0].result,
-        e3_q[1].result,
-        w_q[0].result,
-        w_q[1].result
-    );
-    assign e2_operand_b[slot] = pick_in_e2(
-        e2_q[slot].src_b,
-        e2_q[slot].operand_b,
-        e2_q[0].result,
-        e3_q[0].result,
-        e3_q[1].result,
-        w_q[0].result,
-        w_q[1].result
-    );
-    assign e1_na_a[slot] = pick_na_in_e1(e1_q[slot].src_a, e1_q[slot].na_a, w_na[0], w_na[1]);
-    assign e1_na_b[slot] = pick_na_in_e1(e1_q[slot].src_b, e1_q[slot].na_b, w_na[0], w_na[1]);
-    assign e2_na_a[slot] = pick_na_in_e2(
-        e2_q[slot].src_a, e2_q[slot].na_a, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
-    );
-    assign e2_na_b[slot] = pick_na_in_e2(
-        e2_q[slot].src_b, e2_q[slot].na_b, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
-    );
-    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot] || e1_q[slot].na_c;
-    assign e2_na[slot] = e2_na_a[slot] || e2_na_b[slot] || e2_q[slot].na_c;
+  // A replayed branch that mispredicted is seen by speculation control one
+  // cycle later, from a flop, which counts the redirect latency from E1
+  logic branch_resolve_q;
+  mln_pkg::seq_t branch_resolve_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      branch_resolve_q     <= 1'b0;
+      branch_resolve_seq_q <= '0;
+    end else begin
+      branch_resolve_q     <= (e1_behind_mismatch[0] || e1_behind_mismatch[1]) && advance;
+      branch_resolve_seq_q <= e1_q[!e1_behind_mismatch[0]].seq;
+    end
   end
-
-  // E1 mispredict, oldest slot first. An ahead branch with an NA operand
-  // follows its prediction and defers, and a replayed branch that mispredicts
-  // fails speculation from W instead of redirecting here.
-  logic [NumSlots-1:0] e1_mismatch;
-  logic [NumSlots-1:0] e1_behind_mismatch;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_mismatch
-    logic is_branch;
-
-    assign is_branch = e1_q[slot].uop.unit == mln_pkg::UnitBranch;
-    assign e1_mismatch[slot] = e1_q[slot].valid && !e1_q[slot].behind && exu_e1_mispredict_i[slot] &&
-        !(is_branch && e1_na[slot]);
-    assign e1_behind_mismatch[slot] = e1_q[slot].valid && e1_q[slot].behind && is_branch &&
-        exu_e1_mispredict_i[slot];
-    assign exu_e1_train_o[slot] = !e1_q[slot].behind && !e1_na[slot];
-  end
-
-  assign mispredict = (|e1_mismatch) && advance && !flush;
-  assign mispredict_slot = !e1_mismatch[0];
-  assign kill_e1_slot1 = mispredict && !mispredict_slot;
 
   always_comb begin
     branch_resolve_o = '0;
-    branch_resolve_o.valid = (|e1_behind_mismatch) && advance && !flush;
-    branch_resolve_o.seq = e1_q[!e1_behind_mismatch[0]].seq;
+    branch_resolve_o.valid = branch_resolve_q && !shadow;
+    branch_resolve_o.seq = branch_resolve_seq_q;
   end
 
   // Execution unit hookup
   logic late_slot;
 
   assign late_slot = e2_q[1].valid && e2_q[1].late;
-  assign exu_hold_o = !advance;
-  assign exu_e1_advance_o = advance && !flush;
+  assign exu_pipe_hold_o = hold_q;
   assign exu_late_op_o = e2_q[late_slot].uop.alu_op;
   assign exu_late_word_o = e2_q[late_slot].uop.word;
   assign exu_late_operand_a_o = e2_operand_a[late_slot];
   assign exu_late_operand_b_o = e2_operand_b[late_slot];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_exu
-    assign exu_e1_entry_o[slot] = e1_q[slot];
-    assign exu_e1_operand_a_o[slot] = e1_operand_a[slot];
-    assign exu_e1_operand_b_o[slot] = e1_operand_b[slot];
+    assign exu_issue_entry_o[slot] = issued[slot];
+    assign exu_w_result_o[slot] = w_q[slot].result;
+    assign exu_w_na_o[slot] = w_na[slot];
   end
 
   // ---------------------------------------------------------------------------
   // Thread select and the issuing pair
-  // ---------------------------------------------------------------------------
-
-  // A replayed load waits while a replayed store is in E3, because the store's
-  // address is only in the store queue once it leaves E3.
-  logic replay_is_load;
-  logic replay_store_in_e3;
-  logic issue_behind;
-  logic ahead_blocked;
-  logic fault_issue;
-  logic fault_halt_q;
-
-  assign replay_is_load = replay_entry_i.uop.unit == mln_pkg::UnitLsu &&
-      replay_entry_i.uop.lsu_op == mln_pkg::LsuLoad;
-  assign replay_store_in_e3 = (e3_q[0].valid && e3_q[0].behind &&
-                               e3_q[0].uop.unit == mln_pkg::UnitLsu &&
-                               e3_q[0].uop.lsu_op == mln_pkg::LsuStore) ||
-      (e3_q[1].valid && e3_q[1].behind && e3_q[1].uop.unit == mln_pkg::UnitLsu &&
-       e3_q[1].uop.lsu_op == mln_pkg::LsuStore);
-
-  // The behind thread goes first whenever its head is ready
-  assign issue_behind = replay_valid_i;
-  assign ahead_blocked = issue_behind || ahead_stop_i || fault_halt_q;
-
-  mln_pkg::uop_t issue_uop[NumSlots];
-  mln_pkg::uop_t replay_uop;
-
+  logic [NumSlots-1:0] take;
   logic unused_replay_entry;
   assign unused_replay_entry = ^{replay_entry_i.rs3_value, replay_entry_i.rs3_na,
                                  replay_entry_i.poisoned, replay_entry_i.poison_cause,
                                  replay_entry_i.mshr_wait, replay_entry_i.mshr_index};
 
-  always_comb begin
-    replay_uop = replay_entry_i.uop;
-    replay_uop.valid = 1'b1;
-    replay_uop.rs1_read = replay_entry_i.uop.rs1_read && replay_entry_i.rs1_na;
-    replay_uop.rs2_read = replay_entry_i.uop.rs2_read && replay_entry_i.rs2_na;
-  end
+  // ---------------------------------------------------------------------------
 
   // F and D instructions
   mln_pkg::uop_t [NumSlots-1:0] fp_checked_uop;
@@ -466,48 +365,54 @@ module mln_issue (
   mln_pkg::epoch_t [NumSlots-1:0] record_epoch;
   logic [1:0] take_include;
 
-  always_comb begin
-    issue_uop[0] = fp_checked_uop[0];
-    issue_uop[1] = fp_checked_uop[1];
-    if (issue_behind) begin
-      issue_uop[0] = replay_uop;
-      issue_uop[1] = '0;
-    end else if (ahead_stop_i || fault_halt_q) begin
-      issue_uop[0].valid = 1'b0;
-      issue_uop[1].valid = 1'b0;
-    end
-    if (debug_step_i || csr_ctx_i.single_issue) begin
-      issue_uop[1].valid = 1'b0;
-    end
-  end
-
-  // A single step issues exactly one instruction, alone
-  logic step_issued_q;
-
-  assign stop = !advance || flush || mispredict || barrier_in_flight ||
-      (issue_behind && replay_is_load && replay_store_in_e3) || (debug_step_i && step_issued_q);
-
-  // Sequence numbers, given in program order before issue
-  mln_pkg::seq_t seq_q;
-  mln_pkg::seq_t seq_d;
-  mln_pkg::seq_t flush_seq;
+  // Thread select and the issuing pair
+  logic issue_behind;
+  logic fault_issue;
+  mln_pkg::uop_t issue_uop[NumSlots];
   mln_pkg::seq_t slot_seq[NumSlots];
+  mln_pkg::seq_t flush_seq;
 
-  assign slot_seq[0] = issue_behind ? replay_entry_i.seq : seq_q;
-  assign slot_seq[1] = seq_q + mln_pkg::seq_t'(1);
+  mln_issue_select u_select (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .checked_uop_i    (fp_checked_uop),
+      .replay_valid_i   (replay_valid_i),
+      .replay_uop_i     (replay_entry_i.uop),
+      .replay_rs1_na_i  (replay_entry_i.rs1_na),
+      .replay_rs2_na_i  (replay_entry_i.rs2_na),
+      .replay_seq_i     (replay_entry_i.seq),
+      .ahead_stop_i     (ahead_stop_i),
+      .speculative_i    (speculative),
+      .debug_step_i     (debug_step_i),
+      .single_issue_i   (csr_ctx_i.single_issue),
+      .advance_i        (advance),
+      .shadow_i         (shadow),
+      .kill_i           (kill),
+      .barrier_i        (barrier_in_flight),
+      .flush_i          (flush),
+      .flush_seq_i      (flush_seq),
+      .mispredict_i     (mispredict),
+      .mispredict_slot_i(mispredict_slot),
+      .e1_i             (e1_q),
+      .e3_i             (e3_q),
+      .take_i           (take),
+      .issue_uop_o      (issue_uop),
+      .slot_seq_o       (slot_seq),
+      .issue_behind_o   (issue_behind),
+      .fault_issue_o    (fault_issue),
+      .stop_o           (stop),
+      .issue_take_o     (issue_take_o),
+      .replay_take_o    (replay_take_o)
+  );
 
   // Register read and bypass select
   logic div_outstanding;
-  logic div_retired;
   mln_pkg::reg_index_t div_rd;
   logic div_rd_write;
   logic div_behind;
-  mln_pkg::na_tag_t div_tag;
   mln_pkg::seq_t div_seq;
   logic div_completing;
-  logic div_discarded;
   logic div_recorded;
-  logic [NumSlots-1:0] take;
   mln_pkg::xlen_t bypass_value[NumSlots][2];
   logic bypass_na[NumSlots][2];
   mln_pipe_pkg::operand_src_e bypass_source[NumSlots][2];
@@ -663,8 +568,9 @@ module mln_issue (
       .merge_tag_o         (fp_merge_tag_o),
       .take_include_o      (fp_take_include_o),
       .advance_i           (advance),
-      .flush_i             (flush),
-      .kill_e1_slot1_i     (kill_e1_slot1),
+      .shadow_i            (shadow),
+      .e1_killed_i         (e1_killed),
+      .e2_killed_i         (e2_killed),
       .e1_i                (e1_q),
       .e2_i                (e2_q),
       .e3_i                (e3_q),
@@ -691,8 +597,6 @@ module mln_issue (
       .divide_value_o      (fp_divide_value),
       .divide_seq_o        (fp_divide_seq),
       .fpu_hold_o          (fpu_hold_o),
-      .fpu_flush_o         (fpu_flush_o),
-      .fpu_kill_e1_o       (fpu_kill_e1_o),
       .fpu_div_flush_o     (fpu_div_flush_o),
       .fpu_pipe_valid_o    (fpu_pipe_valid_o),
       .fpu_pipe_req_o      (fpu_pipe_req_o),
@@ -711,171 +615,32 @@ module mln_issue (
       .hpm_o               (fp_hpm)
   );
 
-  assign issue_take_o = ahead_blocked ? '0 : take;
-  assign replay_take_o = issue_behind && take[0];
-
-  // A fault from fetch or decode, an ecall or an ebreak of the ahead thread
-  // goes down the pipeline poisoned and defers at W. Nothing younger issues
-  // until a flush, because replay of the poisoned entry fails every epoch.
-  assign fault_issue = take[0] && !issue_behind && speculative &&
-      mln_pipe_pkg::is_deferred_fault(
-      issue_uop[0].unit, issue_uop[0].sys_op, issue_uop[0].exception.valid
+  mln_issue_entry u_entry (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .take_i          (take),
+      .uop_i           (issue_uop),
+      .late_i          (slot_late),
+      .seq_i           (slot_seq),
+      .behind_i        (issue_behind),
+      .tag_i           (replay_tag_i),
+      .poison_i        (fault_issue),
+      .sq_index_i      (replay_entry_i.sq_index),
+      .sq_age_i        (replay_entry_i.sq_age),
+      .spec_ctl_i      (spec_ctl_i),
+      .speculative_i   (speculative),
+      .operand_value_i (operand_value),
+      .operand_na_i    (operand_na),
+      .operand_source_i(operand_source),
+      .fp_i            (fp_uop),
+      .fp_operand_i    (fp_operand),
+      .fp_na_i         (fp_na),
+      .issued_o        (issued),
+      .lsu_req_o       (lsu_req_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_halt_q <= 1'b0;
-    end else if (flush || mispredict) begin
-      fault_halt_q <= 1'b0;
-    end else if (fault_issue) begin
-      fault_halt_q <= 1'b1;
-    end
-  end
-
-  // The step has issued its instruction
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_issued_q <= 1'b0;
-    end else if (!debug_step_i) begin
-      step_issued_q <= 1'b0;
-    end else if (take[0] && !issue_behind && !ahead_blocked && !flush) begin
-      step_issued_q <= 1'b1;
-    end
-  end
-
-  // Next sequence number to give
-  always_comb begin
-    seq_d = seq_q;
-    if (flush) begin
-      seq_d = flush_seq;
-    end else if (mispredict) begin
-      seq_d = e1_q[mispredict_slot].seq + mln_pkg::seq_t'(1);
-    end else if (!issue_behind) begin
-      seq_d = seq_q + mln_pkg::seq_t'(take[0]) + mln_pkg::seq_t'(take[1]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_q <= '0;
-    end else begin
-      seq_q <= seq_d;
-    end
-  end
-
-  // New E1 entries
-  entry_t issued[NumSlots];
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_issued
-    always_comb begin
-      issued[slot] = '0;
-      issued[slot].valid = take[slot];
-      issued[slot].uop = issue_uop[slot];
-      issued[slot].late = slot_late[slot];
-      issued[slot].barrier = mln_pipe_pkg::is_barrier(issue_uop[slot].unit, issue_uop[slot].lsu_op,
-                                                      issue_uop[slot].exception.valid);
-      issued[slot].kind = mln_pipe_pkg::result_kind(
-          issue_uop[slot].unit, issue_uop[slot].exception.valid, slot_late[slot]);
-      issued[slot].next_pc =
-          mln_pipe_pkg::fallthrough(issue_uop[slot].pc, issue_uop[slot].compressed);
-      issued[slot].operand_a = operand_value[slot][0];
-      issued[slot].src_a = operand_source[slot][0];
-      issued[slot].operand_b = operand_value[slot][1];
-      issued[slot].src_b = operand_source[slot][1];
-      issued[slot].na_a = operand_na[slot][0];
-      issued[slot].na_b = operand_na[slot][1];
-      issued[slot].behind = issue_behind;
-      issued[slot].seq = slot_seq[slot];
-      issued[slot].tag = replay_tag_i;
-      issued[slot].poisoned = slot == 0 && fault_issue;
-
-      // FP operands, and the integer source of an FPU op, come from the FP side
-      if (fp_uop[slot] && (issue_uop[slot].rs1_fp || issue_uop[slot].unit == mln_pkg::UnitFpu)) begin
-        issued[slot].operand_a = fp_operand[0];
-        issued[slot].src_a     = mln_pipe_pkg::OperandReady;
-        issued[slot].na_a      = fp_na[0];
-      end
-      if (fp_uop[slot] && issue_uop[slot].rs2_fp) begin
-        issued[slot].operand_b = fp_operand[1];
-        issued[slot].src_b     = mln_pipe_pkg::OperandReady;
-        issued[slot].na_b      = fp_na[1];
-      end
-      if (fp_uop[slot] && issue_uop[slot].rs3_fp) begin
-        issued[slot].operand_c = fp_operand[2];
-        issued[slot].na_c      = fp_na[2];
-      end
-
-      // ALU operand select
-      if (issue_uop[slot].unit == mln_pkg::UnitAlu) begin
-        unique case (issue_uop[slot].opa_sel)
-          mln_pkg::OpaPc: begin
-            issued[slot].operand_a = issue_uop[slot].pc;
-            issued[slot].src_a     = mln_pipe_pkg::OperandReady;
-            issued[slot].na_a      = 1'b0;
-          end
-          mln_pkg::OpaZero: begin
-            issued[slot].operand_a = '0;
-            issued[slot].src_a     = mln_pipe_pkg::OperandReady;
-            issued[slot].na_a      = 1'b0;
-          end
-          default: ;
-        endcase
-        unique case (issue_uop[slot].opb_sel)
-          mln_pkg::OpbImm: begin
-            issued[slot].operand_b = mln_pkg::xlen_t'($signed(issue_uop[slot].imm));
-            issued[slot].src_b     = mln_pipe_pkg::OperandReady;
-            issued[slot].na_b      = 1'b0;
-          end
-          mln_pkg::OpbInstrLength: begin
-            issued[slot].operand_b = issue_uop[slot].compressed ? mln_pkg::xlen_t'(2) :
-                mln_pkg::xlen_t'(4);
-            issued[slot].src_b = mln_pipe_pkg::OperandReady;
-            issued[slot].na_b  = 1'b0;
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // LSU request for the memory op entering E1
-  logic lsu_slot;
-
-  assign lsu_slot = take[1] && mln_pipe_pkg::is_memory(
-      issue_uop[1].unit, issue_uop[1].exception.valid
-  );
-
-  always_comb begin
-    lsu_req_o = '0;
-    lsu_req_o.valid = take[lsu_slot] &&
-        mln_pipe_pkg::is_memory(issue_uop[lsu_slot].unit, issue_uop[lsu_slot].exception.valid);
-    lsu_req_o.op = issue_uop[lsu_slot].lsu_op;
-    lsu_req_o.amo_op = issue_uop[lsu_slot].amo_op;
-    lsu_req_o.size = issue_uop[lsu_slot].mem_size;
-    lsu_req_o.mem_unsigned = issue_uop[lsu_slot].mem_unsigned;
-    lsu_req_o.aq = issue_uop[lsu_slot].aq;
-    lsu_req_o.rl = issue_uop[lsu_slot].rl;
-    lsu_req_o.base = operand_value[lsu_slot][0];
-    lsu_req_o.offset = issue_uop[lsu_slot].imm;
-    lsu_req_o.store_data = issue_uop[lsu_slot].rs2_fp ? fp_operand[1] : operand_value[lsu_slot][1];
-    lsu_req_o.rs1_zero = issue_uop[lsu_slot].rs1 == '0;
-    lsu_req_o.rs2_zero = issue_uop[lsu_slot].rs2 == '0 && !issue_uop[lsu_slot].rs2_fp;
-    lsu_req_o.seq = slot_seq[lsu_slot];
-    lsu_req_o.epoch = issue_behind ? spec_ctl_i.oldest_epoch : spec_ctl_i.current_epoch;
-    lsu_req_o.speculative = issue_behind || speculative;
-    lsu_req_o.behind = issue_behind;
-    lsu_req_o.scout = !issue_behind && spec_ctl_i.mode == mln_pkg::ModeScout;
-    lsu_req_o.base_na = operand_na[lsu_slot][0];
-    lsu_req_o.data_na = issue_uop[lsu_slot].rs2_fp ? fp_na[1] : operand_na[lsu_slot][1];
-    lsu_req_o.sq_index = replay_entry_i.sq_index;
-    lsu_req_o.sq_age = replay_entry_i.sq_age;
-  end
 
   assign exec_hold_o = !advance;
-  assign kill_e1_o = kill_e1_slot1 && e1_q[1].valid && mln_pipe_pkg::is_memory(
-      e1_q[1].uop.unit, e1_q[1].uop.exception.valid
-  );
-  assign lsu_oldest_o = !w_q[0].valid && !w_q[1].valid && !speculative;
+  assign lsu_oldest_o = !w_q[0].valid && !w_q[1].valid && !speculative && !shadow;
   assign pipeline_empty_o = !issue_uop_i[0].valid && !pipe_busy;
 
   // ---------------------------------------------------------------------------
@@ -888,24 +653,10 @@ module mln_issue (
   logic trap_slot;
   logic e3_performed;
   mln_pkg::redirect_t w_redirect;
-  logic [NumSlots-1:0] w_keep;
-  logic [NumSlots-1:0] w_park_done;
   logic div_older_pending;
-  logic [NumSlots-1:0] w_div;
 
   assign e3_performed = (e3_q[0].valid && e3_q[0].performed) ||
       (e3_q[1].valid && e3_q[1].performed);
-
-  // A checkpoint waits for an older divide still to write its result
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_w_div
-    assign w_div[slot] = w_q[slot].valid && !w_q[slot].behind &&
-        w_q[slot].uop.unit == mln_pkg::UnitDiv && !w_q[slot].uop.exception.valid;
-  end
-
-  // The flag leaves out a divide completing now, which would close a loop
-  // through the write-port choice; the take then waits one cycle longer.
-  assign div_older_pending = (div_outstanding && !div_behind && (div_retired || w_div[0])) ||
-      fp_divide_older_pending;
 
   mln_issue_retire u_retire (
       .clk_i               (clk_i),
@@ -923,6 +674,8 @@ module mln_issue (
       .sret_o              (sret_o),
       .dret_o              (dret_o),
       .xret_pc_i           (xret_pc_i),
+      .shadow_i            (shadow),
+      .dead_i              (w_dead),
       .irq_pending_i       (irq_pending_i),
       .irq_cause_i         (irq_cause_i),
       .wfi_wake_i          (wfi_wake_i),
@@ -983,30 +736,43 @@ module mln_issue (
       .tlb_flush_o         (tlb_flush_o)
   );
 
-  assign lsu_flush_o = flush;
-  assign decode_flush_o = flush || mispredict;
+  // Registered flush and kill
+  mln_pkg::redirect_t flush_redirect;
 
-  // A replayed divide that has left its DQ still owes its result, which
-  // holds the commit of its epoch
-  logic int_behind_div_pending;
+  mln_issue_flush u_flush (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .retire_flush_i   (retire_flush),
+      .retire_redirect_i(w_redirect),
+      .fail_i           (fail_i),
+      .fail_redirect_i  (fail_redirect_i),
+      .mispredict_i     (mispredict),
+      .mispredict_slot_i(mispredict_slot),
+      .e1_slot1_memory_i(e1_q[1].valid && mln_pipe_pkg::is_memory(
+          e1_q[1].uop.unit, e1_q[1].uop.exception.valid
+      )),
+      .issue_memory_i   (lsu_req_o.valid && !issue_behind),
+      .issue_fpu_i      (fpu_pipe_valid_o && !issue_behind),
+      .e1_slot1_fpu_i   (e1_q[1].valid && e1_q[1].uop.unit == mln_pkg::UnitFpu &&
+          !e1_q[1].uop.exception.valid),
+      .shadow_o         (shadow),
+      .kill_o           (kill),
+      .kill_slot_o      (kill_slot),
+      .redirect_o       (flush_redirect),
+      .decode_flush_o   (decode_flush_o),
+      .exu_flush_o      (exu_flush_o),
+      .lsu_flush_o      (lsu_flush_o),
+      .lsu_kill_e1_o    (kill_e1_o),
+      .lsu_kill_e2_o    (kill_e2_o),
+      .fpu_flush_o      (fpu_flush_o),
+      .fpu_kill_e1_o    (fpu_kill_e1_o),
+      .fpu_kill_e2_o    (fpu_kill_e2_o),
+      .spec_flush_o     (spec_flush_o),
+      .priv_flush_o     (priv_flush_o)
+  );
 
-  assign int_behind_div_pending = div_outstanding && div_behind && div_retired && !div_discarded;
-  assign behind_div_pending_o = int_behind_div_pending || fp_divide_behind_pending;
-  assign behind_div_tag_o = int_behind_div_pending ? div_tag : fp_divide_tag;
-
-  always_comb begin
-    redirect_o = w_redirect;
-    if (fail_i) begin
-      redirect_o = fail_redirect_i;
-    end else if (!w_redirect.valid && mispredict) begin
-      redirect_o = '{
-          valid: 1'b1,
-          pc: exu_e1_next_pc_i[mispredict_slot],
-          cause: mln_pkg::RedirectMispredict,
-          default: '0
-      };
-    end
-  end
+  // Fetch takes the E1 redirect through the same port, behind the flush
+  assign redirect_o = flush_redirect.valid ? flush_redirect : exu_e1_redirect_i;
 
   // Records that end a block after a fail, and in-flight NA readers that hold
   // a commit back. The readers come from the stage registers only; a pair
@@ -1029,93 +795,69 @@ module mln_issue (
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Divide tracking and completion
-  // ---------------------------------------------------------------------------
+  // Register-state writes and the divide completion
 
-  logic [NumSlots-1:0] div_issue;
-  logic [NumSlots-1:0] div_retire;
-  logic [NumSlots-1:0] div_drop;
-  logic div_write_port;
-  logic [NumSlots-1:0] e1_div;
-  logic div_retire_slot;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_div
-    assign div_issue[slot] = take[slot] && issue_uop[slot].unit == mln_pkg::UnitDiv &&
-        !issue_uop[slot].exception.valid;
-    assign div_retire[slot] = retire[slot] && w_q[slot].uop.unit == mln_pkg::UnitDiv;
-    assign div_drop[slot] = w_div[slot] && w_na[slot] && !retire[slot] && !w_keep[slot] && !flush;
-    assign e1_div[slot] = e1_q[slot].valid && e1_q[slot].uop.unit == mln_pkg::UnitDiv &&
-        !e1_q[slot].uop.exception.valid && !e1_na[slot];
-  end
-
-  assign div_retire_slot = !div_retire[0];
-  assign exu_div_send_o = advance && !flush && (e1_div[0] || (e1_div[1] && !kill_e1_slot1));
-
-  mln_issue_scoreboard u_scoreboard (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .div_issue_i         (|div_issue),
-      .issue_rd_i          (issue_uop[div_issue[1]].rd),
-      .issue_rd_write_i    (issue_uop[div_issue[1]].rd_write),
-      .issue_behind_i      (issue_behind),
-      .issue_tag_i         (replay_tag_i),
-      .kill_e1_i           (kill_e1_slot1 && e1_q[1].valid && e1_q[1].uop.unit == mln_pkg::UnitDiv),
-      .flush_i             (flush),
-      .drop_i              (|div_drop),
-      .div_retire_i        (|div_retire),
-      .retire_speculative_i(record_speculative[div_retire_slot]),
-      .retire_epoch_i      (record_epoch[div_retire_slot]),
-      .retire_seq_i        (w_q[div_retire_slot].seq),
-      .retire_recorded_i   (record[div_retire_slot]),
-      .fail_i              (fail_i),
-      .fail_epochs_i       (spec_ctl_i.fail_epochs),
-      .rsp_valid_i         (exu_div_rsp_valid_i),
-      .rsp_ready_o         (exu_div_rsp_ready_o),
-      .port_busy_i         (rd_write | merge),
-      .write_valid_o       (div_write_valid),
-      .write_port_o        (div_write_port),
-      .outstanding_o       (div_outstanding),
-      .retired_o           (div_retired),
-      .rd_o                (div_rd),
-      .rd_write_o          (div_rd_write),
-      .behind_o            (div_behind),
-      .tag_o               (div_tag),
-      .seq_o               (div_seq),
-      .completing_o        (div_completing),
-      .discarded_o         (div_discarded),
-      .recorded_o          (div_recorded),
-      .divider_flush_o     (exu_div_flush_o)
+  mln_issue_writeback u_writeback (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .advance_i                 (advance),
+      .flush_i                   (flush),
+      .shadow_i                  (shadow),
+      .take_i                    (take),
+      .uop_i                     (issue_uop),
+      .behind_i                  (issue_behind),
+      .tag_i                     (replay_tag_i),
+      .e1_i                      (e1_q),
+      .e2_i                      (e2_q),
+      .w_i                       (w_q),
+      .e1_na_i                   (e1_na),
+      .w_na_i                    (w_na),
+      .e1_killed_i               (e1_killed),
+      .e2_killed_i               (e2_killed),
+      .spec_ctl_i                (spec_ctl_i),
+      .w_keep_i                  (w_keep),
+      .retire_i                  (retire),
+      .rd_write_i                (rd_write),
+      .rd_value_i                (rd_value),
+      .rd_na_i                   (rd_na),
+      .rd_tag_i                  (rd_tag),
+      .merge_i                   (merge),
+      .take_include_i            (take_include),
+      .record_i                  (record),
+      .record_speculative_i      (record_speculative),
+      .record_epoch_i            (record_epoch),
+      .fp_w_fpu_i                (fp_w_fpu),
+      .fp_w_value_i              (fp_w_value),
+      .fp_divide_older_pending_i (fp_divide_older_pending),
+      .fp_divide_behind_pending_i(fp_divide_behind_pending),
+      .fp_divide_tag_i           (fp_divide_tag),
+      .div_older_pending_o       (div_older_pending),
+      .behind_div_pending_o      (behind_div_pending_o),
+      .behind_div_tag_o          (behind_div_tag_o),
+      .exu_div_send_o            (exu_div_send_o),
+      .exu_div_flush_o           (exu_div_flush_o),
+      .exu_div_rsp_valid_i       (exu_div_rsp_valid_i),
+      .exu_div_rsp_ready_o       (exu_div_rsp_ready_o),
+      .exu_div_result_i          (exu_div_result_i),
+      .div_write_valid_o         (div_write_valid),
+      .div_outstanding_o         (div_outstanding),
+      .div_rd_o                  (div_rd),
+      .div_rd_write_o            (div_rd_write),
+      .div_behind_o              (div_behind),
+      .div_seq_o                 (div_seq),
+      .div_completing_o          (div_completing),
+      .div_recorded_o            (div_recorded),
+      .rf_write_valid_o          (rf_write_valid_o),
+      .rf_write_addr_o           (rf_write_addr_o),
+      .rf_write_data_o           (rf_write_data_o),
+      .rf_write_na_o             (rf_write_na_o),
+      .rf_write_tag_o            (rf_write_tag_o),
+      .rf_merge_valid_o          (rf_merge_valid_o),
+      .rf_merge_addr_o           (rf_merge_addr_o),
+      .rf_merge_data_o           (rf_merge_data_o),
+      .rf_merge_tag_o            (rf_merge_tag_o),
+      .rf_take_include_o         (rf_take_include_o)
   );
-
-  // Register state writes: the ahead thread into the WRF, replays as merges
-  always_comb begin
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      rf_write_valid_o[slot]  = rd_write[slot] && !w_q[slot].uop.rd_fp;
-      rf_write_addr_o[slot]   = w_q[slot].uop.rd;
-      rf_write_data_o[slot]   = fp_w_fpu[slot] ? fp_w_value[slot] : rd_value[slot];
-      rf_write_na_o[slot]     = rd_na[slot];
-      rf_write_tag_o[slot]    = rd_tag[slot];
-      rf_merge_valid_o[slot]  = merge[slot] && !w_q[slot].uop.rd_fp;
-      rf_merge_addr_o[slot]   = w_q[slot].uop.rd;
-      rf_merge_data_o[slot]   = fp_w_fpu[slot] ? fp_w_value[slot] : rd_value[slot];
-      rf_merge_tag_o[slot]    = w_q[slot].tag;
-      rf_take_include_o[slot] = take_include[slot];
-    end
-    if (div_write_valid && !div_behind) begin
-      rf_write_valid_o[div_write_port]  = 1'b1;
-      rf_write_addr_o[div_write_port]   = div_rd;
-      rf_write_data_o[div_write_port]   = exu_div_result_i;
-      rf_write_na_o[div_write_port]     = 1'b0;
-      rf_take_include_o[div_write_port] = 1'b1;
-    end
-    if (div_write_valid && div_behind) begin
-      rf_merge_valid_o[div_write_port] = 1'b1;
-      rf_merge_addr_o[div_write_port]  = div_rd;
-      rf_merge_data_o[div_write_port]  = exu_div_result_i;
-      rf_merge_tag_o[div_write_port]   = div_tag;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Trace and events
@@ -1172,231 +914,16 @@ module mln_issue (
     hpm_o[mln_pkg::HpmDualIssue] = mln_pkg::HpmIncrementWidth'(&take);
     hpm_o[mln_pkg::HpmCascadedPair] = mln_pkg::HpmIncrementWidth'(cascade_pair);
     hpm_o[mln_pkg::HpmLoadUseBubble] = mln_pkg::HpmIncrementWidth'(load_use_bubble);
-    hpm_o[mln_pkg::HpmBranchMispredict] = mln_pkg::HpmIncrementWidth'(mispredict);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Registered hold
-  // ---------------------------------------------------------------------------
-
-  function automatic logic is_wfi(mln_pkg::unit_e unit, mln_pkg::sys_op_e sys_op, logic exception);
-    return unit == mln_pkg::UnitSys && sys_op == mln_pkg::SysWfi && !exception;
-  endfunction
-
-  // W only ever waits on a parked load or a wfi in slot 0. We hold in the next
-  // cycle whenever the pair that W will then see may contain one, so the
-  // hold comes from a flop and W still decides exactly which slot stays. A
-  // guess that W turns out not to need costs one bubble.
-  logic [NumSlots-1:0] e3_may_park;
-  logic [NumSlots-1:0] w_may_park;
-  logic e3_may_wait;
-  logic w_may_wait;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_may_park
-    assign e3_may_park[slot] = e3_q[slot].valid && mln_pipe_pkg::is_memory(
-        e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
-    ) && lsu_rsp_i.deferred && !e3_q[slot].na_a && !lsu_rsp_i.poisoned &&
-        !lsu_rsp_i.exception.valid;
-    assign w_may_park[slot] = w_keep[slot] && mln_pipe_pkg::is_memory(
-        w_q[slot].uop.unit, w_q[slot].uop.exception.valid
-    ) && w_q[slot].deferred && !w_park_done[slot] && !w_q[slot].na_a && !w_q[slot].poisoned &&
-        !w_q[slot].mem_exception.valid;
-  end
-
-  assign e3_may_wait = (|e3_may_park) || (e3_q[0].valid && is_wfi(
-      e3_q[0].uop.unit, e3_q[0].uop.sys_op, e3_q[0].uop.exception.valid
-  ));
-  assign w_may_wait = (|w_may_park) || (w_keep[0] && is_wfi(
-      w_q[0].uop.unit, w_q[0].uop.sys_op, w_q[0].uop.exception.valid
-  ));
-  assign hold_d = !flush && (advance ? e3_may_wait : w_may_wait);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= hold_d;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage registers
-  // ---------------------------------------------------------------------------
-
-  // Under the registered hold W may still wait on a load, so a held consumer
-  // picks its W operand only when the pipeline moves on or the LSU alone
-  // stalls, and W is then final
-  always_comb begin
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      // E1
-      e1_d[slot] = e1_q[slot];
-      if (flush) begin
-        e1_d[slot].valid = 1'b0;
-      end else if (advance) begin
-        e1_d[slot] = issued[slot];
-      end else if (!hold_q) begin
-        e1_d[slot].operand_a = e1_operand_a[slot];
-        e1_d[slot].operand_b = e1_operand_b[slot];
-        e1_d[slot].na_a = e1_na_a[slot];
-        e1_d[slot].na_b = e1_na_b[slot];
-        if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_a)) begin
-          e1_d[slot].src_a = mln_pipe_pkg::OperandReady;
-        end
-        if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_b)) begin
-          e1_d[slot].src_b = mln_pipe_pkg::OperandReady;
-        end
-      end
-
-      // E2
-      e2_d[slot] = e2_q[slot];
-      if (flush) begin
-        e2_d[slot].valid = 1'b0;
-      end else if (advance) begin
-        e2_d[slot] = e1_q[slot];
-        e2_d[slot].valid = e1_q[slot].valid && !(slot == 1 && kill_e1_slot1);
-        e2_d[slot].operand_a = e1_operand_a[slot];
-        e2_d[slot].operand_b = e1_operand_b[slot];
-        e2_d[slot].na_a = e1_na_a[slot];
-        e2_d[slot].na_b = e1_na_b[slot];
-        if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_a)) begin
-          e2_d[slot].src_a = mln_pipe_pkg::OperandReady;
-        end
-        if (mln_pipe_pkg::operand_in_e1(e1_q[slot].src_b)) begin
-          e2_d[slot].src_b = mln_pipe_pkg::OperandReady;
-        end
-        e2_d[slot].result  = exu_e1_result_i[slot];
-        e2_d[slot].next_pc = exu_e1_next_pc_i[slot];
-        e2_d[slot].mispredicted = e1_behind_mismatch[slot];
-      end else if (!hold_q) begin
-        e2_d[slot].operand_a = e2_operand_a[slot];
-        e2_d[slot].operand_b = e2_operand_b[slot];
-        e2_d[slot].na_a      = e2_na_a[slot];
-        e2_d[slot].na_b      = e2_na_b[slot];
-        e2_d[slot].src_a     = mln_pipe_pkg::OperandReady;
-        e2_d[slot].src_b     = mln_pipe_pkg::OperandReady;
-      end
-
-      // E3
-      e3_d[slot] = e3_q[slot];
-      if (flush) begin
-        e3_d[slot].valid = 1'b0;
-      end else if (advance) begin
-        e3_d[slot] = e2_q[slot];
-        e3_d[slot].operand_a = e2_operand_a[slot];
-        e3_d[slot].operand_b = e2_operand_b[slot];
-        e3_d[slot].na_a = e2_na_a[slot];
-        e3_d[slot].na_b = e2_na_b[slot];
-        e3_d[slot].src_a = mln_pipe_pkg::OperandReady;
-        e3_d[slot].src_b = mln_pipe_pkg::OperandReady;
-        e3_d[slot].performed = 1'b0;
-        if (e2_q[slot].late) begin
-          e3_d[slot].result = exu_late_result_i;
-        end
-      end else if (mln_pipe_pkg::is_memory(
-              e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
-          )) begin
-        e3_d[slot].performed = e3_q[slot].performed || lsu_irrevocable_i;
-      end
-
-      // W: a slot that has to wait stays, a slot that finished is cleared
-      // but keeps its payload for operands still to be picked up from it
-      w_d[slot] = w_q[slot];
-      if (flush) begin
-        w_d[slot].valid = 1'b0;
-      end else if (!advance) begin
-        w_d[slot].valid = w_keep[slot];
-        if (w_park_done[slot]) begin
-          w_d[slot].result = park_i.data;
-          w_d[slot].mem_exception = park_i.exception;
-          w_d[slot].deferred = 1'b0;
-        end
-      end else begin
-        w_d[slot] = e3_q[slot];
-        if (mln_pipe_pkg::is_memory(e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid)) begin
-          w_d[slot].result = lsu_rsp_i.data;
-          w_d[slot].mem_exception = lsu_rsp_i.exception;
-          w_d[slot].mem_write = lsu_rsp_i.mem_write;
-          w_d[slot].mem_vaddr = lsu_rsp_i.vaddr;
-          w_d[slot].mem_wdata = lsu_rsp_i.mem_wdata;
-          w_d[slot].performed     = e3_q[slot].performed || lsu_irrevocable_i ||
-              e3_q[slot].uop.lsu_op inside {mln_pkg::LsuAmo, mln_pkg::LsuLr, mln_pkg::LsuSc};
-          w_d[slot].deferred = lsu_rsp_i.deferred;
-          w_d[slot].mshr_wait = lsu_rsp_i.mshr_wait;
-          w_d[slot].mshr_index = lsu_rsp_i.mshr_index;
-          w_d[slot].poisoned = lsu_rsp_i.poisoned;
-          w_d[slot].sq_full = lsu_rsp_i.sq_full;
-          w_d[slot].sq_index = lsu_rsp_i.sq_index;
-          w_d[slot].sq_age = lsu_rsp_i.sq_age;
-        end else if (e3_q[slot].uop.unit == mln_pkg::UnitMul) begin
-          w_d[slot].result = exu_mul_result_i;
-        end
-      end
-    end
-  end
-
-  // Stage registers, valid bits reset
-  entry_t e1_payload_q[NumSlots];
-  entry_t e2_payload_q[NumSlots];
-  entry_t e3_payload_q[NumSlots];
-  entry_t w_payload_q[NumSlots];
-  logic [NumSlots-1:0] e1_valid_q;
-  logic [NumSlots-1:0] e2_valid_q;
-  logic [NumSlots-1:0] e3_valid_q;
-  logic [NumSlots-1:0] w_valid_q;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        e1_valid_q[slot] <= 1'b0;
-        e2_valid_q[slot] <= 1'b0;
-        e3_valid_q[slot] <= 1'b0;
-        w_valid_q[slot]  <= 1'b0;
-      end else begin
-        e1_valid_q[slot] <= e1_d[slot].valid;
-        e2_valid_q[slot] <= e2_d[slot].valid;
-        e3_valid_q[slot] <= e3_d[slot].valid;
-        w_valid_q[slot]  <= w_d[slot].valid;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      e1_payload_q[slot] <= e1_d[slot];
-      e2_payload_q[slot] <= e2_d[slot];
-      e3_payload_q[slot] <= e3_d[slot];
-      w_payload_q[slot]  <= w_d[slot];
-    end
-
-    always_comb begin
-      e1_q[slot]       = e1_payload_q[slot];
-      e1_q[slot].valid = e1_valid_q[slot];
-      e2_q[slot]       = e2_payload_q[slot];
-      e2_q[slot].valid = e2_valid_q[slot];
-      e3_q[slot]       = e3_payload_q[slot];
-      e3_q[slot].valid = e3_valid_q[slot];
-      w_q[slot]        = w_payload_q[slot];
-      w_q[slot].valid  = w_valid_q[slot];
-    end
+    hpm_o[mln_pkg::HpmBranchMispredict] = mln_pkg::HpmIncrementWidth'(kill);
   end
 
   // Hazards the issue rules must exclude
-  `MLN_ASSERT(slot1_behind_slot0_e1, e1_valid_q[1] |-> e1_valid_q[0], clk_i, rst_ni)
-  `MLN_ASSERT(slot1_behind_slot0_e2, e2_valid_q[1] |-> e2_valid_q[0], clk_i, rst_ni)
-  `MLN_ASSERT(slot1_behind_slot0_e3, e3_valid_q[1] |-> e3_valid_q[0], clk_i, rst_ni)
-  `MLN_ASSERT(one_late_op, !(e2_q[0].valid && e2_q[0].late && e2_q[1].valid && e2_q[1].late),
-              clk_i, rst_ni)
   `MLN_ASSERT(take_legal, take != 2'b10, clk_i, rst_ni)
   `MLN_ASSERT(hold_covers_wait, w_hold |-> hold_q, clk_i, rst_ni)
   `MLN_ASSERT(w_empties_on_advance, advance && !flush |-> !(|w_keep), clk_i, rst_ni)
   `MLN_ASSERT(take_valid,
               (!take[0] || issue_uop[0].valid) && (!take[1] || issue_uop[1].valid),
               clk_i, rst_ni)
-  `MLN_ASSERT(replay_alone, replay_take_o |-> !take[1], clk_i, rst_ni)
-  `MLN_ASSERT(fault_halts_ahead, fault_halt_q |-> !(|issue_take_o), clk_i, rst_ni)
-  `MLN_ASSERT(one_thread_per_stage, e1_valid_q[1] |-> e1_q[0].behind == e1_q[1].behind, clk_i,
-              rst_ni)
-  `MLN_ASSERT(one_memory_op, !(mln_pipe_pkg::is_memory(
-              issue_uop[0].unit, issue_uop[0].exception.valid) && mln_pipe_pkg::is_memory(
-              issue_uop[1].unit, issue_uop[1].exception.valid) && take[1]), clk_i, rst_ni)
   `MLN_ASSERT(lsu_response_expected, lsu_rsp_i.valid |-> !lsu_stall_i, clk_i, rst_ni)
   `MLN_ASSERT(no_na_without_speculation, !speculative && !take_arf_o |->
               !(w_q[0].valid && !w_q[0].behind && w_na[0] && !w_q[0].deferred), clk_i, rst_ni)
@@ -1404,7 +931,7 @@ module mln_issue (
     `MLN_ASSERT(lsu_response_present,
                 e3_q[slot].valid && mln_pipe_pkg::is_memory(
                     e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
-                ) && advance && !flush |-> lsu_rsp_i.valid,
+                ) && advance |-> lsu_rsp_i.valid,
                 clk_i, rst_ni)
     `MLN_ASSERT(mul_result_present,
                 e3_q[slot].valid && !e3_q[slot].uop.exception.valid &&
@@ -1419,8 +946,31 @@ module mln_issue (
   end
   `MLN_ASSERT(div_tag_matches,
               exu_div_rsp_valid_i && exu_div_rsp_ready_o |-> exu_div_tag_i == div_rd, clk_i, rst_ni)
+
+  // Nothing of the slots acts in the cycle after a flush. The late writes of
+  // the divider and the FMA are not slots and go ahead.
+  `MLN_ASSERT(shadow_no_issue, shadow |-> !(|take) && !replay_take_o && !lsu_req_o.valid &&
+              !fpu_pipe_valid_o && !fpu_div_valid_o && !exu_div_send_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_retire, shadow |-> !(|retire) && !(|record) && !(|record_valid_o) &&
+              retire_count_o == '0 && !(|ahead_retire_o) && !(|behind_retire_o), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_defer, shadow |-> !(|append_valid_o) && !take_arf_o && !take_cpf_o &&
+              !scout_o && !squash_o && !replay_fault_o && !branch_fail_o.valid, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_store_mark, shadow |-> !sq_retire_o.valid && !park_release_o, clk_i,
+              rst_ni)
+  `MLN_ASSERT(shadow_no_system, shadow |-> !csr_req_o.valid && !trap_req_o.valid && !mret_o &&
+              !sret_o && !dret_o && !ic_flush_all_o && !tlb_flush_valid_o && !lsu_oldest_o,
+              clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_slot_write, shadow |-> !(|(rd_write | merge)), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_event, shadow |-> !(|take) && hpm_o[mln_pkg::HpmDualIssue] == '0 &&
+              hpm_o[mln_pkg::HpmCascadedPair] == '0, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_redirect, shadow |-> !exu_e1_redirect_i.valid && !branch_resolve_o.valid,
+              clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_memory_w, (|(w_dead & {mln_pipe_pkg::is_memory(
+             w_q[1].uop.unit, w_q[1].uop.exception.valid), mln_pipe_pkg::is_memory(
+             w_q[0].uop.unit, w_q[0].uop.exception.valid)})) && (flush_redirect.cause inside
+             {mln_pkg::RedirectTrap, mln_pkg::RedirectReturn}), clk_i, rst_ni)
+  `MLN_ASSERT(kill_no_issue, kill |-> !(|take) && !exu_e1_redirect_i.valid, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(take_known, issue_take_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(redirect_known, redirect_o.valid, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(lsu_req_known, lsu_req_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -53,8 +53,9 @@ module mln_issue_fp (
 
     // Pipeline
     input logic                      advance_i,
-    input logic                      flush_i,
-    input logic                      kill_e1_slot1_i,
+    input logic                      shadow_i,
+    input logic                      e1_killed_i[mln_pipe_pkg::NumSlots],
+    input logic                      e2_killed_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t e1_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t e2_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t e3_i[mln_pipe_pkg::NumSlots],
@@ -87,8 +88,6 @@ module mln_issue_fp (
 
     // FPU
     output logic              fpu_hold_o,
-    output logic              fpu_flush_o,
-    output logic              fpu_kill_e1_o,
     output logic              fpu_div_flush_o,
     output logic              fpu_pipe_valid_o,
     output mln_pkg::fpu_req_t fpu_pipe_req_o,
@@ -389,11 +388,8 @@ module mln_issue_fp (
 
   // Pipelined ops enter stage 1 now, which runs alongside the E1 register
   assign fpu_hold_o = !advance_i;
-  assign fpu_flush_o = flush_i;
   assign fpu_pipe_valid_o = issue_fpu && !is_divide(fp_uop.fpu_op) && !issue_na;
   assign fpu_pipe_req_o = request;
-  assign fpu_kill_e1_o = kill_e1_slot1_i && e1_i[1].valid &&
-      is_fpu(e1_i[1].uop.unit, e1_i[1].uop.exception.valid);
 
   // Divide and square root leave from E1, from a registered request
   fpu_req_t divide_request_q;
@@ -408,11 +404,10 @@ module mln_issue_fp (
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_e1_divide
     assign e1_divide[slot] = divide_at[slot] &&
-        !(e1_i[slot].na_a || e1_i[slot].na_b || e1_i[slot].na_c) &&
-        !(slot == 1 && kill_e1_slot1_i);
+        !(e1_i[slot].na_a || e1_i[slot].na_b || e1_i[slot].na_c);
   end
 
-  assign fpu_div_valid_o = (|e1_divide) && advance_i && !flush_i;
+  assign fpu_div_valid_o = (|e1_divide) && advance_i;
   assign fpu_div_req_o = divide_request_q;
 
   // ---------------------------------------------------------------------------
@@ -461,6 +456,20 @@ module mln_issue_fp (
   logic divide_recorded;
 
   assign divide_issue = issue_fpu && is_divide(fp_uop.fpu_op);
+
+  // A divide behind a mispredicted branch dies in E1 or in E2
+  logic divide_killed;
+
+  always_comb begin
+    divide_killed = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      divide_killed = divide_killed ||
+          (e1_killed_i[slot] && is_fpu(e1_i[slot].uop.unit, e1_i[slot].uop.exception.valid) &&
+           is_divide(e1_i[slot].uop.fpu_op)) ||
+          (e2_killed_i[slot] && is_fpu(e2_i[slot].uop.unit, e2_i[slot].uop.exception.valid) &&
+           is_divide(e2_i[slot].uop.fpu_op));
+    end
+  end
   assign divide_slot = !w_divide[0];
   assign divide_retire = retire_i[divide_slot] && w_divide[divide_slot];
 
@@ -479,8 +488,8 @@ module mln_issue_fp (
       .issue_rd_write_i    (fp_uop.rd_write),
       .issue_behind_i      (behind_i),
       .issue_tag_i         (replay_tag_i),
-      .kill_e1_i           (kill_e1_slot1_i && divide_at[1]),
-      .flush_i             (flush_i),
+      .kill_e1_i           (divide_killed),
+      .flush_i             (shadow_i),
       .drop_i              (divide_drop),
       .div_retire_i        (divide_retire),
       .retire_speculative_i(record_speculative_i[divide_slot]),
@@ -674,7 +683,7 @@ module mln_issue_fp (
   // operation or its result, so the busy event needs no flop of its own
   logic fma_issue;
 
-  assign fma_issue = fpu_pipe_valid_o && advance_i && !flush_i &&
+  assign fma_issue = fpu_pipe_valid_o && advance_i && !shadow_i &&
       fp_uop.fpu_op inside {FpuMadd, FpuMsub, FpuNmsub, FpuNmadd, FpuAdd, FpuSub, FpuMul, FpuCvtFF,
                             FpuCvtIF};
 

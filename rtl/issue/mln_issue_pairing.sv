@@ -75,7 +75,9 @@ module mln_issue_pairing (
         operands_ok[slot] = 1'b1;
       end else if (serializing[slot]) begin
         operands_ok[slot] = ready_now_i[slot] && !pipe_busy_i && serial_ok_i;
-      end else if (is_memory[slot] || fp_i[slot]) begin
+      end else if (is_memory[slot] || fp_i[slot] || is_branch[slot]) begin
+        // A branch compares in E1 from the execution unit's own operand
+        // register, so it cannot pick an operand up from W there
         operands_ok[slot] = ready_now_i[slot];
       end else if (is_alu[slot]) begin
         operands_ok[slot] = ready_e2_i[slot];

@@ -16,6 +16,10 @@ module mln_issue_retire (
     input mln_pkg::pc_t              boot_pc_i,
     input mln_pipe_pkg::pipe_entry_t w_i      [mln_pipe_pkg::NumSlots],
 
+    // Cycle after a registered flush, and the W slots it killed
+    input logic                                shadow_i,
+    input logic [mln_pipe_pkg::NumSlots-1:0]   dead_i,
+
     // Privilege unit
     input  mln_pkg::csr_ctx_t        csr_ctx_i,
     output mln_pkg::csr_req_t        csr_req_o,
@@ -117,16 +121,6 @@ module mln_issue_retire (
   assign unused_csr_ctx = ^{csr_ctx_i.data_priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.fs, csr_ctx_i.policy, csr_ctx_i.single_issue, csr_ctx_i.pmp};
 
-  // Next PC and sequence number of the ahead thread at W
-  logic started_q;
-  pc_t next_pc_q;
-  pc_t next_pc_d;
-  pc_t next_retire_pc;
-  seq_t next_seq_q;
-  seq_t next_seq_d;
-
-  assign next_retire_pc = started_q ? next_pc_q : boot_pc_i;
-
   // Mode
   logic speculative;
   logic scout;
@@ -199,7 +193,7 @@ module mln_issue_retire (
   assign any_valid = |valid;
   assign first_slot = !valid[0];
   assign w_performed = (valid[0] && w_i[0].performed) || (valid[1] && w_i[1].performed);
-  assign take_irq = irq_pending_i && !speculative &&
+  assign take_irq = irq_pending_i && !speculative && !shadow_i &&
       (any_valid ? !w_performed && !(valid[0] && w0_wfi) && !behind[first_slot] :
                    !lsu_irrevocable_i && !e3_performed_i);
 
@@ -672,160 +666,45 @@ module mln_issue_retire (
     end
   end
 
-  // Trap request
-  always_comb begin
-    trap_o      = '0;
-    trap_slot_o = 1'b0;
-    trap_seq_o  = next_seq_q;
-    if (take_irq) begin
-      trap_o.valid        = 1'b1;
-      trap_o.is_interrupt = 1'b1;
-      trap_o.cause        = irq_cause_i;
-      trap_o.epc          = next_retire_pc;
-    end else if (trap0) begin
-      trap_o.valid = 1'b1;
-      trap_o.cause = exception[0].cause;
-      trap_o.tval  = exception[0].tval;
-      trap_o.epc   = w_i[0].uop.pc;
-      trap_seq_o   = w_i[0].seq;
-    end else if (trap1) begin
-      trap_o.valid = 1'b1;
-      trap_o.cause = exception[1].cause;
-      trap_o.tval  = exception[1].tval;
-      trap_o.epc   = w_i[1].uop.pc;
-      trap_seq_o   = w_i[1].seq;
-      trap_slot_o  = 1'b1;
-    end
-  end
-
-  // An ebreak instruction, as against a trigger that also reports a breakpoint
-  logic [NumSlots-1:0] ebreak;
-  logic trap_ebreak;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ebreak
-    assign ebreak[slot] = w_i[slot].uop.unit == UnitSys && w_i[slot].uop.sys_op == SysEbreak &&
-        !w_i[slot].uop.exception.valid;
-  end
-
-  assign trap_ebreak = !take_irq && (trap0 ? ebreak[0] : (trap1 && ebreak[1]));
-
-  // Kind of data access that trapped, so that a trigger hit marks only the
-  // triggers of that kind
-  logic [NumSlots-1:0] access_load;
-  logic [NumSlots-1:0] access_store;
-  logic trap_access_load;
-  logic trap_access_store;
-
-  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_access
-    logic data_access;
-
-    assign data_access = w_i[slot].uop.unit == UnitLsu && !w_i[slot].uop.exception.valid;
-    assign access_load[slot] = data_access &&
-        (w_i[slot].uop.lsu_op inside {LsuLoad, LsuLr, LsuAmo});
-    assign access_store[slot] = data_access &&
-        (w_i[slot].uop.lsu_op inside {LsuStore, LsuSc, LsuAmo});
-  end
-
-  assign trap_access_load = !take_irq && (trap0 ? access_load[0] : (trap1 && access_load[1]));
-  assign trap_access_store = !take_irq && (trap0 ? access_store[0] : (trap1 && access_store[1]));
-
-  assign trap_req_o = '{
-          valid: trap_o.valid,
-          is_interrupt: trap_o.is_interrupt,
-          cause: trap_o.cause,
-          tval: trap_o.tval,
-          epc: trap_o.epc,
-          ebreak: trap_ebreak,
-          access_load: trap_access_load,
-          access_store: trap_access_store
-      };
-
-  // Redirect
-  always_comb begin
-    redirect_o = '0;
-    if (trap_o.valid) begin
-      redirect_o = '{valid: 1'b1, pc: trap_pc_i, cause: RedirectTrap, default: '0};
-    end else if (xret) begin
-      redirect_o = '{valid: 1'b1, pc: xret_pc_i, cause: RedirectReturn, default: '0};
-    end else if (refetch) begin
-      redirect_o = '{valid: 1'b1, pc: w_i[0].next_pc, cause: RedirectRefetch, default: '0};
-    end else if (cpf_refetch) begin
-      redirect_o = '{
-          valid: 1'b1,
-          pc: start_o.pc,
-          cause: RedirectRefetch,
-          repair: 1'b1,
-          history: start_o.history,
-          ras_pointer: start_o.ras_pointer
-      };
-    end else if (squash) begin
-      redirect_o = '{
-          valid: 1'b1,
-          pc: w_i[squash_slot].uop.pc,
-          cause: RedirectRefetch,
-          repair: 1'b1,
-          history: w_i[squash_slot].uop.pred.history,
-          ras_pointer: w_i[squash_slot].uop.pred.ras_pointer
-      };
-    end
-  end
-
   // Next PC and sequence number of the ahead thread. A deferred branch has no
   // resolved next PC, so its prediction stands in.
   logic [NumSlots-1:0] moves_on;
-  pc_t ahead_next_pc[NumSlots];
+  pc_t next_retire_pc;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_moves
     assign moves_on[slot] = !behind[slot] && (act_retire[slot] || act_defer[slot] || act_drop[slot]);
-    assign ahead_next_pc[slot] = (w_i[slot].uop.unit == UnitBranch && na_read[slot]) ?
-        (w_i[slot].uop.pred.taken ? w_i[slot].uop.pred.target :
-                                    mln_pipe_pkg::fallthrough(w_i[slot].uop.pc, w_i[slot].uop.compressed)) :
-        w_i[slot].next_pc;
   end
 
-  always_comb begin
-    next_pc_d  = next_retire_pc;
-    next_seq_d = next_seq_q;
-    if (fail_i) begin
-      next_pc_d  = restart_pc_i;
-      next_seq_d = restart_seq_i;
-    end else if (take_irq) begin
-      next_pc_d  = trap_pc_i;
-      next_seq_d = next_seq_q + seq_t'(1);
-    end else if (trap_o.valid) begin
-      next_pc_d  = trap_pc_i;
-      next_seq_d = trap_seq_o + seq_t'(1);
-    end else if (cpf_refetch) begin
-      next_pc_d  = start_o.pc;
-      next_seq_d = start_o.seq;
-    end else if (squash) begin
-      next_pc_d  = w_i[squash_slot].uop.pc;
-      next_seq_d = w_i[squash_slot].seq;
-    end else if (moves_on[1]) begin
-      next_pc_d  = ahead_next_pc[1];
-      next_seq_d = w_i[1].seq + seq_t'(1);
-    end else if (xret) begin
-      next_pc_d  = xret_pc_i;
-      next_seq_d = w_i[0].seq + seq_t'(1);
-    end else if (moves_on[0]) begin
-      next_pc_d  = ahead_next_pc[0];
-      next_seq_d = w_i[0].seq + seq_t'(1);
-    end
-  end
-
-  assign flush_seq_o = next_seq_d;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q  <= 1'b0;
-      next_pc_q  <= '0;
-      next_seq_q <= '0;
-    end else begin
-      started_q  <= 1'b1;
-      next_pc_q  <= next_pc_d;
-      next_seq_q <= next_seq_d;
-    end
-  end
+  mln_issue_restart u_restart (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .boot_pc_i       (boot_pc_i),
+      .w_i             (w_i),
+      .exception_i     (exception),
+      .na_read_i       (na_read),
+      .moves_on_i      (moves_on),
+      .take_irq_i      (take_irq),
+      .trap_i          ({trap1, trap0}),
+      .xret_i          (xret),
+      .refetch_i       (refetch),
+      .cpf_refetch_i   (cpf_refetch),
+      .squash_i        (squash),
+      .squash_slot_i   (squash_slot),
+      .start_i         (start_o),
+      .irq_cause_i     (irq_cause_i),
+      .trap_pc_i       (trap_pc_i),
+      .xret_pc_i       (xret_pc_i),
+      .fail_i          (fail_i),
+      .restart_pc_i    (restart_pc_i),
+      .restart_seq_i   (restart_seq_i),
+      .trap_req_o      (trap_req_o),
+      .trap_o          (trap_o),
+      .trap_slot_o     (trap_slot_o),
+      .trap_seq_o      (trap_seq_o),
+      .redirect_o      (redirect_o),
+      .flush_seq_o     (flush_seq_o),
+      .next_retire_pc_o(next_retire_pc)
+  );
 
   logic unused_inputs;
   assign unused_inputs = ^{park_i.data, park_i.exception, spec_ctl_i.fail, spec_ctl_i.fail_epochs};
@@ -833,19 +712,35 @@ module mln_issue_retire (
   `MLN_ASSERT(serializing_in_slot0, w_i[1].valid |-> !mln_pipe_pkg::is_serializing(
                                     w_i[1].uop.exec_class, w_i[1].uop.exception.valid), clk_i,
               rst_ni)
-  `MLN_ASSERT(one_trap, !(trap0 && trap1), clk_i, rst_ni)
   `MLN_ASSERT(no_na_without_speculation,
               !speculative && !take_arf |-> !(valid[0] && !behind[0] && na_read[0]), clk_i, rst_ni)
   `MLN_ASSERT(no_trap_while_speculative, speculative |-> !trap_o.valid, clk_i, rst_ni)
   `MLN_ASSERT(one_thread_at_w, valid[0] && valid[1] |-> behind[0] == behind[1], clk_i, rst_ni)
   `MLN_ASSERT(one_take, !(take_arf && take_cpf), clk_i, rst_ni)
   `MLN_ASSERT(hold_not_with_flush, hold_o |-> !flush_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_decides_nothing, shadow_i |-> !flush_o && !hold_o && !(|act_retire) &&
+              !(|act_defer) && !(|act_drop) && !take_irq, clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_order_check
     `MLN_ASSERT(retire_in_program_order,
                 valid[slot] && !behind[slot] && (slot == 0 || !valid[0]) |->
                 w_i[slot].uop.pc == next_retire_pc, clk_i, rst_ni)
   end
   `MLN_ASSERT_KNOWN(flush_known, flush_o, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(trap_known, trap_req_o.valid, clk_i, rst_ni)
+
+  // W slots and requests that the cycle after a flush must ignore
+  logic [NumSlots-1:0] would_defer;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_would_defer
+    assign would_defer[slot] = dead_i[slot] && !behind[slot] &&
+        (na_read[slot] || w_i[slot].deferred || w_i[slot].poisoned);
+  end
+
+  `MLN_COVER(cover_shadow_csr_write_w, dead_i[0] && w_i[0].uop.unit == UnitCsr &&
+             !w_i[0].uop.exception.valid && w0_csr_write, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_defer_pair_w, would_defer[0] && would_defer[1], clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_interrupt, shadow_i && irq_pending_i && irq_cause_i != DebugHaltCause,
+             clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_halt_request, shadow_i && irq_pending_i &&
+             irq_cause_i == DebugHaltCause, clk_i, rst_ni)
 
 endmodule

@@ -77,12 +77,15 @@ module mln_issue_scoreboard #(
   // Completion
   assign rsp_ready_o = outstanding_q && retired_q && (!rd_write_o || !(&port_busy_i));
   assign completing_o = rsp_valid_i && rsp_ready_o;
-  assign write_valid_o = completing_o && rd_write_o;
+  // A fail of the divide's epoch in the completion cycle stops the write and
+  // its late record in the same cycle
+  assign write_valid_o = completing_o && rd_write_o && !discard;
   assign write_port_o = !port_busy_i[1];
 
   // A retired divide always completes
   assign dropped = outstanding_q && !retired_q && !div_retire_i && (flush_i || kill_e1_i || drop_i);
-  assign divider_flush_o = dropped && flush_i;
+  // A divide killed behind a mispredict may already have been sent from E1
+  assign divider_flush_o = dropped && (flush_i || kill_e1_i);
   // A replayed divide has left its DQ at W, so it is replayed again only
   // when its epoch fails; a rewind of the DQ does not reach it
   // A fail in the cycle the divide retires catches it too, with the epoch it

@@ -18,6 +18,7 @@ module mln_pipe_harness (
     output mln_pkg::lsu_req_t lsu_req_o,
     output logic              exec_hold_o,
     output logic              kill_e1_o,
+    output logic              kill_e2_o,
     input  logic              lsu_stall_i,
     input  mln_pkg::lsu_rsp_t lsu_rsp_i,
     output logic              lsu_oldest_o,
@@ -71,13 +72,16 @@ module mln_pipe_harness (
   mln_pkg::sq_retire_t sq_retire;
 
   assign store_commit_o = sq_retire.valid && !sq_retire.speculative;
-  logic exu_e1_train[NumSlots];
 
-  logic exu_hold;
-  mln_pipe_pkg::pipe_entry_t exu_e1_entry[NumSlots];
+  logic exu_pipe_hold;
+  logic exu_flush;
+  mln_pipe_pkg::pipe_entry_t exu_issue_entry[NumSlots];
+  mln_pkg::xlen_t exu_w_result[NumSlots];
+  logic exu_w_na[NumSlots];
   mln_pkg::xlen_t exu_e1_operand_a[NumSlots];
   mln_pkg::xlen_t exu_e1_operand_b[NumSlots];
-  logic exu_e1_advance;
+  mln_pkg::redirect_t exu_e1_redirect;
+  logic exu_e1_redirect_slot;
   mln_pkg::xlen_t exu_e1_result[NumSlots];
   logic exu_e1_mispredict[NumSlots];
   mln_pkg::pc_t exu_e1_next_pc[NumSlots];
@@ -104,6 +108,7 @@ module mln_pipe_harness (
       .issue_take_o        (issue_take_o),
       .decode_flush_o      (decode_flush_o),
       .redirect_o          (redirect_o),
+      .priv_flush_o        (),
       .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),
@@ -148,21 +153,25 @@ module mln_pipe_harness (
       .record_seq_o        (),
       .inflight_na_o       (),
       .branch_fail_o       (),
+      .spec_flush_o        (),
       .branch_resolve_o    (),
       .replay_fault_o      (),
       .replay_fault_seq_o  (),
       .squash_o            (),
       .behind_div_pending_o(),
       .behind_div_tag_o    (),
-      .exu_hold_o          (exu_hold),
-      .exu_e1_entry_o      (exu_e1_entry),
-      .exu_e1_operand_a_o  (exu_e1_operand_a),
-      .exu_e1_operand_b_o  (exu_e1_operand_b),
-      .exu_e1_advance_o    (exu_e1_advance),
+      .exu_pipe_hold_o     (exu_pipe_hold),
+      .exu_flush_o         (exu_flush),
+      .exu_issue_entry_o   (exu_issue_entry),
+      .exu_w_result_o      (exu_w_result),
+      .exu_w_na_o          (exu_w_na),
+      .exu_e1_operand_a_i  (exu_e1_operand_a),
+      .exu_e1_operand_b_i  (exu_e1_operand_b),
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
-      .exu_e1_train_o      (exu_e1_train),
+      .exu_e1_redirect_i   (exu_e1_redirect),
+      .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
       .exu_late_operand_a_o(exu_late_operand_a),
@@ -180,6 +189,7 @@ module mln_pipe_harness (
       .lsu_req_o           (lsu_req_o),
       .exec_hold_o         (exec_hold_o),
       .kill_e1_o           (kill_e1_o),
+      .kill_e2_o           (kill_e2_o),
       .lsu_stall_i         (lsu_stall_i),
       .lsu_rsp_i           (lsu_rsp_i),
       .lsu_oldest_o        (lsu_oldest_o),
@@ -227,6 +237,7 @@ module mln_pipe_harness (
       .fpu_hold_o          (),
       .fpu_flush_o         (),
       .fpu_kill_e1_o       (),
+      .fpu_kill_e2_o       (),
       .fpu_div_flush_o     (),
       .fpu_pipe_valid_o    (),
       .fpu_pipe_req_o      (),
@@ -250,16 +261,20 @@ module mln_pipe_harness (
   mln_exu u_exu (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .hold_i          (exu_hold),
-      .e1_entry_i      (exu_e1_entry),
-      .e1_operand_a_i  (exu_e1_operand_a),
-      .e1_operand_b_i  (exu_e1_operand_b),
-      .e1_advance_i    (exu_e1_advance),
+      .lsu_stall_i     (lsu_stall_i),
+      .pipe_hold_i     (exu_pipe_hold),
+      .flush_i         (exu_flush),
+      .issue_entry_i   (exu_issue_entry),
+      .w_result_i      (exu_w_result),
+      .w_na_i          (exu_w_na),
+      .e1_operand_a_o  (exu_e1_operand_a),
+      .e1_operand_b_o  (exu_e1_operand_b),
       .e1_result_o     (exu_e1_result),
       .e1_mispredict_o (exu_e1_mispredict),
       .e1_next_pc_o    (exu_e1_next_pc),
       .bp_update_o     (bp_update_o),
-      .e1_train_i      (exu_e1_train),
+      .e1_redirect_o   (exu_e1_redirect),
+      .e1_redirect_slot_o(exu_e1_redirect_slot),
       .late_op_i       (exu_late_op),
       .late_word_i     (exu_late_word),
       .late_operand_a_i(exu_late_operand_a),

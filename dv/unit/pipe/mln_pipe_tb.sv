@@ -964,6 +964,7 @@ module mln_pipe_tb;
   lsu_req_t lsu_req;
   logic exec_hold;
   logic kill_e1;
+  logic kill_e2;
   logic lsu_stall;
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
@@ -1018,6 +1019,7 @@ module mln_pipe_tb;
       .lsu_req_o        (lsu_req),
       .exec_hold_o      (exec_hold),
       .kill_e1_o        (kill_e1),
+      .kill_e2_o        (kill_e2),
       .lsu_stall_i      (lsu_stall),
       .lsu_rsp_i        (lsu_rsp),
       .lsu_oldest_o     (lsu_oldest),
@@ -1102,6 +1104,7 @@ module mln_pipe_tb;
   bit [31:0] fetch_random_q;
   bit [7:0] fetch_gap_q;
   bit fetch_held_q;
+  bit fetch_restart_q;
   pc_t fetch_next[2];
 
   function automatic bp_pred_t predict(pc_t pc, bit [31:0] insn, bit [7:0] random);
@@ -1142,7 +1145,10 @@ module mln_pipe_tb;
       bit compressed;
       insn = get32(pc);
       compressed = insn[1:0] != 2'b11;
-      fetch_insn[slot].valid = slot == 0 ? (fetch_held_q || fetch_gap_q[6:0] >= 7'(fetch_gap_percent)) :
+      // Like the fetch unit, nothing new arrives in the cycle after a redirect,
+      // which is when the decode buffer may still be flushed
+      fetch_insn[slot].valid = slot == 0 ? !fetch_restart_q &&
+          (fetch_held_q || fetch_gap_q[6:0] >= 7'(fetch_gap_percent)) :
           (fetch_insn[0].valid && (fetch_gap_percent == 0 || fetch_random_q[24]));
       fetch_insn[slot].pc = pc;
       fetch_insn[slot].insn = compressed ? {16'b0, insn[15:0]} : insn;
@@ -1156,6 +1162,7 @@ module mln_pipe_tb;
   // What fetch offers stays put until decode takes it
   always @(posedge clk) begin
     fetch_gap_q  <= 8'($urandom);
+    fetch_restart_q <= rst_n && redirect.valid;
     fetch_held_q <= rst_n && fetch_insn[0].valid && !fetch_pop[0] && !redirect.valid;
     if (!rst_n || redirect.valid || fetch_pop[0]) fetch_random_q <= $urandom;
     if (!rst_n) begin
@@ -1358,13 +1365,16 @@ module mln_pipe_tb;
       if (lsu_flush) begin
         foreach (lsu_stage_q[i]) lsu_stage_q[i].valid <= 1'b0;
       end else if (!exec_hold) begin
+        // The kills come in the cycle after a mispredict in E1, for the op
+        // issued with it (E1) and the younger op of its pair (E2)
         lsu_stage_q[2] <= lsu_stage_q[1];
+        if (kill_e2) lsu_stage_q[2].valid <= 1'b0;
         lsu_stage_q[1] <= lsu_stage_q[0];
         if (kill_e1) lsu_stage_q[1].valid <= 1'b0;
         lsu_stage_q[0] <= lsu_req;
         lsu_phase_q <= PhaseCountdown;
         lsu_count_q <= ($urandom_range(99) < miss_percent) ? $urandom_range(12, 2) : 0;
-        if (lsu_stage_q[1].valid && !kill_e1) begin
+        if (lsu_stage_q[1].valid && !kill_e2) begin
           lsu_req_t next;
           longint unsigned address;
           next = lsu_stage_q[1];
@@ -1376,7 +1386,11 @@ module mln_pipe_tb;
             lsu_phase_q <= PhaseWaitOldest;
           end
         end
-      end else if (op.valid) begin
+      end else begin
+        if (kill_e1) lsu_stage_q[0].valid <= 1'b0;
+        if (kill_e2) lsu_stage_q[1].valid <= 1'b0;
+      end
+      if (!lsu_flush && exec_hold && op.valid) begin
         case (lsu_phase_q)
           PhaseCountdown: if (lsu_count_q != 0) lsu_count_q <= lsu_count_q - 1;
           PhaseWaitOldest:
