@@ -382,6 +382,11 @@ number.
    * - ``mem_write``, ``mem_vaddr``, ``mem_size``, ``mem_wdata``
      - Memory write of a store, AMO or successful SC: virtual address, size
        and value written.
+   * - ``mem_paddr``
+     - Physical address of every load, store, LR, SC and AMO that retires,
+       as the DTLB translated it (the replayed record gives it for an op that
+       deferred). 0 for other instructions and for trap records. It is a
+       trace field only and changes nothing the core does.
    * - ``trap``, ``is_interrupt``, ``cause``, ``tval``
      - The instruction at ``pc`` did not retire and a trap was taken with
        this cause and value. Traps are only taken without speculation, so a

@@ -1317,6 +1317,7 @@ module mln_issue (
           w_d[slot].mem_exception = lsu_rsp_i.exception;
           w_d[slot].mem_write = lsu_rsp_i.mem_write;
           w_d[slot].mem_vaddr = lsu_rsp_i.vaddr;
+          w_d[slot].mem_paddr = lsu_rsp_i.paddr;
           w_d[slot].mem_wdata = lsu_rsp_i.mem_wdata;
           w_d[slot].performed     = e3_q[slot].performed || lsu_irrevocable_i ||
               e3_q[slot].uop.lsu_op inside {mln_pkg::LsuAmo, mln_pkg::LsuLr, mln_pkg::LsuSc};

@@ -52,6 +52,7 @@ package mln_pipe_pkg;
     mln_pkg::exception_t mem_exception;
     logic                mem_write;
     mln_pkg::xlen_t      mem_vaddr;
+    mln_pkg::paddr_t     mem_paddr;
     mln_pkg::xlen_t      mem_wdata;
 
     // Speculation: thread, program order, the DQ position of a replay, NA

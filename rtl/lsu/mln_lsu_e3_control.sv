@@ -510,6 +510,7 @@ module mln_lsu_e3_control (
     result_o = '0;
     result_o.data = deliver ? loaded : XLen'(sc_fail);
     result_o.vaddr = e3_vaddr_i;
+    result_o.paddr = exception ? '0 : paddr_i;
     result_o.mem_write = mem_write;
     result_o.mem_wdata = mem_write ? size_truncate(amo_new, e3_i.size) : '0;
     if (exception) begin
