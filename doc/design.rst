@@ -1339,9 +1339,13 @@ the DQ entry still supplies every operand that was ready at deferral.
 
 The pipeline drives the FPU controls directly. ``hold_i`` is the inverse of
 the pipeline advance, so the FPU stages move exactly when E1 to W move and
-the output register stays valid while W holds. ``kill_e1_i`` is the kill of
-slot 1 in E1 by a mispredicted branch in slot 0, and ``flush_i`` is the
-pipeline flush. ``div_flush_i`` comes from the divide scoreboard.
+the output register stays valid while W holds. ``kill_e1_i`` and
+``kill_e2_i`` are the registered kill of the cycle after an E1 mispredict,
+for the op that issued in the resolving cycle (stage 1) and for the younger
+slot of the mispredicted pair (stage 2). ``flush_i`` is the registered flush
+of the shadow cycle. ``div_flush_i`` comes from the divide scoreboard and is
+set in the kill cycle too when the killed slot holds a divide or square
+root. W takes an FPU result only for a valid W slot.
 
 Speculation
 ^^^^^^^^^^^

@@ -71,18 +71,22 @@ module mln_exu (
   entry_t e1_d[NumSlots];
   logic e1_na_a[NumSlots];
   logic e1_na_b[NumSlots];
-  logic e1_na[NumSlots];
 
   assign advance = !lsu_stall_i && !pipe_hold_i;
 
   // In the cycle after a flush every slot is dead, and in the cycle after a
-  // mispredict every ahead-thread slot is, because both were issued behind it
+  // mispredict every ahead-thread slot is, because both were issued behind it.
+  // Only the valids of what leaves the unit are masked, so that the copies of
+  // the flush stay off the compare and result paths.
+  logic e1_live[NumSlots];
+
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_e1_entry
     always_comb begin
       e1_entry[slot] = e1_payload_q[slot];
-      e1_entry[slot].valid = e1_valid_q[slot] && !flush_i &&
-          !(kill_q && !e1_payload_q[slot].behind);
+      e1_entry[slot].valid = e1_valid_q[slot];
     end
+
+    assign e1_live[slot] = e1_valid_q[slot] && !flush_i && !(kill_q && !e1_payload_q[slot].behind);
 
     // Operand pickup from W
     always_comb begin
@@ -114,12 +118,11 @@ module mln_exu (
       endcase
     end
 
-    assign e1_na[slot] = e1_na_a[slot] || e1_na_b[slot] || e1_entry[slot].na_c;
-
     // Same rules as the E1 register of mln_issue: a held slot takes its W
     // operand once W is final
     always_comb begin
       e1_d[slot] = e1_entry[slot];
+      e1_d[slot].valid = e1_live[slot];
       if (advance) begin
         e1_d[slot] = issue_entry_i[slot];
       end else if (!pipe_hold_i) begin
@@ -166,9 +169,9 @@ module mln_exu (
 
     assign is_branch[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
         e1_entry[slot].uop.unit == mln_pkg::UnitBranch;
-    assign is_mul[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+    assign is_mul[slot] = e1_live[slot] && !e1_entry[slot].uop.exception.valid &&
         e1_entry[slot].uop.unit == mln_pkg::UnitMul;
-    assign is_div[slot] = e1_entry[slot].valid && !e1_entry[slot].uop.exception.valid &&
+    assign is_div[slot] = e1_live[slot] && !e1_entry[slot].uop.exception.valid &&
         e1_entry[slot].uop.unit == mln_pkg::UnitDiv;
   end
 
@@ -221,18 +224,24 @@ module mln_exu (
   // an NA operand follows its prediction and defers, and a replayed branch
   // that mispredicts fails speculation from W instead of redirecting here.
   logic [NumSlots-1:0] ahead_mismatch;
+  logic [NumSlots-1:0] branch_na;
   logic mispredict_slot;
+
+  // A branch has its NA flags in the register, like its operands
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_branch_na
+    assign branch_na[slot] = e1_entry[slot].na_a || e1_entry[slot].na_b || e1_entry[slot].na_c;
+  end
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_mismatch
     assign ahead_mismatch[slot] = e1_entry[slot].valid && !e1_entry[slot].behind &&
-        e1_mispredict_o[slot] && !(is_branch[slot] && e1_na[slot]);
+        e1_mispredict_o[slot] && !(is_branch[slot] && branch_na[slot]);
   end
 
   assign mispredict_slot = !ahead_mismatch[0];
 
   always_comb begin
     e1_redirect_o = '0;
-    e1_redirect_o.valid = (|ahead_mismatch) && advance;
+    e1_redirect_o.valid = (|ahead_mismatch) && advance && !flush_i && !kill_q;
     e1_redirect_o.pc = e1_next_pc_o[mispredict_slot];
     e1_redirect_o.cause = mln_pkg::RedirectMispredict;
   end
@@ -279,9 +288,9 @@ module mln_exu (
 
   // A branch in slot 1 behind a mispredicted slot 0 is on the wrong path
   // A replayed branch, or one whose operands are NA, does not train fetch
-  assign branch_update_valid = (is_branch[0] || is_branch[1]) && advance &&
+  assign branch_update_valid = (is_branch[0] || is_branch[1]) && advance && !flush_i && !kill_q &&
       !(branch_slot && e1_mispredict_o[0]) && !e1_entry[branch_slot].behind &&
-      !e1_na[branch_slot];
+      !branch_na[branch_slot];
 
   always_comb begin
     bp_update_o = '0;
