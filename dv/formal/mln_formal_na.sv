@@ -75,7 +75,7 @@ module mln_formal_na (
   pointer_t  [1:0]      tail;
   pointer_t  [1:0]      replay_pointer;
   pointer_t  [1:0]      head_pointer;
-  logic      [1:0][PointerWidth-1:0] free;
+  logic      [1:0][1:0] room;
   logic      [1:0]      empty;
   logic      [1:0]      replay_empty;
 
@@ -96,7 +96,9 @@ module mln_formal_na (
         .tail_o        (tail[dq]),
         .replay_o      (replay_pointer[dq]),
         .head_o        (head_pointer[dq]),
-        .free_o        (free[dq]),
+        .room_o         (room[dq]),
+        .half_o         (),
+        .three_quarter_o(),
         .empty_o       (empty[dq]),
         .replay_empty_o(replay_empty[dq])
     );
@@ -143,7 +145,8 @@ module mln_formal_na (
     for (int port = 0; port < 2; port++) begin
       if (write_valid[port] && write_defer_i[port] && write_addr_i[port] != '0 &&
           (speculating || port_new[port])) begin
-        if (free[port_epoch[port]] > PointerWidth'(room_needed[port_epoch[port]])) begin
+        // Bit k of room: space for k + 1 appends
+        if (room[port_epoch[port]][room_needed[port_epoch[port]][0]]) begin
           write_na[port] = 1'b1;
           room_needed[port_epoch[port]] = room_needed[port_epoch[port]] + 2'd1;
         end

@@ -98,6 +98,9 @@ module mln_formal_spec_na (
   logic                  policy_simultaneous_q;
   spec_policy_e          policy;
 
+  // The issue stage's registered copy of the flush: every fail here
+  logic                  flush_q;
+
   assign policy = policy_simultaneous_q ? PolicySimultaneous : PolicyExclusive;
 
   mln_spec #(
@@ -138,6 +141,7 @@ module mln_formal_spec_na (
       .replay_fault_i    (1'b0),
       .replay_fault_seq_i('0),
       .squash_i          (1'b0),
+      .flush_i           (flush_q),
       .lsu_fail_i        (lsu_fail),
       .irq_pending_i     (1'b0),
       .wrf_na_i          (wrf_na),
@@ -182,7 +186,7 @@ module mln_formal_spec_na (
   // Behind-thread W: the oldest replays in flight retire in order
   always_comb begin
     retire = '0;
-    retire[0] = retire_req_i[0] && flight_valid_q[0] && !fail_external;
+    retire[0] = retire_req_i[0] && flight_valid_q[0] && !fail_external && !flush_q;
     retire[1] = retire[0] && retire_req_i[1] && flight_valid_q[1];
   end
 
@@ -204,7 +208,7 @@ module mln_formal_spec_na (
   // closing epoch, as issue does
   logic sync_now;
   assign sync_now = spec_ctl.commit && spec_ctl.commit_epoch == spec_ctl.current_epoch;
-  assign ahead_w = !(|retire) && !fail_external;
+  assign ahead_w = !(|retire) && !fail_external && !flush_q;
   assign room_one = dq_room[0];
   assign room_two = dq_room[1];
 
@@ -378,7 +382,7 @@ module mln_formal_spec_na (
       if (retire[port]) merged_now[tag_index(flight_tag_q[port])] = 1'b1;
     end
     for (int tag = 0; tag < Tags; tag++) begin
-      if (fail && spec_ctl.fail_epochs[tag / 4]) cleared_now[tag] = 1'b1;
+      if (spec_ctl.fail && spec_ctl.fail_epochs[tag / 4]) cleared_now[tag] = 1'b1;
     end
   end
 
@@ -412,6 +416,7 @@ module mln_formal_spec_na (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       policy_simultaneous_q <= 1'b0;
+      flush_q <= 1'b0;
       flight_valid_q <= '0;
       flight_tag_q <= '0;
       flight_entry_q <= '0;
@@ -423,6 +428,7 @@ module mln_formal_spec_na (
       waiting_q <= '0;
     end else begin
       if (!speculating) policy_simultaneous_q <= simultaneous_i;
+      flush_q <= fail;
 
       // Replays in flight: retire from the front, take at the back, all killed by a fail
       begin
@@ -501,7 +507,8 @@ module mln_formal_spec_na (
     end
   end
 
-  assign sync_clean = speculating || wrf_na[Registers-1:0] == '0;
+  // A fail's restore lands at the end of its shadow cycle
+  assign sync_clean = speculating || spec_ctl.fail || wrf_na[Registers-1:0] == '0;
   assign zero_never_na = !wrf_na[0] && !cpf_na[0];
 
 `ifdef FORMAL
@@ -534,7 +541,7 @@ module mln_formal_spec_na (
   `MLN_ASSERT(a_tag_fresh, |defer |-> &tag_fresh, clk_i, rst_ni)
   `MLN_ASSERT(a_sync_clean, spec_ctl.commit && !commit_copy |=> wrf_na[Registers-1:0] == '0 || speculating,
               clk_i, rst_ni)
-  `MLN_ASSERT(a_sync_idle, !speculating |-> wrf_na[Registers-1:0] == '0, clk_i, rst_ni)
+  `MLN_ASSERT(a_sync_idle, !speculating && !spec_ctl.fail |-> wrf_na[Registers-1:0] == '0, clk_i, rst_ni)
   `MLN_ASSERT(a_zero, !wrf_na[0] && !cpf_na[0], clk_i, rst_ni)
 `endif
 

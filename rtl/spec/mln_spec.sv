@@ -6,8 +6,9 @@
 // checkpoints and appends deferred instructions at W; we hand it the DQ head
 // of the oldest epoch to replay once its miss has returned. An epoch commits
 // when its DQ has drained and nothing in flight can still defer into it, and
-// fails by the causes of the fail table, which restores the register state,
-// clears the failed DQs and sends fetch back to where the failed work began.
+// fails by the causes of the fail table. The fail is decided at W and acts
+// from our own flops in the next (shadow) cycle, which restore the register
+// state, clear the failed DQs, rewind the others and redirect fetch.
 module mln_spec #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -17,46 +18,47 @@ module mln_spec #(
     input mln_pkg::spec_policy_e policy_i,
 
     // State for issue and the memory system
-    output mln_pkg::spec_ctl_t spec_ctl_o,
-    output logic               spec_allowed_o,
-    output logic               ahead_stop_o,
-    output logic               cpf_free_o,
-    output logic         [1:0] dq_room_o,
-    output logic               dq_half_o,
-    output logic               dq_three_quarter_o,
+    output mln_pkg::spec_ctl_t       spec_ctl_o,
+    output logic                     spec_allowed_o,
+    output logic                     ahead_stop_o,
+    output logic                     cpf_free_o,
+    output logic               [1:0] dq_room_o,
+    output logic                     dq_half_o,
+    output logic                     dq_three_quarter_o,
 
     // Requests from W
-    input logic                         take_arf_i,
-    input logic                         take_cpf_i,
-    input mln_spec_pkg::epoch_start_t   start_i,
-    input logic                  [ 1:0] append_valid_i,
-    input logic                  [ 1:0] append_new_i,
-    input mln_pkg::dq_entry_t    [ 1:0] append_entry_i,
-    output mln_pkg::na_tag_t     [ 1:0] append_tag_o,
-    input logic                         scout_i,
-    input logic                  [ 1:0] ahead_retire_i,
-    input logic                  [ 1:0] behind_retire_i,
-    input logic                  [ 1:0] record_valid_i,
-    input mln_pkg::seq_t         [ 1:0] record_seq_i,
-    input logic                         inflight_na_i,
-    input logic                         behind_div_pending_i,
-    input mln_pkg::na_tag_t             behind_div_tag_i,
+    input  logic                             take_arf_i,
+    input  logic                             take_cpf_i,
+    input  mln_spec_pkg::epoch_start_t       start_i,
+    input  logic                       [1:0] append_valid_i,
+    input  logic                       [1:0] append_new_i,
+    input  mln_pkg::dq_entry_t         [1:0] append_entry_i,
+    output mln_pkg::na_tag_t           [1:0] append_tag_o,
+    input  logic                             scout_i,
+    input  logic                       [1:0] ahead_retire_i,
+    input  logic                       [1:0] behind_retire_i,
+    input  logic                       [1:0] record_valid_i,
+    input  mln_pkg::seq_t              [1:0] record_seq_i,
+    input  logic                             inflight_na_i,
+    input  logic                             behind_div_pending_i,
+    input  mln_pkg::na_tag_t                 behind_div_tag_i,
 
     // Replay
-    output logic                 replay_valid_o,
-    output mln_pkg::dq_entry_t   replay_entry_o,
-    output mln_pkg::na_tag_t     replay_tag_o,
-    input  logic                 replay_take_i,
-    input  logic [mln_pkg::MaxMshrs-1:0] mshr_pending_i,
+    output logic                                       replay_valid_o,
+    output mln_pkg::dq_entry_t                         replay_entry_o,
+    output mln_pkg::na_tag_t                           replay_tag_o,
+    input  logic                                       replay_take_i,
+    input  logic               [mln_pkg::MaxMshrs-1:0] mshr_pending_i,
 
     // Fail sources
-    input mln_spec_pkg::branch_fail_t branch_fail_i,
+    input mln_spec_pkg::branch_fail_t    branch_fail_i,
     input mln_spec_pkg::branch_resolve_t branch_resolve_i,
-    input logic                       replay_fault_i,
-    input mln_pkg::seq_t              replay_fault_seq_i,
-    input logic                       squash_i,
-    input mln_pkg::spec_fail_req_t    lsu_fail_i,
-    input logic                       irq_pending_i,
+    input logic                          replay_fault_i,
+    input mln_pkg::seq_t                 replay_fault_seq_i,
+    input logic                          squash_i,
+    input logic                          flush_i,
+    input mln_pkg::spec_fail_req_t       lsu_fail_i,
+    input logic                          irq_pending_i,
 
     // NA state of the register files, for the invariant checks only
     input logic             [31:0] wrf_na_i,
@@ -70,14 +72,14 @@ module mln_spec #(
     output logic commit_copy_o,
 
     // Fail outcome for issue and fetch
-    output logic                        fail_external_o,
-    output logic                        fail_o,
-    output mln_pkg::epoch_t             new_epoch_o,
-    output mln_pkg::redirect_t          fail_redirect_o,
-    output mln_pkg::seq_t               restart_seq_o,
-    output mln_priv_pkg::instret_t      commit_instret_o,
-    output mln_pkg::trace_event_t       trace_event_o,
-    output mln_pkg::hpm_increments_t    hpm_o
+    output logic                     fail_external_o,
+    output logic                     fail_o,
+    output mln_pkg::epoch_t          new_epoch_o,
+    output mln_pkg::redirect_t       fail_redirect_o,
+    output mln_pkg::seq_t            restart_seq_o,
+    output mln_priv_pkg::instret_t   commit_instret_o,
+    output mln_pkg::trace_event_t    trace_event_o,
+    output mln_pkg::hpm_increments_t hpm_o
 );
 
   import mln_pkg::*;
@@ -87,8 +89,6 @@ module mln_spec #(
   localparam int unsigned Entries = Cfg.dq_entries;
   localparam int unsigned IndexWidth = $clog2(Entries);
   localparam int unsigned PointerWidth = IndexWidth + 1;
-  localparam int unsigned HalfEntries = Entries / 2;
-  localparam int unsigned ThreeQuarterEntries = Entries - Entries / 4;
   localparam bit TwoEpochs = NumDqs > 1;
 
   typedef logic [PointerWidth-1:0] pointer_t;
@@ -110,8 +110,16 @@ module mln_spec #(
   spec_fail_req_t lsu_fail_q;
   logic irq_q;
 
-  logic speculative;
-  logic two_open;
+  // Our fail of the last cycle, which acts now
+  logic fail_all_q;
+  logic fail_young_q;
+  logic fail_q;
+  epoch_mask_t fail_mask_q;
+
+  assign fail_q = fail_all_q || fail_young_q;
+
+  logic   speculative;
+  logic   two_open;
   epoch_t younger;
 
   assign speculative = |open_q;
@@ -133,7 +141,9 @@ module mln_spec #(
   pointer_t dq_tail[NumEpochs];
   pointer_t dq_replay[NumEpochs];
   pointer_t dq_head[NumEpochs];
-  logic [IndexWidth:0] dq_free[NumEpochs];
+  logic [1:0] dq_room[NumEpochs];
+  logic dq_half[NumEpochs];
+  logic dq_three_quarter[NumEpochs];
   logic dq_empty[NumEpochs];
   logic dq_replay_empty[NumEpochs];
 
@@ -142,19 +152,24 @@ module mln_spec #(
   epoch_t new_epoch;
   epoch_t append_epoch[2];
 
-  assign new_epoch = speculative ? ~current_q : oldest_q;
+  assign new_epoch   = speculative ? ~current_q : oldest_q;
   assign new_epoch_o = new_epoch;
 
   for (genvar slot = 0; slot < 2; slot++) begin : gen_append_epoch
     assign append_epoch[slot] = append_new_i[slot] ? new_epoch : current_q;
   end
 
-  // Appends into one queue are packed in order
+  // Appends into one queue are packed in order. Nothing is appended in the
+  // shadow cycle of a flush.
+  logic [1:0] append_valid;
+
+  assign append_valid = flush_i ? 2'b00 : append_valid_i;
+
   for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_dq_inputs
     logic [1:0] here;
 
-    assign here[0] = append_valid_i[0] && append_epoch[0] == epoch_t'(dq);
-    assign here[1] = append_valid_i[1] && append_epoch[1] == epoch_t'(dq);
+    assign here[0] = append_valid[0] && append_epoch[0] == epoch_t'(dq);
+    assign here[1] = append_valid[1] && append_epoch[1] == epoch_t'(dq);
 
     always_comb begin
       dq_append_valid[dq] = 2'b00;
@@ -183,22 +198,24 @@ module mln_spec #(
       mln_spec_dq #(
           .Entries(Entries)
       ) u_dq (
-          .clk_i         (clk_i),
-          .rst_ni        (rst_ni),
-          .append_valid_i(dq_append_valid[dq]),
-          .append_entry_i(dq_append_entry[dq]),
-          .head_valid_o  (dq_head_valid[dq]),
-          .head_entry_o  (dq_head_entry[dq]),
-          .replay_take_i (dq_replay_take[dq]),
-          .retire_count_i(dq_retire_count[dq]),
-          .rewind_i      (dq_rewind),
-          .clear_i       (dq_clear[dq]),
-          .tail_o        (dq_tail[dq]),
-          .replay_o      (dq_replay[dq]),
-          .head_o        (dq_head[dq]),
-          .free_o        (dq_free[dq]),
-          .empty_o       (dq_empty[dq]),
-          .replay_empty_o(dq_replay_empty[dq])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .append_valid_i (dq_append_valid[dq]),
+          .append_entry_i (dq_append_entry[dq]),
+          .head_valid_o   (dq_head_valid[dq]),
+          .head_entry_o   (dq_head_entry[dq]),
+          .replay_take_i  (dq_replay_take[dq]),
+          .retire_count_i (dq_retire_count[dq]),
+          .rewind_i       (dq_rewind),
+          .clear_i        (dq_clear[dq]),
+          .tail_o         (dq_tail[dq]),
+          .replay_o       (dq_replay[dq]),
+          .head_o         (dq_head[dq]),
+          .room_o         (dq_room[dq]),
+          .half_o         (dq_half[dq]),
+          .three_quarter_o(dq_three_quarter[dq]),
+          .empty_o        (dq_empty[dq]),
+          .replay_empty_o (dq_replay_empty[dq])
       );
     end else begin : gen_none
       assign dq_head_valid[dq] = 1'b0;
@@ -206,7 +223,9 @@ module mln_spec #(
       assign dq_tail[dq] = '0;
       assign dq_replay[dq] = '0;
       assign dq_head[dq] = '0;
-      assign dq_free[dq] = '0;
+      assign dq_room[dq] = 2'b00;
+      assign dq_half[dq] = 1'b0;
+      assign dq_three_quarter[dq] = 1'b0;
       assign dq_empty[dq] = 1'b1;
       assign dq_replay_empty[dq] = 1'b1;
 
@@ -216,15 +235,11 @@ module mln_spec #(
     end
   end
 
-  // Room in the queue the ahead thread appends to
-  logic [IndexWidth:0] current_free;
-  logic [IndexWidth:0] current_used;
-
-  assign current_free = dq_free[current_q];
-  assign current_used = (IndexWidth + 1)'(Entries) - current_free;
-  assign dq_room_o = {current_free >= (IndexWidth + 1)'(2), current_free >= (IndexWidth + 1)'(1)};
-  assign dq_half_o = current_used >= (IndexWidth + 1)'(HalfEntries);
-  assign dq_three_quarter_o = current_used >= (IndexWidth + 1)'(ThreeQuarterEntries);
+  // Room in the queue the ahead thread appends to. In the shadow cycle the
+  // flags still show a queue that the flush is clearing, but W is idle then.
+  assign dq_room_o = dq_room[current_q];
+  assign dq_half_o = dq_half[current_q];
+  assign dq_three_quarter_o = dq_three_quarter[current_q];
 
   // ---------------------------------------------------------------------------
   // Replay of the oldest queue
@@ -236,7 +251,9 @@ module mln_spec #(
   logic scout_oldest;
 
   assign head = dq_head_entry[oldest_q];
-  assign head_present = open_q[oldest_q] && dq_head_valid[oldest_q] && !dq_replay_empty[oldest_q];
+  // Neither thread issues in the shadow cycle, and the head buffer may still
+  // hold an entry that the flush is rewinding
+  assign head_present = open_q[oldest_q] && dq_head_valid[oldest_q] && !flush_i;
   assign head_ready = head_present && !(head.mshr_wait && mshr_pending_i[head.mshr_index]);
   assign scout_oldest = scout_q && open_q[oldest_q] && !committable_q[oldest_q];
 
@@ -273,14 +290,18 @@ module mln_spec #(
   // The commit is decided one cycle ahead and enabled from this flop, so the
   // copies and the store-queue commit never wait on W or issue. A queue that
   // was empty with nothing appended stays empty, and W squashes anything
-  // that would defer into the epoch in the commit cycle itself.
+  // that would defer into the epoch in the commit cycle itself. The fails of
+  // the deciding cycle are left out; they block the commit from their flops.
   assign commit_pending_d = commit_ready && !oldest_append && !take_arf_i && !take_cpf_i &&
-      !scout_i && !fail_o && !commit && !lsu_fail_i.valid && !lsu_fail_q.valid && !irq_q;
+      !scout_i && !commit;
 
   // In-flight NA readers are read from the stage registers, which include
-  // the pair that issued in the cycle the commit was decided
-  assign commit = commit_pending_q && !lsu_fail_i.valid && !irq_q && !behind_div_pending_i &&
-      !(oldest_q == current_q && inflight_na_i);
+  // the pair that issued in the cycle the commit was decided. A registered
+  // fail of either epoch holds the commit back, so the ARF copy never meets a
+  // restore. A memory-system request that arrives in the commit cycle does
+  // not, and it moves on to the younger epoch below.
+  assign commit = commit_pending_q && !fail_q && !lsu_fail_q.valid && !irq_q &&
+      !behind_div_pending_i && !(oldest_q == current_q && inflight_na_i);
   assign thread_sync = commit && !two_open;
   assign commit_copy_o = commit && two_open;
 
@@ -307,7 +328,7 @@ module mln_spec #(
   fail_cause_e external_cause;
 
   always_comb begin
-    external_all = 1'b0;
+    external_all   = 1'b0;
     external_young = 1'b0;
     external_cause = FailNone;
     lsu_fail_taken = 1'b0;
@@ -334,7 +355,7 @@ module mln_spec #(
 
   always_comb begin
     fail_young = 1'b0;
-    fail_all = 1'b0;
+    fail_all   = 1'b0;
     fail_cause = external_cause;
     if (speculative) begin
       if (replay_fault_i) begin
@@ -353,10 +374,6 @@ module mln_spec #(
   end
 
   assign fail_o = fail_all || fail_young;
-  assign restore_arf_o = fail_all;
-  assign restore_cpf_o = fail_young;
-  // Replays killed in flight by a young fail or a squash issue again
-  assign dq_rewind = fail_young || squash_i;
 
   always_comb begin
     fail_mask = '0;
@@ -365,10 +382,6 @@ module mln_spec #(
     end else if (fail_young) begin
       fail_mask[younger] = 1'b1;
     end
-  end
-
-  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_clear
-    assign dq_clear[dq] = fail_mask[dq];
   end
 
   // Restart point
@@ -397,6 +410,37 @@ module mln_spec #(
 
   logic unused_restart;
   assign unused_restart = ^{restart.after_branch, restart.branch_seq};
+
+  // ---------------------------------------------------------------------------
+  // Registered flush
+  // ---------------------------------------------------------------------------
+
+  // The issue stage registers our fail with its own flushes and hands us a
+  // copy on flush_i in the next (shadow) cycle. The fail itself is registered
+  // here, and in the shadow cycle the failed DQs clear, every other DQ rewinds
+  // to its oldest unretired entry and the register state is restored, so no
+  // W decision reaches a RAM address or a copy in its own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_all_q   <= 1'b0;
+      fail_young_q <= 1'b0;
+      fail_mask_q  <= '0;
+    end else begin
+      fail_all_q   <= fail_all;
+      fail_young_q <= fail_young;
+      fail_mask_q  <= fail_mask;
+    end
+  end
+
+  assign restore_arf_o = fail_all_q;
+  assign restore_cpf_o = fail_young_q;
+
+  // Replays killed in flight issue again
+  assign dq_rewind = flush_i;
+
+  for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_clear
+    assign dq_clear[dq] = fail_mask_q[dq];
+  end
 
   // ---------------------------------------------------------------------------
   // Next state
@@ -482,13 +526,23 @@ module mln_spec #(
   end
 
   // A fail request of the memory system waits here for one cycle; a second
-  // request keeps the older epoch
+  // request keeps the older epoch. The memory system clears its marks from
+  // the registered fail, so in the shadow cycle it can still report an epoch
+  // that has just failed, and we drop that request.
   spec_fail_req_t lsu_fail_d;
+  logic lsu_fail_stale;
+
+  assign lsu_fail_stale = fail_mask_q[lsu_fail_i.epoch];
 
   always_comb begin
     lsu_fail_d = lsu_fail_taken ? '0 : lsu_fail_q;
-    if (lsu_fail_i.valid && (!lsu_fail_d.valid || lsu_fail_i.epoch == oldest_q)) begin
+    if (lsu_fail_i.valid && !lsu_fail_stale &&
+        (!lsu_fail_d.valid || lsu_fail_i.epoch == oldest_q)) begin
       lsu_fail_d = lsu_fail_i;
+    end
+    if (commit && lsu_fail_d.epoch == oldest_q) begin
+      lsu_fail_d.epoch = younger;
+      lsu_fail_d.valid = lsu_fail_d.valid && two_open;
     end
     if (fail_all || (fail_young && lsu_fail_d.epoch == younger)) begin
       lsu_fail_d = '0;
@@ -572,8 +626,8 @@ module mln_spec #(
     spec_ctl_o.current_epoch = current_q;
     spec_ctl_o.commit = commit;
     spec_ctl_o.commit_epoch = oldest_q;
-    spec_ctl_o.fail = fail_o;
-    spec_ctl_o.fail_epochs = fail_mask;
+    spec_ctl_o.fail = fail_q;
+    spec_ctl_o.fail_epochs = fail_mask_q;
   end
 
   always_comb begin
@@ -590,8 +644,10 @@ module mln_spec #(
   // ---------------------------------------------------------------------------
 
   // Redirect latency: from the cycle a replayed branch resolves mispredicted
-  // in E1 to the cycle its fail redirects fetch, both included, added in the
-  // redirect cycle. The sum saturates at the largest increment.
+  // in E1 to the cycle its fail redirects fetch, both included. The redirect
+  // leaves from the registered flush, one cycle after the fail at W, and the
+  // registered increment shows in that cycle. The sum saturates at the
+  // largest increment.
   localparam int unsigned LatencyWidth = HpmIncrementWidth;
   typedef logic [LatencyWidth-1:0] latency_t;
 
@@ -605,7 +661,8 @@ module mln_spec #(
   assign resolve_young = two_open && start_q[younger].after_branch &&
       start_q[younger].branch_seq == branch_resolve_i.seq;
   assign redirect_done = redirect_timing_q && fail_o && branch_fail_i.valid;
-  assign redirect_latency = (redirect_cycles_q == '1) ? '1 : redirect_cycles_q + latency_t'(1);
+  assign redirect_latency = (redirect_cycles_q >= latency_t'('1) - latency_t'(1)) ? '1 :
+      redirect_cycles_q + latency_t'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -625,32 +682,47 @@ module mln_spec #(
     end
   end
 
+  // Increments leave from flops, one cycle after their events. Appends are
+  // counted after the shadow-cycle gate, and the issue stage sends no other
+  // slot event in that cycle.
+  hpm_increments_t hpm_d;
+  hpm_increments_t hpm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpm_q <= '0;
+    end else begin
+      hpm_q <= hpm_d;
+    end
+  end
+
+  assign hpm_o = hpm_q;
+
   always_comb begin
-    hpm_o = '0;
-    hpm_o[HpmCyclesNonSpec] = HpmIncrementWidth'(mode == ModeNonSpeculative);
-    hpm_o[HpmCyclesSpec] = HpmIncrementWidth'(mode == ModeSpeculative);
-    hpm_o[HpmCyclesReexecute] = HpmIncrementWidth'(mode == ModeReexecute);
-    hpm_o[HpmCyclesScout] = HpmIncrementWidth'(mode == ModeScout);
-    hpm_o[HpmCheckpointTake] = HpmIncrementWidth'(take_arf_i || take_cpf_i);
-    hpm_o[HpmCommit] = HpmIncrementWidth'(commit);
-    hpm_o[HpmFailMispredict] =
+    hpm_d = '0;
+    hpm_d[HpmCyclesNonSpec] = HpmIncrementWidth'(mode == ModeNonSpeculative);
+    hpm_d[HpmCyclesSpec] = HpmIncrementWidth'(mode == ModeSpeculative);
+    hpm_d[HpmCyclesReexecute] = HpmIncrementWidth'(mode == ModeReexecute);
+    hpm_d[HpmCyclesScout] = HpmIncrementWidth'(mode == ModeScout);
+    hpm_d[HpmCheckpointTake] = HpmIncrementWidth'(take_arf_i || take_cpf_i);
+    hpm_d[HpmCommit] = HpmIncrementWidth'(commit);
+    hpm_d[HpmFailMispredict] =
         HpmIncrementWidth'(fail_o && fail_cause inside {FailMispredictYoung, FailMispredictAll});
-    hpm_o[HpmFailSnoop] = HpmIncrementWidth'(fail_o && fail_cause == FailSnoop);
-    hpm_o[HpmFailAlias] = HpmIncrementWidth'(fail_o && fail_cause == FailAlias);
-    hpm_o[HpmFailPoison] = HpmIncrementWidth'(fail_o && fail_cause == FailPoison);
-    hpm_o[HpmFailInterrupt] = HpmIncrementWidth'(fail_o && fail_cause == FailInterrupt);
-    hpm_o[HpmFailOther] = HpmIncrementWidth'(fail_o &&
+    hpm_d[HpmFailSnoop] = HpmIncrementWidth'(fail_o && fail_cause == FailSnoop);
+    hpm_d[HpmFailAlias] = HpmIncrementWidth'(fail_o && fail_cause == FailAlias);
+    hpm_d[HpmFailPoison] = HpmIncrementWidth'(fail_o && fail_cause == FailPoison);
+    hpm_d[HpmFailInterrupt] = HpmIncrementWidth'(fail_o && fail_cause == FailInterrupt);
+    hpm_d[HpmFailOther] = HpmIncrementWidth'(fail_o &&
         fail_cause inside {FailEviction, FailPartialOverlap, FailScout});
-    hpm_o[HpmDeferred] = HpmIncrementWidth'(append_valid_i[0]) +
-        HpmIncrementWidth'(append_valid_i[1]);
-    hpm_o[HpmReplayed] = HpmIncrementWidth'(behind_retire_i[0]) +
+    hpm_d[HpmDeferred] = HpmIncrementWidth'(append_valid[0]) + HpmIncrementWidth'(append_valid[1]);
+    hpm_d[HpmReplayed] = HpmIncrementWidth'(behind_retire_i[0]) +
         HpmIncrementWidth'(behind_retire_i[1]);
-    hpm_o[HpmScoutEntry] = HpmIncrementWidth'(scout_i && !scout_q);
-    hpm_o[HpmRedirectLatencyCkpt] = (redirect_done && redirect_young_q) ? redirect_latency : '0;
-    hpm_o[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && redirect_young_q);
-    hpm_o[HpmRedirectLatencyCommitted] =
+    hpm_d[HpmScoutEntry] = HpmIncrementWidth'(scout_i && !scout_q);
+    hpm_d[HpmRedirectLatencyCkpt] = (redirect_done && redirect_young_q) ? redirect_latency : '0;
+    hpm_d[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && redirect_young_q);
+    hpm_d[HpmRedirectLatencyCommitted] =
         (redirect_done && !redirect_young_q) ? redirect_latency : '0;
-    hpm_o[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !redirect_young_q);
+    hpm_d[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !redirect_young_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -666,7 +738,7 @@ module mln_spec #(
   `MLN_ASSERT(replay_only_ready, replay_take_i |-> replay_valid_o, clk_i, rst_ni)
   `MLN_ASSERT(current_open, speculative |-> open_q[current_q], clk_i, rst_ni)
   `MLN_ASSERT(oldest_open, speculative |-> open_q[oldest_q], clk_i, rst_ni)
-  `MLN_ASSERT(closed_queue_empty, !open_q[0] |-> dq_empty[0], clk_i, rst_ni)
+  `MLN_ASSERT(closed_queue_empty, !open_q[0] && !fail_mask_q[0] |-> dq_empty[0], clk_i, rst_ni)
   `MLN_ASSERT(nonspec_no_scout, !speculative |-> !scout_q && !replaying_q, clk_i, rst_ni)
   `MLN_ASSERT(fail_mask_open, fail_o |-> (fail_mask & ~open_q) == '0, clk_i, rst_ni)
   `MLN_ASSERT(fail_young_keeps_oldest, fail_young |-> two_open, clk_i, rst_ni)
@@ -674,27 +746,30 @@ module mln_spec #(
   // A register is NA exactly while its producer waits unreplayed in a DQ: its
   // tag names a live entry of an open epoch, or a replayed divide that has
   // left its DQ and not yet written. Scout drops deferrable work with made-up
-  // tags, so the check rests while scouting.
+  // tags, so the check rests while scouting, and it rests in the shadow cycle
+  // of a fail, whose restore lands at the end of that cycle.
   function automatic logic entry_live(na_tag_t tag, logic [NumEpochs-1:0] open,
                                       pointer_t heads[NumEpochs], pointer_t tails[NumEpochs]);
     logic [IndexWidth-1:0] offset;
     logic [IndexWidth-1:0] used;
     offset = IndexWidth'(tag.entry) - heads[tag.dq][IndexWidth-1:0];
-    used = IndexWidth'(tails[tag.dq] - heads[tag.dq]);
+    used   = IndexWidth'(tails[tag.dq] - heads[tag.dq]);
     return open[tag.dq] && ((tails[tag.dq] - heads[tag.dq]) == pointer_t'(Entries) || offset < used);
   endfunction
 
   for (genvar index = 0; index < 32; index++) begin : gen_na_check
     `MLN_ASSERT(wrf_na_has_producer,
-                wrf_na_i[index] && !scout_q |-> entry_live(wrf_tag_i[index], open_q, dq_head, dq_tail) ||
-                (behind_div_pending_i && wrf_tag_i[index] == behind_div_tag_i),
+                wrf_na_i[index] && !scout_q && !fail_q |-> entry_live(
+                    wrf_tag_i[index], open_q, dq_head, dq_tail
+                ) || (behind_div_pending_i && wrf_tag_i[index] == behind_div_tag_i),
                 clk_i, rst_ni)
     `MLN_ASSERT(cpf_na_has_producer,
-                cpf_na_i[index] && !scout_q |-> entry_live(cpf_tag_i[index], open_q, dq_head, dq_tail) ||
-                (behind_div_pending_i && cpf_tag_i[index] == behind_div_tag_i),
+                cpf_na_i[index] && !scout_q && !fail_q |-> entry_live(
+                    cpf_tag_i[index], open_q, dq_head, dq_tail
+                ) || (behind_div_pending_i && cpf_tag_i[index] == behind_div_tag_i),
                 clk_i, rst_ni)
-    `MLN_ASSERT(no_na_when_idle, !speculative |-> !wrf_na_i[index] && !cpf_na_i[index], clk_i,
-                rst_ni)
+    `MLN_ASSERT(no_na_when_idle, !speculative && !fail_q |-> !wrf_na_i[index] && !cpf_na_i[index],
+                clk_i, rst_ni)
   end
 
   // After a fail of every epoch, the oldest instruction retires without
@@ -721,11 +796,64 @@ module mln_spec #(
   `MLN_ASSERT(recovery_bounded, 32'(recovery_cycles_q) < RecoveryBound, clk_i, rst_ni)
   `MLN_ASSERT(commit_clears_queue, commit |-> dq_empty[oldest_q] && !oldest_append, clk_i, rst_ni)
   `MLN_ASSERT(commit_without_take, commit |-> !take_arf_i && !take_cpf_i, clk_i, rst_ni)
-  `MLN_ASSERT(thread_sync_without_scout, thread_sync |-> !scout_i && !(|append_valid_i), clk_i, rst_ni)
-  `MLN_ASSERT(fail_clears_queue, fail_all |=> dq_empty[0] && dq_empty[NumEpochs-1], clk_i, rst_ni)
+  `MLN_ASSERT(thread_sync_without_scout, thread_sync |-> !scout_i && !(|append_valid_i), clk_i,
+              rst_ni)
+  `MLN_ASSERT(fail_clears_queue, fail_all_q |=> dq_empty[0] && dq_empty[NumEpochs-1], clk_i, rst_ni)
   `MLN_ASSERT(thread_sync_idle, thread_sync |=> !speculative, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(fail_known, fail_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(commit_known, commit, clk_i, rst_ni)
+
+  // Shadow cycle: the issue stage sends no slot event, we append nothing,
+  // offer no replay and count no slot event
+  `MLN_ASSERT(flush_after_fail, fail_o |=> flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_append, flush_i |-> append_valid_i == 2'b00, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_replay, flush_i |-> !replay_valid_o && !replay_take_i, clk_i, rst_ni)
+  `MLN_ASSERT(
+      shadow_no_retire,
+      flush_i |-> ahead_retire_i == 2'b00 && behind_retire_i == 2'b00 && record_valid_i == 2'b00,
+      clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_take, flush_i |-> !take_arf_i && !take_cpf_i && !scout_i, clk_i, rst_ni)
+  `MLN_ASSERT(
+      shadow_no_slot_fail,
+      flush_i |-> !branch_fail_i.valid && !branch_resolve_i.valid && !replay_fault_i && !squash_i,
+      clk_i, rst_ni)
+  `MLN_ASSERT(
+      shadow_no_hpm,
+      flush_i |=> hpm_o[HpmDeferred] == '0 && hpm_o[HpmReplayed] == '0 && hpm_o[HpmCheckpointTake] == '0 && hpm_o[HpmScoutEntry] == '0,
+      clk_i, rst_ni)
+
+  // Commit and fail meeting, and a second fail in the shadow cycle, which can
+  // only be a fail of every epoch after a fail of the younger one
+  `MLN_ASSERT(commit_not_with_registered_fail, !(commit && fail_q), clk_i, rst_ni)
+  `MLN_ASSERT(second_fail_older, fail_q && fail_o |-> fail_young_q && fail_all, clk_i, rst_ni)
+
+  // Second checkpoint taken with a refetch, seen in its shadow cycle
+  logic take_cpf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_cpf_q <= 1'b0;
+    end else begin
+      take_cpf_q <= take_cpf_i && squash_i;
+    end
+  end
+
+  `MLN_COVER(cover_commit_meets_fail, commit_pending_q && fail_q && fail_mask_q[oldest_q], clk_i,
+             rst_ni)
+  `MLN_COVER(cover_fail_older_after_younger, fail_young_q && fail_all, clk_i, rst_ni)
+  `MLN_COVER(cover_fail_younger_after_older,
+             fail_all_q && fail_mask_q == 2'b11 && lsu_fail_i.valid && lsu_fail_i.epoch != oldest_q,
+             clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_lsu_fail, flush_i && lsu_fail_i.valid, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_snoop_fail, flush_i && lsu_fail_i.valid && lsu_fail_i.cause == FailSnoop,
+             clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_interrupt_speculative, flush_i && speculative && $rose(irq_pending_i),
+             clk_i, rst_ni)
+  `MLN_COVER(cover_take_rewinds_replay,
+             take_cpf_q && flush_i && dq_replay[oldest_q] != dq_head[oldest_q], clk_i, rst_ni)
+  `MLN_COVER(cover_young_fail_head_buffered, fail_young_q && dq_head_valid[oldest_q], clk_i, rst_ni)
+  `MLN_COVER(cover_commit_meets_request,
+             commit && lsu_fail_i.valid && lsu_fail_i.epoch == oldest_q, clk_i, rst_ni)
   `MLN_COVER(cover_commit_with_younger, commit && two_open, clk_i, rst_ni)
   `MLN_COVER(cover_fail_young, fail_young, clk_i, rst_ni)
   `MLN_COVER(cover_scout_fail, fail_o && fail_cause == FailScout, clk_i, rst_ni)

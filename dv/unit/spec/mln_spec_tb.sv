@@ -55,6 +55,7 @@ module mln_spec_tb;
       .replay_fault_i    (vif.replay_fault),
       .replay_fault_seq_i(vif.replay_fault_seq),
       .squash_i          (vif.squash),
+      .flush_i           (vif.flush),
       .lsu_fail_i        (vif.lsu_fail),
       .irq_pending_i     (vif.irq_pending),
       .wrf_na_i          ('0),
@@ -115,6 +116,7 @@ module mln_spec_tb;
     vif.mshr_pending = '0;
     vif.lsu_fail = '0;
     vif.irq_pending = 1'b0;
+    vif.flush = 1'b0;
     vif.inflight_na = 1'b0;
     driver.clear_w();
     repeat (4) @(posedge clk);

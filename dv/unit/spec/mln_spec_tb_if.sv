@@ -54,6 +54,7 @@ interface mln_spec_tb_if (
   logic                         replay_fault;
   seq_t                         replay_fault_seq;
   logic                         squash;
+  logic                         flush;
   spec_fail_req_t               lsu_fail;
   logic                         irq_pending;
 

@@ -14,6 +14,9 @@ package mln_spec_tb_pkg;
   localparam int unsigned CommitWindow = 8;
   // A poisoned head or a scout epoch at the head fails within this many cycles
   localparam int unsigned HeadFailWindow = 8;
+  // After a flush decided at W, the rewound head is read in the second cycle
+  // and offered in the third at the earliest
+  localparam int unsigned RewindGap = 2;
 
   typedef enum int {
     ExpectAll,
@@ -85,6 +88,7 @@ package mln_spec_tb_pkg;
     logic            replay_fault;
     seq_t            replay_fault_seq;
     logic            squash;
+    logic            flush;
     spec_fail_req_t  lsu_fail;
     logic            irq_pending;
 
@@ -366,6 +370,7 @@ package mln_spec_tb_pkg;
       s.replay_fault = vif.replay_fault;
       s.replay_fault_seq = vif.replay_fault_seq;
       s.squash = vif.squash;
+      s.flush = vif.flush;
       s.lsu_fail = vif.lsu_fail;
       s.irq_pending = vif.irq_pending;
       s.spec_ctl = vif.spec_ctl;
@@ -422,7 +427,15 @@ package mln_spec_tb_pkg;
     int   external_fail_rate;
     int   fill_max;
     int   squash_rate;
+    int   shadow_event_rate;
+    int   meeting_rate;
     bit   avoid_squash_after_resolve;
+
+    // Set in the cycle W decides a flush: the next cycle is its shadow, in
+    // which W and issue are idle while the memory system and the interrupt
+    // sources keep going
+    bit   shadow;
+    bit   shadow_request;
 
     longint cycle;
     seq_t   next_seq;
@@ -450,7 +463,11 @@ package mln_spec_tb_pkg;
       external_fail_rate = 1;
       fill_max = 40;
       squash_rate = 2;
+      shadow_event_rate = 30;
+      meeting_rate = 20;
       avoid_squash_after_resolve = 0;
+      shadow = 0;
+      shadow_request = 0;
       cycle = 0;
       next_seq = '0;
       na_reader_timer = 0;
@@ -544,7 +561,9 @@ package mln_spec_tb_pkg;
       end
       vif.mshr_pending = pending();
       vif.lsu_fail = '0;
-      vif.inflight_na = na_reader_timer > 0;
+      vif.inflight_na = shadow ? 1'b0 : na_reader_timer > 0;
+      vif.flush = shadow;
+      shadow_request = 0;
 
       // Policy changes only without speculation, because the CSR write serializes
       if (!model.speculative() && policy_timer == 0 && chance(2)) begin
@@ -559,7 +578,8 @@ package mln_spec_tb_pkg;
       // Interrupt: held until it has failed speculation and been taken
       if (irq_timer > 0) begin
         irq_timer--;
-      end else if (chance(external_fail_rate) && !model.has_expect(FailInterrupt) && chance(30)) begin
+      end else if ((chance(external_fail_rate) || (shadow && chance(shadow_event_rate))) &&
+                   !model.has_expect(FailInterrupt) && chance(30)) begin
         irq_timer = model.speculative() ? 6 : 3;
       end
       vif.irq_pending = irq_timer > 0;
@@ -590,7 +610,37 @@ package mln_spec_tb_pkg;
         candidate.since = cycle;
         candidate.deadline = cycle + FailWindow;
         model.add_expect(candidate);
+      end else if (shadow && model.speculative() && chance(shadow_event_rate)) begin
+        // The memory system may still report an epoch that the flush has just
+        // failed; the scoreboard decides once the registered fail shows
+        spec_fail_req_t request;
+        int pick = $urandom_range(3);
+        request.valid = 1'b1;
+        request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : pick == 2 ? FailAlias :
+            FailPartialOverlap;
+        request.epoch = epoch_t'((request.cause == FailPartialOverlap || model.open_count() == 1) ?
+            model.oldest : $urandom_range(1));
+        vif.lsu_fail = request;
+        shadow_request = 1;
       end
+    endfunction
+
+    // A memory-system request naming one epoch, sent in a cycle whose W
+    // decision or commit is already known, with the fail it asks for
+    function void send_request(int epoch);
+      fail_expect_t candidate = empty_candidate();
+      spec_fail_req_t request;
+      int pick = $urandom_range(2);
+      request.valid = 1'b1;
+      request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : FailAlias;
+      request.epoch = epoch_t'(epoch);
+      vif.lsu_fail = request;
+      candidate.cause = request.cause;
+      candidate.kind = ExpectFromEpoch;
+      candidate.epoch = epoch;
+      candidate.since = cycle;
+      candidate.deadline = cycle + FailWindow;
+      model.add_expect(candidate);
     endfunction
 
     function void retire_ahead(spec_item item, int slot, bit speculative, bit is_new);
@@ -624,6 +674,18 @@ package mln_spec_tb_pkg;
       int cur = model.current();
 
       cycle = status.cycle;
+
+      // W and issue are idle in the shadow cycle of a flush
+      if (shadow) begin
+        shadow = 0;
+        na_reader_timer = 0;
+        return item;
+      end
+
+      // A request for the epoch that commits in this cycle
+      if (status.spec_ctl.commit && !status.lsu_fail.valid && chance(meeting_rate)) begin
+        send_request(int'(status.spec_ctl.commit_epoch));
+      end
 
       // Nothing leaves W in a cycle a fail from outside W kills it
       if (status.fail_external) begin
@@ -672,6 +734,12 @@ package mln_spec_tb_pkg;
             item.record_seq[1] = replays[1].record.entry.seq;
           end
         end
+      end
+
+      // A request for the older epoch in the cycle a replayed branch fails
+      if (item.branch_fail.valid && model.open_count() == 2 && !status.lsu_fail.valid &&
+          chance(meeting_rate)) begin
+        send_request(model.oldest);
       end
 
       // Replay issue
@@ -748,6 +816,9 @@ package mln_spec_tb_pkg;
           1: retire_ahead(item, 1, 1, 1);
           default: defer_ahead(item, 1, chance(50), 0, 1);
         endcase
+        // The take refetches everything behind it, which kills the replays in
+        // flight as a squash does
+        if (chance(50) && !(avoid_squash_after_resolve && resolved_in_flight())) item.squash = 1'b1;
         takes_cpf++;
         return item;
       end
@@ -836,6 +907,16 @@ package mln_spec_tb_pkg;
     int   squashes;
 
     longint resolve_cycle[seq_t];
+
+    // The cycle before, whose decisions the registered outputs show now
+    spec_sample previous;
+    int   previous_appends;
+    bit   previous_scout_entry;
+    int   flush_age;
+    int   kept_requests;
+    int   shadow_requests_dropped;
+    int   shadow_requests_taken;
+    int   requests_moved;
     int   expected_instret;
     int   latency_checkpoint;
     int   latency_committed;
@@ -861,6 +942,14 @@ package mln_spec_tb_pkg;
       expected_instret = 0;
       latency_checkpoint = 0;
       latency_committed = 0;
+      previous = null;
+      previous_appends = 0;
+      previous_scout_entry = 0;
+      flush_age = RewindGap + 1;
+      kept_requests = 0;
+      shadow_requests_dropped = 0;
+      shadow_requests_taken = 0;
+      requests_moved = 0;
     endfunction
 
     function void error(longint cycle, string message);
@@ -889,6 +978,206 @@ package mln_spec_tb_pkg;
       return 1;
     endfunction
 
+
+    // A fail decided at W in the cycle of `decided` acts from flops in the
+    // cycle of `s`, where its epochs, cause, restore and redirect show
+    function void apply_fail(spec_sample decided, spec_sample s);
+      longint cycle = s.cycle;
+      int match = -1;
+      epoch_mask_t mask = decided.trace_event.fail_epochs;
+      fail_cause_e cause = decided.trace_event.fail_cause;
+      int oldest_failed;
+      bit all;
+      foreach (model.expects[index]) begin
+        if (match < 0 && model.expects[index].cause == cause &&
+            model.expect_mask(model.expects[index]) == mask) begin
+          match = index;
+        end
+      end
+      if (s.spec_ctl.fail_epochs != mask) error(cycle, "registered fail epochs differ from the fail record");
+      if (!decided.branch_fail.valid && !decided.replay_fault && !decided.fail_external) begin
+        error(cycle, $sformatf("fail %s from outside W without fail_external", cause.name()));
+      end
+      if (match < 0) begin
+        string allowed = "";
+        foreach (model.expects[index]) begin
+          allowed = {allowed, $sformatf(" %s/%b", model.expects[index].cause.name(),
+                                        model.expect_mask(model.expects[index]))};
+        end
+        error(cycle, $sformatf("fail %s epochs %b not expected (allowed:%s)", cause.name(),
+                               mask, allowed));
+      end
+      all = mask == model.open_mask();
+      oldest_failed = all ? model.oldest : model.younger();
+      if (int'(decided.trace_event.epoch) != oldest_failed) begin
+        error(cycle, $sformatf("trace fail epoch %0d, expected %0d", decided.trace_event.epoch, oldest_failed));
+      end
+      if (s.restore_arf != all || s.restore_cpf != !all) begin
+        error(cycle, $sformatf("restore ARF %0d CPF %0d for fail epochs %b", s.restore_arf, s.restore_cpf, mask));
+      end
+      if (decided.restart_seq != model.start[oldest_failed].seq) begin
+        error(cycle, $sformatf("restart seq %0h, expected %0h", decided.restart_seq, model.start[oldest_failed].seq));
+      end
+      if (!decided.fail_redirect.valid) begin
+        error(cycle, "no fail redirect in the fail cycle");
+      end else begin
+        pc_t pc = model.start[oldest_failed].pc;
+        if (match >= 0 && model.expects[match].redirect_target) pc = model.expects[match].target;
+        if (decided.fail_redirect.pc != pc) begin
+          error(cycle, $sformatf("fail redirect to %h, expected %h", decided.fail_redirect.pc, pc));
+        end
+        if (!decided.fail_redirect.repair) error(cycle, "fail redirect does not repair history");
+      end
+
+      // Redirect latency of a replayed mispredict: the whole figure is added in
+      // the cycle the redirect is sent
+      if (match >= 0 && model.expects[match].resolve_cycle >= 0) begin
+        longint latency = cycle - model.expects[match].resolve_cycle + 1;
+        int count_event = all ? int'(HpmRedirectCountCommitted) : int'(HpmRedirectCountCkpt);
+        int latency_event = all ? int'(HpmRedirectLatencyCommitted) : int'(HpmRedirectLatencyCkpt);
+        int latency_sum = all ? latency_committed : latency_checkpoint;
+        int latency_now = int'(s.hpm[latency_event]);
+        if (s.hpm[count_event] != 1 || longint'(latency_now) != latency || latency_sum != latency_now) begin
+          error(cycle, $sformatf("redirect latency %0d in the redirect cycle (%0d since resolution), count %0d, expected %0d and 1",
+                                 latency_now, latency_sum, s.hpm[count_event], latency));
+        end
+      end
+      latency_checkpoint = 0;
+      latency_committed = 0;
+
+      fails_by_cause[int'(cause)]++;
+      if (!all) young_fails++;
+
+      // Apply: failed DQs cleared, replays of failed epochs killed
+      // A fail of the younger epoch alone keeps it open: the CPF still holds the
+      // state just after the branch, and the correct path continues in it
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        if (mask[epoch]) begin
+          model.queue[epoch].delete();
+          model.open[epoch] = !all;
+          model.instret[epoch] = 0;
+        end
+      end
+      if (all) begin
+        model.inflight.delete();
+        model.scout = 0;
+        model.blocked = 1;
+        model.block_seq = model.start[oldest_failed].seq;
+        model.block_restart = model.start[oldest_failed].seq;
+        model.block_cause = cause;
+        model.block_from_head = match >= 0 && model.expects[match].from_head;
+        if (match >= 0 && model.expects[match].cause_seq >= 0) begin
+          model.block_seq = seq_t'(model.expects[match].cause_seq);
+        end
+      end else begin
+        // After a mispredict the younger epoch starts again on the correct path,
+        // so a later fail of it goes back to the branch target
+        if (match >= 0 && model.expects[match].redirect_target) begin
+          model.start[oldest_failed].pc = model.expects[match].target;
+          model.start[oldest_failed].history = model.expects[match].history;
+          model.start[oldest_failed].ras_pointer = model.expects[match].ras_pointer;
+          model.start[oldest_failed].after_branch = 1'b0;
+        end
+
+        // The flush also kills the older epoch's replays behind the branch, so
+        // replay starts again from the oldest entry that has not retired
+        while (model.inflight.size() != 0) model.queue[model.oldest].push_front(model.inflight.pop_back());
+        if (model.scout && model.scout_epoch == oldest_failed) model.scout = 0;
+      end
+      keep_requests(decided.cycle, mask);
+      generator.fail_applied(model.start[oldest_failed].seq);
+    endfunction
+
+    // Expectations that outlive a fail: memory-system requests that arrived in
+    // the fail cycle or later and name an epoch that is still open. The unit
+    // drops the others, and interrupts are asked for again.
+    function void keep_requests(longint fail_cycle, epoch_mask_t mask);
+      fail_expect_t kept[$];
+      foreach (model.expects[index]) begin
+        fail_expect_t candidate = model.expects[index];
+        if (candidate.cause inside {FailSnoop, FailEviction, FailAlias, FailPartialOverlap} &&
+            candidate.since >= fail_cycle && !mask[candidate.epoch] && model.open[candidate.epoch]) begin
+          kept.push_back(candidate);
+          kept_requests++;
+        end
+      end
+      model.expects = kept;
+    endfunction
+
+    // A request the memory system raised in the shadow cycle counts once the
+    // registered fail has shown which epochs it failed
+    function void shadow_request(spec_sample s);
+      fail_expect_t candidate = empty_candidate();
+      int epoch = int'(s.lsu_fail.epoch);
+      if (previous.fail && s.spec_ctl.fail_epochs[epoch]) begin
+        shadow_requests_dropped++;
+        return;
+      end
+      if (!model.open[epoch]) return;
+      candidate.cause = s.lsu_fail.cause;
+      candidate.kind = s.lsu_fail.cause == FailPartialOverlap ? ExpectAll : ExpectFromEpoch;
+      candidate.epoch = epoch;
+      candidate.since = s.cycle;
+      candidate.deadline = s.cycle + FailWindow;
+      model.add_expect(candidate);
+      shadow_requests_taken++;
+    endfunction
+
+    // Outputs that leave from flops show the decisions of the cycle before
+    function void check_registered(spec_sample s);
+      longint cycle = s.cycle;
+      bit failed = previous != null && previous.fail;
+      if (s.spec_ctl.fail != failed) error(cycle, $sformatf("registered fail %0d a cycle after fail_o %0d",
+                                                              s.spec_ctl.fail, failed));
+      if (s.trace_event.commit != s.spec_ctl.commit || s.trace_event.fail != s.fail) begin
+        error(cycle, "trace event differs from spec_ctl and fail_o");
+      end
+      if (s.fail_redirect.valid != s.fail) error(cycle, "fail redirect differs from fail_o");
+      if (s.spec_ctl.commit && s.spec_ctl.fail) error(cycle, "commit in the cycle of a registered fail");
+      if (!s.spec_ctl.fail) begin
+        if (s.restore_arf || s.restore_cpf) error(cycle, "restore without a fail");
+        if (s.spec_ctl.fail_epochs != '0) error(cycle, "fail epochs without a fail");
+      end
+
+      latency_checkpoint += int'(s.hpm[HpmRedirectLatencyCkpt]);
+      latency_committed += int'(s.hpm[HpmRedirectLatencyCommitted]);
+      if (!s.spec_ctl.fail && (s.hpm[HpmRedirectCountCkpt] != 0 || s.hpm[HpmRedirectCountCommitted] != 0)) begin
+        error(cycle, "redirect count without a fail");
+      end
+      if (previous == null) return;
+
+      // hpm increments of the cycle before
+      if (int'(s.hpm[HpmCheckpointTake]) != int'(previous.take_arf) + int'(previous.take_cpf)) begin
+        error(cycle, $sformatf("hpm checkpoint takes %0d, expected %0d", s.hpm[HpmCheckpointTake],
+                               int'(previous.take_arf) + int'(previous.take_cpf)));
+      end
+      if (int'(s.hpm[HpmCommit]) != int'(previous.spec_ctl.commit)) error(cycle, "hpm commit count differs");
+      if (int'(s.hpm[HpmDeferred]) != previous_appends) begin
+        error(cycle, $sformatf("hpm deferred %0d, expected %0d", s.hpm[HpmDeferred], previous_appends));
+      end
+      if (int'(s.hpm[HpmReplayed]) != int'(previous.behind_retire[0]) + int'(previous.behind_retire[1])) begin
+        error(cycle, $sformatf("hpm replayed %0d", s.hpm[HpmReplayed]));
+      end
+      if (int'(s.hpm[HpmScoutEntry]) != int'(previous_scout_entry)) begin
+        error(cycle, $sformatf("hpm scout entries %0d", s.hpm[HpmScoutEntry]));
+      end
+      for (int event_index = int'(HpmFailMispredict); event_index <= int'(HpmFailOther); event_index++) begin
+        int expected = failed && hpm_fail_event(previous.trace_event.fail_cause) == event_index;
+        if (int'(s.hpm[event_index]) != expected) begin
+          error(cycle, $sformatf("hpm fail event %0d is %0d, expected %0d", event_index, s.hpm[event_index],
+                                 expected));
+        end
+      end
+      // Every cycle counts in the mode it ends in, which is the mode shown during it
+      for (int event_index = 1; event_index <= 4; event_index++) begin
+        int expected = event_index == 1 + int'(previous.spec_ctl.mode);
+        if (int'(s.hpm[event_index]) != expected) begin
+          error(cycle, $sformatf("hpm mode event %0d is %0d in mode %s", event_index, s.hpm[event_index],
+                                 previous.spec_ctl.mode.name()));
+        end
+      end
+    endfunction
+
     function void check(spec_sample s);
       longint cycle = s.cycle;
       int cur = model.current();
@@ -913,6 +1202,12 @@ package mln_spec_tb_pkg;
                  s.spec_ctl.fail_epochs, s.hpm[HpmRedirectLatencyCkpt], s.hpm[HpmRedirectLatencyCommitted],
                  model.instret[0], model.instret[1], model.open[0], model.open[1]);
       end
+
+      // The decisions of the cycle before, as the registered outputs show them
+      check_registered(s);
+      if (previous != null && previous.fail) apply_fail(previous, s);
+      if (generator.shadow_request) shadow_request(s);
+      if (flush_age < RewindGap + 1) flush_age++;
 
       // The epoch's instructions go to minstret in the cycle after its commit
       if (int'(s.commit_instret) != expected_instret) begin
@@ -946,7 +1241,9 @@ package mln_spec_tb_pkg;
                                s.cpf_free, model.open_count(), s.spec_ctl.mode.name(), model.scout,
                                model.queue[model.oldest].size(), model.inflight.size(), s.fail, s.ahead_stop));
       end
-      begin
+      // The room flags of a queue that a fail clears show it cleared a cycle
+      // after the registered fail, when W is still idle
+      if (previous == null || !previous.fail) begin
         int occupancy = model.occupancy(cur);
         int entries = int'(model.cfg.dq_entries);
         int room = entries - occupancy;
@@ -981,7 +1278,11 @@ package mln_spec_tb_pkg;
         simultaneous_appends++;
       end
 
-      // Replay head
+      // Replay head. After a flush the head buffer is empty until the rewound
+      // entry has been read again.
+      if (s.replay_valid && flush_age <= RewindGap) begin
+        error(cycle, $sformatf("replay offered %0d cycles after a flush", flush_age));
+      end
       if (s.replay_valid) begin
         if (!model.head_ready(pending)) begin
           error(cycle, "replay offered with no ready entry at the head of the oldest DQ");
@@ -1005,17 +1306,10 @@ package mln_spec_tb_pkg;
       // -----------------------------------------------------------------
       // Events of the cycle
       // -----------------------------------------------------------------
-      if (s.spec_ctl.commit && s.spec_ctl.fail) error(cycle, "commit and fail in one cycle");
+      if (s.spec_ctl.commit && s.fail) error(cycle, "commit and fail in one cycle");
 
       // A fail found outside W must be flagged so that issue kills the W slots of the cycle
-      if (s.fail_external && !s.spec_ctl.fail) error(cycle, "fail_external without a fail");
-      if (s.spec_ctl.fail && !s.branch_fail.valid && !s.replay_fault && !s.fail_external) begin
-        error(cycle, $sformatf("fail %s from outside W without fail_external", s.trace_event.fail_cause.name()));
-      end
-      if (s.fail != s.spec_ctl.fail) error(cycle, "fail_o differs from spec_ctl.fail");
-      if (s.trace_event.commit != s.spec_ctl.commit || s.trace_event.fail != s.spec_ctl.fail) begin
-        error(cycle, "trace event differs from spec_ctl");
-      end
+      if (s.fail_external && !s.fail) error(cycle, "fail_external without a fail");
 
       // New epoch number of a take
       if (s.take_arf) begin
@@ -1073,40 +1367,8 @@ package mln_spec_tb_pkg;
       if (s.append_valid == 2'b11) double_appends++;
       if (s.behind_retire == 2'b11) double_retires++;
 
-      // hpm increments of the cycle
-      latency_checkpoint += int'(s.hpm[HpmRedirectLatencyCkpt]);
-      latency_committed += int'(s.hpm[HpmRedirectLatencyCommitted]);
-      if (!s.spec_ctl.fail && (s.hpm[HpmRedirectCountCkpt] != 0 || s.hpm[HpmRedirectCountCommitted] != 0)) begin
-        error(cycle, "redirect count without a fail");
-      end
-      if (int'(s.hpm[HpmCheckpointTake]) != takes) begin
-        error(cycle, $sformatf("hpm checkpoint takes %0d, expected %0d", s.hpm[HpmCheckpointTake], takes));
-      end
-      if (int'(s.hpm[HpmCommit]) != int'(s.spec_ctl.commit)) error(cycle, "hpm commit count differs");
-      if (int'(s.hpm[HpmDeferred]) != append_count) begin
-        error(cycle, $sformatf("hpm deferred %0d, expected %0d", s.hpm[HpmDeferred], append_count));
-      end
-      if (int'(s.hpm[HpmReplayed]) != behind_count) begin
-        error(cycle, $sformatf("hpm replayed %0d, expected %0d", s.hpm[HpmReplayed], behind_count));
-      end
-      if (int'(s.hpm[HpmScoutEntry]) != int'(s.scout && !model.scout)) begin
-        error(cycle, $sformatf("hpm scout entries %0d", s.hpm[HpmScoutEntry]));
-      end
-      for (int event_index = int'(HpmFailMispredict); event_index <= int'(HpmFailOther); event_index++) begin
-        int expected = s.spec_ctl.fail && hpm_fail_event(s.trace_event.fail_cause) == event_index;
-        if (int'(s.hpm[event_index]) != expected) begin
-          error(cycle, $sformatf("hpm fail event %0d is %0d, expected %0d", event_index, s.hpm[event_index],
-                                 expected));
-        end
-      end
-      // Every cycle counts in the mode it ends in, which is the mode shown during it
-      for (int event_index = 1; event_index <= 4; event_index++) begin
-        int expected = event_index == 1 + int'(s.spec_ctl.mode);
-        if (int'(s.hpm[event_index]) != expected) begin
-          error(cycle, $sformatf("hpm mode event %0d is %0d in mode %s", event_index, s.hpm[event_index],
-                                 s.spec_ctl.mode.name()));
-        end
-      end
+      previous_appends = append_count;
+      previous_scout_entry = s.scout && !model.scout;
 
       // Replay take
       if (s.replay_take) begin
@@ -1167,6 +1429,15 @@ package mln_spec_tb_pkg;
         model.open[epoch] = 0;
         model.instret[epoch] = 0;
         if (model.open_count() != 0) begin
+          // A memory-system request that arrived with the commit moves on to
+          // the epoch that is left
+          foreach (model.expects[index]) begin
+            if (model.expects[index].cause inside {FailSnoop, FailEviction, FailAlias, FailPartialOverlap} &&
+                model.expects[index].epoch == epoch) begin
+              model.expects[index].epoch = 1 - epoch;
+              requests_moved++;
+            end
+          end
           model.oldest = 1 - epoch;
         end else begin
           model.expects.delete();
@@ -1247,110 +1518,7 @@ package mln_spec_tb_pkg;
         end
       end
 
-      if (s.spec_ctl.fail) begin
-        int match = -1;
-        epoch_mask_t mask = s.spec_ctl.fail_epochs;
-        int oldest_failed;
-        bit all;
-        foreach (model.expects[index]) begin
-          if (match < 0 && model.expects[index].cause == s.trace_event.fail_cause &&
-              model.expect_mask(model.expects[index]) == mask) begin
-            match = index;
-          end
-        end
-        if (s.trace_event.fail_epochs != mask) error(cycle, "trace fail epochs differ from spec_ctl");
-        if (match < 0) begin
-          string allowed = "";
-          foreach (model.expects[index]) begin
-            allowed = {allowed, $sformatf(" %s/%b", model.expects[index].cause.name(),
-                                          model.expect_mask(model.expects[index]))};
-          end
-          error(cycle, $sformatf("fail %s epochs %b not expected (allowed:%s)", s.trace_event.fail_cause.name(),
-                                 mask, allowed));
-        end
-        all = mask == model.open_mask();
-        oldest_failed = all ? model.oldest : model.younger();
-        if (int'(s.trace_event.epoch) != oldest_failed) begin
-          error(cycle, $sformatf("trace fail epoch %0d, expected %0d", s.trace_event.epoch, oldest_failed));
-        end
-        if (s.restore_arf != all || s.restore_cpf != !all) begin
-          error(cycle, $sformatf("restore ARF %0d CPF %0d for fail epochs %b", s.restore_arf, s.restore_cpf, mask));
-        end
-        if (s.restart_seq != model.start[oldest_failed].seq) begin
-          error(cycle, $sformatf("restart seq %0h, expected %0h", s.restart_seq, model.start[oldest_failed].seq));
-        end
-        if (!s.fail_redirect.valid) begin
-          error(cycle, "no fail redirect in the fail cycle");
-        end else begin
-          pc_t pc = model.start[oldest_failed].pc;
-          if (match >= 0 && model.expects[match].redirect_target) pc = model.expects[match].target;
-          if (s.fail_redirect.pc != pc) begin
-            error(cycle, $sformatf("fail redirect to %h, expected %h", s.fail_redirect.pc, pc));
-          end
-          if (!s.fail_redirect.repair) error(cycle, "fail redirect does not repair history");
-        end
-
-        // Redirect latency of a replayed mispredict: the whole figure is added in
-        // the cycle the redirect is sent
-        if (match >= 0 && model.expects[match].resolve_cycle >= 0) begin
-          longint latency = cycle - model.expects[match].resolve_cycle + 1;
-          int count_event = all ? int'(HpmRedirectCountCommitted) : int'(HpmRedirectCountCkpt);
-          int latency_event = all ? int'(HpmRedirectLatencyCommitted) : int'(HpmRedirectLatencyCkpt);
-          int latency_sum = all ? latency_committed : latency_checkpoint;
-          int latency_now = int'(s.hpm[latency_event]);
-          if (s.hpm[count_event] != 1 || longint'(latency_now) != latency || latency_sum != latency_now) begin
-            error(cycle, $sformatf("redirect latency %0d in the redirect cycle (%0d since resolution), count %0d, expected %0d and 1",
-                                   latency_now, latency_sum, s.hpm[count_event], latency));
-          end
-        end
-        latency_checkpoint = 0;
-        latency_committed = 0;
-
-        fails_by_cause[int'(s.trace_event.fail_cause)]++;
-        if (!all) young_fails++;
-
-        // Apply: failed DQs cleared, replays of failed epochs killed
-        // A fail of the younger epoch alone keeps it open: the CPF still holds the
-        // state just after the branch, and the correct path continues in it
-        for (int epoch = 0; epoch < 2; epoch++) begin
-          if (mask[epoch]) begin
-            model.queue[epoch].delete();
-            model.open[epoch] = !all;
-            model.instret[epoch] = 0;
-          end
-        end
-        if (all) begin
-          model.inflight.delete();
-          model.scout = 0;
-          model.blocked = 1;
-          model.block_seq = model.start[oldest_failed].seq;
-          model.block_restart = model.start[oldest_failed].seq;
-          model.block_cause = s.trace_event.fail_cause;
-          model.block_from_head = match >= 0 && model.expects[match].from_head;
-          if (match >= 0 && model.expects[match].cause_seq >= 0) begin
-            model.block_seq = seq_t'(model.expects[match].cause_seq);
-          end
-        end else begin
-          // After a mispredict the younger epoch starts again on the correct path,
-          // so a later fail of it goes back to the branch target
-          if (match >= 0 && model.expects[match].redirect_target) begin
-            model.start[oldest_failed].pc = model.expects[match].target;
-            model.start[oldest_failed].history = model.expects[match].history;
-            model.start[oldest_failed].ras_pointer = model.expects[match].ras_pointer;
-            model.start[oldest_failed].after_branch = 1'b0;
-          end
-
-          // The flush also kills the older epoch's replays behind the branch, so
-          // replay starts again from the oldest entry that has not retired
-          while (model.inflight.size() != 0) model.queue[model.oldest].push_front(model.inflight.pop_back());
-          if (model.scout && model.scout_epoch == oldest_failed) model.scout = 0;
-        end
-        model.expects.delete();
-        generator.fail_applied(model.start[oldest_failed].seq);
-        took = 0;
-      end else begin
-        if (s.restore_arf || s.restore_cpf) error(cycle, "restore without a fail");
-        if (s.fail_redirect.valid) error(cycle, "fail redirect without a fail");
+      if (!s.fail) begin
         foreach (model.expects[index]) begin
           if (cycle > model.expects[index].deadline) begin
             error(cycle, $sformatf("expected fail %s since cycle %0d did not come", model.expects[index].cause.name(),
@@ -1359,6 +1527,10 @@ package mln_spec_tb_pkg;
             break;
           end
         end
+      end
+      if (s.fail || s.squash) begin
+        generator.shadow = 1;
+        flush_age = 0;
       end
 
       // -----------------------------------------------------------------
@@ -1396,6 +1568,7 @@ package mln_spec_tb_pkg;
       end
 
       generator.after_cycle(s, taken, took);
+      previous = s;
     endfunction
 
     function void report();
@@ -1405,6 +1578,8 @@ package mln_spec_tb_pkg;
                simultaneous_appends, squashes);
       $display("appends %0d (%0d double), replays %0d (%0d double retires), ARF takes %0d, CPF takes %0d",
                appends, double_appends, replays, double_retires, generator.takes_arf, generator.takes_cpf);
+      $display("memory-system requests kept over a fail %0d, shadow-cycle requests dropped %0d and taken %0d, moved by a commit %0d",
+               kept_requests, shadow_requests_dropped, shadow_requests_taken, requests_moved);
       for (int cause = 1; cause <= int'(FailScout); cause++) begin
         $display("fails %-20s %0d", fail_cause_e'(cause), fails_by_cause[cause]);
       end
