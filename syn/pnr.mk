@@ -1,6 +1,6 @@
 # make pnr: layout of one unit with the OpenROAD flow
 
-PNR_UNITS := fetch icache decode issue exu regstate_int regstate_fp lsu priv biu pmp \
+PNR_UNITS := fetch icache decode issue exu regstate_int regstate_fp spec lsu priv biu pmp \
   lsu_top lsu_pipe lsu_sq lsu_sq_data lsu_mshr lsu_dcache lsu_marks lsu_seq icache_top \
   mmu_top mmu_dtlb mmu_l2tlb mmu_walker mmu_walk_cache \
   fpu_top fpu_fma_front fpu_fma_back fpu_divsqrt fpu_to_int \

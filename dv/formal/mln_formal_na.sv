@@ -146,7 +146,7 @@ module mln_formal_na (
       if (write_valid[port] && write_defer_i[port] && write_addr_i[port] != '0 &&
           (speculating || port_new[port])) begin
         // Bit k of room: space for k + 1 appends
-        if (room[port_epoch[port]][room_needed[port_epoch[port]][0]]) begin
+        if (room[port_epoch[port]][room_needed[port_epoch[port]]]) begin
           write_na[port] = 1'b1;
           room_needed[port_epoch[port]] = room_needed[port_epoch[port]] + 2'd1;
         end

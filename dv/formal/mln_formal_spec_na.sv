@@ -100,6 +100,8 @@ module mln_formal_spec_na (
 
   // The issue stage's registered copy of the flush: every fail here
   logic                  flush_q;
+  // A merge in the decision cycle of a fail, whose restore comes a cycle later
+  logic                  merge_q;
 
   assign policy = policy_simultaneous_q ? PolicySimultaneous : PolicyExclusive;
 
@@ -417,6 +419,7 @@ module mln_formal_spec_na (
     if (!rst_ni) begin
       policy_simultaneous_q <= 1'b0;
       flush_q <= 1'b0;
+      merge_q <= 1'b0;
       flight_valid_q <= '0;
       flight_tag_q <= '0;
       flight_entry_q <= '0;
@@ -429,6 +432,7 @@ module mln_formal_spec_na (
     end else begin
       if (!speculating) policy_simultaneous_q <= simultaneous_i;
       flush_q <= fail;
+      merge_q <= merge_valid[0];
 
       // Replays in flight: retire from the front, take at the back, all killed by a fail
       begin
@@ -530,7 +534,7 @@ module mln_formal_spec_na (
 
   always_comb begin
     if (rst_ni && started_q) begin
-      c_young_fail_with_merge: cover (restore_cpf && merge_valid[0]);
+      c_young_fail_with_merge: cover (restore_cpf && merge_q);
       c_commit_copy: cover (commit_copy);
       c_sync: cover (spec_ctl.commit && !commit_copy);
     end

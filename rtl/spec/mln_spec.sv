@@ -110,7 +110,9 @@ module mln_spec #(
   spec_fail_req_t lsu_fail_q;
   logic irq_q;
 
-  // Our fail of the last cycle, which acts now
+  // Our fail of the last cycle, which acts now, and our own copy of the
+  // flush. While speculative, every flush is one of our fails or a squash.
+  logic flush_q;
   logic fail_all_q;
   logic fail_young_q;
   logic fail_q;
@@ -252,8 +254,10 @@ module mln_spec #(
 
   assign head = dq_head_entry[oldest_q];
   // Neither thread issues in the shadow cycle, and the head buffer may still
-  // hold an entry that the flush is rewinding
-  assign head_present = open_q[oldest_q] && dq_head_valid[oldest_q] && !flush_i;
+  // hold an entry that the flush is rewinding. The head feeds fail_o and the
+  // replay outputs, so it is gated by our own copy of the flush rather than
+  // by flush_i, which would leave too little of the port budgets.
+  assign head_present = open_q[oldest_q] && dq_head_valid[oldest_q] && !flush_q;
   assign head_ready = head_present && !(head.mshr_wait && mshr_pending_i[head.mshr_index]);
   assign scout_oldest = scout_q && open_q[oldest_q] && !committable_q[oldest_q];
 
@@ -422,10 +426,12 @@ module mln_spec #(
   // W decision reaches a RAM address or a copy in its own cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      flush_q      <= 1'b0;
       fail_all_q   <= 1'b0;
       fail_young_q <= 1'b0;
       fail_mask_q  <= '0;
     end else begin
+      flush_q      <= fail_o || squash_i;
       fail_all_q   <= fail_all;
       fail_young_q <= fail_young;
       fail_mask_q  <= fail_mask;
@@ -530,15 +536,27 @@ module mln_spec #(
   // the registered fail, so in the shadow cycle it can still report an epoch
   // that has just failed, and we drop that request.
   spec_fail_req_t lsu_fail_d;
+  spec_fail_req_t lsu_request;
   logic lsu_fail_stale;
 
   assign lsu_fail_stale = fail_mask_q[lsu_fail_i.epoch];
 
+  // The memory system decides a cycle before it reports, so a request can
+  // also name an epoch that committed in the last cycle. It then stands for
+  // the epochs still open, or for none.
+  always_comb begin
+    lsu_request = lsu_fail_i;
+    if (!open_q[lsu_fail_i.epoch]) begin
+      lsu_request.valid = lsu_fail_i.valid && speculative;
+      lsu_request.epoch = oldest_q;
+    end
+  end
+
   always_comb begin
     lsu_fail_d = lsu_fail_taken ? '0 : lsu_fail_q;
-    if (lsu_fail_i.valid && !lsu_fail_stale &&
-        (!lsu_fail_d.valid || lsu_fail_i.epoch == oldest_q)) begin
-      lsu_fail_d = lsu_fail_i;
+    if (lsu_request.valid && !lsu_fail_stale &&
+        (!lsu_fail_d.valid || lsu_request.epoch == oldest_q)) begin
+      lsu_fail_d = lsu_request;
     end
     if (commit && lsu_fail_d.epoch == oldest_q) begin
       lsu_fail_d.epoch = younger;
@@ -805,7 +823,8 @@ module mln_spec #(
 
   // Shadow cycle: the issue stage sends no slot event, we append nothing,
   // offer no replay and count no slot event
-  `MLN_ASSERT(flush_after_fail, fail_o |=> flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(flush_after_fail, flush_q |-> flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(flush_copy_speculative, speculative && flush_i |-> flush_q, clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_append, flush_i |-> append_valid_i == 2'b00, clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_replay, flush_i |-> !replay_valid_o && !replay_take_i, clk_i, rst_ni)
   `MLN_ASSERT(
@@ -854,6 +873,21 @@ module mln_spec #(
   `MLN_COVER(cover_young_fail_head_buffered, fail_young_q && dq_head_valid[oldest_q], clk_i, rst_ni)
   `MLN_COVER(cover_commit_meets_request,
              commit && lsu_fail_i.valid && lsu_fail_i.epoch == oldest_q, clk_i, rst_ni)
+
+  // A request that names an epoch committed in the cycle before
+  logic commit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= commit;
+    end
+  end
+
+  `MLN_ASSERT(lsu_fail_names_open, lsu_fail_q.valid |-> open_q[lsu_fail_q.epoch], clk_i, rst_ni)
+  `MLN_COVER(cover_commit_then_lsu_fail, commit_q && lsu_fail_i.valid && !open_q[lsu_fail_i.epoch],
+             clk_i, rst_ni)
   `MLN_COVER(cover_commit_with_younger, commit && two_open, clk_i, rst_ni)
   `MLN_COVER(cover_fail_young, fail_young, clk_i, rst_ni)
   `MLN_COVER(cover_scout_fail, fail_o && fail_cause == FailScout, clk_i, rst_ni)

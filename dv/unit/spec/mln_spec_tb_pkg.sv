@@ -429,6 +429,8 @@ package mln_spec_tb_pkg;
     int   squash_rate;
     int   shadow_event_rate;
     int   meeting_rate;
+    longint last_commit_cycle;
+    int   last_commit_epoch;
     bit   avoid_squash_after_resolve;
 
     // Set in the cycle W decides a flush: the next cycle is its shadow, in
@@ -465,6 +467,8 @@ package mln_spec_tb_pkg;
       squash_rate = 2;
       shadow_event_rate = 30;
       meeting_rate = 20;
+      last_commit_cycle = -10;
+      last_commit_epoch = 0;
       avoid_squash_after_resolve = 0;
       shadow = 0;
       shadow_request = 0;
@@ -626,8 +630,9 @@ package mln_spec_tb_pkg;
     endfunction
 
     // A memory-system request naming one epoch, sent in a cycle whose W
-    // decision or commit is already known, with the fail it asks for
-    function void send_request(int epoch);
+    // decision or commit is already known, with the fail it asks for: from
+    // the epoch named by expect_epoch, or none when that is negative
+    function void send_request(int epoch, int expect_epoch);
       fail_expect_t candidate = empty_candidate();
       spec_fail_req_t request;
       int pick = $urandom_range(2);
@@ -635,9 +640,10 @@ package mln_spec_tb_pkg;
       request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : FailAlias;
       request.epoch = epoch_t'(epoch);
       vif.lsu_fail = request;
+      if (expect_epoch < 0) return;
       candidate.cause = request.cause;
       candidate.kind = ExpectFromEpoch;
-      candidate.epoch = epoch;
+      candidate.epoch = expect_epoch;
       candidate.since = cycle;
       candidate.deadline = cycle + FailWindow;
       model.add_expect(candidate);
@@ -684,12 +690,21 @@ package mln_spec_tb_pkg;
 
       // A request for the epoch that commits in this cycle
       if (status.spec_ctl.commit && !status.lsu_fail.valid && chance(meeting_rate)) begin
-        send_request(int'(status.spec_ctl.commit_epoch));
+        send_request(int'(status.spec_ctl.commit_epoch), int'(status.spec_ctl.commit_epoch));
       end
 
-      // Nothing leaves W in a cycle a fail from outside W kills it
+      // A request for the epoch that committed in the cycle before, which
+      // stands for the epochs still open
+      if (cycle == last_commit_cycle + 1 && !status.lsu_fail.valid && !status.spec_ctl.commit &&
+          chance(meeting_rate)) begin
+        send_request(last_commit_epoch, model.speculative() ? model.oldest : -1);
+      end
+
+      // Nothing leaves W in a cycle a fail from outside W kills it. Issue is
+      // not held in the decision cycle of a flush, so a replay may still go.
       if (status.fail_external) begin
         if (na_reader_timer > 0) na_reader_timer--;
+        if (status.replay_valid && chance(take_rate)) item.replay_take = 1'b1;
         return item;
       end
 
@@ -700,6 +715,7 @@ package mln_spec_tb_pkg;
           !(avoid_squash_after_resolve && resolved_in_flight())) begin
         item.squash = 1'b1;
         na_reader_timer = 0;
+        if (status.replay_valid && chance(take_rate)) item.replay_take = 1'b1;
         return item;
       end
 
@@ -739,12 +755,11 @@ package mln_spec_tb_pkg;
       // A request for the older epoch in the cycle a replayed branch fails
       if (item.branch_fail.valid && model.open_count() == 2 && !status.lsu_fail.valid &&
           chance(meeting_rate)) begin
-        send_request(model.oldest);
+        send_request(model.oldest, model.oldest);
       end
 
       // Replay issue
-      if (status.replay_valid && chance(take_rate) && !item.branch_fail.valid &&
-          !item.replay_fault) begin
+      if (status.replay_valid && chance(take_rate)) begin
         item.replay_take = 1'b1;
       end
 
@@ -1424,6 +1439,8 @@ package mln_spec_tb_pkg;
           error(cycle, $sformatf("commit copy %0d with %0d epochs open", s.commit_copy, model.open_count()));
         end
         expected_instret = model.instret[epoch];
+        generator.last_commit_cycle = cycle;
+        generator.last_commit_epoch = epoch;
         commits++;
         if (model.open_count() == 2) commits_two_open++;
         model.open[epoch] = 0;
