@@ -275,12 +275,11 @@ Deferred queues and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each DQ (``mln_spec_dq``) sits in two 1R1W RAM banks, even entries in one and
-odd ones in the other, so that W can append two entries in a cycle. It keeps
-three pointers: the tail, the replay pointer (next entry to issue) and the
-head (oldest entry whose replay has not retired). The entry at the replay
-pointer is read one cycle ahead, from the one bank that holds it. An entry
-appended in one cycle can therefore be replayed two cycles later at the
-earliest.
+odd ones in the other, so that W can append two entries in a cycle. The
+entries next in line for replay are read ahead into a small head buffer, so
+the RAM address never depends on a decision of its own cycle. An entry
+appended in one cycle can be replayed two cycles later at the earliest. The
+pointers and the buffer are described under "Inside speculation control".
 
 An epoch is named by its DQ number, so the large build has epochs 0 and 1 and
 the small build only epoch 0. ``oldest_epoch`` says which one is older. The
@@ -464,6 +463,181 @@ prefetches and faults are ignored, except that a fault poisoned at issue stops
 it like the ahead thread. Scout gives no retire records. It ends with
 a fail once the scout epoch is the oldest and its DQ head is ready (or its DQ
 is empty), which in the small build is when the first miss returns.
+
+Inside speculation control
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This section describes how ``mln_spec`` implements the rules above at 400 MHz.
+The aim is that nothing decided at W reaches a RAM address or an output of the
+unit in its own cycle, except the fail decision itself, which ``mln_issue``
+needs for its flush register.
+
+DQ pointers
+^^^^^^^^^^^
+
+Each DQ keeps four pointers, each one bit wider than the index so that a full
+queue can be told from an empty one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Pointer
+     - Points at
+     - Moves
+   * - head
+     - oldest entry whose replay has not retired
+     - by the behind-thread retires at W
+   * - replay
+     - next entry to offer to issue
+     - by one on every replay take, back to the head on a rewind
+   * - read
+     - next entry to read from the RAM
+     - by one on every read, back to the head on a rewind
+   * - tail
+     - next free entry
+     - by the appends at W
+
+A clear sets all four to zero. The order is always head, replay, read, tail,
+and the free count, held in a flop, is the queue size less the entries from
+the head to the tail. The room flags for W (room for one and for two appends,
+half and three-quarters full) are computed from the next-state free count into
+flops, and ``mln_spec`` selects those of the current epoch with a 2:1 mux.
+
+Head buffer
+^^^^^^^^^^^
+
+The entries between the replay and read pointers are in the head buffer, which
+has two places: the RAM output register (the entry read in the last cycle) and
+a skid register that holds the older of the two. The head offered to issue is
+the skid entry when it is valid and the RAM output otherwise. The RAM is read
+at the read pointer whenever the buffer is not full, the read pointer has not
+reached the tail, and no rewind or clear is under way. All of these are flops,
+so the read address and enable never depend on the take of the same cycle. If
+the head is not taken and the skid register is empty, the RAM output moves
+into it. If both places are full, no read is made and the RAM output register
+keeps its data.
+
+This keeps replay at one entry a cycle. In steady state the skid register is
+empty, the head is the RAM output, and each cycle one entry is taken and the
+next one is read. A cycle without a take fills the skid register, and the next
+take empties it again.
+
+Flush and rewind
+^^^^^^^^^^^^^^^^
+
+``flush_i`` is the registered flush from ``mln_issue``, set in the shadow
+cycle of every flush (our fails included). In that cycle the head is not
+offered, nothing is appended, every DQ drops its buffer and sets its replay
+and read pointers back to its head, and the DQs that the registered fail names
+are cleared. No read is made in the shadow cycle. For a flush decided in cycle
+N the rewound head is read in N+2 and offered in N+3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - DQ 0, replaying, with a fail of epoch 1 alone decided in N
+   * - N
+     - W retires entry H and ``fail_o`` is set. The buffer holds H+4 and H+5.
+   * - N+1
+     - Shadow cycle: no head is offered. Replay and read pointers go back to
+       H+1, the buffer is dropped and DQ 1 is cleared.
+   * - N+2
+     - H+1 is read.
+   * - N+3
+     - H+1 is offered, and H+2 is read.
+
+Registered fail
+^^^^^^^^^^^^^^^
+
+The fail is decided in the decision cycle from our own flops and the W slots,
+as before. ``fail_o``, ``fail_external_o``, the redirect, the restart sequence
+number, the new epoch and the trace record of the fail leave in that cycle.
+The fail is also registered in ``mln_spec`` (fail of every epoch, fail of
+epoch 1 alone, failed epochs), and in the shadow cycle these flops drive the
+restores, ``spec_ctl.fail`` and ``spec_ctl.fail_epochs`` and the clear of the
+failed DQs. The head offered for replay, which also decides the poison and
+scout fails, is gated in the shadow cycle by a flush flop of our own, loaded
+with the fail and ``squash_i``. While speculative it equals ``flush_i``, which
+is asserted, and it keeps ``flush_i`` off the paths to ``fail_o`` and the
+redirect, which would otherwise exceed the two port budgets of 500 ps left
+between them. The open, oldest and current epochs, the scout state and the
+block after a fail are updated at the end of the decision cycle, so the mode
+shown in the shadow cycle is the one after the fail.
+
+Commit meeting a fail
+^^^^^^^^^^^^^^^^^^^^^
+
+The commit decision in cycle N does not look at a fail decided in N. In N+1
+the commit is held by a registered fail of either epoch, which is more than
+the rule asks for, so that the ARF copy of a commit and a restore never fall
+in one cycle. The commit is then decided again from the state after the fail.
+A request of the LSU that arrives in the commit cycle does not hold the commit
+(see below).
+
+Requests of the memory system
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The LSU decides a fail request one cycle before ``mln_spec`` sees it, and it
+clears its marks from its own copy of the registered fail or commit. A request
+can therefore name an epoch that has just failed or just committed, and
+``mln_spec`` checks it against the epochs open when it arrives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Request arrives
+     - Outcome
+   * - in the shadow cycle, naming an epoch the registered fail failed
+     - dropped
+   * - naming an epoch that committed in the cycle before
+     - taken for the oldest open epoch and every younger one, or dropped
+       when none is open
+   * - in the commit cycle, naming the committing epoch
+     - moved to the younger epoch, or dropped at thread sync
+   * - otherwise
+     - registered and taken in the next cycle, unless a fail of that cycle
+       already fails its epoch
+
+For example, epochs 0 and 1 are open and both have read line X. Epoch 0
+commits in cycle S while the LSU finds a snoop to X, still marked for epoch 0.
+The request names epoch 0 and arrives in S+1, when only epoch 1 is open, so
+epoch 1 fails in S+2. With epoch 0 alone open the same request is dropped,
+because every read of X has committed. In both cases the commit and the fail
+fall in different cycles, and a registered request always names an open epoch.
+An interrupt that becomes pending in the shadow cycle after a fail of epoch 1
+alone is registered there and fails every epoch one cycle later.
+
+Performance events
+^^^^^^^^^^^^^^^^^^
+
+The hpm increments leave from flops, so each one shows one cycle after its
+event. The redirect-latency increment is computed in the decision cycle of the
+fail and shows in the shadow cycle, which is the cycle the redirect is sent.
+Appends are counted after the shadow-cycle gate.
+
+Checks
+^^^^^^
+
+Besides the invariants of the queues, ``mln_spec_dq`` asserts that what it
+offers is always the entry at its replay pointer, that nothing is offered in
+the cycle after a rewind or clear, that every appended entry is taken before
+it retires and retires exactly once unless a clear drops it, and that after a
+take the next entry is offered in the following cycle whenever it was written
+before the take. ``mln_spec`` asserts that ``flush_i`` follows every fail and
+that no append, take, scout request, retire, record, branch resolution, branch
+fail, replay fault, squash or replay take comes in a cycle with ``flush_i``,
+that no slot event is counted for that cycle, that no commit meets a
+registered fail and that a second fail in a shadow cycle is a fail of every
+epoch after a fail of epoch 1 alone. The cover points of "Cover points of the
+flush" that belong to ``mln_spec`` are there, together with
+``cover_shadow_snoop_fail`` (a snoop-caused LSU request in a shadow cycle),
+``cover_shadow_interrupt_speculative`` (an interrupt becoming pending in a
+shadow cycle while speculative) and ``cover_commit_meets_request`` (an LSU
+request for the committing epoch in the commit cycle).
 
 Memory ordering
 ---------------
