@@ -62,6 +62,7 @@ rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_e3_queue.sv
 rtl/lsu/mln_lsu_e3_route.sv
 rtl/lsu/mln_lsu_e3_control.sv
+rtl/lsu/mln_lsu_fail_merge.sv
 rtl/lsu/mln_lsu_front.sv
 rtl/lsu/mln_lsu_mshr.sv
 rtl/lsu/mln_lsu_pipe.sv

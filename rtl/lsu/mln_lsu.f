@@ -13,6 +13,7 @@ rtl/lsu/mln_lsu_e3_route.sv
 rtl/lsu/mln_lsu_e3_control.sv
 rtl/lsu/mln_lsu_pipe.sv
 rtl/lsu/mln_lsu_reservation.sv
+rtl/lsu/mln_lsu_fail_merge.sv
 rtl/lsu/mln_lsu_park.sv
 rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_ptw.sv

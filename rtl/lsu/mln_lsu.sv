@@ -214,8 +214,6 @@ module mln_lsu #(
   spec_fail_req_t                   pipe_fail;
   spec_fail_req_t                   park_fail;
   spec_fail_req_t                   seq_fail;
-  spec_fail_req_t                   fail_merged;
-  spec_fail_req_t                   fail_q;
 
   // Lines that must stay
   line_guard_t   [NumGuards-1:0]    guards;
@@ -822,63 +820,16 @@ module mln_lsu #(
                             csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
                             csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.single_issue};
 
-  // Memory-side fails, registered. Of two in one cycle we keep the one that
-  // names the older epoch, which fails the other one too.
-  function automatic spec_fail_req_t older_fail(spec_fail_req_t first, spec_fail_req_t second,
-                                                epoch_t oldest);
-    if (!first.valid || (second.valid && (second.epoch == oldest) && (first.epoch != oldest))) begin
-      return second;
-    end
-    return first;
-  endfunction
-
-  assign fail_merged = older_fail(
-      older_fail(older_fail(seq_fail, pipe_fail, spec_ctl_i.oldest_epoch), park_fail,
-                 spec_ctl_i.oldest_epoch),
-      late_fail,
-      spec_ctl_i.oldest_epoch
+  mln_lsu_fail_merge u_fail_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .seq_fail_i (seq_fail),
+      .pipe_fail_i(pipe_fail),
+      .park_fail_i(park_fail),
+      .late_fail_i(late_fail),
+      .spec_ctl_i (spec_ctl_i),
+      .spec_fail_o(spec_fail_o)
   );
-
-  // A younger epoch that keeps losing a contended line to snoops can starve
-  // the older one, whose replay needs the same line. After two such fails
-  // without a commit we name the oldest epoch instead, so the whole window
-  // fails and the next instruction retires without speculation.
-  localparam int unsigned YoungFailLimit = 2;
-
-  logic [1:0]     young_fails_q;
-  logic           line_fail;
-  logic           young_line_fail;
-  spec_fail_req_t fail_named;
-
-  assign line_fail = (fail_merged.cause == FailSnoop) || (fail_merged.cause == FailEviction);
-  assign young_line_fail = fail_q.valid && (fail_q.epoch != spec_ctl_i.oldest_epoch) &&
-      ((fail_q.cause == FailSnoop) || (fail_q.cause == FailEviction));
-
-  always_comb begin
-    fail_named = fail_merged;
-    if (line_fail && (young_fails_q >= 2'(YoungFailLimit))) begin
-      fail_named.epoch = spec_ctl_i.oldest_epoch;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_q <= '0;
-      young_fails_q <= '0;
-    end else begin
-      fail_q <= fail_named;
-      fail_q.valid <= fail_named.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
-          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_named.epoch]) &&
-          !(spec_ctl_i.commit && (spec_ctl_i.commit_epoch == fail_named.epoch));
-      if (spec_ctl_i.commit || (spec_ctl_i.mode == ModeNonSpeculative)) begin
-        young_fails_q <= '0;
-      end else if (young_line_fail && (young_fails_q < 2'(YoungFailLimit))) begin
-        young_fails_q <= young_fails_q + 2'd1;
-      end
-    end
-  end
-
-  assign spec_fail_o = fail_q;
 
   // Outputs
   assign lsu_irrevocable_o = pipe_irrevocable || ptw_irrevocable;
