@@ -19,6 +19,7 @@ module mln_lsu #(
     input  mln_pkg::lsu_req_t lsu_req_i,
     input  logic              exec_hold_i,
     input  logic              kill_e1_i,
+    input  logic              kill_e2_i,
     output logic              lsu_stall_o,
     output mln_pkg::lsu_rsp_t lsu_rsp_o,
     input  logic              lsu_oldest_i,
@@ -224,7 +225,9 @@ module mln_lsu #(
   logic                             evict_valid;
   line_addr_t                       evict_line;
 
-  // Completion records
+  // Completion records and events
+  logic                             fill_store_error;
+  hpm_increments_t                  hpm_d;
   trace_drain_t                     pipe_drain;
   trace_drain_t                     sq_drain;
   trace_drain_t                     ptw_drain;
@@ -254,6 +257,7 @@ module mln_lsu #(
       .lsu_req_i             (lsu_req_i),
       .exec_hold_i           (exec_hold_i),
       .kill_e1_i             (kill_e1_i),
+      .kill_e2_i             (kill_e2_i),
       .lsu_stall_o           (lsu_stall_o),
       .lsu_rsp_o             (lsu_rsp_o),
       .lsu_oldest_i          (lsu_oldest_i),
@@ -611,7 +615,7 @@ module mln_lsu #(
       .mshr_match_index_i(mshr_match_index),
       .mshr_done_i       (mshr_done),
       .guard_o           (guards[1]),
-      .fill_store_error_o(fill_store_error_o),
+      .fill_store_error_o(fill_store_error),
       .drain_o           (sq_drain)
   );
 
@@ -846,11 +850,23 @@ module mln_lsu #(
   end
 
   always_comb begin
-    hpm_o = '0;
-    hpm_o[HpmL1dMiss] = HpmIncrementWidth'(mshr_miss);
-    hpm_o[HpmMshrOccupancy] = HpmIncrementWidth'(mshr_busy_count);
-    hpm_o[HpmMissOutstanding] = HpmIncrementWidth'(mshr_busy_count != '0);
-    hpm_o[HpmStoreDrain] = HpmIncrementWidth'(sq_drain.valid);
+    hpm_d = '0;
+    hpm_d[HpmL1dMiss] = HpmIncrementWidth'(mshr_miss);
+    hpm_d[HpmMshrOccupancy] = HpmIncrementWidth'(mshr_busy_count);
+    hpm_d[HpmMissOutstanding] = HpmIncrementWidth'(mshr_busy_count != '0);
+    hpm_d[HpmStoreDrain] = HpmIncrementWidth'(sq_drain.valid);
+  end
+
+  // The events and the bus error of a dropped store leave from flops, so
+  // they reach the counters and the bus-error interrupt one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpm_o <= '0;
+      fill_store_error_o <= 1'b0;
+    end else begin
+      hpm_o <= hpm_d;
+      fill_store_error_o <= fill_store_error;
+    end
   end
 
   // Assertions
@@ -868,6 +884,23 @@ module mln_lsu #(
                       clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(snoop_request, snoop_valid_i, snoop_ready_o, snoop_line_i, clk_i, rst_ni)
+  // Shadow cycle of a flush: no slot changes anything
+  `MLN_ASSERT(fail_comes_with_flush, spec_ctl_i.fail |-> flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_queue_change, flush_i |-> !(sq_write || sq_update || sq_retire_i.valid),
+              clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_array_request, flush_i |-> !(e2_req || e3_req || park_req), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_mark, flush_i |-> !(mark.valid || pipe_mark_candidate.valid ||
+              park_mark_candidate.valid), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_miss_request, flush_i |-> !(pipe_alloc.valid || park_alloc.valid ||
+              pipe_join.valid || park_join.valid), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_translation, flush_i |-> !dtlb_req_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_uncached_request, flush_i |-> !uncached_req_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_slot_result, flush_i |-> !(lsu_rsp_o.valid || park_enter.valid ||
+              pipe_drain.valid || pipe_fail.valid || park_fail.valid), clk_i, rst_ni)
+
+  `MLN_COVER(cover_shadow_snoop, flush_i && snoop_valid_i && snoop_ready_o, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_fill, flush_i && seq_update.set_valid, clk_i, rst_ni)
+
   `MLN_ASSERT_KNOWN(outputs_known, {lsu_stall_o, fill_req_valid_o, writeback_valid_o,
                                     uncached_req_valid_o, snoop_ready_o, snoop_done_o,
                                     ptw_rsp_valid_o, spec_fail_o.valid, mshr_pending_o}, clk_i,

@@ -5,8 +5,10 @@
 // A load or store that hits, forwards or parks finishes in its first lookup
 // cycle. Translation misses, serializing ops, read-modify-writes and I/O
 // accesses step through the E3 states. The state machine gives one-bit
-// decisions only, and the response is put together beside it, so the mode,
-// a fail or the lookup never run through a wide multiplexer to the outputs.
+// decisions only, and the response is put together beside it. An op that
+// finishes answers at once from what it found this cycle; one that is done
+// after waiting answers from the result register a cycle later, so an MSHR
+// completion or the mode never reaches the response.
 module mln_lsu_e3_control (
     input logic clk_i,
     input logic rst_ni,
@@ -52,7 +54,6 @@ module mln_lsu_e3_control (
     input  mln_lsu_pkg::lookup_t      lookup_i,
 
     // Store queue
-    input logic                 sq_full_i,
     input logic                 sq_empty_i,
     input mln_pkg::sq_pointer_t sq_tail_i,
     input mln_lsu_pkg::word_t   sq_forward_data_i,
@@ -79,6 +80,7 @@ module mln_lsu_e3_control (
     output mln_lsu_pkg::e3_state_e   state_o,
     output logic                     finish_o,
     output logic                     done_o,
+    output mln_pkg::lsu_rsp_t        response_o,
     output mln_pkg::lsu_rsp_t        result_o,
     output mln_lsu_pkg::park_entry_t park_o,
     output logic                     store_accept_o,
@@ -123,11 +125,13 @@ module mln_lsu_e3_control (
   assign locked_op = (e3_i.op == LsuAmo) || (e3_i.op == LsuSc);
 
   // A forward past a store whose address is unknown needs the line, where the
-  // alias bit goes; without it the load is treated as a miss.
+  // alias bit goes; without it the load is treated as a miss. Such a store
+  // exists only while speculating, so only a scout load, which sets no bit,
+  // is let past it.
   assign forward_candidate = e3_forward_i.overlap && e3_forward_i.covered &&
       e3_forward_i.data_known;
   assign forward_ready = forward_candidate &&
-      !(e3_forward_i.unknown_older && speculative_i && !lookup_i.hit);
+      !(e3_forward_i.unknown_older && !e3_i.scout && !lookup_i.hit);
 
   // E3 repeats its DTLB lookup. A miss answered in E2 may be stale, because
   // walks of older ops can end (and their retry be used up) before this op
@@ -137,7 +141,7 @@ module mln_lsu_e3_control (
 
   assign tlb_wanted = e3_valid_i && ((e3_state_i == E3Check) || (e3_state_i == E3Lookup)) &&
       (((route_i == RouteTlbMiss) && (retry_seen_i || !e3_tlb_own_i)) ||
-       ((route_i == RouteUpdate) && !poison_i && lsu_oldest_i));
+       ((route_i == RouteUpdate) && lsu_oldest_i));
 
   // Array requests, also outside the state machine: a read request takes the
   // store-queue search, so it must not wait for the tag compare, the mode or
@@ -153,8 +157,9 @@ module mln_lsu_e3_control (
   assign array_read = cache_op && !looked_up && ((e3_i.op == LsuLoad) || ordered_i) &&
       !((e3_i.op == LsuSc) && !reservation_match);
   assign lock_hold = cache_op && looked_up && locked_op;
-  assign e3_req_o = array_read || lock_hold || (e3_valid_i && (e3_state_i == E3Write));
-  assign e3_lock_o = (array_read && locked_op) || lock_hold;
+  assign e3_req_o = ((array_read || lock_hold) && !e3_kill_i) ||
+      (e3_valid_i && (e3_state_i == E3Write));
+  assign e3_lock_o = ((array_read && locked_op) || lock_hold) && !e3_kill_i;
 
   // State machine
   logic        deliver;
@@ -166,6 +171,7 @@ module mln_lsu_e3_control (
   logic        queue_full;
   logic        mem_write;
   logic        mshr_wait;
+  logic        load_miss;
   logic        park_valid;
   park_state_e park_state;
   mshr_index_t park_mshr;
@@ -193,6 +199,7 @@ module mln_lsu_e3_control (
     queue_full = 1'b0;
     mem_write = 1'b0;
     mshr_wait = 1'b0;
+    load_miss = 1'b0;
     park_valid = 1'b0;
     park_state = ParkLookup;
     park_mshr = mshr_match_index_i;
@@ -221,7 +228,7 @@ module mln_lsu_e3_control (
             exception = 1'b1;
             exception_of_route = 1'b1;
           end else if (poison_i) begin
-            finish_o = 1'b1;
+            done_o   = 1'b1;
             poisoned = 1'b1;
           end else if (route_i == RouteUnknown) begin
             // Base not known yet: a load only records its age, a store books
@@ -229,8 +236,10 @@ module mln_lsu_e3_control (
             if (e3_i.op == LsuStore) begin
               if (!store_blocked_i) begin
                 finish_o = 1'b1;
-                store_accept_o = new_entry_i && !sq_full_i;
-                queue_full = new_entry_i && sq_full_i;
+                store_accept_o = new_entry_i;
+              end else if (speculative_i) begin
+                done_o = 1'b1;
+                queue_full = 1'b1;
               end
             end else begin
               finish_o = 1'b1;
@@ -254,10 +263,12 @@ module mln_lsu_e3_control (
           end else if (e3_i.op == LsuStore) begin
             if (!store_blocked_i) begin
               finish_o = 1'b1;
-              store_accept_o = new_entry_i && !sq_full_i;
+              store_accept_o = new_entry_i;
               store_update_o = e3_i.behind;
-              queue_full = new_entry_i && sq_full_i;
-              mem_write = !e3_i.scout && !queue_full;
+              mem_write = !e3_i.scout;
+            end else if (speculative_i) begin
+              done_o = 1'b1;
+              queue_full = 1'b1;
             end
             // The drain takes one store at a time, so a store that misses
             // fetches its line now rather than when it reaches the head
@@ -292,6 +303,7 @@ module mln_lsu_e3_control (
               load_mark = 1'b1;
             end else begin
               deferred = 1'b1;
+              load_miss = 1'b1;
               if (mshr_match_i) begin
                 if (match_done_now) begin
                   park_state = ParkLookup;
@@ -409,9 +421,8 @@ module mln_lsu_e3_control (
     end
   end
 
-  // A fail leaves the decisions alone and stops only what they would change
-  // inside the LSU. The response and the drain record of a failed op go out
-  // unchanged, because the fail flushes the stage that would take them.
+  // The flush leaves the decisions alone and stops only what they would
+  // change, so it never runs through the state machine.
   assign tlb_port_o = tlb_wanted;
   assign tlb_request_o = tlb_wanted && !e3_kill_i;
   assign uncached_start_o = uncached_wanted && !e3_kill_i;
@@ -506,6 +517,7 @@ module mln_lsu_e3_control (
   assign source_unsigned = e3_i.mem_unsigned && (e3_i.op == LsuLoad);
   assign loaded = load_extract(source_word, source_offset, e3_i.size, source_unsigned);
 
+  // Result of an op that is done, registered before it goes out
   always_comb begin
     result_o = '0;
     result_o.data = deliver ? loaded : XLen'(sc_fail);
@@ -522,6 +534,25 @@ module mln_lsu_e3_control (
     result_o.mshr_index = mshr_wait ? park_mshr : '0;
     result_o.poisoned = poisoned;
     result_o.sq_full = queue_full;
+  end
+
+  // Response of an op that finishes now. Only the route faults, the data of a
+  // load that did not deliver is left as it is, and a load that misses where
+  // an MSHR completes this cycle still reports that MSHR; the issue side then
+  // finds it no longer pending.
+  always_comb begin
+    response_o = '0;
+    response_o.data = (e3_i.op == LsuSc) ? '0 : loaded;
+    response_o.vaddr = e3_vaddr_i;
+    response_o.mem_write = mem_write;
+    response_o.mem_wdata = size_truncate(amo_new, e3_i.size);
+    response_o.exception.valid = exception_of_route;
+    response_o.exception.cause = route_cause_i;
+    response_o.exception.tval = e3_vaddr_i;
+    response_o.deferred = deferred;
+    response_o.mshr_wait = load_miss && (mshr_match_i || mshr_free_i);
+    response_o.mshr_index = mshr_match_i ? mshr_match_index_i : mshr_alloc_index_i;
+    response_o.sq_full = queue_full;
   end
 
   // The load that parks, with what it waits for
@@ -550,11 +581,11 @@ module mln_lsu_e3_control (
   // Assertions
   `MLN_ASSERT(lookup_result_present, (e3_valid_i && (e3_state_i == E3Lookup)) |-> lookup_mine,
               clk_i, rst_ni)
+  `MLN_ASSERT(oldest_never_poisoned, (e3_valid_i && lsu_oldest_i) |-> !poison_i, clk_i, rst_ni)
   `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_i && started) |-> lsu_oldest_i, clk_i, rst_ni)
-  `MLN_ASSERT(
-      side_effects_never_killed,
-      e3_kill_i |-> !((e3_state_i == E3Write) || (e3_state_i == E3Uncached) || uncached_wanted || started || amo_write_o),
-      clk_i, rst_ni)
+  `MLN_ASSERT(side_effects_never_killed,
+              e3_kill_i |-> !((e3_state_i == E3Write) || uncached_wanted || started || amo_write_o),
+              clk_i, rst_ni)
   `MLN_ASSERT(uncached_result_for_e3,
               uncached_done_i |-> (e3_valid_i && (e3_state_i == E3Uncached)), clk_i, rst_ni)
 

@@ -75,9 +75,11 @@ module mln_lsu_e3_route #(
   assign speculative_o = e3_i.behind || (spec_live_i && !e3_i.scout);
   assign uncommitted_o = speculative_o || e3_i.scout;
 
-  // A store takes a new entry unless it is scout or a replay of its own entry
+  // A store takes a new entry unless it is scout or a replay of its own entry.
+  // One that finds the queue full waits, unless it is speculative and turns
+  // the thread into a scout, which E3 decides a cycle later from the mode.
   assign new_entry_o = (e3_i.op == LsuStore) && !e3_i.scout && !e3_i.behind;
-  assign store_blocked_o = new_entry_o && sq_full_i && !uncommitted_o;
+  assign store_blocked_o = new_entry_o && sq_full_i;
 
   // Serializing ops wait until they are oldest and every older store is in the L1D
   logic is_read;
@@ -133,7 +135,9 @@ module mln_lsu_e3_route #(
   assign poison_o = ((route_o == RouteUpdate) || (route_o == RouteIo)) && uncommitted_o;
 
   // Free: finished this cycle or earlier. A load in the cache needs its
-  // lookup, everything else that is not free stalls the pipeline.
+  // lookup, everything else that is not free stalls the pipeline. The mode
+  // never decides the stall: a poisoned op, like a speculative store that
+  // finds the queue full, stalls for the cycle in which E3 records it.
   logic deciding;
   logic store_free;
 
@@ -147,7 +151,6 @@ module mln_lsu_e3_route #(
     end else if (deciding) begin
       unique case (route_o)
         RouteFault: free_o = 1'b1;
-        RouteUpdate, RouteIo: free_o = poison_o;
         RouteUnknown: free_o = (e3_i.op == LsuStore) ? store_free : 1'b1;
         RouteCache: begin
           if (e3_i.op == LsuStore) begin

@@ -5,8 +5,9 @@
 // E1 adds base and offset and sends the DTLB lookup; a misaligned access or
 // one with an NA base skips translation. E2 holds the DTLB answer until E3
 // repeats a lookup of its own, and asks the L1D arrays for loads and stores.
-// Both stages move only when the pipeline advances, and drop an op of an
-// uncommitted epoch that fails.
+// Both stages move only when the pipeline advances. The registered flush
+// drops both, and the registered kill of an E1 mispredict drops the stage it
+// names; a dropped op asks for nothing in that cycle.
 module mln_lsu_front #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -17,9 +18,9 @@ module mln_lsu_front #(
     input logic               advance_i,
     input logic               stall_i,
     input logic               kill_e1_i,
+    input logic               kill_e2_i,
     input logic               flush_i,
     input mln_pkg::lsu_req_t  lsu_req_i,
-    input mln_pkg::spec_ctl_t spec_ctl_i,
 
     // DTLB request of E1 and the answer; E3 takes the port with its own
     input  logic               tlb_request_e3_i,
@@ -48,10 +49,6 @@ module mln_lsu_front #(
   localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
   localparam int unsigned SetTopBit = LineOffsetWidth + SetWidth - 1;
 
-  logic spec_live;
-
-  assign spec_live = spec_ctl_i.mode != ModeNonSpeculative;
-
   // E1 address
   logic     e1_valid_q;
   lsu_req_t e1_q;
@@ -61,6 +58,7 @@ module mln_lsu_front #(
   logic     e1_translate;
   lsu_op_t  e1_op;
   logic     e1_kill;
+  logic     e2_kill;
 
   assign e1_vaddr = e1_q.base + {{(XLen - 32) {e1_q.offset[31]}}, e1_q.offset};
   assign e1_has_address = has_address(e1_q.op) && !e1_q.base_na;
@@ -82,19 +80,18 @@ module mln_lsu_front #(
           sq_age: e1_q.sq_age
       };
 
-  assign e1_kill = failed(spec_live || e1_q.behind || e1_q.scout, e1_q.epoch, spec_ctl_i.fail,
-                          spec_ctl_i.fail_epochs);
+  // Every fail comes with the flush, so a fail needs no kill of its own
+  assign e1_kill = flush_i || kill_e1_i;
+  assign e2_kill = flush_i || kill_e2_i;
 
   // Every AMO, LR and SC is performed alone and in order, which covers aq and rl.
   // Speculation is read from the mode in E3 rather than from the request.
   logic unused_request;
 
   assign unused_request = ^{e1_q.valid, e1_q.aq, e1_q.rl, e1_q.rs1_zero, e1_q.rs2_zero, e1_q.seq,
-                            e1_q.speculative, spec_ctl_i.current_epoch, spec_ctl_i.oldest_epoch,
-                            spec_ctl_i.commit, spec_ctl_i.commit_epoch};
+                            e1_q.speculative};
 
-  assign e1_tlb_request_o = e1_valid_q && e1_translate && advance_i && !kill_e1_i && !flush_i &&
-      !e1_kill;
+  assign e1_tlb_request_o = e1_valid_q && e1_translate && advance_i && !e1_kill;
   assign e1_vaddr_o = e1_vaddr;
   assign e1_access_o = access_of(e1_q.op);
   assign e1_valid_o = e1_valid_q;
@@ -110,13 +107,12 @@ module mln_lsu_front #(
 
   // The DTLB answer belongs to E2 until E3 repeats a lookup
   assign e2_tlb = e2_tlb_live_q ? dtlb_rsp_i : e2_tlb_saved_q;
-  assign e2_kill_o = failed(spec_live || e2_q.behind || e2_q.scout, e2_q.epoch, spec_ctl_i.fail,
-                            spec_ctl_i.fail_epochs);
+  assign e2_kill_o = e2_kill;
 
   // Stores read too, so that a miss starts its write-allocate fill from E3.
   // A stalled E2 does not ask, which would starve the drain below it.
   assign e2_req_o = e2_valid_q && ((e2_q.op == LsuLoad) || (e2_q.op == LsuStore)) &&
-      !e2_q.base_na && !e2_misaligned_q && !stall_i;
+      !e2_q.base_na && !e2_misaligned_q && !stall_i && !e2_kill;
 
   always_comb begin
     e2_access_o = '0;
@@ -149,7 +145,7 @@ module mln_lsu_front #(
       end else if (advance_i) begin
         e1_valid_q <= lsu_req_i.valid;
         e1_q <= lsu_req_i;
-      end else if (kill_e1_i || e1_kill) begin
+      end else if (kill_e1_i) begin
         e1_valid_q <= 1'b0;
       end
 
@@ -160,12 +156,12 @@ module mln_lsu_front #(
       if (flush_i) begin
         e2_valid_q <= 1'b0;
       end else if (advance_i) begin
-        e2_valid_q <= e1_valid_q && !kill_e1_i && !e1_kill;
+        e2_valid_q <= e1_valid_q && !kill_e1_i;
         e2_q <= e1_op;
         e2_vaddr_q <= e1_vaddr;
         e2_misaligned_q <= e1_misaligned;
         e2_tlb_live_q <= e1_tlb_request_o;
-      end else if (e2_kill_o) begin
+      end else if (kill_e2_i) begin
         e2_valid_q <= 1'b0;
       end
     end
@@ -174,5 +170,8 @@ module mln_lsu_front #(
   // Assertions
   `MLN_ASSERT(request_only_when_moving, lsu_req_i.valid |-> advance_i, clk_i, rst_ni)
   `MLN_ASSERT(e2_request_has_address, e2_req_o |-> has_address(e2_q.op), clk_i, rst_ni)
+  `MLN_ASSERT(no_request_in_shadow, flush_i |-> !(e1_tlb_request_o || e2_req_o || lsu_req_i.valid),
+              clk_i, rst_ni)
+  `MLN_ASSERT(no_request_when_killed, (kill_e1_i || kill_e2_i) |-> !lsu_req_i.valid, clk_i, rst_ni)
 
 endmodule

@@ -80,17 +80,17 @@ module mln_lsu_park (
 
   logic unused_spec_ctl;
 
-  assign unused_spec_ctl = ^{spec_ctl_i.commit, spec_ctl_i.commit_epoch};
+  assign unused_spec_ctl = ^{spec_ctl_i.commit, spec_ctl_i.commit_epoch, spec_ctl_i.fail,
+                             spec_ctl_i.fail_epochs};
   assign line = entry_q.paddr[PaWidth-1:LineOffsetWidth];
   assign offset = entry_q.vaddr[WordOffsetWidth-1:0];
   assign mask = size_mask(entry_q.size) << offset;
   assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientPark);
   assign done_mine = mshr_done_i.valid && (mshr_done_i.index == entry_q.mshr);
   assign match_done_now = mshr_done_i.valid && (mshr_done_i.index == mshr_match_index_i);
-  // The issue side drops an ahead load at W once the thread scouts
-  assign killed = (spec_ctl_i.fail && (entry_q.speculative || entry_q.behind) &&
-      spec_ctl_i.fail_epochs[entry_q.epoch]) ||
-      ((spec_ctl_i.mode == ModeScout) && !entry_q.behind && (state_q != ParkIdle));
+  // The issue side drops an ahead load at W once the thread scouts. A fail
+  // comes with the flush.
+  assign killed = (spec_ctl_i.mode == ModeScout) && !entry_q.behind && (state_q != ParkIdle);
   assign forward_ready = forward_q.overlap && forward_q.covered && forward_q.data_known &&
       !(forward_q.unknown_older && entry_q.speculative && !lookup_i.hit);
 
@@ -103,7 +103,7 @@ module mln_lsu_park (
     access_o.word = entry_q.paddr[LineOffsetWidth-1:WordOffsetWidth];
   end
 
-  assign req_o = state_q == ParkLookup;
+  assign req_o = (state_q == ParkLookup) && !flush_i;
   assign lookup_line_o = line;
   assign search_word_o = entry_q.paddr[PaWidth-1:WordOffsetWidth];
   assign search_mask_o = mask;
@@ -219,6 +219,15 @@ module mln_lsu_park (
       default: begin
       end
     endcase
+
+    // The load is a W slot, so in the shadow of a flush its lookup result
+    // changes nothing
+    if (flush_i) begin
+      mshr_alloc_o.valid = 1'b0;
+      mshr_join_o.valid = 1'b0;
+      mark_o.valid = 1'b0;
+      fail_o.valid = 1'b0;
+    end
 
     mark_candidate_o = mark_o;
     mark_candidate_o.valid = mark_o.valid && !entry_q.behind;

@@ -20,6 +20,7 @@ module mln_lsu_pipe #(
     input  mln_pkg::lsu_req_t     lsu_req_i,
     input  logic                  exec_hold_i,
     input  logic                  kill_e1_i,
+    input  logic                  kill_e2_i,
     output logic                  lsu_stall_o,
     output mln_pkg::lsu_rsp_t     lsu_rsp_o,
     input  logic                  lsu_oldest_i,
@@ -125,7 +126,8 @@ module mln_lsu_pipe #(
 
   assign spec_live = spec_ctl_i.mode != ModeNonSpeculative;
 
-  assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch};
+  assign unused_spec_ctl = ^{spec_ctl_i.current_epoch, spec_ctl_i.commit, spec_ctl_i.commit_epoch,
+                             spec_ctl_i.fail, spec_ctl_i.fail_epochs};
 
   // ---------------------------------------------------------------------------
   // E1 and E2
@@ -152,9 +154,9 @@ module mln_lsu_pipe #(
       .advance_i       (advance),
       .stall_i         (stall),
       .kill_e1_i       (kill_e1_i),
+      .kill_e2_i       (kill_e2_i),
       .flush_i         (flush_i),
       .lsu_req_i       (lsu_req_i),
-      .spec_ctl_i      (spec_ctl_i),
       .tlb_request_e3_i(tlb_request),
       .e1_tlb_request_o(e1_request),
       .e1_vaddr_o      (e1_vaddr),
@@ -205,6 +207,7 @@ module mln_lsu_pipe #(
   mshr_index_t e3_mshr_q;
   logic        e3_guard_q;
   logic        e3_started_q;
+  logic        e3_start_new_q;
   logic        e3_store_pending_q;
   logic        e3_update_pending_q;
   way_t        e3_way_q;
@@ -294,17 +297,17 @@ module mln_lsu_pipe #(
       .free_o            (e3_free)
   );
 
-  assign e3_kill = e3_valid_q && failed(
-      e3_uncommitted, e3_q.epoch, spec_ctl_i.fail, spec_ctl_i.fail_epochs
-  );
+  // The registered flush drops the E3 op, which then makes no change anywhere.
+  // A fail always comes with the flush.
+  assign e3_kill = e3_valid_q && flush_i;
 
-  // A fail that drops the E3 op does not lift the stall in its own cycle, so
-  // the stall never waits on the fail decision either
+  // The flush does not lift the stall in its own cycle
   assign stall = e3_valid_q && !e3_free;
 
   e3_state_e     e3_state_d;
   logic          finish_now;
   logic          to_done;
+  lsu_rsp_t      response;
   lsu_rsp_t      result;
   park_entry_t   park_result;
   logic          store_accept;
@@ -335,7 +338,7 @@ module mln_lsu_pipe #(
     if (!rst_ni) begin
       ordered_q <= 1'b0;
     end else begin
-      ordered_q <= e3_valid_q && lsu_oldest_i && sq_empty_i && hold && !flush_i && !e3_kill;
+      ordered_q <= e3_valid_q && lsu_oldest_i && sq_empty_i && hold && !flush_i;
     end
   end
 
@@ -374,7 +377,6 @@ module mln_lsu_pipe #(
       .e3_access_o        (e3_access_o),
       .e3_grant_i         (e3_grant_i),
       .lookup_i           (lookup_i),
-      .sq_full_i          (sq_full_i),
       .sq_empty_i         (sq_empty_i),
       .sq_tail_i          (sq_tail_i),
       .sq_forward_data_i  (sq_forward_data_i),
@@ -393,6 +395,7 @@ module mln_lsu_pipe #(
       .state_o            (e3_state_d),
       .finish_o           (finish_now),
       .done_o             (to_done),
+      .response_o         (response),
       .result_o           (result),
       .park_o             (park_result),
       .store_accept_o     (store_accept),
@@ -417,12 +420,10 @@ module mln_lsu_pipe #(
   assign hold = exec_hold_i || stall;
   assign advance = !hold;
 
-  // Queue positions are read at the output, because only E3 moves the tail.
-  // A fail flushes the stage that takes the response, so it need not wait
-  // for the kill.
+  // Queue positions are read at the output, because only E3 moves the tail
   always_comb begin
-    lsu_rsp_o = (e3_state_q == E3Done) ? e3_result_q : result;
-    lsu_rsp_o.valid = e3_valid_q && ((e3_state_q == E3Done) || finish_now);
+    lsu_rsp_o = (e3_state_q == E3Done) ? e3_result_q : response;
+    lsu_rsp_o.valid = e3_valid_q && !flush_i && ((e3_state_q == E3Done) || finish_now);
     lsu_rsp_o.sq_age = e3_q.behind ? e3_q.sq_age : sq_tail_i;
     lsu_rsp_o.sq_index = e3_q.behind ? e3_q.sq_index : sq_tail_i[SqIndexWidth-1:0];
   end
@@ -433,7 +434,7 @@ module mln_lsu_pipe #(
   logic        e3_update_leave;
   park_entry_t e3_park;
 
-  assign e3_leave = e3_valid_q && !stall && !exec_hold_i && !flush_i && !e3_kill;
+  assign e3_leave = e3_valid_q && !stall && !exec_hold_i && !flush_i;
   assign e3_store_leave = (e3_state_q == E3Done) ? e3_store_pending_q : store_accept;
   assign e3_update_leave = (e3_state_q == E3Done) ? e3_update_pending_q : store_update;
   assign e3_park = (e3_state_q == E3Done) ? e3_park_q : park_result;
@@ -469,7 +470,7 @@ module mln_lsu_pipe #(
       .lookup_way_i          (lookup_i.way),
       .partial_fail_i        (partial_fail),
       .spec_ctl_i            (spec_ctl_i),
-      .e2_valid_i            (e2_valid_q),
+      .e2_valid_i            (e2_valid_q && !e2_kill),
       .e2_i                  (e2_q),
       .e2_vaddr_i            (e2_vaddr_q),
       .e2_tlb_i              (e2_tlb),
@@ -551,10 +552,12 @@ module mln_lsu_pipe #(
   assign guard_o.valid = e3_valid_q && e3_guard_q;
   assign guard_o.line  = e3_line;
 
-  // Raised the cycle after the access starts; a flush in the starting cycle
-  // finds nothing performed yet and no uncached request sent.
-  // The pipeline keeps its own mark on an op that performed before leaving E3,
-  // so this covers only the op in E3 and the uncached access on the bus.
+  // Raised the cycle after the access starts. A flush decided in the starting
+  // cycle arrives in that next cycle, when the access can still be dropped:
+  // an LR, SC or AMO is in its lookup, which changes nothing yet, and the
+  // uncached engine holds its request back. The pipeline keeps its own mark on
+  // an op that performed before leaving E3, so this covers only the op in E3
+  // and the uncached access on the bus.
   assign irrevocable_o = (e3_valid_q && e3_started_q) || !uncached_idle;
 
   // Stores that E3 performs itself: the write of an AMO or SC, and an I/O
@@ -621,6 +624,7 @@ module mln_lsu_pipe #(
       e3_mshr_q <= '0;
       e3_guard_q <= 1'b0;
       e3_started_q <= 1'b0;
+      e3_start_new_q <= 1'b0;
       e3_store_pending_q <= 1'b0;
       e3_update_pending_q <= 1'b0;
       e3_way_q <= '0;
@@ -631,7 +635,7 @@ module mln_lsu_pipe #(
       e3_tlb_own_q <= 1'b0;
     end else begin
       // E3 entry, state and results
-      if (flush_i || (e3_kill && !advance)) begin
+      if (flush_i) begin
         e3_valid_q <= 1'b0;
         e3_state_q <= E3Check;
         e3_guard_q <= 1'b0;
@@ -676,7 +680,7 @@ module mln_lsu_pipe #(
           e3_started_q <= 1'b1;
         end
         if (finish_now || to_done) begin
-          e3_result_q <= result;
+          e3_result_q <= finish_now ? response : result;
           e3_park_q <= park_result;
           e3_store_pending_q <= store_accept;
           e3_update_pending_q <= store_update;
@@ -684,6 +688,7 @@ module mln_lsu_pipe #(
         end
       end
       e3_mshr_q <= mshr_d;
+      e3_start_new_q <= started;
       if (capture_old) begin
         e3_old_word_q <= lookup_i.word;
         e3_way_q <= lookup_i.way;
@@ -704,8 +709,8 @@ module mln_lsu_pipe #(
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MLN_ASSERT(no_flush_when_irrevocable,
-              flush_i |-> !(e3_valid_q && (e3_started_q || (e3_state_q == E3Write))), clk_i, rst_ni)
+  `MLN_ASSERT(no_flush_when_irrevocable, flush_i |-> !(e3_valid_q && ((e3_started_q &&
+              !e3_start_new_q) || (e3_state_q == E3Write))), clk_i, rst_ni)
   `MLN_ASSERT(rmw_write_granted, (e3_valid_q && (e3_state_q == E3Write)) |-> e3_grant_i, clk_i,
               rst_ni)
   `MLN_ASSERT(response_when_finished, lsu_rsp_o.valid |-> !lsu_stall_o, clk_i, rst_ni)
@@ -714,7 +719,24 @@ module mln_lsu_pipe #(
   `MLN_ASSERT(park_only_for_loads, park_enter_o.valid |-> (e3_q.op == LsuLoad), clk_i, rst_ni)
   `MLN_ASSERT(replayed_store_has_no_new_entry, sq_write_o |-> !e3_q.behind, clk_i, rst_ni)
   `MLN_ASSERT(scout_never_writes_queue, sq_write_o |-> !e3_q.scout, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_reservation_change, flush_i |-> !(reservation_set || guard_set ||
+              uncached_start || tlb_request), clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(stall_known, lsu_stall_o, clk_i, rst_ni)
+
+  // Shadow-cycle cover points. Whether an E2 load would hit shows only in
+  // E3, so the load cover asks for the line that E3 has just found. Every
+  // load but a scout one sets a read bit there or enters the late-mark queue.
+  logic shadow_store_e3;
+  logic shadow_load_mark_e2;
+
+  assign shadow_store_e3 = flush_i && e3_valid_q && (e3_q.op == LsuStore);
+  assign shadow_load_mark_e2 = flush_i && e2_valid_q && (e2_q.op == LsuLoad) && !e2_q.scout &&
+      !e2_q.base_na && e2_tlb.hit && lookup_i.valid &&
+      lookup_i.hit && ((lookup_i.client == ClientE2) || (lookup_i.client == ClientE3)) &&
+      (e2_tlb.paddr[PaWidth-1:LineOffsetWidth] == e3_line);
+
+  `MLN_COVER(cover_shadow_store_e3, shadow_store_e3, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_load_mark_e2, shadow_load_mark_e2, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(dtlb_request_known, dtlb_req_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -34,13 +34,24 @@ module mln_lsu_sq_data #(
 
   word_t [NumEntries-1:0] data_q;
 
+  // Forward read as an AND-OR tree. A priority chain over the entries was
+  // the worst path to the load data of the response.
+  logic [NumEntries-1:0] forward_select;
+
   always_comb begin
-    forward_data_o = '0;
     for (int i = 0; i < NumEntries; i++) begin
-      if (forward_index_i == sq_index_t'(i)) begin
-        forward_data_o = data_q[i];
-      end
+      forward_select[i] = forward_index_i == sq_index_t'(i);
     end
+  end
+
+  for (genvar b = 0; b < $bits(word_t); b++) begin : gen_forward_bit
+    logic [NumEntries-1:0] column;
+
+    for (genvar i = 0; i < NumEntries; i++) begin : gen_entry
+      assign column[i] = data_q[i][b];
+    end
+
+    assign forward_data_o[b] = |(column & forward_select);
   end
 
   assign head_data_o = data_q[head_index_i];

@@ -2,8 +2,9 @@
 
 `include "mln_assert.svh"
 
-// The testbench plays the pipeline (E1 to W with holds, kills, traps and
-// interrupts, and a W that waits for the parked load, plus windows of
+// The testbench plays the pipeline (E1 to W with holds, registered kills,
+// traps and interrupts whose flush arrives one cycle after W decides it, and
+// a W that waits for the parked load, plus windows of
 // speculative loads and stores in one or two epochs that commit or fail,
 // stores deferred with an unknown address or value and replayed before the
 // commit, and windows that fill one L1D set with read lines), the MMU (identity translation, a synonym window, faulting
@@ -126,6 +127,7 @@ module mln_lsu_tb;
   lsu_req_t        lsu_req;
   logic            exec_hold;
   logic            kill_e1;
+  logic            kill_e2;
   logic            lsu_stall;
   lsu_rsp_t        lsu_rsp;
   logic            lsu_oldest;
@@ -178,6 +180,7 @@ module mln_lsu_tb;
       .lsu_req_i            (lsu_req),
       .exec_hold_i          (exec_hold),
       .kill_e1_i            (kill_e1),
+      .kill_e2_i            (kill_e2),
       .lsu_stall_o          (lsu_stall),
       .lsu_rsp_o            (lsu_rsp),
       .lsu_oldest_i         (lsu_oldest),
@@ -646,6 +649,11 @@ module mln_lsu_tb;
   bit w_from_park_q = 1'b0;
   int parked_loads = 0;
   bit kill_q = 1'b0;
+  bit kill_taken_q = 1'b0;
+  bit kill_held_q = 1'b0;
+  int kill_restart_q = 0;
+  bit flush_q = 1'b0;
+  int flush_restart_q = 0;
   bit interrupt_q = 1'b0;
   bit younger_trap_q = 1'b0;
   logic [31:0] offset_q;
@@ -665,6 +673,12 @@ module mln_lsu_tb;
   int traps = 0;
   int interrupts = 0;
   int kills = 0;
+  int held_kills = 0;
+  int shadow_cycles = 0;
+  int shadow_stores = 0;
+  int shadow_loads = 0;
+  int shadow_snoops = 0;
+  int shadow_fills = 0;
   int forwarded_error_loads = 0;
   int resets = 0;
 
@@ -674,6 +688,8 @@ module mln_lsu_tb;
 
   logic hold;
   logic w_stop;
+  logic flush_now;
+  logic kill_now;
   logic trap_now;
   logic younger_trap_now;
   logic interrupt_now;
@@ -683,19 +699,28 @@ module mln_lsu_tb;
   // A load parked at W holds W until the LSU hands over its data
   assign w_stop = w_hold_q || w_parked_q;
   assign exec_hold = random_hold_q || (w.valid && w_stop);
-  assign lsu_oldest = e3.valid && !w.valid;
-  assign trap_now = w.valid && !w_stop && w_rsp.exception.valid;
+  assign lsu_oldest = e3.valid && !w.valid && !spec_on_v;
+  // W decides in one cycle and the LSU sees the flush from a flop in the next,
+  // the shadow cycle, in which W holds nothing
+  assign trap_now = w.valid && !w_stop && w_rsp.exception.valid && !flush_q;
   // The W op retires and the instruction paired behind it traps
   assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid &&
-      !spec_on_v;
+      !spec_on_v && !flush_q;
   // An op that performed its access before it left E3 is never cancelled in W
   logic w_performed_q;
   logic w_performed_next;
 
   assign interrupt_now = interrupt_q && !irrevocable && !(w.valid && w_performed_q) && !trap_now &&
-      !younger_trap_now && rst_n && !spec_on_v;
-  assign flush = trap_now || younger_trap_now || interrupt_now || fail_now;
-  assign kill_e1 = kill_q && e1.valid && !hold && !flush;
+      !younger_trap_now && rst_n && !spec_on_v && !flush_q;
+  assign flush_now = trap_now || younger_trap_now || interrupt_now || fail_now;
+  assign flush = flush_q;
+
+  // An E1 mispredict kills from a flop too: the next cycle drops its younger
+  // slot, in E2 if the pipeline moved and in E1 if it held, and whatever was
+  // issued behind it
+  assign kill_now = kill_q && e1.valid && !flush_q && !kill_taken_q && rst_n;
+  assign kill_e2 = kill_taken_q && !kill_held_q;
+  assign kill_e1 = kill_taken_q && e1.valid;
 
   // Only a store that took a queue entry is marked at W; I/O stores went out
   // uncached from E3
@@ -709,12 +734,12 @@ module mln_lsu_tb;
   always_comb begin
     sq_retire = '0;
     sq_retire.valid = w.valid && !w_stop && !w_rsp.exception.valid && commit_kind && !interrupt_now &&
-        !fail_now;
+        !fail_now && !flush_q;
     sq_retire.speculative = w.valid && op_speculative[w.index];
     sq_retire.epoch = w.valid && op_epoch[w.index];
   end
 
-  assign park_release = w.valid && w_from_park_q && !w_stop && !flush && rst_n;
+  assign park_release = w.valid && w_from_park_q && !w_stop && !flush_q && rst_n;
 
 
 
@@ -747,6 +772,8 @@ module mln_lsu_tb;
   bit commit_epoch_now;
   bit fail_now;
   epoch_mask_t fail_mask_now;
+  bit fail_q = 1'b0;
+  epoch_mask_t fail_mask_q = '0;
   bit random_fail_q = 1'b0;
   bit random_commit_q = 1'b0;
   int spec_windows = 0;
@@ -791,7 +818,8 @@ module mln_lsu_tb;
   // a scout, which always ends in a fail of every epoch; we fail at once.
   bit store_queue_full_now;
 
-  assign store_queue_full_now = w.valid && !w_stop && op_speculative[w.index] && w_rsp.sq_full;
+  assign store_queue_full_now = w.valid && !w_stop && op_speculative[w.index] && w_rsp.sq_full &&
+      !flush_q;
 
   always_comb begin
     fail_now = 1'b0;
@@ -843,14 +871,14 @@ module mln_lsu_tb;
     spec_ctl.current_epoch = epoch_live_v[1];
     spec_ctl.commit = commit_now;
     spec_ctl.commit_epoch = commit_epoch_now;
-    spec_ctl.fail = fail_now;
-    spec_ctl.fail_epochs = fail_mask_now;
+    spec_ctl.fail = fail_q;
+    spec_ctl.fail_epochs = fail_mask_q;
   end
 
   always_comb begin
     lsu_req = '0;
     if (issuing && next_index < ops.size()) begin
-      lsu_req.valid = !hold && !flush && !kill_e1 && !issue_blocked;
+      lsu_req.valid = !hold && !flush_q && !kill_taken_q && !issue_blocked;
       lsu_req.speculative = spec_on_v;
       lsu_req.epoch = next_op.replay ? next_op.replay_epoch : epoch_of(next_index);
       lsu_req.op = op_code(next_op.kind);
@@ -1153,6 +1181,10 @@ module mln_lsu_tb;
       w_performed_q <= 1'b0;
       w_parked_q <= 1'b0;
       w_from_park_q <= 1'b0;
+      flush_q <= 1'b0;
+      fail_q <= 1'b0;
+      fail_mask_q <= '0;
+      kill_taken_q <= 1'b0;
     end else begin
       automatic slot_t e1_next = e1;
       automatic slot_t e2_next = e2;
@@ -1178,9 +1210,40 @@ module mln_lsu_tb;
         fail("response without an op in E3");
       end
 
+      // Shadow cycle of a flush: every slot goes and issue restarts. The
+      // kill cycle of an E1 mispredict drops its younger op and what was
+      // issued behind it.
+      if (flush_q) begin
+        // The coincidences of the shadow cycle that the LSU's cover points name
+        shadow_cycles++;
+        shadow_stores += dut.u_pipe.shadow_store_e3 ? 1 : 0;
+        shadow_loads += dut.u_pipe.shadow_load_mark_e2 ? 1 : 0;
+        shadow_snoops += (snoop_valid && snoop_ready) ? 1 : 0;
+        shadow_fills += dut.seq_update.set_valid ? 1 : 0;
+        next_index = flush_restart_q;
+        if (kill_taken_q && kill_restart_q < next_index) begin
+          next_index = kill_restart_q;
+        end
+        e1_next = '{0, 0};
+        e2_next = '{0, 0};
+        e3_next = '{0, 0};
+        w_next = '{0, 0};
+        w_parked_next = 1'b0;
+        w_from_park_next = 1'b0;
+      end else if (kill_taken_q) begin
+        kills++;
+        held_kills += kill_held_q ? 1 : 0;
+        next_index = kill_restart_q;
+        e1_next = '{0, 0};
+        if (!kill_held_q) begin
+          e2_next = '{0, 0};
+        end
+      end
+
       if (fail_now) begin
-        // Everything in flight goes, and issue restarts at the oldest failed
-        // checkpoint or the oldest op dropped, whichever comes first
+        // Issue restarts at the oldest failed checkpoint or the oldest op
+        // dropped, whichever comes first. A second fail in a shadow cycle
+        // drops no slot of its own.
         automatic int restart = fail_mask_now[oldest_q] ? checkpoint[oldest_q] : checkpoint[1];
         foreach (fail_mask_now[e]) begin
           if (fail_mask_now[e]) begin
@@ -1196,11 +1259,12 @@ module mln_lsu_tb;
         end else begin
           random_fails++;
         end
-        if (w.valid && w.index < restart) restart = w.index;
-        if (e3.valid && e3.index < restart) restart = e3.index;
-        if (e2.valid && e2.index < restart) restart = e2.index;
-        if (e1.valid && e1.index < restart) restart = e1.index;
-        next_index = restart;
+        if (w_next.valid && w_next.index < restart) restart = w_next.index;
+        if (e3_next.valid && e3_next.index < restart) restart = e3_next.index;
+        if (e2_next.valid && e2_next.index < restart) restart = e2_next.index;
+        if (e1_next.valid && e1_next.index < restart) restart = e1_next.index;
+        if (next_index < restart) restart = next_index;
+        flush_restart_q <= restart;
         drop_replays(restart, fail_mask_now);
         if (spec_fail.valid && spec_fail.cause == FailEviction &&
             ops[checkpoint[0]].conflict_group != 0) begin
@@ -1217,31 +1281,25 @@ module mln_lsu_tb;
           oldest_q = epoch_live[1] && !epoch_live[0];
           epoch_one_retired = 1'b0;
         end
-        e1_next  = '{0, 0};
-        e2_next  = '{0, 0};
-        e3_next  = '{0, 0};
-        w_next   = '{0, 0};
-        w_parked_next = 1'b0;
-        w_from_park_next = 1'b0;
-      end else if (flush) begin
-        if (trap_now || younger_trap_now) begin
-          retire(w, w_rsp);
-          retired += younger_trap_now ? 1 : 0;
-          next_index = w.index + 1;
-        end else begin
-          interrupts++;
-          next_index = w.valid ? w.index : e3.valid ? e3.index : e2.valid ? e2.index :
-              e1.valid ? e1.index : next_index;
-        end
+      end else if (trap_now || younger_trap_now) begin
+        retire(w, w_rsp);
+        retired += younger_trap_now ? 1 : 0;
+        flush_restart_q <= w.index + 1;
         reserved = 1'b0;
-        e1_next  = '{0, 0};
-        e2_next  = '{0, 0};
-        e3_next  = '{0, 0};
-        w_next   = '{0, 0};
-        w_parked_next = 1'b0;
-        w_from_park_next = 1'b0;
-      end else begin
-        if (w.valid && !w_stop) begin
+      end else if (interrupt_now) begin
+        interrupts++;
+        flush_restart_q <= w_next.valid ? w_next.index : e3_next.valid ? e3_next.index :
+            e2_next.valid ? e2_next.index : e1_next.valid ? e1_next.index : next_index;
+        reserved = 1'b0;
+      end
+
+      // Decision cycle of a flush: W retires nothing more, and the stages
+      // behind it move on as usual until the shadow cycle drops them
+      if (!flush_q) begin
+        if (flush_now) begin
+          w_next = '{0, 0};
+          w_from_park_next = 1'b0;
+        end else if (w.valid && !w_stop) begin
           retire(w, w_rsp);
           retired++;
           last_retire_cycle = cycle;
@@ -1249,24 +1307,20 @@ module mln_lsu_tb;
           w_from_park_next = 1'b0;
         end
         if (!hold) begin
-          if (e3.valid) begin
+          if (e3_next.valid) begin
             if (!lsu_rsp.valid) begin
               fail("E3 op left without a response");
             end
-            w_next = e3;
+            w_next = e3_next;
             w_rsp_next = lsu_rsp;
             w_performed_next = irrevocable;
             w_parked_next = lsu_rsp.deferred;
             w_from_park_next = lsu_rsp.deferred;
             parked_loads += lsu_rsp.deferred ? 1 : 0;
           end
-          e3_next = e2;
-          e2_next = kill_e1 ? '{0, 0} : e1;
+          e3_next = e2_next;
+          e2_next = e1_next;
           e1_next = '{0, 0};
-          if (kill_e1) begin
-            kills++;
-            next_index = e1.index;
-          end
           if (lsu_req.valid) begin
             e1_next = '{1, next_index};
             op_speculative[next_index] = lsu_req.speculative;
@@ -1275,6 +1329,13 @@ module mln_lsu_tb;
           end
         end
       end
+
+      flush_q <= flush_now;
+      fail_q <= fail_now;
+      fail_mask_q <= fail_mask_now;
+      kill_taken_q <= kill_now;
+      kill_held_q <= hold;
+      kill_restart_q <= e1.index;
 
       e1 <= e1_next;
       e2 <= e2_next;
@@ -1883,15 +1944,19 @@ module mln_lsu_tb;
     if (device_log.size() != 0) begin
       fail($sformatf("%0d device accesses without an op", device_log.size()));
     end
-    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0) begin
+    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0 || shadow_stores == 0 ||
+        shadow_loads == 0 || shadow_snoops == 0 || shadow_fills == 0) begin
       fail("a feature was never exercised");
     end
 
     $display("lsu %s: %0d retired, %0d loads checked, %0d stores, %0d AMOs, SC %0d/%0d,",
              Small ? "small" : "large", retired, loads_checked, stores_retired, amos_retired,
              sc_success, sc_fail);
-    $display("  %0d traps, %0d interrupts, %0d kills, %0d fills (%0d erred), %0d write-backs,",
-             traps, interrupts, kills, fills_done, fill_errors, writebacks_done);
+    $display("  %0d traps, %0d interrupts, %0d kills (%0d in E1), %0d shadow cycles with",
+             traps, interrupts, kills, held_kills, shadow_cycles);
+    $display("  %0d stores in E3, %0d marking loads in E2, %0d snoops and %0d fills,",
+             shadow_stores, shadow_loads, shadow_snoops, shadow_fills);
+    $display("  %0d fills (%0d erred), %0d write-backs,", fills_done, fill_errors, writebacks_done);
     $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d parked loads,",
              snoops_done, swaps_done, pte_reads_done, resets, parked_loads);
     $display("  %0d speculative windows, %0d commits, %0d random fails, %0d agent writes,",
