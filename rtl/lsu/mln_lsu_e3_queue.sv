@@ -149,8 +149,8 @@ module mln_lsu_e3_queue (
 
   assign alias_probe_set_o = e3_set_i;
   assign alias_probe_epochs_o = store_epochs;
-  assign e2_ahead_load_match = e2_valid_i && (e2_i.op == LsuLoad) && spec_live &&
-      !e2_i.behind && !e2_i.base_na && e2_tlb_i.hit &&
+  assign e2_ahead_load_match = e2_valid_i && (e2_i.op == LsuLoad) && !e2_i.behind &&
+      !e2_i.base_na && e2_tlb_i.hit &&
       (e2_tlb_i.paddr[PaWidth-1:LineOffsetWidth] == e3_line_i);
   assign alias_fail = sq_update_o && !sq_update_addr_known_i &&
       (alias_probe_i || e2_ahead_load_match ||

@@ -103,7 +103,7 @@ module mln_lsu_park (
     access_o.word = entry_q.paddr[LineOffsetWidth-1:WordOffsetWidth];
   end
 
-  assign req_o = (state_q == ParkLookup) && !flush_i;
+  assign req_o = state_q == ParkLookup;
   assign lookup_line_o = line;
   assign search_word_o = entry_q.paddr[PaWidth-1:WordOffsetWidth];
   assign search_mask_o = mask;
