@@ -19,6 +19,7 @@ module mln_lsu #(
     input  mln_pkg::lsu_req_t lsu_req_i,
     input  logic              exec_hold_i,
     input  logic              kill_e1_i,
+    input  logic              kill_e2_i,
     output logic              lsu_stall_o,
     output mln_pkg::lsu_rsp_t lsu_rsp_o,
     input  logic              lsu_oldest_i,
@@ -214,8 +215,6 @@ module mln_lsu #(
   spec_fail_req_t                   pipe_fail;
   spec_fail_req_t                   park_fail;
   spec_fail_req_t                   seq_fail;
-  spec_fail_req_t                   fail_merged;
-  spec_fail_req_t                   fail_q;
 
   // Lines that must stay
   line_guard_t   [NumGuards-1:0]    guards;
@@ -226,7 +225,9 @@ module mln_lsu #(
   logic                             evict_valid;
   line_addr_t                       evict_line;
 
-  // Completion records
+  // Completion records and events
+  logic                             fill_store_error;
+  hpm_increments_t                  hpm_d;
   trace_drain_t                     pipe_drain;
   trace_drain_t                     sq_drain;
   trace_drain_t                     ptw_drain;
@@ -256,6 +257,7 @@ module mln_lsu #(
       .lsu_req_i             (lsu_req_i),
       .exec_hold_i           (exec_hold_i),
       .kill_e1_i             (kill_e1_i),
+      .kill_e2_i             (kill_e2_i),
       .lsu_stall_o           (lsu_stall_o),
       .lsu_rsp_o             (lsu_rsp_o),
       .lsu_oldest_i          (lsu_oldest_i),
@@ -392,8 +394,9 @@ module mln_lsu #(
   // pipeline stage is then. The select is taken from the requests rather than
   // the grant, which waits on the lookups of the drain and the walker: when
   // the parked load asks and E3 does not read, E2 cannot win the arrays
-  // either, so nobody else needs the search.
-  assign park_search = park_req && !(e3_req && e3_access.read);
+  // either, so nobody else needs the search. The select ignores the flush,
+  // which only takes the requests away from the arbiter.
+  assign park_search = park_req && !e3_access.read;
   assign sq_search_word = park_search ? park_search_word : pipe_search_word;
   assign sq_search_mask = park_search ? park_search_mask : pipe_search_mask;
   assign sq_search_limit = park_search ? park_search_limit : pipe_search_limit;
@@ -613,7 +616,7 @@ module mln_lsu #(
       .mshr_match_index_i(mshr_match_index),
       .mshr_done_i       (mshr_done),
       .guard_o           (guards[1]),
-      .fill_store_error_o(fill_store_error_o),
+      .fill_store_error_o(fill_store_error),
       .drain_o           (sq_drain)
   );
 
@@ -800,7 +803,7 @@ module mln_lsu #(
       .drain_lock_i  (drain_lock),
       .drain_access_i(drain_access),
       .drain_grant_o (drain_grant),
-      .park_req_i    (park_req),
+      .park_req_i    (park_req && !flush_i),
       .park_access_i (park_access),
       .park_grant_o  (park_grant),
       .e2_req_i      (e2_req),
@@ -822,63 +825,16 @@ module mln_lsu #(
                             csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
                             csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.single_issue};
 
-  // Memory-side fails, registered. Of two in one cycle we keep the one that
-  // names the older epoch, which fails the other one too.
-  function automatic spec_fail_req_t older_fail(spec_fail_req_t first, spec_fail_req_t second,
-                                                epoch_t oldest);
-    if (!first.valid || (second.valid && (second.epoch == oldest) && (first.epoch != oldest))) begin
-      return second;
-    end
-    return first;
-  endfunction
-
-  assign fail_merged = older_fail(
-      older_fail(older_fail(seq_fail, pipe_fail, spec_ctl_i.oldest_epoch), park_fail,
-                 spec_ctl_i.oldest_epoch),
-      late_fail,
-      spec_ctl_i.oldest_epoch
+  mln_lsu_fail_merge u_fail_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .seq_fail_i (seq_fail),
+      .pipe_fail_i(pipe_fail),
+      .park_fail_i(park_fail),
+      .late_fail_i(late_fail),
+      .spec_ctl_i (spec_ctl_i),
+      .spec_fail_o(spec_fail_o)
   );
-
-  // A younger epoch that keeps losing a contended line to snoops can starve
-  // the older one, whose replay needs the same line. After two such fails
-  // without a commit we name the oldest epoch instead, so the whole window
-  // fails and the next instruction retires without speculation.
-  localparam int unsigned YoungFailLimit = 2;
-
-  logic [1:0]     young_fails_q;
-  logic           line_fail;
-  logic           young_line_fail;
-  spec_fail_req_t fail_named;
-
-  assign line_fail = (fail_merged.cause == FailSnoop) || (fail_merged.cause == FailEviction);
-  assign young_line_fail = fail_q.valid && (fail_q.epoch != spec_ctl_i.oldest_epoch) &&
-      ((fail_q.cause == FailSnoop) || (fail_q.cause == FailEviction));
-
-  always_comb begin
-    fail_named = fail_merged;
-    if (line_fail && (young_fails_q >= 2'(YoungFailLimit))) begin
-      fail_named.epoch = spec_ctl_i.oldest_epoch;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fail_q <= '0;
-      young_fails_q <= '0;
-    end else begin
-      fail_q <= fail_named;
-      fail_q.valid <= fail_named.valid && (spec_ctl_i.mode != ModeNonSpeculative) &&
-          !(spec_ctl_i.fail && spec_ctl_i.fail_epochs[fail_named.epoch]) &&
-          !(spec_ctl_i.commit && (spec_ctl_i.commit_epoch == fail_named.epoch));
-      if (spec_ctl_i.commit || (spec_ctl_i.mode == ModeNonSpeculative)) begin
-        young_fails_q <= '0;
-      end else if (young_line_fail && (young_fails_q < 2'(YoungFailLimit))) begin
-        young_fails_q <= young_fails_q + 2'd1;
-      end
-    end
-  end
-
-  assign spec_fail_o = fail_q;
 
   // Outputs
   assign lsu_irrevocable_o = pipe_irrevocable || ptw_irrevocable;
@@ -895,11 +851,23 @@ module mln_lsu #(
   end
 
   always_comb begin
-    hpm_o = '0;
-    hpm_o[HpmL1dMiss] = HpmIncrementWidth'(mshr_miss);
-    hpm_o[HpmMshrOccupancy] = HpmIncrementWidth'(mshr_busy_count);
-    hpm_o[HpmMissOutstanding] = HpmIncrementWidth'(mshr_busy_count != '0);
-    hpm_o[HpmStoreDrain] = HpmIncrementWidth'(sq_drain.valid);
+    hpm_d = '0;
+    hpm_d[HpmL1dMiss] = HpmIncrementWidth'(mshr_miss);
+    hpm_d[HpmMshrOccupancy] = HpmIncrementWidth'(mshr_busy_count);
+    hpm_d[HpmMissOutstanding] = HpmIncrementWidth'(mshr_busy_count != '0);
+    hpm_d[HpmStoreDrain] = HpmIncrementWidth'(sq_drain.valid);
+  end
+
+  // The events and the bus error of a dropped store leave from flops, so
+  // they reach the counters and the bus-error interrupt one cycle late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpm_o <= '0;
+      fill_store_error_o <= 1'b0;
+    end else begin
+      hpm_o <= hpm_d;
+      fill_store_error_o <= fill_store_error;
+    end
   end
 
   // Assertions
@@ -917,6 +885,24 @@ module mln_lsu #(
                       clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(walker_request, ptw_req_valid_i, ptw_req_ready_o, ptw_req_i, clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(snoop_request, snoop_valid_i, snoop_ready_o, snoop_line_i, clk_i, rst_ni)
+  // Shadow cycle of a flush: no slot changes anything
+  `MLN_ASSERT(fail_comes_with_flush, spec_ctl_i.fail |-> flush_i, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_queue_change, flush_i |-> !(sq_write || sq_update || sq_retire_i.valid),
+              clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_array_request, flush_i |-> !(e2_req || e3_req || park_grant), clk_i,
+              rst_ni)
+  `MLN_ASSERT(shadow_no_mark, flush_i |-> !(mark.valid || pipe_mark_candidate.valid ||
+              park_mark_candidate.valid), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_miss_request, flush_i |-> !(pipe_alloc.valid || park_alloc.valid ||
+              pipe_join.valid || park_join.valid), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_translation, flush_i |-> !dtlb_req_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_uncached_request, flush_i |-> !uncached_req_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_slot_result, flush_i |-> !(lsu_rsp_o.valid || park_enter.valid ||
+              pipe_drain.valid || pipe_fail.valid || park_fail.valid), clk_i, rst_ni)
+
+  `MLN_COVER(cover_shadow_snoop, flush_i && snoop_valid_i && snoop_ready_o, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_fill, flush_i && seq_update.set_valid, clk_i, rst_ni)
+
   `MLN_ASSERT_KNOWN(outputs_known, {lsu_stall_o, fill_req_valid_o, writeback_valid_o,
                                     uncached_req_valid_o, snoop_ready_o, snoop_done_o,
                                     ptw_rsp_valid_o, spec_fail_o.valid, mshr_pending_o}, clk_i,
