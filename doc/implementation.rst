@@ -692,6 +692,13 @@ serves the core and every layout unit.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      -
+   * - False path from the static inputs
+     - ``boot_addr_i``, ``boot_pc_i``, ``dm_halt_addr_i``,
+       ``dm_exception_addr_i``, ``hart_id_i``
+     - The integrator ties them off, and the interface requires them to be
+       stable while the core is out of reset, so no path from them changes
+       in operation. ``boot_pc_i`` is the boot address as fetch and the
+       issue stage get it when laid out alone.
    * - False path from ``rst_ni``
      - ``mln_core`` only
      - At the core, reset is asserted asynchronously and released through

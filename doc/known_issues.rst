@@ -378,9 +378,6 @@ Debug mode and triggers
        The I-cache keeps its own PMP bypass in debug mode. Now that ``mret``
        and ``sret`` are illegal in debug mode the privilege there is always
        M, so the bypass only repeats what the PMP-off rule gives.
-   * - Debug addresses are timed as inputs
-     - ``dm_halt_addr_i`` and ``dm_exception_addr_i`` are static, but the
-       SDC has no exception for them.
    * - ``debug_halt_reexecute`` on the small build
      - The epoch behind each miss goes to scout, so the halt never meets a
        replay and is raised by the 10,000-cycle fallback; the halt meets

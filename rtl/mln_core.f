@@ -34,6 +34,7 @@ rtl/fetch/mln_fetch.sv
 rtl/icache/mln_itlb.sv
 rtl/icache/mln_icache_mshr.sv
 rtl/icache/mln_icache_snoop.sv
+rtl/icache/mln_icache_lookup.sv
 rtl/icache/mln_icache.sv
 rtl/exu/mln_alu.sv
 rtl/exu/mln_branch_unit.sv

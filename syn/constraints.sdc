@@ -18,6 +18,17 @@ set_output_delay -clock clk_i -min -50 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
+# Static inputs
+# The boot address, the two debug module addresses and the hart number are
+# tied off by the integrator and must be stable while the core is out of
+# reset (interface document, "Ports"), so no path from them is ever exercised
+# in a cycle. Fetch and the issue stage see the boot address as boot_pc_i
+# when they are laid out alone.
+set static_inputs [get_ports -quiet {boot_addr_i* boot_pc_i* dm_halt_addr_i* dm_exception_addr_i* hart_id_i*}]
+if {[llength $static_inputs] > 0} {
+  set_false_path -from $static_inputs
+}
+
 # Reset
 # At the core, rst_ni is asserted asynchronously and released through the
 # two-flop synchronizer, so the port itself is not timed. A unit laid out alone

@@ -3,11 +3,12 @@
 `include "mln_assert.svh"
 
 // Virtually indexed and physically tagged, four ways of 64-byte lines. F1 reads
-// the tag row, the four data ways and the ITLB, and checks PMP on the
-// translated block; F2 compares the tags and either delivers the block or
-// tells fetch to replay it once ready rises again, after a walk, a fill or a
-// PMP scan. With 8 KiB ways bit 12 of the index is virtual, so a line may sit
-// in two sets and every invalidation looks at both.
+// the tag row, the four data ways and the ITLB, and checks PMP on the block at
+// its predicted physical page; F2 (mln_icache_lookup) compares the tags and
+// either delivers the block or tells fetch to replay it once ready rises
+// again, after a walk, a fill or a PMP scan. This module keeps the arrays, the
+// fills and the prefetch. With 8 KiB ways bit 12 of the index is virtual, so a
+// line may sit in two sets and every invalidation looks at both.
 module mln_icache #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -56,8 +57,6 @@ module mln_icache #(
   localparam int unsigned Sets = Cfg.l1i_sets;
   localparam int unsigned SetIndexWidth = $clog2(Sets);
   localparam int unsigned DataAddrWidth = SetIndexWidth + BeatIndexWidth;
-  localparam int unsigned PageSetBits = PageOffsetWidth - LineOffsetWidth;
-  localparam int unsigned WordsPerBlock = FetchBytes / 4;
 
   typedef logic [SetIndexWidth-1:0] set_index_t;
   typedef logic [IcacheMshrs-1:0] mshr_mask_t;
@@ -94,7 +93,7 @@ module mln_icache #(
   logic            snoop_read;
   logic            probe_read;
   logic            tag_port_busy;
-  icache_wait_e    wait_q;
+  logic            waiting;
   logic            lookup;
 
   assign fill_tag_read = !mshr_tag_write && mshr_tag_read_request;
@@ -103,7 +102,7 @@ module mln_icache #(
   assign tag_port_busy = mshr_tag_write || fill_tag_read || snoop_read || probe_read;
 
   // A fill beat takes the data RAMs for its cycle
-  assign fetch_ready_o = running_q && (wait_q == WaitNone) && !tag_port_busy && !fill_beat_valid_i;
+  assign fetch_ready_o = running_q && !waiting && !tag_port_busy && !fill_beat_valid_i;
   assign lookup = fetch_req_i;
 
   // ---------------------------------------------------------------------------
@@ -234,23 +233,47 @@ module mln_icache #(
     end
   end
 
+  // The checker works on a predicted physical page so that the ITLB match is
+  // not in front of it. Without translation the page is the fetch address
+  // itself. With translation it is the page of the last block that F2
+  // translated, and F1 compares it with the ITLB's page. A lookup whose page
+  // was mispredicted replays like one made while the PMP state changed, and
+  // its F2 has meanwhile loaded the right page.
+  logic   pmp_translate_q;
+  ppn_t   pmp_page_q;
+  ppn_t   pmp_page;
+  logic   pmp_stale;
+  logic   f2_valid;
+  logic   scan_active;
+  paddr_t scan_addr;
+  paddr_t pmp_addr;
+  logic   pmp_match_allow;
+  logic   pmp_allow;
+
+  assign pmp_page  = pmp_translate_q ? pmp_page_q : fetch_pc_i[PaWidth-1:PageOffsetWidth];
+  assign pmp_stale = pmp_changed || (lookup_ppn != pmp_page);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pmp_translate_q <= 1'b0;
+      pmp_page_q      <= '0;
+    end else begin
+      pmp_translate_q <= (csr_ctx_i.satp.mode == SatpSv39) && (csr_ctx_i.priv != PrivM);
+      if (f2_valid && !itlb_miss) begin
+        pmp_page_q <= itlb_ppn;
+      end
+    end
+  end
+
   // A denied block is scanned word by word through the same checker, which
   // is free because fetch waits meanwhile
-  logic                                scan_active_q;
-  logic   [ $clog2(WordsPerBlock)-1:0] scan_word_q;
-  logic   [PaWidth-1:BlockOffsetWidth] scan_block_q;
-  logic   [         WordsPerBlock-2:0] scan_allow_q;
-  paddr_t                              pmp_addr;
-  logic                                pmp_match_allow;
-  logic                                pmp_allow;
-
-  assign pmp_addr = scan_active_q ? {scan_block_q, scan_word_q, 2'b00} :
-      {lookup_ppn, fetch_pc_i[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)};
+  assign pmp_addr = scan_active ? scan_addr :
+      {pmp_page, fetch_pc_i[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)};
 
   mln_pmp u_pmp (
       .pmp_i       (pmp_state_q),
       .addr_i      (pmp_addr),
-      .size_bytes_i(scan_active_q ? 5'd4 : 5'(FetchBytes)),
+      .size_bytes_i(scan_active ? 5'd4 : 5'(FetchBytes)),
       .access_i    (AccessExecute),
       .priv_i      (pmp_priv_q),
       .allow_o     (pmp_match_allow)
@@ -259,59 +282,9 @@ module mln_icache #(
   // PMP does not apply in debug mode
   assign pmp_allow = pmp_match_allow || pmp_debug_mode_q;
 
-  // Page offset and set index bits of the F2 block
-  logic                            f2_valid_q;
-  logic [SetHigh:BlockOffsetWidth] f2_vaddr_q;
-  logic                            f2_pmp_allow_q;
-  logic                            f2_pmp_stale_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f2_valid_q     <= 1'b0;
-      f2_vaddr_q     <= '0;
-      f2_pmp_allow_q <= 1'b0;
-      f2_pmp_stale_q <= 1'b0;
-    end else begin
-      f2_valid_q <= lookup && !fetch_squash_i && !fetch_flush_i;
-      if (lookup) begin
-        f2_vaddr_q     <= fetch_pc_i[SetHigh:BlockOffsetWidth];
-        f2_pmp_allow_q <= pmp_allow;
-        f2_pmp_stale_q <= pmp_changed;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // F2: hit and outcome
   // ---------------------------------------------------------------------------
-
-  set_index_t                   f2_set;
-  paddr_t                       f2_block;
-  line_addr_t                   f2_line;
-  logic        [IcacheWays-1:0] hit_way;
-  block_data_t                  hit_data;
-
-  assign f2_set = f2_vaddr_q[SetHigh:LineOffsetWidth];
-  assign f2_block = {
-    itlb_ppn, f2_vaddr_q[PageOffsetWidth-1:BlockOffsetWidth], BlockOffsetWidth'(0)
-  };
-  assign f2_line = f2_block[PaWidth-1:LineOffsetWidth];
-
-  // Only debug mode fetches from I/O, and only from the debug module's range
-  logic f2_fetch_denied;
-
-  assign f2_fetch_denied = pma_is_io(f2_block) &&
-      !(csr_ctx_i.debug_mode && in_debug_region(f2_block));
-
-  always_comb begin
-    hit_data = '0;
-    for (int way = 0; way < IcacheWays; way++) begin
-      hit_way[way] = valid_q[f2_set][way] && (tag_rdata[way] == itlb_ppn);
-      if (hit_way[way]) begin
-        hit_data = hit_data | data_rdata[way];
-      end
-    end
-  end
 
   // Miss registers
   mshr_mask_t                           mshr_busy;
@@ -330,6 +303,57 @@ module mln_icache #(
       mshr_free_count = mshr_free_count + mshr_count_t'(!mshr_busy[index]);
     end
   end
+
+  set_index_t f2_set;
+  line_addr_t f2_line;
+  logic       f2_last_line_of_page;
+  logic       demand_alloc;
+  logic       demand_miss;
+
+  mln_icache_lookup #(
+      .Sets(Sets)
+  ) u_lookup (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .lookup_i              (lookup),
+      .lookup_vaddr_i        (fetch_pc_i[SetHigh:BlockOffsetWidth]),
+      .pmp_allow_i           (pmp_allow),
+      .pmp_stale_i           (pmp_stale),
+      .fetch_squash_i        (fetch_squash_i),
+      .fetch_flush_i         (fetch_flush_i),
+      .flush_all_i           (flush_all_i),
+      .tlb_flush_valid_i     (tlb_flush_valid_i),
+      .debug_mode_i          (csr_ctx_i.debug_mode),
+      .waiting_o             (waiting),
+      .f2_valid_o            (f2_valid),
+      .f2_set_o              (f2_set),
+      .f2_line_o             (f2_line),
+      .f2_last_line_of_page_o(f2_last_line_of_page),
+      .f2_valid_ways_i       (valid_q[f2_set]),
+      .tag_rdata_i           (tag_rdata),
+      .data_rdata_i          (data_rdata),
+      .itlb_miss_i           (itlb_miss),
+      .itlb_walk_needed_i    (itlb_walk_needed),
+      .itlb_page_fault_i     (itlb_page_fault),
+      .itlb_access_fault_i   (itlb_access_fault),
+      .itlb_ppn_i            (itlb_ppn),
+      .walk_idle_i           (walk_idle),
+      .walk_start_o          (walk_start),
+      .mshr_busy_i           (mshr_busy),
+      .mshr_line_i           (mshr_line),
+      .mshr_set_i            (mshr_set),
+      .mshr_any_free_i       (mshr_free_count != '0),
+      .mshr_free_index_i     (mshr_free_index),
+      .mshr_done_i           (mshr_done),
+      .mshr_failed_i         (mshr_failed),
+      .fill_beat_valid_i     (fill_beat_valid_i),
+      .fill_beat_i           (fill_beat_i),
+      .demand_alloc_o        (demand_alloc),
+      .demand_miss_o         (demand_miss),
+      .scan_active_o         (scan_active),
+      .scan_addr_o           (scan_addr),
+      .fetch_rsp_o           (fetch_rsp_o)
+  );
 
   // Victim: a free way, else the rotating pointer, never a way that another
   // fill already holds
@@ -370,202 +394,11 @@ module mln_icache #(
     return reserved;
   endfunction
 
-  // One-shot results handed to the replay of the waiting fetch
-  logic                                    replay_pmp_valid_q;
-  logic               [ WordsPerBlock-1:0] replay_pmp_allow_q;
-  logic                                    replay_fault_q;
-  logic                                    bypass_valid_q;
-  logic                                    bypass_captured_q;
-  block_data_t                             bypass_data_q;
-  icache_mshr_index_t                      wait_mshr_q;
-  logic               [BeatIndexWidth-1:0] wait_beat_q;
+  icache_way_t demand_way;
 
-  logic                                    f2_live;
-  logic               [ WordsPerBlock-1:0] allow_words;
-  halfword_mask_t                          denied;
-  mshr_mask_t                              line_in_flight;
-  logic                                    demand_alloc;
-  icache_way_t                             demand_way;
-  logic                                    scan_start;
-  logic                                    demand_miss;
-  icache_wait_e                            wait_next;
-  icache_mshr_index_t                      wait_mshr_next;
-
-  always_comb begin
-    f2_live = f2_valid_q && !fetch_flush_i;
-
-    allow_words = replay_pmp_valid_q ? replay_pmp_allow_q : {WordsPerBlock{f2_pmp_allow_q}};
-    for (int position = 0; position < BlockHalfwords; position++) begin
-      denied[position] = !allow_words[position/2];
-    end
-
-    for (int index = 0; index < IcacheMshrs; index++) begin
-      line_in_flight[index] = mshr_busy[index] && (mshr_line[index] == f2_line) &&
-          (mshr_set[index] == f2_set);
-    end
-
-    demand_way = pick_victim(valid_q[f2_set], reserved_ways(f2_set, mshr_busy, mshr_set, mshr_way),
-                             rotate_q);
-
-    fetch_rsp_o = '0;
-    fetch_rsp_o.cause = ExcInstrAccessFault;
-    walk_start = 1'b0;
-    scan_start = 1'b0;
-    demand_alloc = 1'b0;
-    demand_miss = 1'b0;
-    wait_next = WaitNone;
-    wait_mshr_next = wait_mshr_q;
-
-    if (f2_valid_q) begin
-      if (itlb_miss) begin
-        fetch_rsp_o.replay = 1'b1;
-        walk_start = itlb_walk_needed && walk_idle;
-        wait_next = itlb_walk_needed ? WaitWalker : WaitNone;
-      end else if (itlb_page_fault) begin
-        fetch_rsp_o.valid = 1'b1;
-        fetch_rsp_o.fault = '1;
-        fetch_rsp_o.cause = ExcInstrPageFault;
-      end else if (itlb_access_fault || f2_fetch_denied) begin
-        fetch_rsp_o.valid = 1'b1;
-        fetch_rsp_o.fault = '1;
-      end else if (f2_pmp_stale_q) begin
-        fetch_rsp_o.replay = 1'b1;
-      end else if (!replay_pmp_valid_q && !f2_pmp_allow_q) begin
-        fetch_rsp_o.replay = 1'b1;
-        scan_start = 1'b1;
-        wait_next = WaitPmpScan;
-      end else if ((allow_words == '0) || replay_fault_q) begin
-        fetch_rsp_o.valid = 1'b1;
-        fetch_rsp_o.fault = '1;
-      end else if (bypass_valid_q || (|hit_way)) begin
-        fetch_rsp_o.valid = 1'b1;
-        fetch_rsp_o.data  = bypass_valid_q ? bypass_data_q : hit_data;
-        fetch_rsp_o.fault = denied;
-      end else begin
-        fetch_rsp_o.replay = 1'b1;
-        if (|line_in_flight) begin
-          demand_miss = 1'b1;
-          wait_next   = WaitMshr;
-          for (int index = IcacheMshrs - 1; index >= 0; index--) begin
-            if (line_in_flight[index]) begin
-              wait_mshr_next = icache_mshr_index_t'(index);
-            end
-          end
-        end else if (mshr_free_count != '0) begin
-          demand_miss = 1'b1;
-          demand_alloc = 1'b1;
-          wait_next = WaitMshr;
-          wait_mshr_next = mshr_free_index;
-        end else begin
-          wait_next = WaitAnyMshr;
-        end
-      end
-    end
-
-    if (!f2_live) begin
-      walk_start = 1'b0;
-      scan_start = 1'b0;
-      demand_alloc = 1'b0;
-      demand_miss = 1'b0;
-      wait_next = WaitNone;
-    end
-  end
-
-  // Waiting for the replay
-  logic wait_over;
-
-  always_comb begin
-    unique case (wait_q)
-      WaitWalker: wait_over = walk_idle;
-      WaitMshr: wait_over = !mshr_busy[wait_mshr_q];
-      WaitAnyMshr: wait_over = mshr_free_count != '0;
-      WaitPmpScan: wait_over = scan_active_q && (scan_word_q == '1);
-      default: wait_over = 1'b1;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_q             <= WaitNone;
-      wait_mshr_q        <= '0;
-      wait_beat_q        <= '0;
-      replay_pmp_valid_q <= 1'b0;
-      replay_pmp_allow_q <= '0;
-      replay_fault_q     <= 1'b0;
-      bypass_valid_q     <= 1'b0;
-      bypass_captured_q  <= 1'b0;
-      bypass_data_q      <= '0;
-      scan_active_q      <= 1'b0;
-      scan_word_q        <= '0;
-      scan_block_q       <= '0;
-      scan_allow_q       <= '0;
-    end else begin
-      // A replay takes what was left for it
-      if (f2_valid_q) begin
-        replay_pmp_valid_q <= 1'b0;
-        replay_fault_q     <= 1'b0;
-        bypass_valid_q     <= 1'b0;
-      end
-
-      if (wait_q != WaitNone && wait_over) begin
-        wait_q <= WaitNone;
-      end
-      if (f2_live && wait_next != WaitNone) begin
-        wait_q            <= wait_next;
-        wait_mshr_q       <= wait_mshr_next;
-        wait_beat_q       <= f2_vaddr_q[LineOffsetWidth-1:BlockOffsetWidth];
-        bypass_captured_q <= 1'b0;
-      end
-
-      // Keep the block of the awaited line for the replay
-      if (fill_beat_valid_i && (wait_q == WaitMshr) &&
-          (fill_beat_i.tag == FillTagWidth'(wait_mshr_q)) && (fill_beat_i.beat == wait_beat_q)) begin
-        bypass_captured_q <= 1'b1;
-        bypass_data_q     <= fill_beat_i.data;
-      end
-      if (wait_q == WaitMshr) begin
-        if (mshr_done[wait_mshr_q]) begin
-          bypass_valid_q <= bypass_captured_q;
-        end
-        if (mshr_failed[wait_mshr_q]) begin
-          replay_fault_q <= 1'b1;
-        end
-      end
-
-      // PMP scan
-      if (scan_start) begin
-        scan_active_q <= 1'b1;
-        scan_word_q   <= '0;
-        scan_block_q  <= f2_block[PaWidth-1:BlockOffsetWidth];
-      end else if (scan_active_q) begin
-        scan_word_q <= scan_word_q + 1'b1;
-        if (scan_word_q != '1) begin
-          scan_allow_q[scan_word_q] <= pmp_allow;
-        end
-        if (scan_word_q == '1) begin
-          scan_active_q      <= 1'b0;
-          replay_pmp_valid_q <= 1'b1;
-          replay_pmp_allow_q <= {pmp_allow, scan_allow_q};
-        end
-      end
-
-      // The fetch that waited is gone
-      if (fetch_flush_i) begin
-        wait_q             <= WaitNone;
-        scan_active_q      <= 1'b0;
-        replay_pmp_valid_q <= 1'b0;
-        replay_fault_q     <= 1'b0;
-        bypass_valid_q     <= 1'b0;
-      end
-      if (flush_all_i) begin
-        bypass_valid_q    <= 1'b0;
-        bypass_captured_q <= 1'b0;
-      end
-      if (tlb_flush_valid_i) begin
-        replay_pmp_valid_q <= 1'b0;
-      end
-    end
-  end
+  assign demand_way = pick_victim(
+      valid_q[f2_set], reserved_ways(f2_set, mshr_busy, mshr_set, mshr_way), rotate_q
+  );
 
   // ---------------------------------------------------------------------------
   // Next-line prefetch
@@ -614,8 +447,7 @@ module mln_icache #(
       end
 
       // The next line of the same page only
-      if (demand_alloc &&
-          (f2_vaddr_q[PageOffsetWidth-1:LineOffsetWidth] != {PageSetBits{1'b1}})) begin
+      if (demand_alloc && !f2_last_line_of_page) begin
         probe_pending_q <= 1'b1;
         probe_line_q    <= f2_line + 1'b1;
         probe_set_q     <= f2_set + 1'b1;
@@ -752,11 +584,7 @@ module mln_icache #(
 
   // Invariants
   `MLN_ASSERT(lookup_when_ready, lookup |-> fetch_ready_o, clk_i, rst_ni)
-  `MLN_ASSERT_ONEHOT0(single_hit, f2_valid_q ? hit_way : '0, clk_i, rst_ni)
-  `MLN_ASSERT(no_wait_while_waiting, f2_valid_q |-> (wait_q == WaitNone), clk_i, rst_ni)
   `MLN_ASSERT(one_alloc, !(demand_alloc && prefetch_alloc), clk_i, rst_ni)
-  `MLN_ASSERT(demand_alloc_free, demand_alloc |-> (mshr_free_count != '0), clk_i, rst_ni)
-  `MLN_ASSERT(no_duplicate_fill, demand_alloc |-> !(|line_in_flight), clk_i, rst_ni)
   `MLN_ASSERT(no_lookup_in_reset, !running_q |-> !fetch_ready_o, clk_i, 1'b1)
 
 endmodule

@@ -1002,8 +1002,8 @@ module mln_fetch_tb;
       $display(
           "%0d F2 fault pc %h cause %0d: miss %0d pf %0d af %0d ppn %h pmp %0d rpmp %0d/%b rfault %0d",
           cycle, u_fetch.f2_pc_q, ic_rsp.cause, u_icache.itlb_miss, u_icache.itlb_page_fault,
-          u_icache.itlb_access_fault, u_icache.itlb_ppn, u_icache.f2_pmp_allow_q,
-          u_icache.replay_pmp_valid_q, u_icache.replay_pmp_allow_q, u_icache.replay_fault_q);
+          u_icache.itlb_access_fault, u_icache.itlb_ppn, u_icache.u_lookup.f2_pmp_allow_q,
+          u_icache.u_lookup.replay_pmp_valid_q, u_icache.u_lookup.replay_pmp_allow_q, u_icache.u_lookup.replay_fault_q);
     end
     walk_fire <= walk_req_valid && walk_req_ready;
     walk_fire_req <= walk_req;
@@ -1328,7 +1328,7 @@ module mln_fetch_tb;
           u_fetch.want, u_fetch.go, u_fetch.bp_ready, ic_ready);
       $display(
           "  icache wait %0d mshr busy %b tag busy %0d snoop active %0d probe %0d inflight %0d wrong %0d",
-          u_icache.wait_q, u_icache.mshr_busy, u_icache.tag_port_busy, u_icache.u_snoop.active_q,
+          u_icache.u_lookup.wait_q, u_icache.mshr_busy, u_icache.tag_port_busy, u_icache.u_snoop.active_q,
           u_icache.probe_pending_q, inflight.size(), wrong_path);
       $display("  mshr states %p present %0d/%0d fills %0d req valid %0d ready %0d",
                u_icache.u_mshr.state_q, u_icache.u_mshr.present_q, u_icache.u_mshr.present_index_q,
