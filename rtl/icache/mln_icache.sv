@@ -212,7 +212,9 @@ module mln_icache #(
   // The checker takes the PMP state and privilege of the cycle before, so the
   // range decode of every entry starts from flops rather than from the CSR
   // inputs. A lookup made in the cycle the state changes is checked against
-  // the old state, and F2 sends it back to be fetched again.
+  // the old state, and F2 sends it back to be fetched again. F2 takes debug
+  // mode from the same register, which keeps the CSR input off the path to
+  // the response.
   pmp_state_t pmp_state_q;
   priv_e      pmp_priv_q;
   logic       pmp_debug_mode_q;
@@ -323,7 +325,7 @@ module mln_icache #(
       .fetch_flush_i         (fetch_flush_i),
       .flush_all_i           (flush_all_i),
       .tlb_flush_valid_i     (tlb_flush_valid_i),
-      .debug_mode_i          (csr_ctx_i.debug_mode),
+      .debug_mode_i          (pmp_debug_mode_q),
       .waiting_o             (waiting),
       .f2_valid_o            (f2_valid),
       .f2_set_o              (f2_set),
