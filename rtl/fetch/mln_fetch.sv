@@ -7,7 +7,9 @@
 // predicted-taken control-flow instruction and writes the block into the fetch
 // queue. A taken prediction restarts F1 at the target (one bubble). A 32-bit
 // taken branch that straddles the block end takes the next block first and
-// restarts from there.
+// restarts from there. A branch that mispredicts in E1 moves only the fetch PC
+// in its own cycle; its update reaches the return stack and the history from
+// a register in the next cycle, and fetch takes no other E1 redirect then.
 module mln_fetch #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -23,6 +25,7 @@ module mln_fetch #(
 
     // Pipeline
     input mln_pkg::redirect_t  redirect_i,
+    input mln_pkg::redirect_t  e1_redirect_i,
     input mln_pkg::bp_update_t bp_update_i,
 
     // I-cache
@@ -66,6 +69,53 @@ module mln_fetch #(
       ((32'(queue_count) + 32'(f2_valid_q)) < QueueDepth);
   assign go = want && bp_ready;
 
+  // Branch resolution, one cycle late
+  // The flush redirect is the registered flush of the core. A shadow cycle,
+  // and the cycle after an E1 redirect, take no E1 redirect and register no
+  // branch update. An update registered in a decision cycle still trains the
+  // predictor, but its return-stack and history repair is dropped, because the
+  // flush redirect of the next cycle restarts fetch elsewhere.
+  logic       e1_kill_q;
+  logic       e1_redirect;
+  logic       any_redirect;
+  pc_t        redirect_pc;
+  bp_update_t bp_update_q;
+  logic       resolve;
+  logic       mispredict;
+  ghist_t     resolved_history;
+  ghist_t     current_history;
+
+  assign e1_redirect  = e1_redirect_i.valid && !redirect_i.valid && !e1_kill_q;
+  assign any_redirect = redirect_i.valid || e1_redirect;
+  assign redirect_pc  = redirect_i.valid ? redirect_i.pc : e1_redirect_i.pc;
+
+  bp_update_t bp_update_d;
+
+  always_comb begin
+    bp_update_d = bp_update_i;
+    bp_update_d.valid = bp_update_i.valid && !redirect_i.valid && !e1_kill_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_kill_q   <= 1'b0;
+      bp_update_q <= '0;
+    end else begin
+      e1_kill_q   <= e1_redirect;
+      bp_update_q <= bp_update_d;
+    end
+  end
+
+  assign resolve = bp_update_q.valid && !redirect_i.valid;
+  assign mispredict = resolve && bp_update_q.mispredict;
+
+  // F1 looks up the mispredicted branch's target with the repaired history in
+  // the cycle the history register takes it
+  assign resolved_history = bp_update_q.taken ? history_push(
+      bp_update_q.pred.history, bp_update_q.pc[HistoryPcHigh:1], bp_update_q.target[HistoryPcHigh:1]
+  ) : bp_update_q.pred.history;
+  assign current_history = mispredict ? resolved_history : history_q;
+
   bp_lookup_t lookup;
 
   mln_branch_predictor u_predictor (
@@ -76,9 +126,9 @@ module mln_fetch #(
       .lookup_ready_o  (bp_ready),
       .lookup_i        (go),
       .lookup_pc_i     (fetch_pc_q),
-      .lookup_history_i(history_q),
+      .lookup_history_i(current_history),
       .lookup_o        (lookup),
-      .bp_update_i     (bp_update_i)
+      .bp_update_i     (bp_update_q)
   );
 
   // Halfwords that begin an instruction, from the fetch offset on
@@ -262,7 +312,7 @@ module mln_fetch #(
   always_comb begin
     f2_replay = f2_valid_q && ic_rsp_i.replay;
     f2_block = f2_valid_q && ic_rsp_i.valid;
-    f2_done = f2_block && !redirect_i.valid;
+    f2_done = f2_block && !any_redirect;
 
     block_last = pending_q ? '0 : last;
 
@@ -312,14 +362,12 @@ module mln_fetch #(
   logic ras_push;
   logic ras_pop;
   pc_t  ras_push_addr;
-  logic mispredict;
   logic repair;
 
   assign ras_push = f2_done && !pending_q && taken && kind_pushes(taken_kind);
   assign ras_pop = f2_done && !pending_q && taken && kind_pops(taken_kind);
   assign ras_push_addr = {block.pc, BlockOffsetWidth'(0)} +
       pc_t'({taken_position, 1'b0}) + (taken_wide ? pc_t'(4) : pc_t'(2));
-  assign mispredict = bp_update_i.valid && bp_update_i.mispredict;
   assign repair = redirect_i.valid && redirect_i.repair;
 
   mln_ras u_ras (
@@ -330,13 +378,13 @@ module mln_fetch #(
       .push_addr_i        (ras_push_addr),
       .top_addr_o         (ras_top),
       .pointer_o          (ras_pointer),
-      .resolve_i          (bp_update_i.valid),
-      .resolve_pointer_i  (bp_update_i.pred.ras_pointer),
-      .resolve_push_i     (kind_pushes(bp_update_i.kind)),
-      .resolve_pop_i      (kind_pops(bp_update_i.kind)),
-      .resolve_push_addr_i(bp_update_i.pc + (bp_update_i.compressed ? pc_t'(2) : pc_t'(4))),
+      .resolve_i          (resolve),
+      .resolve_pointer_i  (bp_update_q.pred.ras_pointer),
+      .resolve_push_i     (kind_pushes(bp_update_q.kind)),
+      .resolve_pop_i      (kind_pops(bp_update_q.kind)),
+      .resolve_push_addr_i(bp_update_q.pc + (bp_update_q.compressed ? pc_t'(2) : pc_t'(4))),
       .mispredict_i       (mispredict),
-      .redirect_i         (redirect_i.valid),
+      .redirect_i         (any_redirect),
       .repair_i           (repair),
       .repair_pointer_i   (redirect_i.ras_pointer)
   );
@@ -366,12 +414,12 @@ module mln_fetch #(
 
       if (go) begin
         f2_pc_q      <= fetch_pc_q;
-        f2_history_q <= history_q;
+        f2_history_q <= current_history;
       end
 
-      if (redirect_i.valid) begin
+      if (any_redirect) begin
         started_q  <= 1'b1;
-        fetch_pc_q <= redirect_i.pc;
+        fetch_pc_q <= redirect_pc;
         f2_valid_q <= 1'b0;
         carry_q    <= 1'b0;
         pending_q  <= 1'b0;
@@ -414,11 +462,7 @@ module mln_fetch #(
     end else if (repair) begin
       history_q <= redirect_i.history;
     end else if (mispredict) begin
-      history_q <= bp_update_i.taken ? history_push(
-          bp_update_i.pred.history,
-          bp_update_i.pc[HistoryPcHigh:1],
-          bp_update_i.target[HistoryPcHigh:1]
-      ) : bp_update_i.pred.history;
+      history_q <= resolved_history;
     end else if (history_taken) begin
       history_q <= history_push(
           history_q,
@@ -436,7 +480,7 @@ module mln_fetch #(
   ) u_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .flush_i      (redirect_i.valid),
+      .flush_i      (any_redirect),
       .write_i      (f2_done),
       .write_block_i(block),
       .count_o      (queue_count),
@@ -447,7 +491,7 @@ module mln_fetch #(
   // I-cache request
   assign ic_req_o = go;
   assign ic_req_pc_o = fetch_pc_q;
-  assign ic_flush_o = redirect_i.valid;
+  assign ic_flush_o = any_redirect;
   // Decode has everything it can take: the queue is empty, or holds only the
   // first half of an instruction whose second half is the block being fetched
   assign fetch_idle_o = !f2_valid_q && ((queue_count == '0) ||
@@ -461,10 +505,17 @@ module mln_fetch #(
     $error("mln_fetch: the build has no I-cache sets");
   end
 
-  // The restart cause only matters to the pipeline's own bookkeeping
-  logic unused_redirect_cause;
+  // The restart cause only matters to the pipeline's own bookkeeping, and an
+  // E1 redirect never repairs
+  logic unused_redirect_fields;
 
-  assign unused_redirect_cause = ^redirect_i.cause;
+  assign unused_redirect_fields = ^{
+    redirect_i.cause,
+    e1_redirect_i.cause,
+    e1_redirect_i.repair,
+    e1_redirect_i.history,
+    e1_redirect_i.ras_pointer
+  };
 
   // Invariants
   `MLN_ASSERT(rsp_for_every_f2, f2_valid_q |-> (ic_rsp_i.valid != ic_rsp_i.replay), clk_i, rst_ni)
@@ -475,5 +526,20 @@ module mln_fetch #(
   `MLN_ASSERT(no_fetch_when_stopped, stopped_q |-> !go, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(fetch_pc_known, fetch_pc_q, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(insn_valid_known, {fetch_insn_o[1].valid, fetch_insn_o[0].valid}, clk_i, rst_ni)
+
+  // Shadow and kill cycles
+  `MLN_ASSERT(shadow_takes_flush_pc, redirect_i.valid |=> fetch_pc_q == $past(redirect_i.pc),
+              clk_i, rst_ni)
+  `MLN_ASSERT(no_e1_redirect_in_shadow, redirect_i.valid |-> !e1_redirect, clk_i, rst_ni)
+  `MLN_ASSERT(no_second_e1_redirect, e1_kill_q |-> !e1_redirect, clk_i, rst_ni)
+  `MLN_ASSERT(no_update_from_shadow, redirect_i.valid || e1_kill_q |=> !bp_update_q.valid, clk_i,
+              rst_ni)
+  `MLN_ASSERT(no_repair_in_shadow, redirect_i.valid |-> !resolve && !mispredict, clk_i, rst_ni)
+  `MLN_ASSERT(e1_outcome_registered, e1_redirect |-> !mispredict, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_e1_mispredict,
+             redirect_i.valid && e1_redirect_i.valid && bp_update_i.valid && bp_update_i.mispredict,
+             clk_i, rst_ni)
+  `MLN_COVER(cover_kill_e1_mispredict, e1_kill_q && e1_redirect_i.valid, clk_i, rst_ni)
+  `MLN_COVER(cover_decision_e1_mispredict, e1_redirect ##1 redirect_i.valid, clk_i, rst_ni)
 
 endmodule

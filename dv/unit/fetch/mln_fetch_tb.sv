@@ -41,6 +41,7 @@ module mln_fetch_tb;
   fetch_insn_t            [1:0] fetch_insn;
   logic                   [1:0] fetch_pop;
   redirect_t                    redirect;
+  redirect_t                    e1_redirect;
   bp_update_t                   bp_update;
   csr_ctx_t                     csr_ctx;
   logic                         pipeline_empty;
@@ -81,6 +82,7 @@ module mln_fetch_tb;
       .fetch_insn_o(fetch_insn),
       .fetch_pop_i (fetch_pop),
       .redirect_i  (redirect),
+      .e1_redirect_i(e1_redirect),
       .bp_update_i (bp_update),
       .ic_ready_i  (ic_ready),
       .ic_req_o    (ic_req),
@@ -167,6 +169,8 @@ module mln_fetch_tb;
   int unsigned count_state_checks;
   int unsigned count_repairs;
   int unsigned count_repairs_changed;
+  int unsigned count_stray;
+  int unsigned count_stray_shadow;
 
   // ---------------------------------------------------------------------------
   // Memory, page table and PMP model
@@ -689,11 +693,23 @@ module mln_fetch_tb;
   ras_pointer_t    checkpoint_pointer;
   longint unsigned checkpoint_call_stack[$];
 
+  // A mispredict redirects from E1 in the cycle it resolves. Any other
+  // restart is decided at W in one cycle and reaches fetch from the flush
+  // register in the next, the shadow cycle.
+  redirect_t pending_redirect;
+  bit        kill_cycle;
+
   task automatic redirect_to(longint unsigned pc, redirect_cause_e cause);
     if ($test$plusargs("trace")) $display("%0d redirect %h cause %0d", cycle, pc, cause);
-    redirect.valid = 1'b1;
-    redirect.pc = pc;
-    redirect.cause = cause;
+    if (cause == RedirectMispredict) begin
+      e1_redirect.valid = 1'b1;
+      e1_redirect.pc = pc;
+      e1_redirect.cause = cause;
+    end else begin
+      pending_redirect.valid = 1'b1;
+      pending_redirect.pc = pc;
+      pending_redirect.cause = cause;
+    end
     inflight.delete();
     wrong_path = 0;
     stream_valid = 1;
@@ -712,9 +728,9 @@ module mln_fetch_tb;
       count_repairs_changed++;
     end
     redirect_to(record.pc, RedirectFail);
-    redirect.repair = 1'b1;
-    redirect.history = record.pred.history;
-    redirect.ras_pointer = record.pred.ras_pointer;
+    pending_redirect.repair = 1'b1;
+    pending_redirect.history = record.pred.history;
+    pending_redirect.ras_pointer = record.pred.ras_pointer;
     call_stack = checkpoint_call_stack;
     model_synced = checkpoint_synced;
     model_history = checkpoint_history;
@@ -1184,7 +1200,7 @@ module mln_fetch_tb;
         end
       end
       QuietDrain: begin
-        if (inflight.size() == 0 && !redirect.valid && !snoop_valid && snoops_pending == 0) begin
+        if (inflight.size() == 0 && !restarting() && !snoop_valid && snoops_pending == 0) begin
           longint unsigned line_pa;
           unique case (quiet_kind)
             0: begin
@@ -1236,6 +1252,9 @@ module mln_fetch_tb;
     rst_n = 1'b0;
     fetch_pop = '0;
     redirect = '0;
+    e1_redirect = '0;
+    pending_redirect = '0;
+    kill_cycle = 0;
     bp_update = '0;
     flush_all = 1'b0;
     tlb_flush_valid = 1'b0;
@@ -1271,28 +1290,68 @@ module mln_fetch_tb;
     last_progress = cycle;
   endtask
 
+  // A branch behind the one that decides this cycle's outcome, mispredicting
+  // to a PC of no program path. In a decision cycle fetch follows it for one
+  // cycle, and in a shadow or kill cycle fetch must ignore it.
+  task automatic stray_mispredict();
+    longint unsigned pc;
+    pc = MemBase + 2 * $urandom_range(0, 2000);
+    e1_redirect.valid = 1'b1;
+    e1_redirect.pc = pc;
+    e1_redirect.cause = RedirectMispredict;
+    bp_update = '0;
+    bp_update.valid = 1'b1;
+    bp_update.pc = pc - 4;
+    bp_update.kind = BtbBranch;
+    bp_update.conditional = 1'b1;
+    bp_update.taken = 1'b1;
+    bp_update.target = pc;
+    bp_update.mispredict = 1'b1;
+    bp_update.pred.history = ghist_t'($urandom);
+    bp_update.pred.ras_pointer = ras_pointer_t'($urandom);
+    count_stray++;
+  endtask
+
+  function automatic bit restarting();
+    return redirect.valid || pending_redirect.valid || e1_redirect.valid;
+  endfunction
+
   task automatic traffic_cycle();
-    redirect = '0;
+    bit shadow;
+    bit kill;
+    redirect = pending_redirect;
+    pending_redirect = '0;
+    e1_redirect = '0;
     bp_update = '0;
     fetch_pop = '0;
     flush_all = 1'b0;
     tlb_flush_valid = 1'b0;
+    shadow = redirect.valid;
+    kill = kill_cycle;
 
     // Fetch must hold nothing in [1] without [0]
     if (fetch_insn[1].valid && !fetch_insn[0].valid) fail("slot 1 valid without slot 0");
 
-    if (inflight.size() != 0 && inflight[0].ready_cycle <= cycle) begin
+    if (!shadow && !kill && inflight.size() != 0 && inflight[0].ready_cycle <= cycle) begin
       resolve();
     end
 
-    if (!redirect.valid && !directed) begin
+    // Stray E1 mispredicts in the decision, shadow and kill cycles
+    if (!directed && !bp_update.valid && !e1_redirect.valid &&
+        (pending_redirect.valid || shadow || kill) && $urandom_range(0, 3) == 0) begin
+      stray_mispredict();
+      if (shadow) count_stray_shadow++;
+    end
+    kill_cycle = e1_redirect.valid && !redirect.valid && !kill;
+
+    if (!restarting() && !directed) begin
       quiet_step();
     end
 
     // Decode pops at random while nothing redirects this cycle. In the PMP
     // phase it waits for a full pair, so every case lands in the slot it aims at.
     if (pair_pops) begin
-      if (!redirect.valid && fetch_insn[0].valid &&
+      if (!restarting() && fetch_insn[0].valid &&
           (fetch_insn[1].valid || fetch_insn[0].exception.valid)) begin
         for (int slot = 0; slot < 2; slot++) begin
           if (fetch_insn[slot].valid && !stream_fault) begin
@@ -1302,7 +1361,7 @@ module mln_fetch_tb;
           end
         end
       end
-    end else if (!redirect.valid && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
+    end else if (!restarting() && quiet_state == QuietNone && $urandom_range(0, 4) != 0) begin
       int want;
       want = $urandom_range(1, 2);
       if (fetch_insn[0].valid) begin
@@ -1613,6 +1672,9 @@ module mln_fetch_tb;
     boot_pc = MemBase;
     fetch_pop = '0;
     redirect = '0;
+    e1_redirect = '0;
+    pending_redirect = '0;
+    kill_cycle = 0;
     bp_update = '0;
     csr_ctx = '0;
     csr_ctx.priv = PrivM;
@@ -1699,6 +1761,7 @@ module mln_fetch_tb;
              count_walks, count_overlap);
     $display("history and pointer checks %0d, repairs %0d (%0d changed fetch state)",
              count_state_checks, count_repairs, count_repairs_changed);
+    $display("stray E1 mispredicts %0d (%0d in a shadow cycle)", count_stray, count_stray_shadow);
 
     if (count_correct < 10000) fail("too few instructions on the correct path");
     if (count_taken_hits == 0) fail("no correctly predicted taken jump");
@@ -1713,6 +1776,7 @@ module mln_fetch_tb;
     if (count_snoops == 0) fail("no snoop");
     if (count_flush_all == 0) fail("no cache flush");
     if (count_prefetch == 0) fail("no prefetch");
+    if (count_stray_shadow == 0) fail("no stray E1 mispredict in a shadow cycle");
     if (count_state_checks < 10000) fail("too few history and pointer checks");
     if (count_repairs_changed == 0) fail("no repairing redirect that changed the fetch state");
     if (count_mispredict * 5 > count_branches * 2) fail("predictor mispredicts more than 40%");
