@@ -149,9 +149,11 @@ driver, so combinational paths from the inputs to ``div_ready_o`` or
      - Offers vectors on both ports with a tag each, drives random bits on a
        request whose valid is low, and keeps a divide request steady until it
        is accepted, except that it may drop it in a cycle that flushes the
-       divider. It asserts valid on both ports in the first cycle after every
-       reset and flushes neither port then or, for the divider, in the cycle
-       after.
+       divider. It offers nothing in a cycle of ``flush_i``, ``kill_e1_i``
+       or ``kill_e2_i``, because the issue stage issues nothing in a shadow
+       or kill cycle, and no divide with ``flush_i``. It asserts valid on both
+       ports in the first cycle after every reset and flushes and kills
+       neither port then or, for the divider, in the cycle after.
    * - ``fpu_monitor``
      - Samples every pin once per cycle.
    * - ``fpu_scoreboard``
@@ -179,11 +181,13 @@ Checks
      - ``pipe_valid_o`` is high exactly when the model's stage 4 holds an
        operation, and ``pipe_rsp_o`` then carries its expected result, flags
        and tag. A hold keeps every stage, so the same result must stay.
-       ``flush_i`` may hide the result in its own cycle.
+       ``flush_i`` hides the result in its own cycle, where a result is an
+       error.
    * - Pipe control
      - A request is accepted when valid is high and ``hold_i`` and
-       ``flush_i`` are low. Kill with hold low drops stage 1. ``flush_i``
-       drops every stage and wins over hold.
+       ``flush_i`` are low. ``kill_e1_i`` drops stage 1 and ``kill_e2_i``
+       stage 2, whether or not ``hold_i`` is high. ``flush_i`` drops every
+       stage and wins over hold.
    * - Divide result
      - A response is taken when valid and ready are high and must match the
        outstanding operation with the same tag. A response with no operation
@@ -199,12 +203,14 @@ Checks
        acceptance cycle. No response within 4000 cycles stops the run.
    * - Flush on the divide port
      - ``div_flush_i`` drops the outstanding operation, a waiting response
-       and a request offered in the same cycle.
+       and a request offered in the same cycle. A response must not show in
+       that cycle.
    * - Flushes apart
      - ``flush_i`` alone leaves the divider alone, and ``div_flush_i`` alone
        leaves the pipelined stages alone. Every operation in flight in the
        other unit must still return its expected result at its usual time,
-       and a request to the other port in that cycle is accepted.
+       and a pipe request in a cycle that flushes the divider alone is
+       accepted.
    * - Reset
      - While reset is low, ``pipe_valid_o``, ``div_ready_o`` and
        ``div_rsp_valid_o`` are low. Every operation is lost. A pipe request
@@ -217,7 +223,8 @@ Checks
        formats, each rounding operation in every rounding mode, and every
        flag that an operation can raise is expected by at least one of its
        vectors (underflow only where the result can be inexact and tiny, so
-       not for add and subtract). Kills, flushes of the pipe alone, of the
+       not for add and subtract). Kills, kills of stage 2, kills while held,
+       flushes of the pipe alone, of the
        divider alone and of both, held results, stalled responses, resets in
        traffic, pipe requests in the first cycle after reset and divide
        requests accepted in the cycle after it must each have happened at
@@ -233,8 +240,8 @@ rounding mode and the stimulus counts::
 
    mln_fpu_tb: FpuMadd    3392+2000 (0)            3384+2000 (0)
    ...
-   mln_fpu_tb: accepted pipe=188105 div=21359; dropped by kill=16661 flush pipe=2332 flush div=3447 reset=0
-   mln_fpu_tb: flushes pipe only=930 divider only=2321 both=1333; kept across the other flush pipe=1749 div=747
+   mln_fpu_tb: accepted pipe=42083 div=4790; dropped by kill=5311 (E2 2323, held 1252) flush pipe=592 flush div=957 reset=13
+   mln_fpu_tb: flushes pipe only=237 divider only=563 both=433; kept across the other flush pipe=337 div=169
 
 Self-test
 ~~~~~~~~~

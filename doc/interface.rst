@@ -714,19 +714,26 @@ root go through the iterative port, one at a time.
    * - ``flush_i``
      - in
      - logic
-     - Drops every operation in the pipeline and a request offered in the
-       same cycle on the pipelined port. Wins over ``hold_i``.
+     - The registered flush of the core, high in the shadow cycle. Drops
+       every operation in the pipeline and keeps ``pipe_valid_o`` low in
+       that cycle. Wins over ``hold_i``. No request may be offered on
+       either port in that cycle.
    * - ``div_flush_i``
      - in
      - logic
      - Drops the operation in the divider, a request offered in the same
        cycle on the divide port, and a divide result that has not been
-       taken.
+       taken, which no longer shows on ``div_rsp_valid_o`` in that cycle.
    * - ``kill_e1_i``
      - in
      - logic
-     - In a cycle with ``hold_i`` low, drops the operation accepted in the
-       previous non-hold cycle (stage 1). Ignored while ``hold_i`` is high.
+     - Drops the operation in stage 1, the one accepted in the last non-hold
+       cycle, whether or not ``hold_i`` is high. No request may be offered
+       on the pipelined port in that cycle.
+   * - ``kill_e2_i``
+     - in
+     - logic
+     - As ``kill_e1_i`` for the operation in stage 2.
    * - ``pipe_valid_i``
      - in
      - logic

@@ -7,13 +7,17 @@
 // pipeline converts to integer, and the other operations finish in stage 1 and
 // ride along. Here we keep the valid bits and tags of the four stages and pick
 // each result at the last one. Divide and square root run in their own
-// iterative unit behind a valid/ready port.
+// iterative unit behind a valid/ready port. The flush and the kills come from
+// registers in the issue stage and act in the cycle after the decision: the
+// flush empties every stage, and a kill after an E1 mispredict clears the one
+// stage that holds the doomed operation, whether or not the pipe moves.
 module mln_fpu (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              hold_i,
     input  logic              flush_i,
     input  logic              kill_e1_i,
+    input  logic              kill_e2_i,
     input  logic              div_flush_i,
     input  logic              pipe_valid_i,
     input  mln_pkg::fpu_req_t pipe_req_i,
@@ -53,17 +57,21 @@ module mln_fpu (
   assign accept  = pipe_valid_i && advance && !flush_i;
 
   logic [NumStages:1] valid_q, valid_d;
+  logic [NumStages:1] kill;
+  logic [NumStages:1] survivors;
 
   always_comb begin
-    valid_d = valid_q;
+    kill = '0;
+    kill[1] = kill_e1_i;
+    kill[2] = kill_e2_i;
+    survivors = valid_q & ~kill;
+
     if (flush_i) begin
       valid_d = '0;
     end else if (advance) begin
-      valid_d[1] = accept;
-      valid_d[2] = valid_q[1] && !kill_e1_i;
-      for (int stage = 3; stage <= NumStages; stage++) begin
-        valid_d[stage] = valid_q[stage-1];
-      end
+      valid_d = {survivors[NumStages-1:1], accept};
+    end else begin
+      valid_d = survivors;
     end
   end
 
@@ -198,9 +206,12 @@ module mln_fpu (
     end
   end
 
-  assign pipe_valid_o = valid_q[NumStages];
+  // The operation in W in the shadow cycle is younger than the flush point
+  assign pipe_valid_o = valid_q[NumStages] && !flush_i;
 
   // Divide and square root
+  logic divider_rsp_valid;
+
   mln_fpu_divsqrt u_divsqrt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -208,10 +219,13 @@ module mln_fpu (
       .valid_i    (div_valid_i),
       .ready_o    (div_ready_o),
       .req_i      (div_req_i),
-      .rsp_valid_o(div_rsp_valid_o),
+      .rsp_valid_o(divider_rsp_valid),
       .rsp_ready_i(div_rsp_ready_i),
       .rsp_o      (div_rsp_o)
   );
+
+  // A finished divide that is flushed is not handed over
+  assign div_rsp_valid_o = divider_rsp_valid && !div_flush_i;
 
   // Checks
   `MLN_ASSERT_KNOWN(hold_known, hold_i, clk_i, rst_ni)
@@ -226,6 +240,19 @@ module mln_fpu (
   `MLN_ASSERT_KNOWN(result_known, pipe_valid_o ? pipe_rsp_o : '0, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(div_result_known, div_rsp_valid_o ? div_rsp_o : '0, clk_i, rst_ni)
   `MLN_COVER(kill_in_stage1, valid_q[1] && kill_e1_i && !hold_i, clk_i, rst_ni)
+  `MLN_COVER(kill_in_stage2, valid_q[2] && kill_e2_i, clk_i, rst_ni)
+  `MLN_COVER(kill_while_held, (valid_q[1] && kill_e1_i || valid_q[2] && kill_e2_i) && hold_i,
+             clk_i, rst_ni)
+  `MLN_COVER(flush_with_work, flush_i && (valid_q != '0), clk_i, rst_ni)
+
+  // Shadow and kill cycles
+  `MLN_ASSERT(no_issue_in_shadow, flush_i |-> !pipe_valid_i && !div_valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(no_issue_in_kill, kill_e1_i || kill_e2_i |-> !pipe_valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_empties_pipe, flush_i |=> valid_q == '0, clk_i, rst_ni)
+  `MLN_ASSERT(no_result_in_shadow, flush_i |-> !pipe_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(no_divide_result_when_flushed, div_flush_i |-> !div_rsp_valid_o, clk_i, rst_ni)
+  `MLN_ASSERT(kill_e2_moving, kill_e2_i && advance |=> !valid_q[3], clk_i, rst_ni)
+  `MLN_ASSERT(kill_e2_held, kill_e2_i && !advance |=> !valid_q[2], clk_i, rst_ni)
   `MLN_COVER(hold_with_result, hold_i && pipe_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -11,6 +11,7 @@ interface mln_fpu_tb_if (
   logic     flush;
   logic     div_flush;
   logic     kill_e1;
+  logic     kill_e2;
   logic     pipe_valid;
   fpu_req_t pipe_req;
   logic     pipe_rsp_valid;

@@ -10,6 +10,7 @@ module mln_fpu_tb_mock
     input  logic     flush_i,
     input  logic     div_flush_i,
     input  logic     kill_e1_i,
+    input  logic     kill_e2_i,
     input  logic     pipe_valid_i,
     input  fpu_req_t pipe_req_i,
     output logic     pipe_valid_o,
@@ -63,29 +64,45 @@ module mln_fpu_tb_mock
   logic     [FpuLatency-1:0] valid_q;
   fpu_rsp_t                  rsp_q   [FpuLatency];
 
+  // A kill clears its stage whether or not the pipe moves
+  logic [FpuLatency-1:0] survivors;
+
+  always_comb begin
+    survivors = valid_q;
+    if (fault != FaultKillIgnored) begin
+      survivors[0] = valid_q[0] && !kill_e1_i;
+      survivors[1] = valid_q[1] && !kill_e2_i;
+    end
+  end
+
+  logic pipe_flush;
+
+  assign pipe_flush = (flush_i && fault != FaultPipeFlushIgnored) ||
+      (div_flush_i && fault == FaultPipeFlushedByDiv);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if ((flush_i && fault != FaultPipeFlushIgnored) ||
-                 (div_flush_i && fault == FaultPipeFlushedByDiv)) begin
+    end else if (pipe_flush) begin
       valid_q <= '0;
     end else if (!hold_i) begin
       valid_q[0] <= pipe_valid_i;
       if (pipe_valid_i) rsp_q[0] <= answer(pipe_req_i);
-      valid_q[1] <= valid_q[0] && (!kill_e1_i || fault == FaultKillIgnored);
-      rsp_q[1]   <= rsp_q[0];
-      for (int s = 2; s < FpuLatency; s++) begin
-        valid_q[s] <= valid_q[s-1];
+      for (int s = 1; s < FpuLatency; s++) begin
+        valid_q[s] <= survivors[s-1];
         rsp_q[s]   <= rsp_q[s-1];
       end
-    end else if (fault == FaultHoldIgnored && valid_q[1] && !valid_q[2]) begin
+    end else if (fault == FaultHoldIgnored && survivors[1] && !valid_q[2]) begin
       valid_q[2] <= 1'b1;
       valid_q[1] <= 1'b0;
+      valid_q[0] <= survivors[0];
       rsp_q[2]   <= rsp_q[1];
+    end else begin
+      valid_q <= survivors;
     end
   end
 
-  assign pipe_valid_o = valid_q[FpuLatency-1];
+  assign pipe_valid_o = valid_q[FpuLatency-1] && !pipe_flush;
   assign pipe_rsp_o   = rsp_q[FpuLatency-1];
 
   // Divide and square root, one at a time with a random latency
@@ -108,7 +125,8 @@ module mln_fpu_tb_mock
 
   assign div_ready_o = (!busy_q && !done_q && (started_q || fault == FaultReadyAfterReset) && rst_ni) ||
       (fault == FaultReadyInReset && !rst_ni);
-  assign div_rsp_valid_o = done_q && !(fault == FaultDivWithdrawn && countdown_q == 1);
+  assign div_rsp_valid_o = done_q && !(fault == FaultDivWithdrawn && countdown_q == 1) &&
+      !(div_flush_i && fault != FaultDivFlushIgnored);
   assign div_rsp_o = div_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

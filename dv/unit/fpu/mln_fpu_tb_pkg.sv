@@ -315,6 +315,7 @@ package mln_fpu_tb_pkg;
     bit              flush;
     bit              div_flush;
     bit              kill_e1;
+    bit              kill_e2;
     bit              pipe_valid;
     fpu_req_t        pipe_req;
     bit              pipe_rsp_valid;
@@ -340,8 +341,8 @@ package mln_fpu_tb_pkg;
 
     function void trace(fpu_cycle c);
       $display(
-          "mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b/%b kill=%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
-          c.cycle, c.rst_n, c.hold, c.flush, c.div_flush, c.kill_e1, c.pipe_valid, c.pipe_req.op.name(),
+          "mln_fpu_tb: trace %0d rst=%b hold=%b flush=%b/%b kill=%b/%b pipe %b %s tag %0d -> %b tag %0d %016h | div %b/%b %s tag %0d -> %b/%b tag %0d %016h",
+          c.cycle, c.rst_n, c.hold, c.flush, c.div_flush, c.kill_e1, c.kill_e2, c.pipe_valid, c.pipe_req.op.name(),
           c.pipe_req.tag, c.pipe_rsp_valid, c.pipe_rsp.tag, c.pipe_rsp.result, c.div_valid,
           c.div_ready, c.div_req.op.name(), c.div_req.tag, c.div_rsp_valid, c.div_rsp_ready,
           c.div_rsp.tag, c.div_rsp.result);
@@ -355,6 +356,7 @@ package mln_fpu_tb_pkg;
       sampled.flush = vif.flush;
       sampled.div_flush = vif.div_flush;
       sampled.kill_e1 = vif.kill_e1;
+      sampled.kill_e2 = vif.kill_e2;
       sampled.pipe_valid = vif.pipe_valid;
       sampled.pipe_req = vif.pipe_req;
       sampled.pipe_rsp_valid = vif.pipe_rsp_valid;
@@ -402,6 +404,8 @@ package mln_fpu_tb_pkg;
 
     // Stimulus that reached the design, for the end-of-run report
     int unsigned    killed;
+    int unsigned    killed_e2;
+    int unsigned    killed_held;
     int unsigned    flushed_pipe;
     int unsigned    flushed_div;
     int unsigned    reset_dropped;
@@ -552,9 +556,12 @@ package mln_fpu_tb_pkg;
     function void check_pipe(fpu_cycle sampled, fpu_vector pipe_vector, bit after_reset);
       fpu_vector last = stage[FpuLatency];
 
-      // The result shown must be the one at the end of the model pipe. A
-      // flush may hide it in its own cycle.
-      if (sampled.pipe_rsp_valid) begin
+      // The result shown must be the one at the end of the model pipe. The
+      // flush hides it in its own cycle, because the operation in W then is
+      // younger than the flush point.
+      if (sampled.pipe_rsp_valid && sampled.flush) begin
+        error(sampled, $sformatf("pipe result in a flush cycle (tag %0d)", sampled.pipe_rsp.tag));
+      end else if (sampled.pipe_rsp_valid) begin
         if (last == null) begin
           error(sampled, $sformatf(
                 "pipe result with no operation (tag %0d, result %016h)",
@@ -580,17 +587,25 @@ package mln_fpu_tb_pkg;
         end
         return;
       end
-      if (sampled.hold) return;
 
-      if (last != null) deliver(last);
-      for (int s = FpuLatency; s > 2; s--) stage[s] = stage[s-1];
+      // A kill clears its stage whether or not the pipe moves
       if (sampled.kill_e1 && stage[1] != null) begin
         drop(stage[1]);
         killed++;
-        stage[2] = null;
-      end else begin
-        stage[2] = stage[1];
+        if (sampled.hold) killed_held++;
+        stage[1] = null;
       end
+      if (sampled.kill_e2 && stage[2] != null) begin
+        drop(stage[2]);
+        killed++;
+        killed_e2++;
+        if (sampled.hold) killed_held++;
+        stage[2] = null;
+      end
+      if (sampled.hold) return;
+
+      if (last != null) deliver(last);
+      for (int s = FpuLatency; s > 1; s--) stage[s] = stage[s-1];
       stage[1] = null;
       if (sampled.pipe_valid) begin
         stage[1] = pipe_vector;
@@ -617,13 +632,17 @@ package mln_fpu_tb_pkg;
           error(sampled, $sformatf(
                 "divide response after %0d cycles where %0d were expected", div_age, div_latency));
         end
-        if (!sampled.div_rsp_valid && div_age == div_latency) begin
+        if (!sampled.div_rsp_valid && !sampled.div_flush && div_age == div_latency) begin
           error(sampled, $sformatf("no divide response after %0d cycles", div_latency));
         end
       end
 
-      // A response waiting for ready keeps its value
-      if (rsp_stalled && (!sampled.div_rsp_valid || sampled.div_rsp != stalled_rsp)) begin
+      // A response waiting for ready keeps its value until it is taken or
+      // flushed, and the flush hides it in its own cycle
+      if (sampled.div_flush && sampled.div_rsp_valid) begin
+        error(sampled, "divide response in a divider flush cycle");
+      end else if (rsp_stalled && !sampled.div_flush &&
+                   (!sampled.div_rsp_valid || sampled.div_rsp != stalled_rsp)) begin
         error(sampled, "divide response dropped or changed before it was taken");
       end
 
@@ -753,6 +772,7 @@ package mln_fpu_tb_pkg;
           (flush && chance(traffic.joint_flush_percent));
       bit hold = chance(traffic.hold_percent);
       bit kill = chance(traffic.kill_percent);
+      bit kill_e2 = chance(traffic.kill_percent);
       bit want_pipe = chance(traffic.valid_percent);
       bit want_div = chance(traffic.div_valid_percent);
       fpu_tag_t tag;
@@ -784,15 +804,20 @@ package mln_fpu_tb_pkg;
       end
 
       // A pipe offer may be withdrawn at any time, a divide offer only in a
-      // cycle that flushes the divider. Offers in a flush cycle of their own
-      // port are dropped by the design.
-      pipe_offered = pipe_vector != null && want_pipe;
-      div_offered  = div_vector != null && (!div_flush || chance(50));
+      // cycle that flushes the divider. Nothing issues in the shadow cycle of
+      // a flush or in the cycle of a kill.
+      if (offer_after_reset) begin
+        kill = 1'b0;
+        kill_e2 = 1'b0;
+      end
+      pipe_offered = pipe_vector != null && want_pipe && !flush && !kill && !kill_e2;
+      div_offered  = div_vector != null && !flush && (!div_flush || chance(50));
 
       vif.flush <= flush;
       vif.div_flush <= div_flush;
       vif.hold <= hold;
       vif.kill_e1 <= kill;
+      vif.kill_e2 <= kill_e2;
       vif.pipe_valid <= pipe_offered;
       vif.pipe_req <= pipe_offered ? pipe_vector.req : noise();
       vif.div_valid <= div_offered;
@@ -874,6 +899,7 @@ package mln_fpu_tb_pkg;
       vif.flush <= 1'b0;
       vif.div_flush <= 1'b0;
       vif.kill_e1 <= 1'b0;
+      vif.kill_e2 <= 1'b0;
       vif.pipe_valid <= 1'b0;
       vif.pipe_req <= '0;
       vif.div_valid <= 1'b0;
@@ -1008,9 +1034,9 @@ package mln_fpu_tb_pkg;
                sb.rm_checked[0], sb.rm_checked[1], sb.rm_checked[2], sb.rm_checked[3],
                sb.rm_checked[4]);
       $display(
-          "mln_fpu_tb: accepted pipe=%0d div=%0d; dropped by kill=%0d flush pipe=%0d flush div=%0d reset=%0d",
-          sb.accepted_pipe, sb.accepted_div, sb.killed, sb.flushed_pipe, sb.flushed_div,
-          sb.reset_dropped);
+          "mln_fpu_tb: accepted pipe=%0d div=%0d; dropped by kill=%0d (E2 %0d, held %0d) flush pipe=%0d flush div=%0d reset=%0d",
+          sb.accepted_pipe, sb.accepted_div, sb.killed, sb.killed_e2, sb.killed_held,
+          sb.flushed_pipe, sb.flushed_div, sb.reset_dropped);
       $display(
           "mln_fpu_tb: held results=%0d stalled responses=%0d resets=%0d (%0d in traffic) first-cycle requests=%0d divides after reset=%0d",
           sb.held_results, sb.stalled_rsps, resets, resets_in_traffic, sb.first_after_reset,
@@ -1028,7 +1054,7 @@ package mln_fpu_tb_pkg;
         $display("mln_fpu_tb: error: %0d of %0d vectors checked", sb.delivered, pool.total);
         sb.errors++;
       end
-      if (sb.killed == 0 || sb.flushed_pipe == 0 || sb.flushed_div == 0 || sb.held_results == 0 ||
+      if (sb.killed == 0 || sb.killed_e2 == 0 || sb.killed_held == 0 || sb.flushed_pipe == 0 || sb.flushed_div == 0 || sb.held_results == 0 ||
           sb.stalled_rsps == 0 || (reset_count != 0 && resets_in_traffic == 0) ||
           sb.first_after_reset == 0 || sb.div_after_reset == 0 || sb.pipe_only_flushes == 0 ||
           sb.div_only_flushes == 0 || sb.joint_flushes == 0 || sb.pipe_across_div_flush == 0 ||
