@@ -5,6 +5,7 @@
 module mln_mmu (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     flush_i,
     input  mln_pkg::csr_ctx_t        csr_ctx_i,
     input  logic                     tlb_flush_valid_i,
     input  mln_pkg::tlb_flush_t      tlb_flush_i,
@@ -46,6 +47,7 @@ module mln_mmu (
       .data_priv_i     (csr_ctx_i.data_priv),
       .sum_i           (csr_ctx_i.sum),
       .mxr_i           (csr_ctx_i.mxr),
+      .shadow_i        (flush_i),
       .flush_valid_i   (tlb_flush_valid_i),
       .flush_i         (tlb_flush_i),
       .req_valid_i     (dtlb_req_valid_i),

@@ -8,7 +8,9 @@
 // job at a time to the walker, and a walk fault answers only the next lookup,
 // because faulting translations are never cached. The translation controls
 // are registered on the way in, a cycle behind the CSRs, which is safe because
-// every write to them is serializing.
+// every write to them is serializing. In the shadow cycle of a flush the
+// lookup in E2 belongs to a killed slot, so it starts no walk and leaves the
+// kept fault alone, and the request in E1 is not registered.
 module mln_mmu_dtlb (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -17,6 +19,7 @@ module mln_mmu_dtlb (
     input  mln_pkg::priv_e            data_priv_i,
     input  logic                      sum_i,
     input  logic                      mxr_i,
+    input  logic                      shadow_i,
     input  logic                      flush_valid_i,
     input  mln_pkg::tlb_flush_t       flush_i,
     input  logic                      req_valid_i,
@@ -74,7 +77,7 @@ module mln_mmu_dtlb (
       access_q <= AccessRead;
       ad_allowed_q <= 1'b0;
     end else begin
-      lookup_q <= req_valid_i;
+      lookup_q <= req_valid_i && !shadow_i;
       if (req_valid_i) begin
         vaddr_q <= req_vaddr_i;
         access_q <= req_access_i;
@@ -188,7 +191,7 @@ module mln_mmu_dtlb (
   logic      retry_q;
   logic      new_job;
 
-  assign new_job = lookup_q && start_walk && !walk_wait_q;
+  assign new_job = lookup_q && !shadow_i && start_walk && !walk_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +302,7 @@ module mln_mmu_dtlb (
       record_vpn_q <= walk_result_i.entry.vpn;
       record_page_fault_q <= walk_result_i.page_fault;
       record_access_fault_q <= walk_result_i.access_fault;
-    end else if (flush_valid_i || lookup_q) begin
+    end else if (flush_valid_i || (lookup_q && !shadow_i)) begin
       record_valid_q <= 1'b0;
     end
   end
@@ -312,5 +315,13 @@ module mln_mmu_dtlb (
               walk_done_i |-> !(walk_result_i.page_fault && walk_result_i.access_fault), clk_i,
               rst_ni)
   `MLN_ASSERT_KNOWN(rsp_known, {rsp_o, retry_o, walk_valid_o}, clk_i, rst_ni)
+
+  // Shadow cycle
+  `MLN_ASSERT(no_walk_from_shadow, shadow_i |-> !new_job && !miss_o, clk_i, rst_ni)
+  `MLN_ASSERT(no_lookup_after_shadow, shadow_i |=> !lookup_q, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_keeps_fault, shadow_i && !flush_valid_i && !walk_done_i |=> $stable(
+              record_valid_q), clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_dtlb_miss, shadow_i && lookup_q && start_walk && !walk_wait_q, clk_i,
+             rst_ni)
 
 endmodule

@@ -36,6 +36,7 @@ module mln_mmu_tb;
   csr_ctx_t        csr_ctx;
   logic            flush_valid = 1'b0;
   tlb_flush_t      flush;
+  logic            shadow = 1'b0;
   logic            dtlb_req_valid = 1'b0;
   xlen_t           dtlb_req_vaddr;
   access_e         dtlb_req_access;
@@ -57,6 +58,7 @@ module mln_mmu_tb;
   mln_mmu dut (
       .clk_i                (clk),
       .rst_ni               (rst_n),
+      .flush_i              (shadow),
       .csr_ctx_i            (csr_ctx),
       .tlb_flush_valid_i    (flush_valid),
       .tlb_flush_i          (flush),
@@ -97,6 +99,9 @@ module mln_mmu_tb;
   int unsigned ad_needed_count = 0;
   int unsigned stale_ad_count = 0;
   int unsigned miss_answers = 0;
+  int unsigned shadow_kills = 0;
+  int unsigned shadow_misses = 0;
+  int unsigned shadow_counted = 0;
   int unsigned hold_checks = 0;
   int unsigned itlb_checks = 0;
   int unsigned itlb_accepted = 0;
@@ -439,6 +444,14 @@ module mln_mmu_tb;
     DataPause
   } data_state_e;
 
+  typedef enum int {
+    ShadowNone,
+    ShadowRequest,
+    ShadowLookup
+  } shadow_e;
+
+  bit directed_phase = 1;
+
   typedef struct {
     xlen_t           vaddr;
     access_e access;
@@ -447,6 +460,7 @@ module mln_mmu_tb;
     int              lookups;
     dtlb_rsp_t       first_rsp;
     int              wait_cycles;
+    shadow_e         shadow;
   } data_op_t;
 
   data_state_e     data_state = DataIdle;
@@ -546,6 +560,7 @@ module mln_mmu_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       hpm_dtlb_miss += longint'(hpm[HpmDtlbMiss]);
+      if (shadow && hpm[HpmDtlbMiss] != 0) shadow_counted++;
       hpm_itlb_miss += longint'(hpm[HpmItlbMiss]);
       hpm_walk += longint'(hpm[HpmWalk]);
       if (walk_req_valid && walk_req_ready) begin
@@ -737,12 +752,20 @@ module mln_mmu_tb;
 
   int unsigned data_ops_done = 0;
 
+  // Now and then the cycle of the request (E1) or of the lookup (E2) is the
+  // shadow cycle of a flush. The operation is then killed and presented again
+  // later, as the pipeline would execute it again.
   task automatic present_data();
     dtlb_req_valid = 1'b1;
     dtlb_req_vaddr = data_op.vaddr;
     dtlb_req_access = data_op.access;
     dtlb_req_ad_allowed = data_op.ad_allowed;
     data_op.lookups++;
+    data_op.shadow = ShadowNone;
+    if (!directed_phase && $urandom_range(0, 15) == 0) begin
+      data_op.shadow = coin() ? ShadowRequest : ShadowLookup;
+    end
+    shadow = data_op.shadow == ShadowRequest;
     data_state = DataLookup;
   endtask
 
@@ -753,11 +776,19 @@ module mln_mmu_tb;
     lookup_in_flight = dtlb_req_valid;
     dtlb_req_valid   = 1'b0;
     dtlb_req_vaddr   = {$urandom, $urandom};
+    shadow           = 1'b0;
     case (data_state)
       DataLookup: begin
         data_op.first_rsp   = dtlb_rsp;
         data_op.wait_cycles = $urandom_range(0, 3) == 0 ? $urandom_range(1, 6) : 0;
-        if (!dtlb_rsp.hit) begin
+        if (data_op.shadow != ShadowNone) begin
+          // Killed: an answer in the shadow cycle is not used
+          shadow = data_op.shadow == ShadowLookup;
+          if (shadow && !dtlb_rsp.hit) shadow_misses++;
+          shadow_kills++;
+          data_op.wait_cycles = $urandom_range(1, 4);
+          data_state = DataPause;
+        end else if (!dtlb_rsp.hit) begin
           miss_answers++;
           data_state = DataWaitRetry;
         end else if (check_data(dtlb_rsp)) begin
@@ -808,7 +839,8 @@ module mln_mmu_tb;
         start: cycle,
         lookups: 0,
         first_rsp: '0,
-        wait_cycles: 0
+        wait_cycles: 0,
+        shadow: ShadowNone
     };
     present_data();
   endtask
@@ -1281,6 +1313,7 @@ module mln_mmu_tb;
 
     directed();
     directed_ad_allowed = 0;
+    directed_phase = 0;
 
     while (data_ops_started < NumDataOps || data_state != DataIdle || itlb_busy) begin
       @(negedge clk);
@@ -1327,6 +1360,8 @@ module mln_mmu_tb;
         flush_form_count[3], flush_in_walk, asid_switches);
     $display("mln_mmu_tb: hpm dtlb miss %0d, itlb miss %0d, walks %0d; stale A answers %0d",
              hpm_dtlb_miss, hpm_itlb_miss, hpm_walk, stale_ad_count);
+    $display("mln_mmu_tb: %0d lookups killed by a shadow cycle, %0d of them missing in it",
+             shadow_kills, shadow_misses);
     for (int reason = 0; reason < NumReasons; reason++) begin
       automatic reason_e named = reason_e'(reason);
       $display("mln_mmu_tb:   %-20s data %6d  instr %6d", named.name(), reason_count[reason],
@@ -1348,6 +1383,8 @@ module mln_mmu_tb;
     if (pointer_edits == 0) fail("no pointer edits");
     if (flush_in_walk == 0) fail("no flush during a walk");
     if (resets_done != 1) fail("no reset in mid-traffic");
+    if (shadow_misses == 0) fail("no DTLB miss in a shadow cycle");
+    if (shadow_counted != 0) fail("DTLB miss counted in a shadow cycle");
     // ITLB misses are counted by the I-cache
     if (hpm_itlb_miss != 0) fail("HpmItlbMiss counted by the MMU");
     if (hpm_dtlb_miss == 0 || hpm_dtlb_miss > longint'(miss_answers) + 16 || hpm_walk == 0) begin
