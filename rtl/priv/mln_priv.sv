@@ -7,13 +7,16 @@
 // returns a hit and an old value. Here we merge the read values, apply the
 // generic checks (unknown CSR, privilege in address bits [9:8], write to a
 // read-only CSR) and the block-specific ones, and let a write land at the
-// clock edge only when it is legal and no trap is taken in the same cycle.
+// clock edge only when it is legal and no trap is taken in the same cycle. In
+// the shadow cycle after a W decision, which the registered flush marks, no
+// request from a slot is acted on and no slot event is counted.
 module mln_priv #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge,
     parameter bit FpuPresent = 1'b0
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           flush_i,
     input  mln_pkg::xlen_t                 hart_id_i,
     input  logic                           irq_mtimer_i,
     input  logic                           irq_msoft_i,
@@ -51,6 +54,27 @@ module mln_priv #(
 
   import mln_pkg::*;
   import mln_priv_pkg::*;
+
+  // Requests from W, dropped in a shadow cycle
+  trap_req_t       trap_w;
+  logic            mret;
+  logic            sret;
+  logic            dret;
+  logic            csr_valid;
+  hpm_increments_t hpm;
+
+  always_comb begin
+    trap_w = trap_req_i;
+    trap_w.valid = trap_req_i.valid && !flush_i;
+    for (int event_index = 0; event_index < NumHpmEvents; event_index++) begin
+      hpm[event_index] = (flush_i && HpmSlotEvents[event_index]) ? '0 : hpm_i[event_index];
+    end
+  end
+
+  assign mret = mret_i && !flush_i;
+  assign sret = sret_i && !flush_i;
+  assign dret = dret_i && !flush_i;
+  assign csr_valid = csr_req_i.valid && !flush_i;
 
   // Block results
   logic status_hit;
@@ -107,7 +131,7 @@ module mln_priv #(
       (csr_req_i.addr[CsrAccessField+:2] == CsrAccessReadOnly);
   assign csr_illegal = csr_unknown || csr_privilege_low || csr_read_only || tvm_trap ||
       counter_blocked || fp_blocked || debug_blocked;
-  assign csr_write = csr_req_i.valid && csr_req_i.write && !csr_illegal && !trap_req_i.valid;
+  assign csr_write = csr_valid && csr_req_i.write && !csr_illegal && !trap_w.valid;
 
   assign csr_illegal_o = csr_req_i.valid && csr_illegal;
   assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata |
@@ -136,9 +160,9 @@ module mln_priv #(
       .csr_rdata_o       (trigger_rdata),
       .priv_i            (priv),
       .debug_mode_i      (csr_ctx_o.debug_mode),
-      .trap_req_i        (trap_req_i),
+      .trap_req_i        (trap_w),
       .status_trap_i     (status_trap),
-      .mret_i            (mret_i),
+      .mret_i            (mret),
       .instret_i         (instret_i),
       .cfg_o             (trigger_cfg_o),
       .count_fire_o      (count_fire),
@@ -148,7 +172,7 @@ module mln_priv #(
 
   // An icount request taken at W becomes the exception it stands for
   always_comb begin
-    trap_req = trap_req_i;
+    trap_req = trap_w;
     if (trap_req_i.is_interrupt && (trap_req_i.cause == TriggerCountCause)) begin
       trap_req.is_interrupt = 1'b0;
       trap_req.cause = count_fire_debug ? 5'(ExcTriggerDebug) : 5'(ExcBreakpoint);
@@ -188,7 +212,7 @@ module mln_priv #(
       .dm_exception_addr_i(dm_exception_addr_i),
       .trap_req_i         (trap_req),
       .priv_i             (priv),
-      .dret_i             (dret_i),
+      .dret_i             (dret),
       .retired_i          (instret_i != '0),
       .irq_pending_i      (irq_block_pending || count_fire),
       .irq_cause_i        (count_fire ? TriggerCountCause : irq_block_cause),
@@ -211,7 +235,7 @@ module mln_priv #(
   // The status block sees only the traps that debug mode leaves to it
   always_comb begin
     status_trap_req       = trap_req;
-    status_trap_req.valid = trap_req_i.valid && !debug_takes_trap;
+    status_trap_req.valid = trap_w.valid && !debug_takes_trap;
   end
 
   assign status_trap = status_trap_req.valid;
@@ -233,11 +257,11 @@ module mln_priv #(
       .csr_rdata_o (status_rdata),
       .trap_req_i  (status_trap_req),
       .trap_pc_o   (status_trap_pc),
-      .mret_i      (mret_i),
-      .sret_i      (sret_i),
+      .mret_i      (mret),
+      .sret_i      (sret),
       .xret_pc_o   (status_xret_pc),
       .debug_enter_i(debug_enter),
-      .dret_i      (dret_i),
+      .dret_i      (dret),
       .dret_priv_i (resume_priv),
       .mideleg_i   (mideleg),
       .priv_o      (priv),
@@ -310,7 +334,7 @@ module mln_priv #(
       .mcounteren_i  (mcounteren),
       .scounteren_i  (scounteren),
       .instret_i     (instret_i),
-      .hpm_i         (hpm_i),
+      .hpm_i         (hpm),
       .stop_i        (stop_counters)
   );
 
@@ -389,5 +413,34 @@ module mln_priv #(
   `MLN_ASSERT_KNOWN(trap_valid_known, trap_req_i.valid, clk_i, rst_ni)
   `MLN_COVER(write_beaten_by_trap,
              csr_req_i.valid && csr_req_i.write && !csr_illegal && trap_req_i.valid, clk_i, rst_ni)
+
+  // Shadow cycle: W is empty, nothing changes the privilege state, and an
+  // interrupt or halt request that is pending stays pending for the next W
+  logic slot_event_counted;
+
+  always_comb begin
+    slot_event_counted = 1'b0;
+    for (int event_index = 0; event_index < NumHpmEvents; event_index++) begin
+      if (HpmSlotEvents[event_index] && (hpm[event_index] != '0)) begin
+        slot_event_counted = 1'b1;
+      end
+    end
+  end
+
+  `MLN_ASSERT(no_request_in_shadow, flush_i |-> !trap_req_i.valid && !mret_i && !sret_i && !dret_i &&
+              !csr_req_i.valid, clk_i, rst_ni)
+  `MLN_ASSERT(no_csr_write_in_shadow, flush_i |-> !csr_write && !csr_tlb_flush_o, clk_i, rst_ni)
+  `MLN_ASSERT(no_trap_in_shadow, flush_i |-> !debug_enter && !status_trap, clk_i, rst_ni)
+  `MLN_ASSERT(no_slot_event_in_shadow, flush_i |-> !slot_event_counted, clk_i, rst_ni)
+  `MLN_ASSERT(shadow_keeps_state, flush_i |=> $stable(
+              {csr_ctx_o.priv, csr_ctx_o.satp, csr_ctx_o.pmp, csr_ctx_o.debug_mode}), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_keeps_halt, flush_i && irq_pending_o && (irq_cause_o == DebugHaltCause) &&
+              debug_req_i |=> irq_pending_o && (irq_cause_o == DebugHaltCause), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_keeps_interrupt, flush_i && irq_pending_o && $stable(
+              {irq_mtimer_i, irq_msoft_i, irq_mext_i, irq_sext_i, bus_error_i}) |=> irq_pending_o,
+              clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_irq_arrives, flush_i && irq_block_pending && !$past(irq_block_pending),
+             clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_halt_arrives, flush_i && debug_req_i && !$past(debug_req_i), clk_i, rst_ni)
 
 endmodule

@@ -72,6 +72,16 @@ package mln_priv_pkg;
   // Counters that exist: cycle, instret and hpm 3..10
   localparam counter_vector_t CountersImplemented = 32'h0000_07FD;
 
+  // Events that the issue stage and the DTLB count from a pipeline slot in the
+  // cycle of the slot, which count nothing in a shadow cycle. Speculation
+  // control registers its events, so a W event of the decision cycle reaches
+  // the counters in the shadow cycle and must not be dropped there.
+  localparam logic [mln_pkg::NumHpmEvents-1:0] HpmSlotEvents = mln_pkg::NumHpmEvents'(
+      (64'd1 << mln_pkg::HpmCascadedPair) | (64'd1 << mln_pkg::HpmDtlbMiss) |
+      (64'd1 << mln_pkg::HpmBranchMispredict) | (64'd1 << mln_pkg::HpmDualIssue) |
+      (64'd1 << mln_pkg::HpmLoadUseBubble) | (64'd1 << mln_pkg::HpmFpRetired) |
+      (64'd1 << mln_pkg::HpmFpFmaIssued) | (64'd1 << mln_pkg::HpmFpReplayed));
+
   // PMP blocks, selected by address bits [11:4]
   localparam logic [7:0] CsrPmpcfgBlock = 8'h3A;  // 0x3A0..0x3AF
   localparam logic [7:0] CsrPmpaddrBlock = 8'h3B;  // 0x3B0..0x3BF, entries 0..15

@@ -102,6 +102,7 @@ module mln_priv_tb;
   logic sret;
   logic dret;
   logic debug_req;
+  logic shadow;
   logic debug_entry;
   debug_cause_e debug_cause;
   logic debug_step;
@@ -128,6 +129,7 @@ module mln_priv_tb;
   ) u_dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .flush_i        (shadow),
       .hart_id_i      (HartId),
       .irq_mtimer_i   (irq_mtimer),
       .irq_msoft_i    (irq_msoft),
@@ -168,6 +170,7 @@ module mln_priv_tb;
   ) u_dut_small (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .flush_i        (shadow),
       .hart_id_i      (HartId),
       .irq_mtimer_i   (irq_mtimer),
       .irq_msoft_i    (irq_msoft),
@@ -238,8 +241,21 @@ module mln_priv_tb;
     retire_count = '0;
   endtask
 
+  // The cycle after a W decision that restarts the pipeline is a shadow
+  // cycle: the registered flush is set, W is empty and nothing retires
+  int shadow_cycles = 0;
+
+  task automatic shadow_cycle();
+    shadow = 1'b1;
+    retire_count = '0;
+    shadow_cycles++;
+    @(negedge clk);
+    shadow = 1'b0;
+  endtask
+
   task automatic do_reset();
     quiet();
+    shadow     = 1'b0;
     irq_mtimer = 1'b0;
     irq_msoft  = 1'b0;
     irq_mext   = 1'b0;
@@ -262,6 +278,7 @@ module mln_priv_tb;
     flush   = csr_tlb_flush;
     @(negedge clk);
     csr_req = '0;
+    if (write || illegal) shadow_cycle();
   endtask
 
   task automatic csr_write(input logic [11:0] addr, input xlen_t value);
@@ -327,6 +344,7 @@ module mln_priv_tb;
     check({what, " handler"}, trap_pc, expected_pc);
     @(negedge clk);
     trap_req = '0;
+    shadow_cycle();
   endtask
 
   task automatic do_mret(input pc_t expected_pc);
@@ -335,6 +353,7 @@ module mln_priv_tb;
     check("mret target", xret_pc, expected_pc);
     @(negedge clk);
     mret = 1'b0;
+    shadow_cycle();
   endtask
 
   task automatic do_sret(input pc_t expected_pc);
@@ -343,6 +362,7 @@ module mln_priv_tb;
     check("sret target", xret_pc, expected_pc);
     @(negedge clk);
     sret = 1'b0;
+    shadow_cycle();
   endtask
 
   // Enter a mode from M through mret, with the given MIE and SIE after it
@@ -357,6 +377,7 @@ module mln_priv_tb;
     @(negedge clk);
     mret = 1'b0;
     check("entered mode", ctx.priv, mode);
+    shadow_cycle();
   endtask
 
   // Back to M through the machine timer interrupt, which is never delegated
@@ -373,6 +394,7 @@ module mln_priv_tb;
     };
     @(negedge clk);
     trap_req = '0;
+    shadow_cycle();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -659,6 +681,7 @@ module mln_priv_tb;
     check("csr legal beside the trap", csr_illegal, 1'b0);
     @(negedge clk);
     quiet();
+    shadow_cycle();
     expect_csr("mscratch kept under trap", Mscratch, 64'h55);
     expect_csr("mepc of the trap", Mepc, 64'h8);
 
@@ -881,7 +904,8 @@ module mln_priv_tb;
     csr_read(Cycle, second);
     check("cycle mirror", second - first, 64'd2);
     csr_write(Mcycle, 64'h1000);
-    expect_csr("mcycle written", Mcycle, 64'h1000);
+    // The shadow cycle after the write counts one
+    expect_csr("mcycle written", Mcycle, 64'h1001);
     csr_write(Mcountinhibit, '1);
     expect_csr("mcountinhibit writable", Mcountinhibit, 64'h7FD);
     csr_read(Mcycle, first);
@@ -1035,6 +1059,7 @@ module mln_priv_tb;
     end
     @(negedge clk);
     trap_req = '0;
+    shadow_cycle();
   endtask
 
   task automatic do_dret(input pc_t expected_pc);
@@ -1043,6 +1068,7 @@ module mln_priv_tb;
     check("dret target", xret_pc, expected_pc);
     @(negedge clk);
     dret = 1'b0;
+    shadow_cycle();
   endtask
 
   task automatic test_debug();
@@ -1203,6 +1229,88 @@ module mln_priv_tb;
     csr_write(Mtvec, '0);
   endtask
 
+  // Events in the shadow cycle of a CSR write: an interrupt and a halt request
+  // that arrive then stay pending and are taken once, and slot events do not
+  // count while the others do
+  task automatic test_shadow();
+    xlen_t first;
+    xlen_t second;
+
+    csr_write(Mtvec, 64'h8000_4000);
+    csr_write(Mie, 64'h80);
+    csr_write(Mstatus, 64'h8);
+    check("nothing pending before", irq_pending, 1'b0);
+
+    // The timer line rises with a CSR write, so it is first pending in the shadow cycle
+    irq_mtimer = 1'b1;
+    csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'h1, read: 1'b1, write: 1'b1};
+    @(negedge clk);
+    csr_req = '0;
+    shadow  = 1'b1;
+    #1;
+    check("interrupt pending in the shadow cycle", irq_pending, 1'b1);
+    @(negedge clk);
+    shadow = 1'b0;
+    shadow_cycles++;
+    #1;
+    check("interrupt still pending after the shadow cycle", irq_pending, 1'b1);
+    check("interrupt cause after the shadow cycle", irq_cause, IrqMTimer);
+    take_trap("interrupt from the shadow cycle", 1'b1, IrqMTimer, '0, 64'h8000_0100,
+              64'h8000_4000);
+    #1;
+    check("interrupt taken once", irq_pending, 1'b0);
+    expect_csr("mepc of the interrupt", Mepc, 64'h8000_0100);
+    expect_csr("mcause of the interrupt", Mcause, InterruptBit | 64'd7);
+    irq_mtimer = 1'b0;
+    csr_write(Mie, '0);
+
+    // The halt request rises with a CSR write in the same way
+    debug_req = 1'b1;
+    csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'h2, read: 1'b1, write: 1'b1};
+    @(negedge clk);
+    csr_req = '0;
+    shadow  = 1'b1;
+    #1;
+    check("halt pending in the shadow cycle", irq_pending, 1'b1);
+    check("halt cause in the shadow cycle", irq_cause, DebugHaltCause);
+    check("no entry in the shadow cycle", ctx.debug_mode, 1'b0);
+    @(negedge clk);
+    shadow = 1'b0;
+    shadow_cycles++;
+    #1;
+    check("halt still pending after the shadow cycle", irq_pending, 1'b1);
+    debug_trap("halt from the shadow cycle", 1'b1, DebugHaltCause, 1'b0, 64'h8000_4000,
+               DmHaltAddress, 1'b1, 3'd3);
+    #1;
+    check("halt taken once", irq_pending, 1'b0);
+    check("halted", ctx.debug_mode, 1'b1);
+    debug_req = 1'b0;
+    expect_csr("dpc of the halt", Dpc, 64'h8000_4000);
+    do_dret(64'h8000_4000);
+
+    // Slot events count nothing in a shadow cycle, the others do
+    csr_write(Mhpmevent3, 64'(HpmDualIssue));
+    csr_write(Mhpmevent4, 64'(HpmL1iMiss));
+    csr_write(Mhpmcounter3, '0);
+    csr_write(Mhpmcounter4, '0);
+    hpm[HpmDualIssue] = 4'd2;
+    hpm[HpmL1iMiss] = 4'd3;
+    @(negedge clk);
+    shadow = 1'b1;
+    @(negedge clk);
+    shadow = 1'b0;
+    shadow_cycles++;
+    hpm = '0;
+    @(negedge clk);
+    expect_csr("slot event skips the shadow cycle", Mhpmcounter3, 64'd2);
+    expect_csr("other event counts in the shadow cycle", Mhpmcounter4, 64'd6);
+    csr_write(Mhpmevent3, '0);
+    csr_write(Mhpmevent4, '0);
+    csr_write(Mtvec, '0);
+    csr_write(Mstatus, '0);
+    check("shadow cycles driven", shadow_cycles > 100, 1'b1);
+  endtask
+
   // Reset in the middle of a write sequence, then an access in the first cycle
   task automatic test_reset_mid_traffic();
     csr_write(Mscratch, 64'h77);
@@ -1240,6 +1348,7 @@ module mln_priv_tb;
     test_mlnspec();
     test_pmp();
     test_debug();
+    test_shadow();
     test_reset_mid_traffic();
     do_reset();
     expect_csr("pmp locks cleared by reset", Pmpcfg0, '0);
