@@ -113,9 +113,10 @@ Pipeline
    * - Stage
      - Work
    * - F1
-     - Next PC, I-cache tag and data read, ITLB, BTB and predictor read.
+     - Next PC, I-cache tag and data read, ITLB, PMP, BTB and predictor
+       read.
    * - F2
-     - Tag compare, way select, PMP, taken-branch redirect (one bubble),
+     - Tag compare, way select, taken-branch redirect (one bubble),
        16-byte block into the fetch queue.
    * - D
      - Two instructions from the fetch queue, RVC expansion, decode into
@@ -960,13 +961,126 @@ the walker. The walker reads page-table entries through the L1D, keeps non-leaf
 entries in a walk cache, and supports 4 KiB, 2 MiB and 1 GiB pages with ASIDs
 and global pages. It sets A and D with a compare-and-swap in the L1D, only for
 the oldest instruction (or for a fetch with the pipeline empty). PMP is checked
-on the physical address in E2 for loads and stores, in F1 for fetch with the
-result used in F2, and on every page-table read. The I-cache checks against
-its own copy of the PMP registers, privilege and debug mode, registered one
-cycle earlier. A lookup made in the cycle that this state changes is answered
-with a replay and checked again, so the first fetch after a trap, a return or
-a PMP write can be looked up twice. ``sfence.vma`` and writes to ``satp`` or the PMP
-registers flush the TLBs and the walk cache.
+on the physical address in E2 for loads and stores, in F1 for fetch on a
+predicted physical page with the result used in F2 (see Front end), and on
+every page-table read. The I-cache checks against its own copy of the PMP
+registers, privilege and debug mode, registered one cycle earlier. A lookup
+made in the cycle that this state changes is answered with a replay and
+checked again, so the first fetch after a trap, a return or a PMP write can be
+looked up twice. ``sfence.vma`` and writes to ``satp`` or the PMP registers
+flush the TLBs and the walk cache.
+
+The MMU gets its own copy of the registered flush on ``flush_i``. In the
+shadow cycle the DTLB lookup in E2 belongs to a killed slot, so it starts no
+walk (and with it no A/D update and no change to the L2 TLB's entries or
+replacement state), keeps the walk fault it holds for the next lookup and
+counts no DTLB miss. The request in E1 of that cycle is not registered at
+all. A walk that started before goes on and fills the TLBs. In the decision
+cycle the E2 lookup belongs to an instruction younger than the flush point.
+It may start a walk, which only fills the TLBs, and never one with an A/D
+update, because that instruction is not the oldest. It may also drop the kept
+fault, which only costs a second walk at the next lookup.
+
+The privilege unit gets its copy on ``flush_i`` too. In the shadow cycle it
+acts on no request from W (trap, ``mret``, ``sret``, ``dret``, CSR access),
+and the hpm events that the issue stage and the DTLB count from a pipeline
+slot in the slot's own cycle count nothing. These are cascaded pairs, DTLB
+misses, mispredicted branches, dual issue, load-use bubbles and the FP events
+32, 33 and 35 (``HpmSlotEvents`` in ``mln_priv_pkg``). Speculation control
+registers its events, so a checkpoint take or a deferred or replayed
+instruction of the decision cycle reaches the counters in the shadow cycle
+and counts there. The other events (cycles per mode, commits, fails, MSHR
+occupancy, redirect latency, I-cache and walk events) and ``minstret`` count
+as usual, because a commit or an external fail can fall in a shadow cycle.
+In the decision cycle only the flushing W slot and the older one reach the
+unit, so nothing there needs undoing.
+
+An interrupt or a debug halt request is a level that the unit shows on
+``irq_pending_o`` until it is taken. One that becomes pending in a shadow cycle
+is shown but not taken, since W holds nothing, and it is taken at the first
+valid W after, on the first instruction of the restart. It cannot be taken
+twice either. The trap taken in the decision cycle updates ``mstatus``,
+``dcsr`` and the debug mode at the end of that cycle, so in the shadow cycle
+the unit no longer shows the interrupt that trap masked or the halt request
+that debug mode now ignores, and nothing changes the privileged state in the
+shadow cycle itself.
+
+Front end
+---------
+
+The I-cache checks PMP in F1, before the ITLB has translated the fetch
+address. The checker takes the block's page offset from the fetch address and
+its physical page from a prediction. Without translation the page is the
+fetch address itself. With translation it is the page of the last block that
+F2 translated (``pmp_page_q``). F1 also compares the predicted page with the
+ITLB's page and registers the result, and F2 answers a lookup whose page was
+mispredicted with a replay, as it does for one made in the cycle the PMP
+state changed. By then ``pmp_page_q`` holds the right page. This keeps the
+ITLB's match out of the checker's path. With translation on, a fetch that
+moves to another physical page costs one replay, two cycles.
+
+``mln_icache`` holds the arrays, the ITLB, the PMP check, the miss registers,
+the prefetch and the valid bits. Its F2 (tag compare, the answer to fetch and
+what a replayed lookup waits for) is ``mln_icache_lookup``.
+
+Fetch takes two redirects. ``redirect_i`` is the registered flush and arrives
+in the shadow cycle. ``e1_redirect_i`` comes from the branch unit in the cycle
+a branch mispredicts in E1, and fetch uses it only to load the fetch PC and to
+drop its F2 block, its queue and the I-cache lookup of that cycle. The branch
+update (``bp_update_i``) is registered, and the return-stack repair, the
+history repair and the predictor training act from that register one cycle
+later. F1 of the branch target runs in that same cycle and reads the predictor
+with the repaired history through a bypass, so a mispredict costs the same
+cycles as before.
+
+When fetch takes an E1 redirect it registers its own kill. In the next cycle,
+and in every shadow cycle, it takes no E1 redirect and registers no branch
+update, whatever arrives. The flush redirect wins over an E1 redirect in the
+same cycle.
+
+The decision cycle of a flush is an ordinary cycle for fetch. A branch in E1
+may mispredict and redirect fetch, and its update is registered, but the flush
+redirect of the next cycle wins, and the update then only trains the
+predictor: its return-stack and history repair is dropped, because fetch
+restarts elsewhere with the pointer and history that the flush carries. The
+I-cache keeps looking up, filling, prefetching and walking for the blocks
+fetched in that cycle. They are on the wrong path, and a fill or walk for them
+is only a prefetch. A walk that sets the A bit needs the pipeline empty and
+fetch idle, which the flushing instruction at W rules out.
+
+These cover points complete the table in "Cover points of the flush":
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Name
+     - Unit
+     - Coincidence
+   * - ``cover_shadow_e1_mispredict``
+     - ``mln_fetch``
+     - An E1 redirect with a mispredicting branch update in a shadow cycle.
+       ``mln_exu`` drops both in the core, so only the fetch testbench
+       reaches it.
+   * - ``cover_kill_e1_mispredict``
+     - ``mln_fetch``
+     - An E1 redirect in the cycle after fetch took one.
+   * - ``cover_decision_e1_mispredict``
+     - ``mln_fetch``
+     - An E1 redirect taken in the decision cycle of a flush.
+   * - ``kill_in_stage2``, ``kill_while_held``, ``flush_with_work``
+     - ``mln_fpu``
+     - A kill of stage 2, a kill while the FPU is held, and a flush with
+       operations in the pipe.
+   * - ``cover_shadow_dtlb_miss``
+     - ``mln_mmu_dtlb``
+     - A DTLB lookup in a shadow cycle that would have started a walk.
+   * - ``cover_shadow_irq_arrives``
+     - ``mln_priv``
+     - An enabled interrupt that becomes pending in a shadow cycle.
+   * - ``cover_shadow_halt_arrives``
+     - ``mln_priv``
+     - A debug halt request that rises in a shadow cycle.
 
 Bus interface
 -------------
@@ -1054,9 +1168,18 @@ and rounding one bit further down would carry into the minimum normal. The
 divider uses the same rounder.
 
 The stage registers hold data only. The valid bits of the four stages are
-reset and move when ``hold_i`` is low. ``kill_e1_i`` clears the stage-1 valid
-bit as it moves on, ``flush_i`` clears them all, and ``div_flush_i`` returns
-the divider to idle. The multiply-add is built as two modules that meet at its
+reset and move when ``hold_i`` is low. The flush and the kills come from
+registers in the issue stage and act in the cycle after the decision.
+``flush_i`` marks the shadow cycle: it clears every valid bit and hides the
+result of the operation in W, which is younger than the flush point. In the
+cycle after an E1 mispredict ``kill_e1_i`` or ``kill_e2_i`` clears the valid
+bit of the stage that holds the doomed operation, 1 or 2, whether or not the
+pipe moves. ``div_flush_i`` returns the divider to idle and hides a finished
+result that has not been taken. Nothing is sent to the FPU in a shadow or a
+kill cycle. In the decision cycle of a flush the FPU runs on: operations
+younger than the flush point move up, one may enter stage 1 and a divide may
+start, and the flush of the next cycle removes all of them before any is
+retired. The multiply-add is built as two modules that meet at its
 stage-1 register: ``mln_fpu_fma_front`` (stage 1) and ``mln_fpu_fma_back``
 (stages 2 to 4), which registers its own result at the end of stage 4. The
 other paths share one output register. The back half therefore has flops on

@@ -188,12 +188,11 @@ Weaknesses and open points
        work.
    * - Files over the size rule
      - ``mln_issue.sv`` (1,426 lines, about 1,220 without blank and comment
-       lines), ``mln_lsu.sv`` (925, 817), ``mln_issue_retire.sv`` (851,
-       683) and ``mln_icache.sv`` (762, 618) are past the house limit of
-       about 600 lines of logic. The pipeline registers of the issue stage
+       lines), ``mln_lsu.sv`` (925, 817) and ``mln_issue_retire.sv`` (851,
+       683) are past the house limit of about 600 lines of logic. The pipeline registers of the issue stage
        and the LSU's late-mark queue and fail merge are the natural pieces
        to move out; ``mln_lsu_pipe.sv`` was split and is now under it.
-   * - LSU and I-cache timing alone
+   * - LSU timing alone
      - ``make synth-unit PNR_UNIT=lsu`` now gives +114 ps flop to flop, under
        the 250 ps aim, on the tag RAM through the drain and walker
        read-modify-write into the data RAM's write enable and address
@@ -201,9 +200,7 @@ Weaknesses and open points
        ``lsu_rsp_o`` data the LSU misses its 500 ps port budget by 144 ps,
        from the store queue and lookup to ``lsu_rsp_o`` by 183 and 179 ps,
        and from the mode to ``fill_store_error_o``, ``hpm_o`` and
-       ``dtlb_req_valid_o`` by 79 to 143 ps. The I-cache input path is
-       ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
-       be registered without adding a cycle to every fetch.
+       ``dtlb_req_valid_o`` by 79 to 143 ps.
    * - LSU behaviour changes for timing rest on reasoning
      - ``lsu_rsp_o.valid`` can now be high for an op killed in the fail
        cycle, because every fail flushes the pipeline, which holds in
