@@ -213,6 +213,7 @@ module mln_core #(
   logic kill_e2;
   logic spec_flush;
   logic priv_flush;
+  logic mmu_flush;
   logic lsu_stall;
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
@@ -326,6 +327,7 @@ module mln_core #(
       .fetch_insn_o(fetch_insn),
       .fetch_pop_i (fetch_pop),
       .redirect_i  (redirect),
+      .e1_redirect_i(exu_e1_redirect),
       .bp_update_i (bp_update),
       .ic_ready_i  (ic_ready),
       .ic_req_o    (ic_req),
@@ -396,6 +398,7 @@ module mln_core #(
       .decode_flush_o      (decode_flush),
       .redirect_o          (redirect),
       .priv_flush_o        (priv_flush),
+      .mmu_flush_o         (mmu_flush),
       .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),
@@ -457,7 +460,7 @@ module mln_core #(
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
-      .exu_e1_redirect_i   (exu_e1_redirect),
+      .exu_e1_redirect_valid_i(exu_e1_redirect.valid),
       .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
@@ -613,6 +616,7 @@ module mln_core #(
       .hold_i         (fpu_hold),
       .flush_i        (fpu_flush),
       .kill_e1_i      (fpu_kill_e1),
+      .kill_e2_i      (fpu_kill_e2),
       .div_flush_i    (fpu_div_flush),
       .pipe_valid_i   (fpu_pipe_valid_in),
       .pipe_req_i     (fpu_pipe_req),
@@ -632,6 +636,7 @@ module mln_core #(
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .policy_i          (csr_ctx.policy),
+      .flush_i           (spec_flush),
       .spec_ctl_o        (spec_ctl),
       .spec_allowed_o    (spec_allowed),
       .ahead_stop_o      (ahead_stop),
@@ -728,6 +733,7 @@ module mln_core #(
       .lsu_req_i            (lsu_req),
       .exec_hold_i          (exec_hold),
       .kill_e1_i            (kill_e1),
+      .kill_e2_i            (kill_e2),
       .lsu_stall_o          (lsu_stall),
       .lsu_rsp_o            (lsu_rsp),
       .lsu_oldest_i         (lsu_oldest),
@@ -777,6 +783,7 @@ module mln_core #(
   mln_mmu u_mmu (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
+      .flush_i              (mmu_flush),
       .csr_ctx_i            (csr_ctx),
       .tlb_flush_valid_i    (tlb_flush_valid),
       .tlb_flush_i          (tlb_flush),
@@ -860,6 +867,7 @@ module mln_core #(
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .hart_id_i      (hart_id_i),
+      .flush_i        (priv_flush),
       .irq_mtimer_i   (irq_mtimer_i),
       .irq_msoft_i    (irq_msoft_i),
       .irq_mext_i     (irq_mext_i),
@@ -909,9 +917,6 @@ module mln_core #(
   // FP NA bits live only while an epoch is open, as on the integer side
   `MLN_ASSERT(fp_na_only_speculative, spec_ctl.mode == ModeNonSpeculative |->
               fp_wrf_na == '0 && fp_cpf_na == '0, clk_i, rst_n)
-
-  logic unused_flush_copies;
-  assign unused_flush_copies = ^{kill_e2, spec_flush, priv_flush, fpu_kill_e2};
 
   logic unused_fp_tags;
   assign unused_fp_tags = ^{fp_wrf_tag, fp_cpf_tag};

@@ -22,6 +22,7 @@ module mln_issue (
     // Fetch
     output mln_pkg::redirect_t redirect_o,
     output logic               priv_flush_o,
+    output logic               mmu_flush_o,
 
     // Register state
     output logic                                                  rf_read_behind_o,
@@ -89,7 +90,7 @@ module mln_issue (
     input  mln_pkg::xlen_t            exu_e1_result_i     [mln_pipe_pkg::NumSlots],
     input  logic                      exu_e1_mispredict_i [mln_pipe_pkg::NumSlots],
     input  mln_pkg::pc_t              exu_e1_next_pc_i    [mln_pipe_pkg::NumSlots],
-    input  mln_pkg::redirect_t        exu_e1_redirect_i,
+    input  logic                      exu_e1_redirect_valid_i,
     input  logic                      exu_e1_redirect_slot_i,
     output mln_pkg::alu_op_e          exu_late_op_o,
     output logic                      exu_late_word_o,
@@ -216,7 +217,7 @@ module mln_issue (
   // The decision of this cycle; it acts from mln_issue_flush in the next one
   assign flush = retire_flush || fail_i;
   assign speculative = spec_ctl_i.mode != mln_pkg::ModeNonSpeculative;
-  assign mispredict = exu_e1_redirect_i.valid;
+  assign mispredict = exu_e1_redirect_valid_i;
   assign mispredict_slot = exu_e1_redirect_slot_i;
 
   always_comb begin
@@ -737,7 +738,6 @@ module mln_issue (
   );
 
   // Registered flush and kill
-  mln_pkg::redirect_t flush_redirect;
 
   mln_issue_flush u_flush (
       .clk_i            (clk_i),
@@ -758,7 +758,7 @@ module mln_issue (
       .shadow_o         (shadow),
       .kill_o           (kill),
       .kill_slot_o      (kill_slot),
-      .redirect_o       (flush_redirect),
+      .redirect_o       (redirect_o),
       .decode_flush_o   (decode_flush_o),
       .exu_flush_o      (exu_flush_o),
       .lsu_flush_o      (lsu_flush_o),
@@ -768,11 +768,10 @@ module mln_issue (
       .fpu_kill_e1_o    (fpu_kill_e1_o),
       .fpu_kill_e2_o    (fpu_kill_e2_o),
       .spec_flush_o     (spec_flush_o),
+      .mmu_flush_o      (mmu_flush_o),
       .priv_flush_o     (priv_flush_o)
   );
 
-  // Fetch takes the E1 redirect through the same port, behind the flush
-  assign redirect_o = flush_redirect.valid ? flush_redirect : exu_e1_redirect_i;
 
   // Records that end a block after a fail, and in-flight NA readers that hold
   // a commit back. The readers come from the stage registers only; a pair
@@ -963,14 +962,15 @@ module mln_issue (
   `MLN_ASSERT(shadow_no_slot_write, shadow |-> !(|(rd_write | merge)), clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_event, shadow |-> !(|take) && hpm_o[mln_pkg::HpmDualIssue] == '0 &&
               hpm_o[mln_pkg::HpmCascadedPair] == '0, clk_i, rst_ni)
-  `MLN_ASSERT(shadow_no_redirect, shadow |-> !exu_e1_redirect_i.valid && !branch_resolve_o.valid,
+  `MLN_ASSERT(shadow_no_redirect, shadow |-> !exu_e1_redirect_valid_i && !branch_resolve_o.valid,
               clk_i, rst_ni)
   `MLN_COVER(cover_shadow_memory_w, (|(w_dead & {mln_pipe_pkg::is_memory(
              w_q[1].uop.unit, w_q[1].uop.exception.valid), mln_pipe_pkg::is_memory(
-             w_q[0].uop.unit, w_q[0].uop.exception.valid)})) && (flush_redirect.cause inside
+             w_q[0].uop.unit, w_q[0].uop.exception.valid)})) && (redirect_o.cause inside
              {mln_pkg::RedirectTrap, mln_pkg::RedirectReturn}), clk_i, rst_ni)
-  `MLN_ASSERT(kill_no_issue, kill |-> !(|take) && !exu_e1_redirect_i.valid, clk_i, rst_ni)
+  `MLN_ASSERT(kill_no_issue, kill |-> !(|take) && !exu_e1_redirect_valid_i, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(take_known, issue_take_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(redirect_known, redirect_o.valid, clk_i, rst_ni)
+  `MLN_COVER(cover_kill_and_flush, kill && shadow, clk_i, rst_ni)
 
 endmodule

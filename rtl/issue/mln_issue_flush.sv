@@ -39,6 +39,7 @@ module mln_issue_flush (
     output logic               fpu_kill_e1_o,
     output logic               fpu_kill_e2_o,
     output logic               spec_flush_o,
+    output logic               mmu_flush_o,
     output logic               priv_flush_o
 );
 
@@ -70,6 +71,7 @@ module mln_issue_flush (
   logic fpu_kill_e1_q;
   logic fpu_kill_e2_q;
   logic spec_flush_q;
+  logic mmu_flush_q;
   logic priv_flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,6 +89,7 @@ module mln_issue_flush (
       fpu_kill_e1_q  <= 1'b0;
       fpu_kill_e2_q  <= 1'b0;
       spec_flush_q   <= 1'b0;
+      mmu_flush_q    <= 1'b0;
       priv_flush_q   <= 1'b0;
     end else begin
       shadow_q       <= flush;
@@ -102,6 +105,7 @@ module mln_issue_flush (
       fpu_kill_e1_q  <= mispredict_i && issue_fpu_i;
       fpu_kill_e2_q  <= mispredict_i && !mispredict_slot_i && e1_slot1_fpu_i;
       spec_flush_q   <= flush;
+      mmu_flush_q    <= flush;
       priv_flush_q   <= flush;
     end
   end
@@ -119,11 +123,13 @@ module mln_issue_flush (
   assign fpu_kill_e1_o  = fpu_kill_e1_q;
   assign fpu_kill_e2_o  = fpu_kill_e2_q;
   assign spec_flush_o   = spec_flush_q;
+  assign mmu_flush_o    = mmu_flush_q;
   assign priv_flush_o   = priv_flush_q;
 
   `MLN_ASSERT(redirect_with_flush, redirect_q.valid == shadow_q, clk_i, rst_ni)
   `MLN_ASSERT(copies_agree, shadow_q == lsu_flush_q && shadow_q == exu_flush_q &&
-              shadow_q == fpu_flush_q && shadow_q == spec_flush_q && shadow_q == priv_flush_q,
+              shadow_q == fpu_flush_q && shadow_q == spec_flush_q && shadow_q == priv_flush_q &&
+              shadow_q == mmu_flush_q,
               clk_i, rst_ni)
   `MLN_ASSERT(retire_redirects, retire_flush_i |-> retire_redirect_i.valid, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(flush_known, flush, clk_i, rst_ni)

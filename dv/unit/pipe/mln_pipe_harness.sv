@@ -81,6 +81,10 @@ module mln_pipe_harness (
   mln_pkg::xlen_t exu_e1_operand_a[NumSlots];
   mln_pkg::xlen_t exu_e1_operand_b[NumSlots];
   mln_pkg::redirect_t exu_e1_redirect;
+  mln_pkg::redirect_t flush_redirect;
+
+  // Fetch's next-PC select: the registered flush first, then the E1 redirect
+  assign redirect_o = flush_redirect.valid ? flush_redirect : exu_e1_redirect;
   logic exu_e1_redirect_slot;
   mln_pkg::xlen_t exu_e1_result[NumSlots];
   logic exu_e1_mispredict[NumSlots];
@@ -107,7 +111,8 @@ module mln_pipe_harness (
       .issue_uop_i         (issue_uop_i),
       .issue_take_o        (issue_take_o),
       .decode_flush_o      (decode_flush_o),
-      .redirect_o          (redirect_o),
+      .redirect_o          (flush_redirect),
+      .mmu_flush_o         (),
       .priv_flush_o        (),
       .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
@@ -170,7 +175,7 @@ module mln_pipe_harness (
       .exu_e1_result_i     (exu_e1_result),
       .exu_e1_mispredict_i (exu_e1_mispredict),
       .exu_e1_next_pc_i    (exu_e1_next_pc),
-      .exu_e1_redirect_i   (exu_e1_redirect),
+      .exu_e1_redirect_valid_i(exu_e1_redirect.valid),
       .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
       .exu_late_op_o       (exu_late_op),
       .exu_late_word_o     (exu_late_word),
