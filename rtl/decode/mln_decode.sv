@@ -126,15 +126,16 @@ module mln_decode #(
   `MLN_ASSERT(pop_within_room, popped <= room, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
-  // Fetch keeps offering an instruction until it is popped or flushed
+  // Fetch keeps offering an instruction until it is popped or flushed. An E1
+  // redirect drops the offer a cycle before our flush arrives.
   logic oldest_waits;
   pc_t  oldest_pc;
 
   assign oldest_waits = fetch_insn_i[0].valid && !fetch_pop_o[0] && !flush_i;
   assign oldest_pc = fetch_insn_i[0].pc;
 
-  `MLN_ASSERT(fetch_held, oldest_waits |=> fetch_insn_i[0].valid && $stable(oldest_pc), clk_i,
-              rst_ni)
+  `MLN_ASSERT(fetch_held, oldest_waits |=> flush_i || (fetch_insn_i[0].valid && $stable(oldest_pc)),
+              clk_i, rst_ni)
 
   // The size flag agrees with the low bits of every instruction without a fault
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_fetch_checks
