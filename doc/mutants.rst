@@ -185,6 +185,14 @@ History of the table
        with the E3 control into ``mln_lsu_e3_control.sv`` unchanged. Both
        were killed by their unit tests (``unit-decode``, ``unit-lsu``) in a
        run of the two rows alone.
+   * - M02, M08, M14, M32, M57, M58
+     - The registered flush split the issue stage and moved the E1 register
+       into the execution unit. M02's line went into ``mln_issue_entry.sv``
+       with the issuing uop renamed to the module's input (``uop_i``), and
+       M08's line now reads the execution unit's own E1 register
+       (``e1_entry``), so neither text is left in the design and both rows
+       left the table. M14, M32, M57 and M58 kept their text and follow it
+       to its new file and line. The moved rows have not been run since.
 
 Results
 -------
@@ -192,6 +200,7 @@ Results
 The closing summary of ``make mutants`` gives the verdict of every row of a
 run. In the last ``.ci/run`` every one of the 46 rows then in the table was
 run: 44 were killed, and M32 and M39 survived and were waived, so the target
-passed. The last ``make -j4 mutants`` on the current table ran all 52 rows:
+passed. The last ``make -j4 mutants``, on the table as it stood before the
+registered flush, ran all 52 rows:
 51 were killed, among them M53 to M58 and M32 with ``mutant-mlp``, and M39
 survived and is waived, so the target passed (test plan, "CI time").
