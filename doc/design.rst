@@ -364,9 +364,9 @@ E1 mispredict.
      - ``mln_issue_retire``
      - Two valid W slots in a shadow cycle that would both defer.
    * - ``cover_shadow_io_w``
-     - ``mln_issue_retire``
-     - A valid load or store to an I/O region in W in a shadow cycle after a
-       trap, interrupt or ``xret``.
+     - ``mln_issue``
+     - A load or store in W in a shadow cycle after a trap, interrupt or
+       ``xret``, where an I/O access behind the trap would be sent from (T2).
    * - ``cover_shadow_interrupt``
      - ``mln_issue_retire``
      - An interrupt pending and enabled in a shadow cycle.
@@ -384,8 +384,8 @@ E1 mispredict.
      - A fail request of the LSU arriving in a shadow cycle.
    * - ``cover_commit_meets_fail``
      - ``mln_spec``
-     - A commit decided in the cycle before, in a shadow cycle whose
-       registered fail names its epoch.
+     - A commit decided in the cycle before, with a fail request of the LSU
+       arriving in the commit cycle that names its epoch.
    * - ``cover_fail_older_after_younger``
      - ``mln_spec``
      - A fail of epoch 1 alone registered, and in its shadow cycle a fail
@@ -408,6 +408,13 @@ E1 mispredict.
      - ``mln_spec``
      - A second checkpoint take with refetch registered while a replay of a
        surviving DQ is in E1 to W (T3).
+   * - ``cover_kill_and_flush``
+     - ``mln_issue``
+     - The registered kill and the registered flush in one cycle.
+   * - ``cover_shadow_late_failed_epoch``
+     - ``mln_issue_scoreboard``
+     - A divide completing in a shadow cycle whose registered fail names its
+       epoch.
    * - ``cover_young_fail_head_buffered``
      - ``mln_spec``
      - A fail of epoch 1 alone registered while the head buffer of DQ 0

@@ -1497,6 +1497,68 @@ part misses by 555 ps from the W register's payload (``w_i``) to
 these units against the SDC's port budgets will fail setup on the paths from
 an input to an output.
 
+Registered flush
+~~~~~~~~~~~~~~~~
+
+The registered flush changed both units, so we ran ``make synth-unit`` again
+on ``exu_top``, ``issue_top`` and ``issue_retire`` at revision 159e147 of the
+integration branch (the issue and execution RTL of this section). The other
+rows of the table above are from before the change.
+
+.. list-table:: ``make synth-unit`` after the registered flush
+   :header-rows: 1
+   :widths: 22 11 9 10 16 16 16
+
+   * - Unit
+     - Cells
+     - Flops
+     - Black boxes
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+   * - ``issue_top``
+     - 33,880
+     - 6,398
+     - 3
+     - 1,733
+     - -215
+     - -215
+   * - ``issue_retire``
+     - 8,924
+     - 81
+     - 0
+     - 1,939
+     - -574
+     - -574
+   * - ``exu_top``
+     - 19,646
+     - 831
+     - 2
+     - 1,253
+     - -388
+     - -388
+
+The execution unit now holds the E1 register with its operands, so the
+branch compare starts from its own flops. Its worst path to the redirect
+(``w_na_i`` to ``e1_redirect_o``) has 113 ps of slack against the port
+budget, where the whole unit had -564 ps before. The copies of the flush are
+only ANDed into the valids that leave the unit. A first run that gated the
+slot valids before the branch select gave -600 ps from ``flush_i``. The
+remaining misses of ``exu_top`` are ALU paths from an input to an output: the
+late ALU in E2 (``late_op_i`` to ``late_result_o``, -388 ps) and an early ALU
+whose operand is picked up from W (``w_result_i`` to ``e1_result_o``,
+-284 ps). Their results go straight to the issue stage's E2 and E3 registers
+and to its bypass, so closing them would move those result registers into the
+unit as well.
+
+``issue_retire`` is still combinational from the W register, which sits in
+the top level, to the flush register, the redirect and the ports to
+speculation control, so its worst path (``w_i`` to ``redirect_o``) misses by
+574 ps. The W decision now ends in ``u_flush`` and no longer reaches fetch,
+the divider, the FPU or the register files in its own cycle. ``issue_top``
+keeps the path from ``replay_valid_i`` through thread select to
+``lsu_req_o`` (-215 ps), and its flop-to-flop slack is 1,733 ps.
+
 Synthesis of the register state
 -------------------------------
 

@@ -964,7 +964,7 @@ module mln_issue (
               hpm_o[mln_pkg::HpmCascadedPair] == '0, clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_redirect, shadow |-> !exu_e1_redirect_valid_i && !branch_resolve_o.valid,
               clk_i, rst_ni)
-  `MLN_COVER(cover_shadow_memory_w, (|(w_dead & {mln_pipe_pkg::is_memory(
+  `MLN_COVER(cover_shadow_io_w, (|(w_dead & {mln_pipe_pkg::is_memory(
              w_q[1].uop.unit, w_q[1].uop.exception.valid), mln_pipe_pkg::is_memory(
              w_q[0].uop.unit, w_q[0].uop.exception.valid)})) && (redirect_o.cause inside
              {mln_pkg::RedirectTrap, mln_pkg::RedirectReturn}), clk_i, rst_ni)

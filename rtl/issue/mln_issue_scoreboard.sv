@@ -140,6 +140,7 @@ module mln_issue_scoreboard #(
   `MLN_ASSERT(retire_outstanding, div_retire_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
   `MLN_ASSERT(response_expected, rsp_valid_i && retired_q |-> outstanding_q, clk_i, rst_ni)
   `MLN_ASSERT(no_flush_after_retire, divider_flush_o |-> !retired_q, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_late_failed_epoch, completing_o && discard, clk_i, rst_ni)
   `MLN_ASSERT(drop_before_retire, drop_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
 
 endmodule
