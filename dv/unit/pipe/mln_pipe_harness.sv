@@ -13,6 +13,7 @@ module mln_pipe_harness (
     output logic                decode_flush_o,
 
     output mln_pkg::redirect_t  redirect_o,
+    output logic                priv_flush_o,
     output mln_pkg::bp_update_t bp_update_o,
 
     output mln_pkg::lsu_req_t lsu_req_o,
@@ -113,7 +114,7 @@ module mln_pipe_harness (
       .decode_flush_o      (decode_flush_o),
       .redirect_o          (flush_redirect),
       .mmu_flush_o         (),
-      .priv_flush_o        (),
+      .priv_flush_o        (priv_flush_o),
       .rf_read_behind_o    (rf_read_behind),
       .rf_read_addr_o      (rf_read_addr),
       .rf_read_data_i      (rf_read_data),

@@ -965,6 +965,7 @@ module mln_pipe_tb;
   logic exec_hold;
   logic kill_e1;
   logic kill_e2;
+  logic priv_flush;
   logic lsu_stall;
   lsu_rsp_t lsu_rsp;
   logic lsu_oldest;
@@ -1020,6 +1021,7 @@ module mln_pipe_tb;
       .exec_hold_o      (exec_hold),
       .kill_e1_o        (kill_e1),
       .kill_e2_o        (kill_e2),
+      .priv_flush_o     (priv_flush),
       .lsu_stall_i      (lsu_stall),
       .lsu_rsp_i        (lsu_rsp),
       .lsu_oldest_o     (lsu_oldest),
@@ -1053,6 +1055,7 @@ module mln_pipe_tb;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .hart_id_i      ('0),
+      .flush_i        (priv_flush),
       .irq_mtimer_i   (irq_timer),
       .irq_msoft_i    (1'b0),
       .irq_mext_i     (1'b0),
