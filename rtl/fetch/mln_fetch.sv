@@ -390,10 +390,14 @@ module mln_fetch #(
   );
 
   // Fetch PC and F2 registers
-  pc_t sequential_pc;
+  // The lookup that F1 makes while F2 replays or restarts is on the wrong
+  // path. The squash reaches the I-cache from a register, when that lookup
+  // is in F2, which keeps the F2 decision off the I-cache's inputs.
+  pc_t  sequential_pc;
+  logic ic_squash_q;
 
   assign sequential_pc = {fetch_pc_q[XLen-1:BlockOffsetWidth] + 1'b1, BlockOffsetWidth'(0)};
-  assign ic_squash_o   = f2_replay || restart;
+  assign ic_squash_o   = ic_squash_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,7 +410,10 @@ module mln_fetch #(
       pending_q        <= 1'b0;
       pending_target_q <= '0;
       stopped_q        <= 1'b0;
+      ic_squash_q      <= 1'b0;
     end else begin
+      ic_squash_q <= f2_replay || restart;
+
       if (!started_q) begin
         started_q  <= 1'b1;
         fetch_pc_q <= boot_pc_i;

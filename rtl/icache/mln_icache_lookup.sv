@@ -6,7 +6,9 @@
 // replayed lookup waits for. A lookup that cannot deliver tells fetch to replay
 // it and records the walk, fill or PMP scan it waits on. Whatever that wait
 // leaves behind (a scanned PMP mask, a fill error, the awaited block) is kept
-// for exactly the next lookup, which is the replay.
+// for exactly the next lookup, which is the replay. Fetch squashes a lookup
+// from a register when the lookup is already in F2, so a squashed lookup
+// gives no answer and has no effect there.
 module mln_icache_lookup #(
     parameter int unsigned Sets = 128,
     localparam int unsigned SetIndexWidth = $clog2(Sets),
@@ -85,7 +87,7 @@ module mln_icache_lookup #(
       f2_pmp_allow_q <= 1'b0;
       f2_pmp_stale_q <= 1'b0;
     end else begin
-      f2_valid_q <= lookup_i && !fetch_squash_i && !fetch_flush_i;
+      f2_valid_q <= lookup_i && !fetch_flush_i;
       if (lookup_i) begin
         f2_vaddr_q     <= lookup_vaddr_i;
         f2_pmp_allow_q <= pmp_allow_i;
@@ -150,6 +152,7 @@ module mln_icache_lookup #(
   assign waiting_o = wait_q != WaitNone;
 
   // F2 outcome
+  logic                                   f2_shown;
   logic                                   f2_live;
   logic               [WordsPerBlock-1:0] allow_words;
   halfword_mask_t                         denied;
@@ -162,7 +165,8 @@ module mln_icache_lookup #(
   icache_mshr_index_t                     wait_mshr_next;
 
   always_comb begin
-    f2_live = f2_valid_q && !fetch_flush_i;
+    f2_shown = f2_valid_q && !fetch_squash_i;
+    f2_live  = f2_shown && !fetch_flush_i;
 
     allow_words = replay_pmp_valid_q ? replay_pmp_allow_q : {WordsPerBlock{f2_pmp_allow_q}};
     for (int position = 0; position < BlockHalfwords; position++) begin
@@ -183,7 +187,7 @@ module mln_icache_lookup #(
     wait_next = WaitNone;
     wait_mshr_next = wait_mshr_q;
 
-    if (f2_valid_q) begin
+    if (f2_shown) begin
       if (itlb_miss_i) begin
         fetch_rsp_o.replay = 1'b1;
         walk_start = itlb_walk_needed_i && walk_idle_i;
@@ -272,7 +276,7 @@ module mln_icache_lookup #(
       scan_allow_q       <= '0;
     end else begin
       // A replay takes what was left for it
-      if (f2_valid_q) begin
+      if (f2_shown) begin
         replay_pmp_valid_q <= 1'b0;
         replay_fault_q     <= 1'b0;
         bypass_valid_q     <= 1'b0;
@@ -345,7 +349,7 @@ module mln_icache_lookup #(
 
   // Invariants
   `MLN_ASSERT_ONEHOT0(single_hit, f2_valid_q ? hit_way : '0, clk_i, rst_ni)
-  `MLN_ASSERT(no_wait_while_waiting, f2_valid_q |-> (wait_q == WaitNone), clk_i, rst_ni)
+  `MLN_ASSERT(no_wait_while_waiting, f2_shown |-> (wait_q == WaitNone), clk_i, rst_ni)
   `MLN_ASSERT(demand_alloc_free, demand_alloc |-> mshr_any_free_i, clk_i, rst_ni)
   `MLN_ASSERT(no_duplicate_fill, demand_alloc |-> !(|line_in_flight), clk_i, rst_ni)
   `MLN_ASSERT(one_outcome, !(fetch_rsp_o.valid && fetch_rsp_o.replay), clk_i, rst_ni)
