@@ -97,8 +97,6 @@ module mln_priv #(
   xlen_t fp_rdata;
   logic tvm_trap;
   logic counter_blocked;
-  logic satp_change;
-  logic pmp_change;
 
   // Shared state
   priv_e priv;
@@ -136,7 +134,12 @@ module mln_priv #(
   assign csr_illegal_o = csr_req_i.valid && csr_illegal;
   assign csr_rdata_o = status_rdata | irq_rdata | control_rdata | counter_rdata | pmp_rdata |
       fp_rdata | debug_rdata | trigger_rdata;
-  assign csr_tlb_flush_o = csr_write && (satp_change || pmp_change);
+  // Every write to satp or a PMP register flushes the TLBs, whether or not it
+  // changes them. Deciding the change takes the read, the CSR operation and a
+  // compare, which is more than fits between the two port budgets. The
+  // retire stage uses the flush only for a CSR write that retires.
+  assign csr_tlb_flush_o = csr_valid && csr_req_i.write &&
+      ((csr_req_i.addr == CsrSatp) || pmp_hit);
 
   // No CSR here has a read side effect, so the read flag is not needed
   logic unused_csr_read;
@@ -310,7 +313,6 @@ module mln_priv #(
       .csr_hit_o     (control_hit),
       .csr_rdata_o   (control_rdata),
       .csr_tvm_trap_o(tvm_trap),
-      .satp_change_o (satp_change),
       .hart_id_i     (hart_id_i),
       .priv_i        (priv),
       .tvm_i         (tvm),
@@ -347,7 +349,6 @@ module mln_priv #(
       .csr_write_i (csr_write),
       .csr_hit_o   (pmp_hit),
       .csr_rdata_o (pmp_rdata),
-      .pmp_change_o(pmp_change),
       .pmp_o       (pmp)
   );
 
@@ -407,7 +408,8 @@ module mln_priv #(
   `MLN_ASSERT(xret_not_with_csr, (mret_i || sret_i || dret_i) |-> !csr_req_i.valid, clk_i, rst_ni)
   `MLN_ASSERT(no_speculation_in_debug_mode, debug_mode || debug_step |-> csr_ctx_o.policy == PolicyOff,
               clk_i, rst_ni)
-  `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_write, clk_i, rst_ni)
+  `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_req_i.valid && csr_req_i.write, clk_i,
+              rst_ni)
   `MLN_ASSERT_KNOWN(csr_illegal_known, csr_illegal_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(ctx_known, csr_ctx_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(trap_valid_known, trap_req_i.valid, clk_i, rst_ni)

@@ -14,7 +14,6 @@ module mln_priv_control #(
     output logic                          csr_hit_o,
     output mln_pkg::xlen_t                csr_rdata_o,
     output logic                          csr_tvm_trap_o,
-    output logic                          satp_change_o,
     input  mln_pkg::xlen_t                hart_id_i,
     input  mln_pkg::priv_e                priv_i,
     input  logic                          tvm_i,
@@ -62,7 +61,6 @@ module mln_priv_control #(
 
   assign satp_written = satp_t'(csr_new);
   assign satp_mode_legal = (satp_written.mode == SatpBare) || (satp_written.mode == SatpSv39);
-  assign satp_change_o = (csr_addr_i == CsrSatp) && satp_mode_legal && (satp_written != satp_q);
 
   // The small build has no simultaneous policy and records it as exclusive
   spec_policy_e policy_written;

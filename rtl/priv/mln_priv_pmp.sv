@@ -16,7 +16,6 @@ module mln_priv_pmp (
     input  logic                    csr_write_i,
     output logic                    csr_hit_o,
     output mln_pkg::xlen_t          csr_rdata_o,
-    output logic                    pmp_change_o,
     output mln_pkg::pmp_state_t     pmp_o
 );
 
@@ -100,19 +99,12 @@ module mln_priv_pmp (
   always_comb begin
     cfg_d = cfg_q;
     addr_d = addr_q;
-    pmp_change_o = 1'b0;
     for (int i = 0; i < NumPmpEntries; i++) begin
-      if (cfg_writable[i]) begin
-        pmp_change_o = pmp_change_o || (cfg_written[i] != cfg_q[i]);
-        if (csr_write_i) begin
-          cfg_d[i] = cfg_written[i];
-        end
+      if (cfg_writable[i] && csr_write_i) begin
+        cfg_d[i] = cfg_written[i];
       end
-      if (addr_writable[i]) begin
-        pmp_change_o = pmp_change_o || (csr_new[PmpAddrWidth-1:0] != addr_q[i]);
-        if (csr_write_i) begin
-          addr_d[i] = csr_new[PmpAddrWidth-1:0];
-        end
+      if (addr_writable[i] && csr_write_i) begin
+        addr_d[i] = csr_new[PmpAddrWidth-1:0];
       end
     end
   end

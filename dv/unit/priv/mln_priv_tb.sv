@@ -491,8 +491,9 @@ module mln_priv_tb;
     expect_flush("satp Sv39 flush", Satp, 64'h8000_1000_0008_0123, 1'b1);
     expect_csr("satp Sv39", Satp, 64'h8000_1000_0008_0123);
     check("ctx satp", ctx.satp, 64'h8000_1000_0008_0123);
-    expect_flush("satp same value", Satp, 64'h8000_1000_0008_0123, 1'b0);
-    expect_flush("satp Sv48 ignored", Satp, 64'h9000_0000_0000_0001, 1'b0);
+    // Every write to satp or a PMP register flushes, whether or not it changes them
+    expect_flush("satp same value", Satp, 64'h8000_1000_0008_0123, 1'b1);
+    expect_flush("satp Sv48 ignored", Satp, 64'h9000_0000_0000_0001, 1'b1);
     expect_csr("satp after Sv48", Satp, 64'h8000_1000_0008_0123);
     expect_flush("satp Bare", Satp, '0, 1'b1);
     expect_csr("satp Bare", Satp, '0);
@@ -977,7 +978,7 @@ module mln_priv_tb;
     // Addresses keep 38 bits
     csr_write(Pmpaddr0, '1);
     expect_csr("pmpaddr0 width", Pmpaddr0, 64'h0000_003F_FFFF_FFFF);
-    expect_flush("pmpaddr0 same value", Pmpaddr0, '1, 1'b0);
+    expect_flush("pmpaddr0 same value", Pmpaddr0, '1, 1'b1);
     expect_flush("pmpaddr1 change", Pmpaddr0 + 12'd1, 64'h2000_0400, 1'b1);
     csr_write(Pmpaddr0 + 12'd2, 64'h2000_0800);
     csr_write(Pmpaddr0 + 12'd4, 64'h2000_1000);
@@ -985,13 +986,13 @@ module mln_priv_tb;
     // Lock entry 2 as TOR and entry 5 as NA4
     csr_write(Pmpcfg0, 64'h0000_9100_0089_0F0F);
     expect_csr("pmpcfg0 locked", Pmpcfg0, 64'h0000_9100_0089_0F0F);
-    expect_flush("locked cfg byte ignored", Pmpcfg0, 64'h0000_9100_0009_0F0F, 1'b0);
+    expect_flush("locked cfg byte ignored", Pmpcfg0, 64'h0000_9100_0009_0F0F, 1'b1);
     expect_csr("locked cfg kept", Pmpcfg0, 64'h0000_9100_0089_0F0F);
     csr_write(Pmpcfg0, 64'h0000_1100_0000_0F0B);
     expect_csr("other bytes still written", Pmpcfg0, 64'h0000_9100_0089_0F0B);
-    expect_flush("pmpaddr2 locked", Pmpaddr0 + 12'd2, 64'h1, 1'b0);
+    expect_flush("pmpaddr2 locked", Pmpaddr0 + 12'd2, 64'h1, 1'b1);
     expect_csr("pmpaddr2 kept", Pmpaddr0 + 12'd2, 64'h2000_0800);
-    expect_flush("pmpaddr1 below locked TOR", Pmpaddr0 + 12'd1, 64'h1, 1'b0);
+    expect_flush("pmpaddr1 below locked TOR", Pmpaddr0 + 12'd1, 64'h1, 1'b1);
     expect_csr("pmpaddr1 kept", Pmpaddr0 + 12'd1, 64'h2000_0400);
     expect_flush("pmpaddr4 below locked NA4", Pmpaddr0 + 12'd4, 64'h3000_0000, 1'b1);
     expect_csr("pmpaddr4 written", Pmpaddr0 + 12'd4, 64'h3000_0000);
@@ -1232,10 +1233,22 @@ module mln_priv_tb;
   // Events in the shadow cycle of a CSR write: an interrupt and a halt request
   // that arrive then stay pending and are taken once, and slot events do not
   // count while the others do
-  task automatic test_shadow();
-    xlen_t first;
-    xlen_t second;
+  task automatic write_into_shadow(input xlen_t value);
+    csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: value, read: 1'b1, write: 1'b1};
+    @(negedge clk);
+    csr_req = '0;
+    shadow  = 1'b1;
+    #1;
+  endtask
 
+  task automatic leave_shadow();
+    @(negedge clk);
+    shadow = 1'b0;
+    shadow_cycles++;
+    #1;
+  endtask
+
+  task automatic test_shadow();
     csr_write(Mtvec, 64'h8000_4000);
     csr_write(Mie, 64'h80);
     csr_write(Mstatus, 64'h8);
@@ -1243,16 +1256,9 @@ module mln_priv_tb;
 
     // The timer line rises with a CSR write, so it is first pending in the shadow cycle
     irq_mtimer = 1'b1;
-    csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'h1, read: 1'b1, write: 1'b1};
-    @(negedge clk);
-    csr_req = '0;
-    shadow  = 1'b1;
-    #1;
+    write_into_shadow(64'h1);
     check("interrupt pending in the shadow cycle", irq_pending, 1'b1);
-    @(negedge clk);
-    shadow = 1'b0;
-    shadow_cycles++;
-    #1;
+    leave_shadow();
     check("interrupt still pending after the shadow cycle", irq_pending, 1'b1);
     check("interrupt cause after the shadow cycle", irq_cause, IrqMTimer);
     take_trap("interrupt from the shadow cycle", 1'b1, IrqMTimer, '0, 64'h8000_0100,
@@ -1266,18 +1272,11 @@ module mln_priv_tb;
 
     // The halt request rises with a CSR write in the same way
     debug_req = 1'b1;
-    csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'h2, read: 1'b1, write: 1'b1};
-    @(negedge clk);
-    csr_req = '0;
-    shadow  = 1'b1;
-    #1;
+    write_into_shadow(64'h2);
     check("halt pending in the shadow cycle", irq_pending, 1'b1);
     check("halt cause in the shadow cycle", irq_cause, DebugHaltCause);
     check("no entry in the shadow cycle", ctx.debug_mode, 1'b0);
-    @(negedge clk);
-    shadow = 1'b0;
-    shadow_cycles++;
-    #1;
+    leave_shadow();
     check("halt still pending after the shadow cycle", irq_pending, 1'b1);
     debug_trap("halt from the shadow cycle", 1'b1, DebugHaltCause, 1'b0, 64'h8000_4000,
                DmHaltAddress, 1'b1, 3'd3);
@@ -1296,10 +1295,7 @@ module mln_priv_tb;
     hpm[HpmDualIssue] = 4'd2;
     hpm[HpmL1iMiss] = 4'd3;
     @(negedge clk);
-    shadow = 1'b1;
-    @(negedge clk);
-    shadow = 1'b0;
-    shadow_cycles++;
+    shadow_cycle();
     hpm = '0;
     @(negedge clk);
     expect_csr("slot event skips the shadow cycle", Mhpmcounter3, 64'd2);
