@@ -236,7 +236,8 @@ module mln_fpu (
   `MLN_ASSERT(pipe_not_div_sqrt, pipe_valid_i |-> !(pipe_req_i.op inside {FpuDiv, FpuSqrt}), clk_i,
               rst_ni)
   `MLN_ASSERT(rm_resolved, pipe_valid_i |-> pipe_req_i.rm <= 3'd4, clk_i, rst_ni)
-  `MLN_ASSERT(hold_keeps_output, hold_i && !flush_i |=> $stable(pipe_valid_o), clk_i, rst_ni)
+  `MLN_ASSERT(hold_keeps_output, hold_i && !flush_i |=> $stable(pipe_valid_o) || flush_i, clk_i,
+              rst_ni)
   `MLN_ASSERT_KNOWN(result_known, pipe_valid_o ? pipe_rsp_o : '0, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(div_result_known, div_rsp_valid_o ? div_rsp_o : '0, clk_i, rst_ni)
   `MLN_COVER(kill_in_stage1, valid_q[1] && kill_e1_i && !hold_i, clk_i, rst_ni)

@@ -788,9 +788,14 @@ package mln_fpu_tb_pkg;
         want_div = 1'b1;
         div_wait_after_reset = 1'b1;
       end else if (div_wait_after_reset) begin
+        flush = 1'b0;
         div_flush = 1'b0;
         div_wait_after_reset = 1'b0;
       end
+
+      // A divide request that waits for ready belongs to an instruction that
+      // has not retired, so the flush that withdraws it flushes the divider too
+      if (flush && div_offered && div_vector != null) div_flush = 1'b1;
 
       if (pipe_vector == null && want_pipe) begin
         pipe_vector = pool.next(1'b0);
