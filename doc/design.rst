@@ -968,7 +968,9 @@ registers, privilege and debug mode, registered one cycle earlier. A lookup
 made in the cycle that this state changes is answered with a replay and
 checked again, so the first fetch after a trap, a return or a PMP write can be
 looked up twice. ``sfence.vma`` and writes to ``satp`` or the PMP registers
-flush the TLBs and the walk cache.
+flush the TLBs and the walk cache, every such write whether or not it changes
+the register, because the privilege unit decides this from the CSR address
+alone to keep the check within its port budget.
 
 The MMU gets its own copy of the registered flush on ``flush_i``. In the
 shadow cycle the DTLB lookup in E2 belongs to a killed slot, so it starts no
@@ -1022,6 +1024,13 @@ moves to another physical page costs one replay, two cycles.
 ``mln_icache`` holds the arrays, the ITLB, the PMP check, the miss registers,
 the prefetch and the valid bits. Its F2 (tag compare, the answer to fetch and
 what a replayed lookup waits for) is ``mln_icache_lookup``.
+
+When F2 of fetch replays a block or restarts at a predicted target, the
+lookup that F1 makes in the same cycle is on the wrong path. Fetch squashes it
+from a register (``ic_squash_o``), in the next cycle, when the lookup is in
+F2 of the I-cache, which then gives no answer for it and starts no walk, fill
+or PMP scan. This keeps fetch's F2 decision (predecode, BTB check and
+replay) off the I-cache's inputs in its own cycle.
 
 Fetch takes two redirects. ``redirect_i`` is the registered flush and arrives
 in the shadow cycle. ``e1_redirect_i`` comes from the branch unit in the cycle

@@ -406,3 +406,40 @@ Debug mode and triggers
      - QEMU 10.0 has two triggers, no ``tcontrol``, no ``icount`` that fires
        and match kind 0 only, so only ``debug_trigger_ref`` is compared with
        it.
+
+Front end, MMU and privilege unit under the registered flush
+------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Reason
+   * - Cost of the predicted PMP page not measured
+     - With translation on, a fetch that moves to another physical page is
+       replayed once, which costs two cycles. ``unit-fetch`` switches
+       translation on and off and passes, but the cycles this costs were
+       not measured on any program that runs with translation on.
+   * - A stray E1 redirect in a shadow cycle is reached only by the fetch testbench
+     - ``mln_exu`` drops its E1 redirect and branch update in a shadow cycle
+       and in a kill cycle, so fetch's own gating of them, and
+       ``cover_shadow_e1_mispredict``, are exercised only by ``unit-fetch``,
+       which drives such stray redirects on purpose.
+   * - Slot events are dropped by their index
+     - ``mln_priv`` counts nothing in a shadow cycle for the events listed in
+       ``HpmSlotEvents``, which are those that the issue stage and the DTLB
+       count in the cycle of their slot. An event that a unit moves into a
+       register must leave that list, or its count from the decision cycle
+       is lost.
+   * - Privilege unit paths from W back to the issue stage
+     - ``trap_pc_o``, ``csr_rdata_o``, ``csr_illegal_o`` and
+       ``debug_entry_o`` are worked out from the W request of the same cycle
+       (cause and delegation to the trap vector, the CSR read multiplexer)
+       and go back to registers in the issue stage. ``make synth-unit
+       PNR_UNIT=priv`` gives these paths -176 ps (``trap_req_i`` to
+       ``trap_pc_o``), -116 ps (``csr_req_i`` to ``csr_rdata_o``), -26 ps
+       (``trap_req_i`` to ``debug_entry_o``) and +25 ps (``csr_req_i`` to
+       ``csr_illegal_o``) against the 500 ps that the two port budgets
+       leave. Their layout will fail setup on them until the trap vector and
+       the CSR read come from registers.
