@@ -549,4 +549,10 @@ module mln_fetch #(
   `MLN_COVER(cover_kill_e1_mispredict, e1_kill_q && e1_redirect_i.valid, clk_i, rst_ni)
   `MLN_COVER(cover_decision_e1_mispredict, e1_redirect ##1 redirect_i.valid, clk_i, rst_ni)
 
+  // The flush wins over the kill of the same cycle
+  `MLN_ASSERT(flush_repair_wins, redirect_i.valid && redirect_i.repair |=>
+              history_q == $past(redirect_i.history) && ras_pointer == $past(redirect_i.ras_pointer),
+              clk_i, rst_ni)
+  `MLN_COVER(cover_kill_and_flush, e1_kill_q && redirect_i.valid && bp_update_q.valid, clk_i, rst_ni)
+
 endmodule

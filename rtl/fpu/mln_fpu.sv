@@ -245,6 +245,8 @@ module mln_fpu (
   `MLN_COVER(kill_while_held, (valid_q[1] && kill_e1_i || valid_q[2] && kill_e2_i) && hold_i,
              clk_i, rst_ni)
   `MLN_COVER(flush_with_work, flush_i && (valid_q != '0), clk_i, rst_ni)
+  `MLN_COVER(cover_kill_divide_younger, (kill_e1_i || kill_e2_i) && div_flush_i && !div_ready_o,
+             clk_i, rst_ni)
 
   // Shadow and kill cycles
   `MLN_ASSERT(no_issue_in_shadow, flush_i |-> !pipe_valid_i && !div_valid_i, clk_i, rst_ni)
