@@ -215,9 +215,9 @@ their designers' runs but the whole sweep has not been run again.
      - 327
      - as for directed programs, and forced fails under every policy of both
        builds; ``make tb-fp`` runs the same 327 alone
-   * - 18 debug programs with the debug module
-     - 16
-     - 180
+   * - 19 debug programs with the debug module
+     - 18
+     - 190
      - every policy of both builds, fixed latency and random latency with
        snoops
    * - ``debug_trigger_ref``, compared with QEMU
@@ -229,8 +229,8 @@ their designers' runs but the whole sweep has not been run again.
      - 40
      - as for the debug programs
    * - Total
-     - 430
-     - 2,236
+     - 432
+     - 2,246
      -
 
 Every make target that runs tests, with its number of runs:
@@ -284,7 +284,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 430
+     - 432
      - the CI set above, with the four target results
    * - ``mc-suite``
      - yes

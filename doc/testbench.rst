@@ -1505,6 +1505,11 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
      - Ten steps through a loop with ``dpc`` after each, a step of a load
        that faults and of an ``ecall``, each halting at the handler with
        ``mcause``, ``mepc`` and ``mtval`` set.
+   * - ``debug_step_miss``
+     - A step over a load and one over an FP load, each of a cold line.
+       A step keeps speculation off, so each load waits for its data,
+       ``dpc`` moves to the next instruction and the loaded value is right.
+       The suite runs it under the exclusive and the simultaneous policy.
    * - ``debug_stepie``
      - A pending software interrupt stays masked over two steps with
        ``stepie`` clear, one of them the ``csrsi`` that enables it, and is

@@ -455,8 +455,9 @@ TB_DEBUG_ARGS      := +debug_rom=$(TB_DEBUG_ROM) +timeout=1000000
 TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) SW_CASES_DIR=$(TB_DEBUG_DIR)
 
 TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halt_mprv debug_halted_snoop \
-                  debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
-                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret
+                  debug_step debug_step_miss debug_stepie debug_ebreak debug_stopcount debug_dmode \
+                  debug_trigger_execute debug_trigger_ahead debug_trigger_deferred_store debug_icount \
+                  debug_cause_priority debug_xret
 TB_DEBUG_REF_NAMES := debug_trigger_ref
 TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount trig_hits
 
@@ -492,8 +493,8 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)
 
-# Suite: nineteen short runs, the halt during misses under every policy and the other cases once under the
-# policy where speculation reaches them
+# Suite: twenty-one short runs, the halt during misses under every policy, the step over misses under both
+# speculating policies and the other cases once under the policy where speculation reaches them
 TB_DEBUG_SUITE := debug_halt_walk debug_halt_latency debug_halted_snoop debug_step debug_ebreak debug_dmode \
                   debug_trigger_ahead debug_cause_priority debug_xret $(TB_TRIGGER_NAMES)
 $(foreach name,$(TB_DEBUG_SUITE),\
@@ -501,6 +502,8 @@ $(foreach name,$(TB_DEBUG_SUITE),\
 $(foreach policy,off exclusive,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,1,fixed,0,$(policy),debug,$(TB_DEBUG_ARGS)))
 $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_halt_miss,3,random,20,simultaneous,debug_snoop,$(TB_DEBUG_ARGS))
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_step_miss,1,fixed,0,$(policy),debug,$(TB_DEBUG_ARGS)))
 $(foreach name,debug_halt_reexecute debug_trigger_deferred_store,\
   $(call tb_add,suite,large,$(TB_DEBUG_BUILD),$(name),1,fixed,0,simultaneous,debug,$(call tb_debug_args,$(name))))
 $(call tb_add,suite,large,$(TB_DEBUG_REF_BUILD),debug_trigger_ref,1,fixed,0,exclusive,fixed)
