@@ -1077,10 +1077,19 @@ These cover points complete the table in "Cover points of the flush":
    * - ``cover_decision_e1_mispredict``
      - ``mln_fetch``
      - An E1 redirect taken in the decision cycle of a flush.
+   * - ``cover_kill_and_flush``
+     - ``mln_fetch``
+     - A kill cycle that is also a shadow cycle, with the registered branch
+       update. The flush redirect, its history and its return-stack pointer
+       win (assertion ``flush_repair_wins``).
    * - ``kill_in_stage2``, ``kill_while_held``, ``flush_with_work``
      - ``mln_fpu``
      - A kill of stage 2, a kill while the FPU is held, and a flush with
        operations in the pipe.
+   * - ``cover_kill_divide_younger``
+     - ``mln_fpu``
+     - A kill cycle that also flushes a busy divider, which is how the
+       issue stage cancels an ``fdiv`` or ``fsqrt`` of the killed slot.
    * - ``cover_shadow_dtlb_miss``
      - ``mln_mmu_dtlb``
      - A DTLB lookup in a shadow cycle that would have started a walk.
@@ -1184,7 +1193,9 @@ result of the operation in W, which is younger than the flush point. In the
 cycle after an E1 mispredict ``kill_e1_i`` or ``kill_e2_i`` clears the valid
 bit of the stage that holds the doomed operation, 1 or 2, whether or not the
 pipe moves. ``div_flush_i`` returns the divider to idle and hides a finished
-result that has not been taken. Nothing is sent to the FPU in a shadow or a
+result that has not been taken. The issue stage raises it in the shadow cycle
+for a divide that has not retired, and in a kill cycle for an ``fdiv`` or
+``fsqrt`` of the killed slot, which the divider may already have accepted. Nothing is sent to the FPU in a shadow or a
 kill cycle. In the decision cycle of a flush the FPU runs on: operations
 younger than the flush point move up, one may enter stage 1 and a divide may
 start, and the flush of the next cycle removes all of them before any is

@@ -95,13 +95,13 @@ slow corner before placement.
      - From inputs (ps)
      - To outputs (ps)
    * - ``icache_top``
-     - 30,512
-     - 4,213
+     - 34,646
+     - 4,982
      - 10
      - 1
-     - 1,635
-     - 72
-     - 72
+     - 1,604
+     - 134
+     - 134
    * - ``issue_top``
      - 35,032
      - 6,207
@@ -119,13 +119,13 @@ slow corner before placement.
      - -564
      - -564
    * - ``fpu_top``
-     - 2,932
+     - 2,875
      - 292
      - 0
      - 4
-     - 2,153
-     - 768
-     - 1,184
+     - 2,152
+     - 452
+     - 452
    * - ``lsu_top``
      - 5,009
      - 702
@@ -767,12 +767,12 @@ unit reports, not a timing of the whole core.
      - -148
      - 73
    * - ``mmu_dtlb``
-     - 18,533
+     - 18,601
      - 2,797
      - 0
-     - 1,551
-     - 641
-     - 604
+     - 1,543
+     - 296
+     - 296
    * - ``mmu_l2tlb``
      - 15,435
      - 1,543
@@ -887,21 +887,18 @@ unit reports, not a timing of the whole core.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 1,551
-     - ``asid_q[12]/QN``
-     - ``walk_job_o[10]/D``
-   * - 1,559
-     - ``asid_q[12]/QN``
-     - ``held_rsp_q[10]/D``
-   * - 1,583
-     - ``entry_q[228]/Q``
-     - ``valid_q[22]/D``
-   * - 1,594
-     - ``entry_q[228]/Q``
-     - ``entry_q[1809]/D``
-   * - 1,610
+   * - 1,543
+     - ``asid_q[3]/QN``
+     - ``walk_job_o[5]/D``
+   * - 1,553
      - ``vaddr_q[16]/QN``
-     - ``held_rsp_q[17]/D``
+     - ``held_rsp_q[23]/D``
+   * - 1,570
+     - ``entry_q[1986]/Q``
+     - ``entry_q[630]/D``
+   * - 1,582
+     - ``entry_q[2217]/Q``
+     - ``valid_q[7]/D``
 
 ``mmu_l2tlb``
 ~~~~~~~~~~~~~
@@ -1017,6 +1014,43 @@ unit reports, not a timing of the whole core.
      - ``valid_q[6]/QN``
      - ``round_robin_q[2]/D``
 
+
+Synthesis of the privilege unit
+-------------------------------
+
+``make synth-unit PNR_UNIT=priv`` on the RTL with the registered flush gives
+28,545 cells and 3,238 flops, no macros, and 1,647 ps of slack from flop to
+flop. The unit's outputs to the issue stage are worked out from the W request
+of the same cycle, and the issue stage registers them, so each of these paths
+gets the 500 ps that the two port budgets leave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Path
+     - Slack (ps)
+     - Contents
+   * - ``csr_req_i`` to ``csr_rdata_o``
+     - -166
+     - address decode of eight blocks and the read multiplexer
+   * - ``trap_req_i`` to ``trap_pc_o``
+     - -132
+     - delegation of the cause, trap vector and vectored offset
+   * - ``trap_req_i`` to ``debug_entry_o``
+     - -18
+     - the causes that enter debug mode
+   * - ``csr_req_i`` to ``csr_illegal_o``
+     - 80
+     - address decode and the access checks
+   * - ``csr_req_i`` to ``csr_tlb_flush_o``
+     - 89
+     - address decode of ``satp`` and the PMP registers
+
+The TLB flush used to be raised only for a write that changes ``satp`` or a
+PMP register, which put the read, the CSR operation and a compare on the path
+(-253 ps). It is now raised for every such write (design document, "MMU and
+privilege"). The other three misses remain (known issues).
 
 Synthesis of the FPU sub-units
 ------------------------------

@@ -341,7 +341,7 @@ Floating point
        decode sends them, so the FPU is not shown to ignore them there.
    * - Layout units of the FPU
      - The FPU is laid out as four sub-units and its top level
-       (``fpu_top``, 2,932 cells with the compare and move logic and the
+       (``fpu_top``, 2,875 cells with the compare and move logic and the
        stage registers), none of which has been through layout.
 
 Debug mode and triggers
@@ -437,9 +437,9 @@ Front end, MMU and privilege unit under the registered flush
        ``debug_entry_o`` are worked out from the W request of the same cycle
        (cause and delegation to the trap vector, the CSR read multiplexer)
        and go back to registers in the issue stage. ``make synth-unit
-       PNR_UNIT=priv`` gives these paths -176 ps (``trap_req_i`` to
-       ``trap_pc_o``), -116 ps (``csr_req_i`` to ``csr_rdata_o``), -26 ps
-       (``trap_req_i`` to ``debug_entry_o``) and +25 ps (``csr_req_i`` to
+       PNR_UNIT=priv`` gives these paths -132 ps (``trap_req_i`` to
+       ``trap_pc_o``), -166 ps (``csr_req_i`` to ``csr_rdata_o``), -18 ps
+       (``trap_req_i`` to ``debug_entry_o``) and +80 ps (``csr_req_i`` to
        ``csr_illegal_o``) against the 500 ps that the two port budgets
        leave. Their layout will fail setup on them until the trap vector and
        the CSR read come from registers.
