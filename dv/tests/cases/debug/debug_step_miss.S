@@ -44,20 +44,21 @@ step_load_after:
     dbg_expect_label step_load_after, 2
     dbg_expect_dcsr CAUSE_STEP, 3, 3
 
-    // an FP load of another cold line, the same way
+    // an FP load of another cold line, the same way; the debug programs are built without D
     step_script
-    fmv.d.x f1, zero
     .option push
+    .option arch, +d
     .option norvc
+    fmv.d.x f1, zero
     ebreak
 step_fp_load:
     fld     f1, 64(s5)
 step_fp_load_after:
     nop
-    .option pop
     li      s6, 5
     dbg_wait_halts_reg s6
     fmv.x.d a3, f1
+    .option pop
     li      t0, 0x400921fb54442d18
     mln_check_reg a3, t0, 4
     dbg_expect_label step_fp_load_after, 5
