@@ -721,9 +721,11 @@ Synthesis of the front end and the MMU
 the same configuration and SDC and times it at the slow corner before
 placement, writing ``mln_<unit>_synth.txt`` into ``PNR_DIR/synth``. We ran it
 on the units and sub-units of the front end and the MMU with the RTL of this
-revision. Paths into and out of a unit are timed against the port budgets of
-the SDC, so a path that runs through two units shows in both, each with a
-budget of 1,000 ps for the other side.
+revision, fetch, the I-cache and ``mmu_dtlb`` after the registered flush and
+the other MMU sub-units, whose RTL has not changed since, before it. Paths
+into and out of a unit are timed against the port budgets of the SDC, so a
+path that runs through two units shows in both, each with a budget of
+1,000 ps for the other side.
 
 Fetch is now under the 40,000 cells of one layout run. The MMU sub-units
 add up to about 58,000 cells and each is well under the limit. The I-cache
@@ -734,12 +736,14 @@ Registering those ranges would save most of that logic, but the I-cache
 would then have to hold fetch for a cycle after every PMP write, and that
 change has not been made.
 
-The paths between fetch and the I-cache close only in the whole core. The
-I-cache needs about 860 ps from its F2 flops to ``fetch_rsp_o``, and fetch
-about 950 ps from ``ic_rsp_i`` to ``ic_squash_o`` and about 1,270 ps from
-``ic_rsp_i`` to its worst flop, so the loop through both units should keep
-about 330 ps of slack before wire load. That figure is the sum of the two
-unit reports, not a timing of the whole core.
+Fetch now squashes a wrong-path lookup of the I-cache from a register
+(design document, "Front end"), so its F2 decision no longer runs from
+``ic_rsp_i`` to ``ic_squash_o``, which missed the two port budgets by
+445 ps. The I-cache needs about 850 ps from its F2 flops to ``fetch_rsp_o``,
+and fetch about 1,300 ps from ``ic_rsp_i`` to its worst flop (the return
+stack), so each side stays within its budget. The closest path of fetch is
+now ``ic_ready_i`` to ``ic_req_o`` (+6 ps), which runs through the fetch
+queue's room check and the predictor's ready.
 
 .. list-table::
    :header-rows: 1
@@ -753,19 +757,19 @@ unit reports, not a timing of the whole core.
      - Worst slack from an input (ps)
      - Worst slack to an output (ps)
    * - ``fetch``
-     - 37,478
-     - 3,438
+     - 39,062
+     - 3,659
      - 12
-     - 952
-     - -445
-     - -445
+     - 937
+     - 6
+     - 6
    * - ``icache``
-     - 55,653
-     - 4,953
+     - 56,373
+     - 4,982
      - 10
-     - 792
-     - -148
-     - 73
+     - 1,239
+     - 129
+     - 129
    * - ``mmu_dtlb``
      - 18,601
      - 2,797
@@ -805,35 +809,29 @@ unit reports, not a timing of the whole core.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 952
-     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
-     - ``u_ras.entry_q[119]/D``
-   * - 997
+   * - 937
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[3].gen_fakeram_256x64.u_macro/rd_out[0]``
+     - ``u_ras.entry_q[199]/D``
+   * - 980
      - ``u_queue.head_fresh_q/QN``
-     - ``u_queue.block0[138]/D``
-   * - 998
+     - ``u_queue.entry_q[1053]/D``
+   * - 994
      - ``u_queue.head_fresh_q/QN``
-     - ``u_queue.fetch_insn_o[71]/D``
-   * - 999
-     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
-     - ``ic_req_pc_o[51]/D``
-   * - 1,002
+     - ``u_queue.block0[100]/D``
+   * - 994
      - ``u_queue.head_fresh_q/QN``
-     - ``u_queue.block1[207]/D``
-   * - 1,003
+     - ``u_queue.fetch_insn_o[195]/D``
+   * - 995
      - ``u_queue.head_fresh_q/QN``
-     - ``u_queue.entry_q[848]/D``
-   * - 1,066
-     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+     - ``u_queue.block1[227]/D``
+   * - 1,007
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[0].gen_fakeram_256x64.u_macro/rd_out[45]``
+     - ``ic_req_pc_o[38]/D``
+   * - 1,028
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[0].gen_fakeram_256x64.u_macro/rd_out[45]``
      - ``f2_valid_q/D``
-   * - 1,127
-     - ``u_queue.head_fresh_q/QN``
-     - ``u_queue.count_o[2]/D``
-   * - 1,127
-     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
-     - ``carry_q/D``
-   * - 1,131
-     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[4].gen_fakeram_256x64.u_macro/rd_out[9]``
+   * - 1,060
+     - ``u_predictor.u_btb.u_ram.gen_macro.gen_row[1].gen_column[0].gen_fakeram_256x64.u_macro/rd_out[45]``
      - ``stopped_q/D``
 
 ``icache``
@@ -846,36 +844,36 @@ unit reports, not a timing of the whole core.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 1,212
-     - ``u_itlb.entry_q[1047]/Q``
-     - ``f2_pmp_allow_q/D``
-   * - 1,212
-     - ``u_itlb.entry_q[1047]/Q``
-     - ``replay_pmp_allow_q[3]/D``
-   * - 1,212
-     - ``u_itlb.entry_q[1047]/Q``
-     - ``scan_allow_q[0]/D``
-   * - 1,372
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.line_o[26]/D``
-   * - 1,406
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.state_q[3]/D``
-   * - 1,412
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.error_q[0]/D``
-   * - 1,414
-     - ``f2_vaddr_q[6]/QN``
+   * - 1,239
+     - ``pmp_translate_q/QN``
+     - ``u_lookup.f2_pmp_allow_q/D``
+   * - 1,244
+     - ``pmp_translate_q/QN``
+     - ``u_lookup.replay_pmp_allow_q[3]/D``
+   * - 1,253
+     - ``pmp_translate_q/QN``
+     - ``u_lookup.scan_allow_q[0]/D``
+   * - 1,611
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``probe_line_q[29]/D``
+   * - 1,611
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``probe_tag_q[26]/D``
+   * - 1,617
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``u_mshr.line_o[75]/D``
+   * - 1,617
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
      - ``u_mshr.set_o[10]/D``
-   * - 1,414
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.no_alloc_q[1]/D``
-   * - 1,417
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.has_data_o[0]/D``
-   * - 1,466
-     - ``f2_vaddr_q[6]/QN``
-     - ``u_mshr.prefetch_q[1]/D``
+   * - 1,618
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``u_mshr.has_data_o[2]/D``
+   * - 1,620
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``u_mshr.way_o[0]/D``
+   * - 1,622
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
+     - ``probe_set_q[3]/D``
 
 ``mmu_dtlb``
 ~~~~~~~~~~~~
@@ -1359,16 +1357,16 @@ neighbouring unit, which the whole core's synthesis times.
      - Worst slack (ps)
      - Contents
    * - ``u_pmp``
-     - 22,246
+     - 21,827
      - 0
      - 0
      - no endpoint
      - PMP check of the fetch address
    * - top level
-     - 33,407
-     - 4,953
+     - 34,546
+     - 4,982
      - 10
-     - -148
+     - 129
      - everything else, ITLB and PMP state included
 
 The I-cache checked PMP in F1 directly on the CSR inputs, so the range decode
@@ -1378,10 +1376,18 @@ and a lookup made in the cycle that state changes is replayed from F2. The
 check stays in F1, because in F2 it would lie on the path to ``fetch_rsp_o``:
 a version that checked in F2 gave -134 ps to the outputs and would have
 added the checker to the loop between the I-cache and fetch. The worst input
-path now starts at ``fetch_pc_i`` and runs through the ITLB's match and the
-checker's compare into ``f2_pmp_allow_q``, at -148 ps. It cannot be
-registered without a cycle on every fetch, and inside the core it starts at
-fetch's own request register rather than after a 1,000 ps budget.
+path then started at ``fetch_pc_i`` and ran through the ITLB's match and the
+checker's compare into ``f2_pmp_allow_q``, at -148 ps.
+
+The checker now takes a predicted physical page (design document, "Front
+end"), so the ITLB's match is no longer in front of it. In the table above,
+from the same run, ``fetch_pc_i`` reaches ``f2_pmp_allow_q`` with +322 ps, the
+ITLB's match ends in the registered compare with the predicted page
+(``f2_pmp_stale_q``, +738 ps), and the worst flop-to-flop path runs from the
+translation flag of the prediction through the checker (+1,239 ps). The worst
+path of the top level is now ``snoop_line_i`` to ``snoop_ready_o`` (+129 ps).
+That run was made before the squash from fetch became a register, which
+adds ``fetch_squash_i`` to ``fetch_rsp_o`` (+192 ps in ``icache_top``).
 
 
 Synthesis of the issue stage and the integer execution unit
