@@ -1168,7 +1168,9 @@ registers, privilege and debug mode, registered one cycle earlier. A lookup
 made in the cycle that this state changes is answered with a replay and
 checked again, so the first fetch after a trap, a return or a PMP write can be
 looked up twice. ``sfence.vma`` and writes to ``satp`` or the PMP registers
-flush the TLBs and the walk cache.
+flush the TLBs and the walk cache, every such write whether or not it changes
+the register, because the privilege unit decides this from the CSR address
+alone to keep the check within its port budget.
 
 The MMU gets its own copy of the registered flush on ``flush_i``. In the
 shadow cycle the DTLB lookup in E2 belongs to a killed slot, so it starts no
@@ -1223,6 +1225,13 @@ moves to another physical page costs one replay, two cycles.
 the prefetch and the valid bits. Its F2 (tag compare, the answer to fetch and
 what a replayed lookup waits for) is ``mln_icache_lookup``.
 
+When F2 of fetch replays a block or restarts at a predicted target, the
+lookup that F1 makes in the same cycle is on the wrong path. Fetch squashes it
+from a register (``ic_squash_o``), in the next cycle, when the lookup is in
+F2 of the I-cache, which then gives no answer for it and starts no walk, fill
+or PMP scan. This keeps fetch's F2 decision (predecode, BTB check and
+replay) off the I-cache's inputs in its own cycle.
+
 Fetch takes two redirects. ``redirect_i`` is the registered flush and arrives
 in the shadow cycle. ``e1_redirect_i`` comes from the branch unit in the cycle
 a branch mispredicts in E1, and fetch uses it only to load the fetch PC and to
@@ -1268,10 +1277,19 @@ These cover points complete the table in "Cover points of the flush":
    * - ``cover_decision_e1_mispredict``
      - ``mln_fetch``
      - An E1 redirect taken in the decision cycle of a flush.
+   * - ``cover_kill_and_flush``
+     - ``mln_fetch``
+     - A kill cycle that is also a shadow cycle, with the registered branch
+       update. The flush redirect, its history and its return-stack pointer
+       win (assertion ``flush_repair_wins``).
    * - ``kill_in_stage2``, ``kill_while_held``, ``flush_with_work``
      - ``mln_fpu``
      - A kill of stage 2, a kill while the FPU is held, and a flush with
        operations in the pipe.
+   * - ``cover_kill_divide_younger``
+     - ``mln_fpu``
+     - A kill cycle that also flushes a busy divider, which is how the
+       issue stage cancels an ``fdiv`` or ``fsqrt`` of the killed slot.
    * - ``cover_shadow_dtlb_miss``
      - ``mln_mmu_dtlb``
      - A DTLB lookup in a shadow cycle that would have started a walk.
@@ -1375,7 +1393,9 @@ result of the operation in W, which is younger than the flush point. In the
 cycle after an E1 mispredict ``kill_e1_i`` or ``kill_e2_i`` clears the valid
 bit of the stage that holds the doomed operation, 1 or 2, whether or not the
 pipe moves. ``div_flush_i`` returns the divider to idle and hides a finished
-result that has not been taken. Nothing is sent to the FPU in a shadow or a
+result that has not been taken. The issue stage raises it in the shadow cycle
+for a divide that has not retired, and in a kill cycle for an ``fdiv`` or
+``fsqrt`` of the killed slot, which the divider may already have accepted. Nothing is sent to the FPU in a shadow or a
 kill cycle. In the decision cycle of a flush the FPU runs on: operations
 younger than the flush point move up, one may enter stage 1 and a divide may
 start, and the flush of the next cycle removes all of them before any is
