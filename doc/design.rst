@@ -567,6 +567,21 @@ between them. The open, oldest and current epochs, the scout state and the
 block after a fail are updated at the end of the decision cycle, so the mode
 shown in the shadow cycle is the one after the fail.
 
+Branch fail of epoch 1 alone
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Whether a failing branch is the one that the second checkpoint follows is
+decided when the branch resolves in E1, not at W. We keep the first replayed
+branch that resolved mispredicted since the last flush: a valid flag, whether
+the younger checkpoint follows it, and its sequence number. Replays reach W in
+order and the branch's fail flushes everything younger, so the next branch
+fail at W is that branch, and W only reads the flag. This keeps the sequence
+number compare off the path from ``branch_fail_i`` to ``fail_o`` and the
+redirect. The issue stage must therefore report every replayed mispredict on
+``branch_resolve_i`` in the cycle it resolves, which is asserted: a branch fail
+comes only after a resolution, with the same sequence number. The same flops
+start the redirect-latency count.
+
 Commit meeting a fail
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -575,7 +590,8 @@ the commit is held by a registered fail of either epoch, which is more than
 the rule asks for, so that the ARF copy of a commit and a restore never fall
 in one cycle. The commit is then decided again from the state after the fail.
 A request of the LSU that arrives in the commit cycle does not hold the commit
-(see below).
+(see below). The retire count that the commit hands to ``minstret`` includes
+the W retires of the commit cycle itself.
 
 Requests of the memory system
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

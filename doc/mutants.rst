@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Fifty-two one-line faults are planted in copies of the RTL to check that the
+Fifty-one one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -186,12 +186,23 @@ History of the table
        were killed by their unit tests (``unit-decode``, ``unit-lsu``) in a
        run of the two rows alone.
 
+   * - M37
+     - Its line left the design when the W decision stopped comparing the
+       failing branch's sequence number with the one saved at the second
+       checkpoint. That compare now happens when the branch resolves in E1,
+       and W reads the result from a flop. The row left the table, and no
+       row was drawn in its place. The lines of M34, M35, M38 and M40 moved
+       with the registered flush and the DQ head buffer, and their numbers
+       were updated.
+
 Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
 run. In the last ``.ci/run`` every one of the 46 rows then in the table was
 run: 44 were killed, and M32 and M39 survived and were waived, so the target
-passed. The last ``make -j4 mutants`` on the current table ran all 52 rows:
-51 were killed, among them M53 to M58 and M32 with ``mutant-mlp``, and M39
-survived and is waived, so the target passed (test plan, "CI time").
+passed. The last ``make -j4 mutants``, on the table before M37 left, ran all
+52 rows: 51 were killed, among them M53 to M58 and M32 with ``mutant-mlp``,
+and M39 survived and is waived, so the target passed (test plan, "CI time").
+After the registered flush, M34, M35, M38 and M40 were run alone against
+``unit-spec`` and killed.

@@ -75,6 +75,7 @@ module mln_formal_spec_na (
   na_tag_t                     replay_tag;
   logic                        replay_take;
   mln_spec_pkg::branch_fail_t  branch_fail;
+  mln_spec_pkg::branch_resolve_t branch_resolve;
   spec_fail_req_t              lsu_fail;
   logic                        restore_arf;
   logic                        restore_cpf;
@@ -139,7 +140,7 @@ module mln_formal_spec_na (
       .replay_take_i     (replay_take),
       .mshr_pending_i    ('0),
       .branch_fail_i     (branch_fail),
-      .branch_resolve_i  ('0),
+      .branch_resolve_i  (branch_resolve),
       .replay_fault_i    (1'b0),
       .replay_fault_seq_i('0),
       .squash_i          (1'b0),
@@ -171,6 +172,9 @@ module mln_formal_spec_na (
   logic      [InFlight-1:0] flight_valid_q;
   na_tag_t   [InFlight-1:0] flight_tag_q;
   dq_entry_t [InFlight-1:0] flight_entry_q;
+  // A replayed branch decides at issue whether it mispredicts, and reports it
+  // then as it would from E1
+  logic      [InFlight-1:0] flight_mispredict_q;
 
   logic       speculating;
   logic [1:0] retire;
@@ -189,12 +193,11 @@ module mln_formal_spec_na (
   always_comb begin
     retire = '0;
     retire[0] = retire_req_i[0] && flight_valid_q[0] && !fail_external && !flush_q;
-    retire[1] = retire[0] && retire_req_i[1] && flight_valid_q[1];
+    retire[1] = retire[0] && retire_req_i[1] && flight_valid_q[1] && !flight_mispredict_q[0];
   end
 
   // The last replay retiring may be a branch that mispredicts
-  assign merge_fails = mispredict_req_i && (retire[1] ? flight_entry_q[1].uop.unit == UnitBranch :
-                                                        retire[0] && flight_entry_q[0].uop.unit == UnitBranch);
+  assign merge_fails = retire[1] ? flight_mispredict_q[1] : retire[0] && flight_mispredict_q[0];
   always_comb begin
     branch_fail = '0;
     branch_fail.valid = merge_fails;
@@ -294,8 +297,17 @@ module mln_formal_spec_na (
   end
 
   // Behind-thread issue
+  logic take_mispredicts;
+
   assign replay_take = replay_req_i && replay_valid && !fail_external && !fail &&
       !(flight_valid_q[1] && !retire[0]);
+  assign take_mispredicts = replay_take && mispredict_req_i && replay_entry.uop.unit == UnitBranch;
+
+  always_comb begin
+    branch_resolve = '0;
+    branch_resolve.valid = take_mispredicts;
+    branch_resolve.seq = replay_entry.seq;
+  end
 
   // A fail found by the memory system names the oldest or the younger epoch
   always_comb begin
@@ -423,6 +435,7 @@ module mln_formal_spec_na (
       flight_valid_q <= '0;
       flight_tag_q <= '0;
       flight_entry_q <= '0;
+      flight_mispredict_q <= '0;
       seq_q <= '0;
       writer_deferred_q <= '0;
       writer_tag_q <= '0;
@@ -439,28 +452,33 @@ module mln_formal_spec_na (
         automatic logic [InFlight-1:0] valid = flight_valid_q;
         automatic na_tag_t [InFlight-1:0] tags = flight_tag_q;
         automatic dq_entry_t [InFlight-1:0] entries = flight_entry_q;
+        automatic logic [InFlight-1:0] mispredicts = flight_mispredict_q;
         if (retire[1]) begin
           valid = '0;
         end else if (retire[0]) begin
           valid = {1'b0, valid[1]};
           tags[0] = tags[1];
           entries[0] = entries[1];
+          mispredicts[0] = mispredicts[1];
         end
         if (replay_take) begin
           if (!valid[0]) begin
             valid[0] = 1'b1;
             tags[0] = replay_tag;
             entries[0] = replay_entry;
+            mispredicts[0] = take_mispredicts;
           end else begin
             valid[1] = 1'b1;
             tags[1] = replay_tag;
             entries[1] = replay_entry;
+            mispredicts[1] = take_mispredicts;
           end
         end
         if (fail) valid = '0;
         flight_valid_q <= valid;
         flight_tag_q <= tags;
         flight_entry_q <= entries;
+        flight_mispredict_q <= mispredicts & valid;
       end
 
       // After a fail the ahead thread starts again where the failed work began

@@ -320,8 +320,35 @@ module mln_spec #(
   epoch_mask_t fail_mask;
   epoch_t lsu_fail_epoch;
 
-  assign branch_young_only = branch_fail_i.valid && two_open &&
-      start_q[younger].after_branch && start_q[younger].branch_seq == branch_fail_i.seq;
+  // First replayed branch that resolved mispredicted since the last flush.
+  // Replays reach W in order and a branch fail flushes everything younger, so
+  // the next branch fail at W is this branch. Whether the younger checkpoint
+  // follows it is therefore known from E1, and the W decision does not wait
+  // for a compare of sequence numbers.
+  logic resolved_q;
+  logic resolved_young_q;
+  seq_t resolved_seq_q;
+  logic resolve_young;
+
+  assign resolve_young = two_open && start_q[younger].after_branch &&
+      start_q[younger].branch_seq == branch_resolve_i.seq;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_q       <= 1'b0;
+      resolved_young_q <= 1'b0;
+      resolved_seq_q   <= '0;
+    end else if (fail_o || squash_i) begin
+      resolved_q       <= 1'b0;
+      resolved_young_q <= 1'b0;
+    end else if (branch_resolve_i.valid && !resolved_q) begin
+      resolved_q       <= 1'b1;
+      resolved_young_q <= resolve_young;
+      resolved_seq_q   <= branch_resolve_i.seq;
+    end
+  end
+
+  assign branch_young_only = branch_fail_i.valid && two_open && resolved_young_q;
   assign lsu_fail_epoch = lsu_fail_q.epoch;
 
   // Fails found outside W come first, because a fail at W is decided from
@@ -669,33 +696,22 @@ module mln_spec #(
   localparam int unsigned LatencyWidth = HpmIncrementWidth;
   typedef logic [LatencyWidth-1:0] latency_t;
 
-  logic redirect_timing_q;
-  logic redirect_young_q;
   latency_t redirect_cycles_q;
   logic redirect_done;
-  logic resolve_young;
   latency_t redirect_latency;
 
-  assign resolve_young = two_open && start_q[younger].after_branch &&
-      start_q[younger].branch_seq == branch_resolve_i.seq;
-  assign redirect_done = redirect_timing_q && fail_o && branch_fail_i.valid;
+  assign redirect_done = resolved_q && fail_o && branch_fail_i.valid;
   assign redirect_latency = (redirect_cycles_q >= latency_t'('1) - latency_t'(1)) ? '1 :
       redirect_cycles_q + latency_t'(2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      redirect_timing_q <= 1'b0;
-      redirect_young_q  <= 1'b0;
       redirect_cycles_q <= '0;
     end else if (fail_o || squash_i) begin
-      redirect_timing_q <= 1'b0;
-      redirect_young_q  <= 1'b0;
       redirect_cycles_q <= '0;
-    end else if (branch_resolve_i.valid && !redirect_timing_q) begin
-      redirect_timing_q <= 1'b1;
-      redirect_young_q  <= resolve_young;
+    end else if (branch_resolve_i.valid && !resolved_q) begin
       redirect_cycles_q <= latency_t'(1);
-    end else if (redirect_timing_q && redirect_cycles_q != '1) begin
+    end else if (resolved_q && redirect_cycles_q != '1) begin
       redirect_cycles_q <= redirect_cycles_q + latency_t'(1);
     end
   end
@@ -736,11 +752,11 @@ module mln_spec #(
     hpm_d[HpmReplayed] = HpmIncrementWidth'(behind_retire_i[0]) +
         HpmIncrementWidth'(behind_retire_i[1]);
     hpm_d[HpmScoutEntry] = HpmIncrementWidth'(scout_i && !scout_q);
-    hpm_d[HpmRedirectLatencyCkpt] = (redirect_done && redirect_young_q) ? redirect_latency : '0;
-    hpm_d[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && redirect_young_q);
+    hpm_d[HpmRedirectLatencyCkpt] = (redirect_done && resolved_young_q) ? redirect_latency : '0;
+    hpm_d[HpmRedirectCountCkpt] = HpmIncrementWidth'(redirect_done && resolved_young_q);
     hpm_d[HpmRedirectLatencyCommitted] =
-        (redirect_done && !redirect_young_q) ? redirect_latency : '0;
-    hpm_d[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !redirect_young_q);
+        (redirect_done && !resolved_young_q) ? redirect_latency : '0;
+    hpm_d[HpmRedirectCountCommitted] = HpmIncrementWidth'(redirect_done && !resolved_young_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -844,6 +860,9 @@ module mln_spec #(
   // Commit and fail meeting, and a second fail in the shadow cycle, which can
   // only be a fail of every epoch after a fail of the younger one
   `MLN_ASSERT(commit_not_with_registered_fail, !(commit && fail_q), clk_i, rst_ni)
+  `MLN_ASSERT(branch_fail_resolved,
+              branch_fail_i.valid |-> resolved_q && branch_fail_i.seq == resolved_seq_q, clk_i,
+              rst_ni)
   `MLN_ASSERT(second_fail_older, fail_q && fail_o |-> fail_young_q && fail_all, clk_i, rst_ni)
 
   // Second checkpoint taken with a refetch, seen in its shadow cycle

@@ -600,13 +600,8 @@ package mln_spec_tb_pkg;
       if (model.speculative() && !model.scout && model.queue[model.oldest].size() != 0 &&
           model.expects.size() == 0 && irq_timer == 0 && chance(external_fail_rate)) begin
         fail_expect_t candidate = empty_candidate();
-        spec_fail_req_t request;
-        int pick = $urandom_range(3);
-        request.valid = 1'b1;
-        request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : pick == 2 ? FailAlias :
-            FailPartialOverlap;
-        request.epoch = epoch_t'((request.cause == FailPartialOverlap || model.open_count() == 1) ?
-            model.oldest : ($urandom_range(1) ? model.oldest : model.younger()));
+        spec_fail_req_t request = random_request(1, (model.open_count() == 1 || $urandom_range(1)) ?
+                                                 model.oldest : model.younger());
         vif.lsu_fail = request;
         candidate.cause = request.cause;
         candidate.kind = request.cause == FailPartialOverlap ? ExpectAll : ExpectFromEpoch;
@@ -617,16 +612,21 @@ package mln_spec_tb_pkg;
       end else if (shadow && model.speculative() && chance(shadow_event_rate)) begin
         // The memory system may still report an epoch that the flush has just
         // failed; the scoreboard decides once the registered fail shows
-        spec_fail_req_t request;
-        int pick = $urandom_range(3);
-        request.valid = 1'b1;
-        request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : pick == 2 ? FailAlias :
-            FailPartialOverlap;
-        request.epoch = epoch_t'((request.cause == FailPartialOverlap || model.open_count() == 1) ?
-            model.oldest : $urandom_range(1));
-        vif.lsu_fail = request;
+        vif.lsu_fail = random_request(1, model.open_count() == 1 ? model.oldest : $urandom_range(1));
         shadow_request = 1;
       end
+    endfunction
+
+    // A memory-system request with a random cause. A partial overlap, allowed
+    // or not, always names the oldest epoch.
+    function spec_fail_req_t random_request(bit overlap_allowed, int epoch);
+      spec_fail_req_t request;
+      int pick = $urandom_range(overlap_allowed ? 3 : 2);
+      request.valid = 1'b1;
+      request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : pick == 2 ? FailAlias :
+          FailPartialOverlap;
+      request.epoch = epoch_t'(request.cause == FailPartialOverlap ? model.oldest : epoch);
+      return request;
     endfunction
 
     // A memory-system request naming one epoch, sent in a cycle whose W
@@ -634,11 +634,7 @@ package mln_spec_tb_pkg;
     // the epoch named by expect_epoch, or none when that is negative
     function void send_request(int epoch, int expect_epoch);
       fail_expect_t candidate = empty_candidate();
-      spec_fail_req_t request;
-      int pick = $urandom_range(2);
-      request.valid = 1'b1;
-      request.cause = pick == 0 ? FailSnoop : pick == 1 ? FailEviction : FailAlias;
-      request.epoch = epoch_t'(epoch);
+      spec_fail_req_t request = random_request(0, epoch);
       vif.lsu_fail = request;
       if (expect_epoch < 0) return;
       candidate.cause = request.cause;
@@ -719,9 +715,11 @@ package mln_spec_tb_pkg;
         return item;
       end
 
-      // Branch resolution of a replayed mispredict, three stages before W
+      // Branch resolution of a replayed mispredict, three stages before W. Two
+      // replays can share a cycle here, and the older one is the one in E1.
       foreach (replays[index]) begin
-        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 1 == cycle) begin
+        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 1 == cycle &&
+            !item.branch_resolve.valid) begin
           item.branch_resolve.valid = 1'b1;
           item.branch_resolve.seq = replays[index].record.entry.seq;
         end
