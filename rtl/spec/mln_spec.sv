@@ -689,9 +689,11 @@ module mln_spec #(
   // ---------------------------------------------------------------------------
 
   // Redirect latency: from the cycle a replayed branch resolves mispredicted
-  // in E1 to the cycle its fail redirects fetch, both included. The redirect
-  // leaves from the registered flush, one cycle after the fail at W, and the
-  // registered increment shows in that cycle. The sum saturates at the
+  // in E1 to the cycle its fail redirects fetch, both included. The issue
+  // stage reports the resolution from a flop, one cycle after E1, and the
+  // redirect leaves from the registered flush, one cycle after the fail at
+  // W, so the count of cycles in between falls three short. The registered
+  // increment shows in the redirect cycle, and the sum saturates at the
   // largest increment.
   localparam int unsigned LatencyWidth = HpmIncrementWidth;
   typedef logic [LatencyWidth-1:0] latency_t;
@@ -701,8 +703,8 @@ module mln_spec #(
   latency_t redirect_latency;
 
   assign redirect_done = resolved_q && fail_o && branch_fail_i.valid;
-  assign redirect_latency = (redirect_cycles_q >= latency_t'('1) - latency_t'(1)) ? '1 :
-      redirect_cycles_q + latency_t'(2);
+  assign redirect_latency = (redirect_cycles_q >= latency_t'('1) - latency_t'(2)) ? '1 :
+      redirect_cycles_q + latency_t'(3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

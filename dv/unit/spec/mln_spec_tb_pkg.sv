@@ -715,10 +715,11 @@ package mln_spec_tb_pkg;
         return item;
       end
 
-      // Branch resolution of a replayed mispredict, three stages before W. Two
-      // replays can share a cycle here, and the older one is the one in E1.
+      // Branch resolution of a replayed mispredict, reported from a flop in
+      // the cycle after E1. Two replays can share a cycle here, and the older
+      // one is the one that resolved.
       foreach (replays[index]) begin
-        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 1 == cycle &&
+        if (replays[index].mispredict && replays[index].due - longint'(ReplayDepth) + 2 == cycle &&
             !item.branch_resolve.valid) begin
           item.branch_resolve.valid = 1'b1;
           item.branch_resolve.seq = replays[index].record.entry.seq;
@@ -1042,10 +1043,11 @@ package mln_spec_tb_pkg;
         if (!decided.fail_redirect.repair) error(cycle, "fail redirect does not repair history");
       end
 
-      // Redirect latency of a replayed mispredict: the whole figure is added in
-      // the cycle the redirect is sent
+      // Redirect latency of a replayed mispredict, counted from its E1 cycle,
+      // the one before its resolution was reported: the whole figure is added
+      // in the cycle the redirect is sent
       if (match >= 0 && model.expects[match].resolve_cycle >= 0) begin
-        longint latency = cycle - model.expects[match].resolve_cycle + 1;
+        longint latency = cycle - (model.expects[match].resolve_cycle - 1) + 1;
         int count_event = all ? int'(HpmRedirectCountCommitted) : int'(HpmRedirectCountCkpt);
         int latency_event = all ? int'(HpmRedirectLatencyCommitted) : int'(HpmRedirectLatencyCkpt);
         int latency_sum = all ? latency_committed : latency_checkpoint;
