@@ -261,6 +261,22 @@ module mln_spec #(
   assign head_ready = head_present && !(head.mshr_wait && mshr_pending_i[head.mshr_index]);
   assign scout_oldest = scout_q && open_q[oldest_q] && !committable_q[oldest_q];
 
+  // The scout fail waits for the head's fill through a registered copy of the
+  // MSHR state, so that mshr_pending_i does not reach fail_o and the redirect
+  // in its own cycle. The fail comes one cycle later than it could.
+  logic [MaxMshrs-1:0] mshr_pending_q;
+  logic scout_head_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_pending_q <= '0;
+    end else begin
+      mshr_pending_q <= mshr_pending_i;
+    end
+  end
+
+  assign scout_head_ready = head_present && !(head.mshr_wait && mshr_pending_q[head.mshr_index]);
+
   assign replay_valid_o = head_ready && !head.poisoned && !scout_oldest;
   assign replay_entry_o = head;
   assign replay_tag_o = '{dq: oldest_q, entry: dq_index_t'(dq_replay[oldest_q][IndexWidth-1:0])};
@@ -375,7 +391,7 @@ module mln_spec #(
       end else if (irq_q) begin
         external_all   = 1'b1;
         external_cause = FailInterrupt;
-      end else if (scout_oldest && (dq_replay_empty[oldest_q] || head_ready)) begin
+      end else if (scout_oldest && (dq_replay_empty[oldest_q] || scout_head_ready)) begin
         external_all   = 1'b1;
         external_cause = FailScout;
       end
