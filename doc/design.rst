@@ -474,7 +474,9 @@ Store queue
 Stores take a store-queue entry at E3 in program order and are marked at W,
 also in order. A store marked in non-speculative mode is committed at once; a
 speculative one is tagged with its epoch and turns committed when that epoch
-commits. Only committed entries drain to the L1D, in order, one
+commits. A store marked in the very cycle its epoch commits is committed at
+once too, so no marked entry is left with an epoch that has closed (the
+assertion ``marked_epochs_open``). Only committed entries drain to the L1D, in order, one
 read-modify-write per store because the data RAMs have no write mask, so no
 store of an uncommitted epoch ever reaches the L1D or the bus. A snoop, fill or
 eviction that meets a line between a drain's read and its write waits for the
@@ -626,7 +628,110 @@ whether it hits or not.
 
 PMP for loads and stores is checked in E2 on the DTLB output and registered
 into E3, next to the translation, so nothing in E3 that comes from the tag
-compare, the DTLB or PMP decides whether the pipeline holds.
+compare, the DTLB or PMP decides whether the pipeline holds. Neither does the
+mode: a poisoned op, and a speculative store that finds the store queue full,
+stall E3 for one cycle and answer from the result register in the next. An op
+that finishes in its first E3 cycle answers straight from that cycle's lookup
+and search; one that is done after waiting (an MSHR, the uncached response, an
+LR) answers from the result register one cycle later.
+
+Flush and kill in the LSU
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The LSU sees a flush only through ``flush_i``, which is its own copy of the
+registered flush and is high in the shadow cycle. In the decision cycle the
+LSU runs as usual, so the memory ops younger than the flush point still move
+on and act. Each of those acts is undone by the flush or is harmless:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Act in the decision cycle
+     - Why it is safe
+   * - A store leaves E3 and writes its store-queue entry.
+     - W never marks it, and the flush hands back every entry not marked at
+       W, this one included.
+   * - A load sets a speculative-read or alias bit, or enters the late-mark
+       queue.
+     - An extra bit only makes a later fail or a skipped victim more likely.
+       A fail in the shadow cycle clears the bits of its epochs, and the flush
+       empties the late-mark queue.
+   * - A miss allocates or joins an MSHR.
+     - The fill completes like any other and the line is allocated. A fill of
+       an epoch that fails turns into a prefetch.
+   * - E2, E3 or the parked load is granted the arrays, and a hit updates the
+       PLRU bits one cycle later.
+     - Only the replacement order changes.
+   * - E1 sends its DTLB lookup, which the DTLB answers in the shadow cycle.
+     - The DTLB has its own copy of the registered flush and starts no walk
+       from that answer.
+   * - E3 or the parked load asks for a fail (alias, partial overlap).
+     - The request is registered and reaches speculation control in the
+       shadow cycle, where a request for an epoch that the registered fail
+       has already failed is dropped. A fail that only the killed op would
+       have needed costs a restart and nothing else.
+   * - An LR, SC or AMO is granted its lookup, or the uncached engine takes an
+       I/O access.
+     - Both need ``lsu_oldest_i``, so W is empty and only an interrupt or a
+       halt request can flush. The flush then meets the access before it has
+       done anything: an LR, SC or AMO is in its lookup cycle, whose result
+       is ignored, and the uncached engine takes back a request it has not
+       yet offered to the bus. ``lsu_irrevocable_o`` is high from the cycle
+       after the start, so no later flush is decided.
+
+In the shadow cycle ``flush_i`` drops E1, E2, E3 and the parked load, and
+masks at each request what their state would still ask for in that cycle:
+no store-queue write or update, no array request (whose hit would touch the
+PLRU bits a cycle later), no mark, no MSHR request, no DTLB lookup, no
+uncached request, no reservation and no fail request. ``lsu_rsp_o.valid`` is
+low. The E3 state machine never sees the flush, so the gates do not lengthen
+its paths. A fail needs no kill of its own, because the registered fail in
+``spec_ctl_i`` always comes with ``flush_i``; in the LSU it only releases the
+store-queue entries, read bits and MSHR demands of the failed epochs.
+
+The sequencer, the drain, the walker port and the MSHRs hold no slot and run
+through the shadow cycle, so a snoop, a fill or an eviction in that cycle is
+applied once, as in any other cycle. If it removes a line that an epoch
+failing in that cycle has read, the fail merge drops its request, since
+``spec_ctl_i`` already names that epoch; one that names an older epoch is
+registered and reaches speculation control in the next cycle. The parked
+load's guard is dropped with the load, so its line may go from then on.
+
+The registered kill of an E1 mispredict comes in the kill cycle on
+``kill_e2_i`` for the younger op of the branch's pair, which has moved to E2,
+and on ``kill_e1_i`` for the op in E1: one issued in the resolving cycle, or
+the younger op itself when E1 held. The named stage asks for nothing in that
+cycle (no DTLB lookup from E1, no array read from E2, no alias check against
+the E2 load) and is dropped at its end. The DTLB lookup that the killed op
+sent from E1 in the resolving cycle can still start a walk in the kill cycle.
+This is harmless: a lookup from E1 never carries the right to set A or D
+(``dtlb_req_ad_allowed_o`` is given only to the oldest committed op in E3),
+so the walk can only fill the TLBs from the page table, as any speculative
+translation may.
+
+.. list-table:: Flush and kill ports of the LSU
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Function
+   * - ``flush_i``
+     - in
+     - Registered flush, from a flop in ``mln_issue``. High in the shadow
+       cycle: every op in E1 to E3 and the parked load is dropped and changes
+       nothing.
+   * - ``kill_e1_i``
+     - in
+     - Registered E1 kill, high in the kill cycle: the op in E1 is dropped.
+   * - ``kill_e2_i``
+     - in
+     - Registered E1 kill, high in the kill cycle: the op in E2 is dropped.
+   * - ``hpm_o``, ``fill_store_error_o``
+     - out
+     - From flops, one cycle after the miss, the occupancy, the drain or the
+       dropped store they report.
 
 Speculation ports of the LSU
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -642,9 +747,8 @@ Speculation ports of the LSU
      - in
      - Mode, oldest and current epoch, and one-cycle commit and fail pulses.
        E3 treats every ahead op as speculative while the mode is not
-       non-speculative. A fail drops the E1 to E3 ops and the parked load of
-       the failed epochs. An E3 op that the fail drops may still show a
-       response in the fail cycle, which the flush of that cycle discards.
+       non-speculative. The fail is the registered one and comes in the
+       shadow cycle together with ``flush_i``, which drops the ops.
    * - ``spec_fail_o``
      - out
      - A fail found by the memory system (snoop, eviction, alias, partial

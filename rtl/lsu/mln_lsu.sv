@@ -356,6 +356,9 @@ module mln_lsu #(
       .fail_i             (spec_ctl_i.fail),
       .fail_epochs_i      (spec_ctl_i.fail_epochs),
       .flush_i            (flush_i),
+      .open_epochs_i      (open_epochs(
+          spec_ctl_i.mode, spec_ctl_i.oldest_epoch, spec_ctl_i.current_epoch
+      )),
       .search_word_i      (sq_search_word),
       .search_mask_i      (sq_search_mask),
       .search_limit_i     (sq_search_limit),

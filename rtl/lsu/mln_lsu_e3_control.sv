@@ -302,7 +302,7 @@ module mln_lsu_e3_control (
               deliver   = 1'b1;
               load_mark = 1'b1;
             end else begin
-              deferred = 1'b1;
+              deferred  = 1'b1;
               load_miss = 1'b1;
               if (mshr_match_i) begin
                 if (match_done_now) begin

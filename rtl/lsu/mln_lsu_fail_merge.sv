@@ -36,8 +36,13 @@ module mln_lsu_fail_merge (
   assign unused_spec_ctl = ^spec_ctl_i.current_epoch;
 
   assign fail_merged = older_fail(
-      older_fail(older_fail(seq_fail_i, pipe_fail_i, spec_ctl_i.oldest_epoch), park_fail_i,
-                 spec_ctl_i.oldest_epoch),
+      older_fail(
+          older_fail(
+              seq_fail_i, pipe_fail_i, spec_ctl_i.oldest_epoch
+          ),
+          park_fail_i,
+          spec_ctl_i.oldest_epoch
+      ),
       late_fail_i,
       spec_ctl_i.oldest_epoch
   );
@@ -48,10 +53,10 @@ module mln_lsu_fail_merge (
   // fails and the next instruction retires without speculation.
   localparam int unsigned YoungFailLimit = 2;
 
-  logic [1:0]     young_fails_q;
-  logic           line_fail;
-  logic           young_line_fail;
-  spec_fail_req_t fail_named;
+  logic           [1:0] young_fails_q;
+  logic                 line_fail;
+  logic                 young_line_fail;
+  spec_fail_req_t       fail_named;
 
   assign line_fail = (fail_merged.cause == FailSnoop) || (fail_merged.cause == FailEviction);
   assign young_line_fail = fail_q.valid && (fail_q.epoch != spec_ctl_i.oldest_epoch) &&

@@ -15,12 +15,12 @@ module mln_lsu_front #(
     input logic rst_ni,
 
     // Pipeline
-    input logic               advance_i,
-    input logic               stall_i,
-    input logic               kill_e1_i,
-    input logic               kill_e2_i,
-    input logic               flush_i,
-    input mln_pkg::lsu_req_t  lsu_req_i,
+    input logic              advance_i,
+    input logic              stall_i,
+    input logic              kill_e1_i,
+    input logic              kill_e2_i,
+    input logic              flush_i,
+    input mln_pkg::lsu_req_t lsu_req_i,
 
     // DTLB request of E1 and the answer; E3 takes the port with its own
     input  logic               tlb_request_e3_i,

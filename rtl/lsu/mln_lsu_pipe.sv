@@ -302,7 +302,7 @@ module mln_lsu_pipe #(
   assign e3_kill = e3_valid_q && flush_i;
 
   // The flush does not lift the stall in its own cycle
-  assign stall = e3_valid_q && !e3_free;
+  assign stall   = e3_valid_q && !e3_free;
 
   e3_state_e     e3_state_d;
   logic          finish_now;
@@ -709,8 +709,11 @@ module mln_lsu_pipe #(
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MLN_ASSERT(no_flush_when_irrevocable, flush_i |-> !(e3_valid_q && ((e3_started_q &&
-              !e3_start_new_q) || (e3_state_q == E3Write))), clk_i, rst_ni)
+  `MLN_ASSERT(killed_e2_stays_out, (kill_e2_i && advance) |=> !e3_valid_q, clk_i, rst_ni)
+  `MLN_ASSERT(
+      no_flush_when_irrevocable,
+      flush_i |-> !(e3_valid_q && ((e3_started_q && !e3_start_new_q) || (e3_state_q == E3Write))),
+      clk_i, rst_ni)
   `MLN_ASSERT(rmw_write_granted, (e3_valid_q && (e3_state_q == E3Write)) |-> e3_grant_i, clk_i,
               rst_ni)
   `MLN_ASSERT(response_when_finished, lsu_rsp_o.valid |-> !lsu_stall_o, clk_i, rst_ni)
@@ -719,8 +722,9 @@ module mln_lsu_pipe #(
   `MLN_ASSERT(park_only_for_loads, park_enter_o.valid |-> (e3_q.op == LsuLoad), clk_i, rst_ni)
   `MLN_ASSERT(replayed_store_has_no_new_entry, sq_write_o |-> !e3_q.behind, clk_i, rst_ni)
   `MLN_ASSERT(scout_never_writes_queue, sq_write_o |-> !e3_q.scout, clk_i, rst_ni)
-  `MLN_ASSERT(shadow_no_reservation_change, flush_i |-> !(reservation_set || guard_set ||
-              uncached_start || tlb_request), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_no_reservation_change,
+              flush_i |-> !(reservation_set || guard_set || uncached_start || tlb_request), clk_i,
+              rst_ni)
   `MLN_ASSERT_KNOWN(stall_known, lsu_stall_o, clk_i, rst_ni)
 
   // Shadow-cycle cover points. Whether an E2 load would hit shows only in

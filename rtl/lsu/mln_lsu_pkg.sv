@@ -312,10 +312,14 @@ package mln_lsu_pkg;
     return ((op == LsuLoad) || (op == LsuLr)) ? AccessRead : AccessWrite;
   endfunction
 
-  // An op of an uncommitted epoch that a fail of these epochs drops
-  function automatic logic failed(logic uncommitted, epoch_t epoch, logic fail,
-                                  epoch_mask_t fail_epochs);
-    return fail && uncommitted && fail_epochs[epoch];
+  // Epochs that are open, as the memory system sees them
+  function automatic epoch_mask_t open_epochs(spec_mode_e mode, epoch_t oldest, epoch_t current);
+    epoch_mask_t epochs = '0;
+    if (mode != ModeNonSpeculative) begin
+      epochs[oldest] = 1'b1;
+      epochs[current] = 1'b1;
+    end
+    return epochs;
   endfunction
 
   function automatic byte_mask_t size_mask(mem_size_e size);

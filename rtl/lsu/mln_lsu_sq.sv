@@ -36,6 +36,7 @@ module mln_lsu_sq #(
     input logic                 fail_i,
     input mln_pkg::epoch_mask_t fail_epochs_i,
     input logic                 flush_i,
+    input mln_pkg::epoch_mask_t open_epochs_i,
 
     // Load search
     input  mln_lsu_pkg::word_addr_t  search_word_i,
@@ -364,16 +365,21 @@ module mln_lsu_sq #(
   logic   [NumEntries-1:0] committed_gap;
   count_t                  pending_total;
   count_t                  counted_total;
+  epoch_mask_t             marked_epochs;
 
   always_comb begin
     pending_total = '0;
     counted_total = '0;
+    marked_epochs = '0;
     for (int i = 0; i < NumEntries; i++) begin
       live_window[i] = in_window(head_q, tail_q, index_t'(i));
       marked_window[i] = in_window(head_q, retire_q, index_t'(i));
       committed_gap[i] = committed[i] && (index_t'(i) != head_q.index) &&
           !committed[(i == 0) ? LastIndex : index_t'(i - 1)];
       pending_total = pending_total + count_t'(pending[i]);
+      if (pending[i]) begin
+        marked_epochs[entry_q[i].epoch] = 1'b1;
+      end
     end
     for (int e = 0; e < NumEpochs; e++) begin
       counted_total = counted_total + epoch_count_q[e];
@@ -398,6 +404,8 @@ module mln_lsu_sq #(
   `MLN_ASSERT(retire_inside_queue, distance(head_q, retire_q) <= distance(head_q, tail_q), clk_i,
               rst_ni)
   `MLN_ASSERT(epoch_counts_match, pending_total == counted_total, clk_i, rst_ni)
+  `MLN_ASSERT(marked_epochs_open, !(commit_i || fail_i) |-> (marked_epochs & ~open_epochs_i) == '0,
+              clk_i, rst_ni)
   `MLN_ASSERT(committed_entries_oldest, committed_gap == '0, clk_i, rst_ni)
   `MLN_ASSERT(
       index_in_range,

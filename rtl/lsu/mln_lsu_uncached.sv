@@ -46,11 +46,11 @@ module mln_lsu_uncached (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= UncachedIdle;
-      owned_q <= 1'b0;
+      state_q   <= UncachedIdle;
+      owned_q   <= 1'b0;
       offered_q <= 1'b0;
-      req_q   <= '0;
-      rsp_q   <= '0;
+      req_q     <= '0;
+      rsp_q     <= '0;
     end else begin
       unique case (state_q)
         UncachedIdle: begin
