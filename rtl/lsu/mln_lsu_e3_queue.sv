@@ -9,6 +9,7 @@
 // whose loads may have read past it.
 module mln_lsu_e3_queue (
     // E3 op and what the pipeline decided about it
+    input logic                      e3_move_i,
     input logic                      e3_leave_i,
     input logic                      e3_store_leave_i,
     input logic                      e3_update_leave_i,
@@ -107,7 +108,8 @@ module mln_lsu_e3_queue (
     end
   end
 
-  assign sq_bypass_valid_o = sq_write_o && !e3_search_i && !e2_i.behind;
+  // The bypass ignores the flush, which drops the E2 load that would use it
+  assign sq_bypass_valid_o = e3_move_i && e3_store_leave_i && !e3_search_i && !e2_i.behind;
   assign sq_forward_index_o = e3_forward_i.index;
 
   // Read marks

@@ -429,12 +429,14 @@ module mln_lsu_pipe #(
   end
 
   // The E3 op leaves at the end of this cycle
+  logic        e3_move;
   logic        e3_leave;
   logic        e3_store_leave;
   logic        e3_update_leave;
   park_entry_t e3_park;
 
-  assign e3_leave = e3_valid_q && !stall && !exec_hold_i && !flush_i;
+  assign e3_move = e3_valid_q && !stall && !exec_hold_i;
+  assign e3_leave = e3_move && !flush_i;
   assign e3_store_leave = (e3_state_q == E3Done) ? e3_store_pending_q : store_accept;
   assign e3_update_leave = (e3_state_q == E3Done) ? e3_update_pending_q : store_update;
   assign e3_park = (e3_state_q == E3Done) ? e3_park_q : park_result;
@@ -453,6 +455,7 @@ module mln_lsu_pipe #(
   assign e3_search = e3_req_o && e3_access_o.read;
 
   mln_lsu_e3_queue u_e3_queue (
+      .e3_move_i             (e3_move),
       .e3_leave_i            (e3_leave),
       .e3_store_leave_i      (e3_store_leave),
       .e3_update_leave_i     (e3_update_leave),
