@@ -28,9 +28,15 @@ Features not yet built
    * - Port budgets of split units
      - ``exu_top``, ``issue_retire``, ``issue_operands``, ``issue_fp`` and
        ``issue_top`` have paths from an input to an output that miss the
-       500 ps the shared SDC leaves them, by 564, 555, 141, 61 and 198 ps
-       (``make synth-unit``). Their layouts will fail setup on those paths
-       until they get port budgets that match the flops on both sides.
+       500 ps the shared SDC leaves them. After the registered flush
+       (``make synth-unit``) ``exu_top`` misses by 388 ps on the late ALU
+       and by 284 ps on an early ALU operand picked up from W, where the
+       branch redirect now has 113 ps to spare, ``issue_retire`` by 574 ps
+       from the W register to the redirect, and ``issue_top`` by 215 ps from
+       ``replay_valid_i`` to ``lsu_req_o``. ``issue_operands`` (141 ps) and
+       ``issue_fp`` (61 ps) were not run again. Their layouts will fail setup
+       on those paths until the result registers move into the units or the
+       ports get budgets that match the flops on both sides.
    * - Layout of every unit
      - ``make pnr PNR_UNIT=biu`` on the BIU with both fill-request buffers
        reached detailed routing with +48.7 ps worst setup and no hold
@@ -95,6 +101,23 @@ Weaknesses and open points
 
    * - Item
      - Reason
+   * - Copies of the registered flush
+     - ``mln_issue_flush`` holds one flop per consuming unit, but Yosys merges
+       flops with the same input, so the netlist of ``issue_top`` has one
+       flop (``u_flush.shadow_o``) driving every unit. A ``keep`` attribute
+       on the variables does not stop it. The copies need hierarchy or a
+       cell attribute that the flow keeps.
+   * - Size of ``mln_issue.sv``
+     - After the split the file has 980 lines, about 700 of them neither
+       blank nor comments after the port list. About 400 of those are the
+       port maps of its ten sub-modules, so the logic itself is near 300
+       lines. ``mln_issue_fp.sv`` (723 lines) and ``mln_issue_retire.sv``
+       (747) are under 600 lines of logic each.
+   * - Branch operand from W
+     - A branch compares in E1 from the execution unit's own register, so
+       one whose operand would only be picked up from W in E1 waits a cycle
+       at issue. A load two instructions ahead of a dependent branch costs
+       one cycle more than before.
    * - The LR snoop hold also counts cycles with no memory op in the LSU
      - The snoop model's rule counts only cycles in which the LR/SC loop is
        stalled. The LSU cannot see fetch stalls, so it counts every cycle in
