@@ -42,7 +42,8 @@ one register state are alike, so one layout of ``regstate_int_slice`` or
      - Module
      - Instance in ``mln_core``
    * - ``fetch``, ``icache``, ``decode``, ``issue``, ``exu``,
-       ``regstate_int``, ``regstate_fp``, ``lsu``, ``priv``, ``biu``
+       ``regstate_int``, ``regstate_fp``, ``spec``, ``lsu``, ``priv``,
+       ``biu``
      - ``mln_<unit>``
      - ``u_<unit>``
    * - ``mmu_dtlb``, ``mmu_l2tlb``, ``mmu_walker``, ``mmu_walk_cache``
@@ -1586,6 +1587,56 @@ worst input and output paths of every part run from the port straight through
 to an output (for example ``read_addr_i`` through the read multiplexer to
 ``read_data_o``), so both port budgets of the SDC fall on one path and leave
 it 500 ps of the cycle.
+
+Synthesis of speculation control
+--------------------------------
+
+Speculation control is a layout unit of its own (``spec``). Its worst path in
+the last whole-core synthesis ran from the DQ tail pointer through the W
+decision into the replay read of the DQ. The registered flush takes the W
+decision off every RAM address of the unit:
+
+* the head of each DQ is read ahead into a two-entry buffer, and the read
+  address and enable come from flops only,
+* the fail acts from flops in the shadow cycle, which clear the failed DQs,
+  rewind the others and drive the restores and ``spec_ctl.fail``,
+* the room flags of each DQ are flops loaded from the next-state free count,
+* whether a failing branch is the one the second checkpoint follows is
+  decided when the branch resolves in E1,
+* the scout fail reads the MSHR state from a flop, and the replay head is
+  gated in the shadow cycle by a flush flop of the unit's own,
+* the hpm increments leave from flops.
+
+The design document ("Inside speculation control") gives the rules. The
+figures below come from ``make synth-unit PNR_UNIT=spec`` on this revision,
+at the slow corner before placement, with the port budgets of
+``syn/constraints.sdc`` (1,000 ps on each side of a port, so 500 ps from an
+input to an output).
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells, flops, macros
+     - 31,612, 4,125, 56
+   * - Worst slack, flop or macro to flop or macro
+     - 325 ps, from the read pointer of DQ 1 to itself
+   * - Worst slack, input to output
+     - 26 ps, ``branch_fail_i`` to ``fail_redirect_o``
+   * - Next input to output
+     - 89 ps, ``append_new_i`` to ``append_tag_o``
+
+Before the last two changes of the list above, the same target gave -95 ps
+from ``branch_fail_i`` to ``fail_redirect_o`` (through the sequence-number
+compare) and -7 ps from ``mshr_pending_i`` to ``fail_redirect_o`` (through
+the scout fail), and before the own flush flop -104 ps from ``flush_i`` to
+``fail_redirect_o``. The cell count is not comparable with the ``u_spec``
+row of the whole-core table below, which was synthesized inside the core
+with the old RTL. 1,224 of its flops are the skid registers of
+the two head buffers. ``make synth`` has not been run on this revision, so
+the whole-core figures below still show the old unit.
 
 Synthesis of the whole core
 ---------------------------

@@ -261,6 +261,19 @@ Speculation control unit test and proofs
        squashes or MSHR waits, and checks NA bits and tags but not register
        values. Values after take, restore and commit are proved only with
        ``mln_formal_na``, which plays speculation control itself.
+   * - ``formal-sim`` does not build
+     - ``mln_formal_sq`` still connects ``forward_index_i`` and
+       ``forward_data_o``, which ``mln_lsu_sq`` no longer has (seen on the
+       main branch before the registered flush too). The concurrent
+       assertions of ``mln_formal_spec_na`` and ``mln_formal_na`` were
+       therefore not simulated after the registered flush. Their cover
+       tasks (``formal-spec_na-cover``, ``formal-na-cover``) were run and
+       pass; their proofs were not rerun.
+   * - The shadow cycle is checked from one side in the unit test
+     - The speculation-control testbench keeps W and issue idle in the
+       shadow cycle, as the issue stage must. A slot event that the issue
+       stage sends there anyway is caught only by the unit's assertions at
+       the top level, never by the unit test.
 
 Multi-core runs
 ---------------

@@ -6,9 +6,10 @@
 // checkpoints and appends deferred instructions at W; we hand it the DQ head
 // of the oldest epoch to replay once its miss has returned. An epoch commits
 // when its DQ has drained and nothing in flight can still defer into it, and
-// fails by the causes of the fail table. The fail is decided at W and acts
-// from our own flops in the next (shadow) cycle, which restore the register
-// state, clear the failed DQs, rewind the others and redirect fetch.
+// fails by the causes of the fail table. The fail is decided at W, where the
+// issue stage registers it with its own flushes, and in the next (shadow)
+// cycle our flops restore the register state, clear the failed DQs and rewind
+// the others.
 module mln_spec #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (

@@ -108,8 +108,8 @@ alone:
 | `make abstract PNR_UNIT=<unit>` | writes the macro views of a routed sub-unit for the layout of its `<unit>_top` (outside CI) |
 
 Place and route runs unit by unit, each unit from the same `syn/config.mk`
-and `syn/constraints.sdc`. The layout units are `fetch`, `decode`, `priv` and
-`biu`; the I-cache split into `icache_top` and `pmp`; the LSU split into
+and `syn/constraints.sdc`. The layout units are `fetch`, `decode`, `spec`, `priv`
+and `biu`; the I-cache split into `icache_top` and `pmp`; the LSU split into
 `lsu_top`, `lsu_pipe`, `lsu_sq`, `lsu_sq_data`, `lsu_mshr`, `lsu_dcache`,
 `lsu_marks`, `lsu_seq` and `pmp`; the MMU split into `mmu_top`, `mmu_dtlb`,
 `mmu_l2tlb`, `mmu_walker` and `mmu_walk_cache`; the FPU split into `fpu_top`,
