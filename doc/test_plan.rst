@@ -84,6 +84,14 @@ Programs and checks
        the speculation rows of the design review, with forced fails
      - each mode; each fail cause; checkpoint take in each slot; scout entry;
        a snoop during replay; an interrupt during re-execution
+   * - Registered fail and DQ head buffer
+     - ``unit-spec``: random W traffic with the registered flush, LSU requests
+       and interrupts in the shadow cycle, requests that meet a commit or
+       follow it, and replay takes in the decision cycle, against the
+       testbench's own model of the epochs and queues
+     - the ``mln_spec`` cover properties of the design document ("Inside
+       speculation control"); each was hit in a coverage build of the unit
+       testbench (seeds 1 to 3, large build), which no make target runs yet
    * - Committed state only
      - scoreboard holding records per epoch; bus checker matching every
        drain and write-back with committed stores under every policy
@@ -294,7 +302,7 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 52
+     - 51
      - every row of the mutant table
    * - ``tb-sweep``
      - no
