@@ -302,7 +302,7 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 51
+     - 49
      - every row of the mutant table
    * - ``tb-sweep``
      - no
