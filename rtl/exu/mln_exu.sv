@@ -89,34 +89,18 @@ module mln_exu (
     assign e1_live[slot] = e1_valid_q[slot] && !flush_i && !(kill_q && !e1_payload_q[slot].behind);
 
     // Operand pickup from W
-    always_comb begin
-      e1_operand_a_o[slot] = e1_entry[slot].operand_a;
-      e1_na_a[slot] = e1_entry[slot].na_a;
-      unique case (e1_entry[slot].src_a)
-        mln_pipe_pkg::OperandE1FromW0: begin
-          e1_operand_a_o[slot] = w_result_i[0];
-          e1_na_a[slot] = w_na_i[0];
-        end
-        mln_pipe_pkg::OperandE1FromW1: begin
-          e1_operand_a_o[slot] = w_result_i[1];
-          e1_na_a[slot] = w_na_i[1];
-        end
-        default: ;
-      endcase
-      e1_operand_b_o[slot] = e1_entry[slot].operand_b;
-      e1_na_b[slot] = e1_entry[slot].na_b;
-      unique case (e1_entry[slot].src_b)
-        mln_pipe_pkg::OperandE1FromW0: begin
-          e1_operand_b_o[slot] = w_result_i[0];
-          e1_na_b[slot] = w_na_i[0];
-        end
-        mln_pipe_pkg::OperandE1FromW1: begin
-          e1_operand_b_o[slot] = w_result_i[1];
-          e1_na_b[slot] = w_na_i[1];
-        end
-        default: ;
-      endcase
-    end
+    assign e1_operand_a_o[slot] = mln_pipe_pkg::pick_in_e1(
+        e1_entry[slot].src_a, e1_entry[slot].operand_a, w_result_i[0], w_result_i[1]
+    );
+    assign e1_operand_b_o[slot] = mln_pipe_pkg::pick_in_e1(
+        e1_entry[slot].src_b, e1_entry[slot].operand_b, w_result_i[0], w_result_i[1]
+    );
+    assign e1_na_a[slot] = mln_pipe_pkg::pick_na_in_e1(
+        e1_entry[slot].src_a, e1_entry[slot].na_a, w_na_i[0], w_na_i[1]
+    );
+    assign e1_na_b[slot] = mln_pipe_pkg::pick_na_in_e1(
+        e1_entry[slot].src_b, e1_entry[slot].na_b, w_na_i[0], w_na_i[1]
+    );
 
     // Same rules as the E1 register of mln_issue: a held slot takes its W
     // operand once W is final

@@ -87,17 +87,6 @@ module mln_issue_stages (
   // Operand pickup in E1 and E2, with NA flags
   // ---------------------------------------------------------------------------
 
-  function automatic logic pick_na_in_e1(mln_pipe_pkg::operand_src_e source, logic na,
-                                         logic w_slot0, logic w_slot1);
-    logic value;
-    unique case (source)
-      mln_pipe_pkg::OperandE1FromW0: value = w_slot0;
-      mln_pipe_pkg::OperandE1FromW1: value = w_slot1;
-      default: value = na;
-    endcase
-    return value;
-  endfunction
-
   function automatic mln_pkg::xlen_t pick_in_e2(mln_pipe_pkg::operand_src_e source,
                                                 mln_pkg::xlen_t operand, mln_pkg::xlen_t cascade,
                                                 mln_pkg::xlen_t e3_slot0, mln_pkg::xlen_t e3_slot1,
@@ -171,8 +160,12 @@ module mln_issue_stages (
         w_q[0].result,
         w_q[1].result
     );
-    assign e1_na_a[slot] = pick_na_in_e1(e1_q[slot].src_a, e1_q[slot].na_a, w_na[0], w_na[1]);
-    assign e1_na_b[slot] = pick_na_in_e1(e1_q[slot].src_b, e1_q[slot].na_b, w_na[0], w_na[1]);
+    assign e1_na_a[slot] = mln_pipe_pkg::pick_na_in_e1(
+        e1_q[slot].src_a, e1_q[slot].na_a, w_na[0], w_na[1]
+    );
+    assign e1_na_b[slot] = mln_pipe_pkg::pick_na_in_e1(
+        e1_q[slot].src_b, e1_q[slot].na_b, w_na[0], w_na[1]
+    );
     assign e2_na_a[slot] = pick_na_in_e2(
         e2_q[slot].src_a, e2_q[slot].na_a, cascade_na, e3_na[0], e3_na[1], w_na[0], w_na[1]
     );

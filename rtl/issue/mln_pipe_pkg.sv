@@ -103,6 +103,29 @@ package mln_pipe_pkg;
     return source inside {OperandE1FromW0, OperandE1FromW1};
   endfunction
 
+  // Operand of a consumer in E1, picked up from W where its source says so
+  function automatic mln_pkg::xlen_t pick_in_e1(operand_src_e source, mln_pkg::xlen_t operand,
+                                                mln_pkg::xlen_t w_slot0, mln_pkg::xlen_t w_slot1);
+    mln_pkg::xlen_t value;
+    unique case (source)
+      OperandE1FromW0: value = w_slot0;
+      OperandE1FromW1: value = w_slot1;
+      default: value = operand;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic pick_na_in_e1(operand_src_e source, logic na, logic w_slot0,
+                                         logic w_slot1);
+    logic value;
+    unique case (source)
+      OperandE1FromW0: value = w_slot0;
+      OperandE1FromW1: value = w_slot1;
+      default: value = na;
+    endcase
+    return value;
+  endfunction
+
   function automatic logic operand_in_e2(operand_src_e source);
     return source inside {OperandE2Cascade, OperandE2FromE3Slot0, OperandE2FromE3Slot1,
                           OperandE2FromW0, OperandE2FromW1};
