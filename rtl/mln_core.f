@@ -58,6 +58,7 @@ rtl/spec/mln_spec.sv
 rtl/lsu/mln_lsu.sv
 rtl/lsu/mln_lsu_dcache.sv
 rtl/lsu/mln_lsu_marks.sv
+rtl/lsu/mln_lsu_late.sv
 rtl/lsu/mln_lsu_drain.sv
 rtl/lsu/mln_lsu_e3_queue.sv
 rtl/lsu/mln_lsu_e3_route.sv

@@ -1,6 +1,7 @@
 rtl/lsu/mln_lsu_pkg.sv
 rtl/lsu/mln_lsu_dcache.sv
 rtl/lsu/mln_lsu_marks.sv
+rtl/lsu/mln_lsu_late.sv
 rtl/lsu/mln_lsu_sq_data.sv
 rtl/lsu/mln_lsu_sq.sv
 rtl/lsu/mln_lsu_mshr.sv

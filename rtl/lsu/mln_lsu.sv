@@ -143,6 +143,10 @@ module mln_lsu #(
   sq_entry_t                        sq_head;
   logic                             sq_head_virtual_bit;
   logic                             sq_pop;
+  sq_index_t                        sq_ahead_offset;
+  logic                             sq_ahead_valid;
+  sq_entry_t                        sq_ahead;
+  logic                             sq_ahead_virtual_bit;
   logic                             sq_data_write;
   logic          [SqIndexBits-1:0]  sq_data_write_index;
   logic          [SqIndexBits-1:0]  sq_data_update_index;
@@ -368,7 +372,11 @@ module mln_lsu #(
       .head_valid_o       (sq_head_valid),
       .head_o             (sq_head),
       .head_virtual_bit_o (sq_head_virtual_bit),
-      .pop_i              (sq_pop)
+      .pop_i              (sq_pop),
+      .ahead_offset_i     (sq_ahead_offset),
+      .ahead_valid_o      (sq_ahead_valid),
+      .ahead_o            (sq_ahead),
+      .ahead_virtual_bit_o(sq_ahead_virtual_bit)
   );
 
   mln_lsu_sq_data #(
@@ -436,134 +444,27 @@ module mln_lsu #(
       .probe_line_o      (park_probe_line)
   );
 
-  // Loads caught in flight by a take. The last ahead loads that read the L1D
-  // are remembered until the next memory op leaves E3 after them, by which
-  // time they have left W. If a checkpoint is taken, or the epoch changes,
-  // while one is still in flight, it gets the read bit of the epoch it now
-  // belongs to through the second marks port: its lookup came before the take.
-  //
-  // Until that bit is in the marks, a snoop or fill that removes the line
-  // decides without it. We catch that here: removing the line of an entry
-  // whose bit is not yet in place fails the current epoch, at once if the
-  // entry is speculative already, else as soon as it becomes so.
-  typedef struct packed {
-    logic        valid;
-    logic        left;
-    logic        marked;
-    logic        lost;
-    fail_cause_e cause;
-    epoch_t      epoch;
-    line_addr_t  line;
-    mark_req_t   request;
-  } late_entry_t;
+  // Late read marks of loads caught in flight by a take
+  spec_fail_req_t late_fail;
 
-  localparam int unsigned NumLateEntries = 2;
-
-  late_entry_t [NumLateEntries-1:0] late_q;
-  late_entry_t [NumLateEntries-1:0] late_d;
-  late_entry_t                      late_new;
-  logic        [NumLateEntries-1:0] late_covered;
-  logic        [NumLateEntries-1:0] late_due;
-  logic        [NumLateEntries-1:0] late_removed;
-  logic        [NumLateEntries-1:0] late_failing;
-  logic                             late_pick;
-  logic                             late_candidate;
-  logic                             late_dropped;
-  logic                             spec_reading;
-  spec_fail_req_t                   late_fail;
-
-  assign spec_reading = (spec_ctl_i.mode == ModeSpeculative) ||
-      (spec_ctl_i.mode == ModeReexecute);
-  assign late_candidate = pipe_mark_candidate.valid || park_mark_candidate.valid;
-
-  always_comb begin
-    for (int i = 0; i < NumLateEntries; i++) begin
-      late_covered[i] = late_q[i].marked && (late_q[i].epoch == spec_ctl_i.current_epoch);
-      late_due[i] = late_q[i].valid && spec_reading && !late_covered[i] && !late_q[i].lost;
-      late_removed[i] = late_q[i].valid && !late_covered[i] && line_removed &&
-          (line_removed_line == late_q[i].line);
-      late_failing[i] = late_q[i].valid && spec_reading && (late_q[i].lost || late_removed[i]);
-    end
-  end
-
-  // Mark port
-  assign late_pick = !late_due[0];
-
-  always_comb begin
-    late_mark = late_q[late_pick].request;
-    late_mark.valid = late_due[late_pick];
-    late_mark.epochs = '0;
-    late_mark.epochs[spec_ctl_i.current_epoch] = 1'b1;
-  end
-
-  // Lost line
-  always_comb begin
-    late_fail = '0;
-    late_fail.valid = |late_failing;
-    late_fail.epoch = spec_ctl_i.current_epoch;
-    late_fail.cause = seq_fail.cause;
-    for (int i = NumLateEntries - 1; i >= 0; i--) begin
-      if (late_q[i].lost) begin
-        late_fail.cause = late_q[i].cause;
-      end
-    end
-  end
-
-  // Next state: mark, loss and leave per entry, then the new candidate in
-  // front. An older entry moves back only while it is still valid.
-  always_comb begin
-    late_new = '0;
-    late_new.valid = 1'b1;
-    late_new.left = park_mark_candidate.valid || e3_leave;
-    late_new.marked = park_mark_candidate.valid ? park_mark.valid : pipe_mark.valid;
-    late_new.cause = FailNone;
-    late_new.epoch = spec_ctl_i.current_epoch;
-    late_new.line = lookup_line;
-    late_new.request = park_mark_candidate.valid ? park_mark_candidate : pipe_mark_candidate;
-
-    late_d = late_q;
-    for (int i = 0; i < NumLateEntries; i++) begin
-      if (late_mark.valid && (late_pick == 1'(i))) begin
-        late_d[i].marked = 1'b1;
-        late_d[i].epoch = spec_ctl_i.current_epoch;
-      end
-      if (late_removed[i] && !spec_reading) begin
-        late_d[i].lost = 1'b1;
-        late_d[i].cause = seq_fail.cause;
-      end
-      if (late_failing[i]) begin
-        late_d[i].valid = 1'b0;
-      end
-      if (late_q[i].valid && e3_leave) begin
-        late_d[i].left = 1'b1;
-        if (late_q[i].left) begin
-          late_d[i].valid = 1'b0;
-        end
-      end
-    end
-
-    late_dropped = late_candidate && late_d[0].valid && late_d[1].valid;
-    if (late_candidate) begin
-      if (late_d[0].valid) begin
-        late_d[1] = late_d[0];
-      end
-      late_d[0] = late_new;
-    end
-
-    if (flush_i) begin
-      for (int i = 0; i < NumLateEntries; i++) begin
-        late_d[i].valid = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_q <= '0;
-    end else begin
-      late_q <= late_d;
-    end
-  end
+  mln_lsu_late u_late (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .spec_ctl_i         (spec_ctl_i),
+      .flush_i            (flush_i),
+      .pipe_marked_i      (pipe_mark.valid),
+      .pipe_candidate_i   (pipe_mark_candidate),
+      .park_marked_i      (park_mark.valid),
+      .park_candidate_i   (park_mark_candidate),
+      .park_release_i     (park_release_i),
+      .e3_leave_i         (e3_leave),
+      .lookup_line_i      (lookup_line),
+      .line_removed_i     (line_removed),
+      .line_removed_line_i(line_removed_line),
+      .removed_cause_i    (seq_fail.cause),
+      .late_mark_o        (late_mark),
+      .fail_o             (late_fail)
+  );
 
   // The lookup owner and the late mark each have a port
   assign mark = park_mark.valid ? park_mark : pipe_mark;
@@ -598,6 +499,10 @@ module mln_lsu #(
       .head_i            (sq_head),
       .head_virtual_bit_i(sq_head_virtual_bit),
       .pop_o             (sq_pop),
+      .ahead_offset_o    (sq_ahead_offset),
+      .ahead_valid_i     (sq_ahead_valid),
+      .ahead_i           (sq_ahead),
+      .ahead_virtual_bit_i(sq_ahead_virtual_bit),
       .urgent_i          (sq_urgent || pipe_sq_wanted || ptw_sq_wanted || park_sq_wanted),
       .req_o             (drain_req),
       .lock_o            (drain_lock),
@@ -907,9 +812,6 @@ module mln_lsu #(
                                     park_alloc.valid}, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_join, {pipe_join.valid, park_join.valid}, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_mark, {pipe_mark.valid, park_mark.valid}, clk_i, rst_ni)
-  `MLN_ASSERT(late_entry_kept, !late_dropped, clk_i, rst_ni)
-  `MLN_ASSERT_ONEHOT0(single_mark_candidate, {pipe_mark_candidate.valid, park_mark_candidate.valid},
-                     clk_i, rst_ni)
   `MLN_ASSERT(park_searches_when_granted, park_grant |-> park_search, clk_i, rst_ni)
   `MLN_ASSERT(pipe_searches_when_granted, (e2_grant || (e3_grant && e3_access.read)) |-> !park_search,
               clk_i, rst_ni)

@@ -7,6 +7,12 @@
 // and in the next cycle merge the store's bytes into the hit way's word and
 // write it back. A miss allocates or joins an MSHR and the store is retried
 // once the line is in. If the fill errs, the store is dropped and reported.
+//
+// While the head waits for its fill, we look up the committed entries behind
+// it one at a time and start a prefetch fill for each line that misses and
+// has none yet, as long as an MSHR is free. Stores are still written only
+// from the head, so the order per address and the read-modify-write are
+// those of one store at a time.
 module mln_lsu_drain #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -19,6 +25,12 @@ module mln_lsu_drain #(
     input  logic               head_virtual_bit_i,
     output logic               pop_o,
     input  logic               urgent_i,
+
+    // Committed entries behind the head
+    output mln_pkg::sq_index_t ahead_offset_o,
+    input  logic               ahead_valid_i,
+    input  mln_pkg::sq_entry_t ahead_i,
+    input  logic               ahead_virtual_bit_i,
 
     // L1D arrays
     output logic                      req_o,
@@ -48,6 +60,7 @@ module mln_lsu_drain #(
 
   localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
   localparam bit HasSynonyms = SetWidth > PhysicalSetWidth;
+  localparam sq_index_t LastOffset = sq_index_t'(Cfg.sq_entries - 1);
 
   drain_state_e state_q;
   drain_state_e state_d;
@@ -71,14 +84,48 @@ module mln_lsu_drain #(
 
   assign head_line = head_i.paddr[PaWidth-1:LineOffsetWidth];
 
-  // Only committed entries reach the head port
+  // Only committed entries reach the head and ahead ports
   logic unused_head;
 
   assign unused_head = ^{head_i.state, head_i.epoch, head_i.addr_known, head_i.data_known,
-                         head_i.io};
+                         head_i.io, ahead_i.state, ahead_i.epoch, ahead_i.addr_known,
+                         ahead_i.data_known, ahead_i.byte_mask, ahead_i.data};
   assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientDrain);
   assign done_mine = mshr_done_i.valid && (mshr_done_i.index == mshr_q);
-  assign lookup_line_o = head_line;
+
+  // Fills ahead of the head. The offset counts entries from the head and
+  // moves back with every pop, so it keeps naming the same entry.
+  sq_index_t  offset_q;
+  sq_index_t  offset_d;
+  logic       ahead_lookup_q;
+  logic       ahead_request;
+  logic       ahead_advance;
+  set_t       ahead_set;
+  line_addr_t ahead_line;
+
+  always_comb begin
+    ahead_set = set_t'(ahead_i.paddr[PageOffsetWidth-1:LineOffsetWidth]);
+    if (HasSynonyms) begin
+      ahead_set[PhysicalSetWidth] = ahead_virtual_bit_i;
+    end
+  end
+
+  assign ahead_line = ahead_i.paddr[PaWidth-1:LineOffsetWidth];
+  assign ahead_offset_o = offset_q;
+  assign ahead_request = (state_q == DrainWaitMshr) && !ahead_lookup_q && ahead_valid_i &&
+      !ahead_i.io && mshr_free_i;
+  assign ahead_advance = ahead_lookup_q && (offset_q != LastOffset) &&
+      (lookup_i.hit || mshr_match_i || mshr_free_i);
+  assign lookup_line_o = ahead_lookup_q ? ahead_line : head_line;
+
+  always_comb begin
+    offset_d = offset_q;
+    if (ahead_advance && !pop_o) begin
+      offset_d = offset_q + sq_index_t'(1);
+    end else if (pop_o && !ahead_advance && (offset_q != sq_index_t'(1))) begin
+      offset_d = offset_q - sq_index_t'(1);
+    end
+  end
   assign urgent_o = urgent_i || guard_q || (state_q == DrainLookup) || (state_q == DrainDrop);
 
   always_comb begin
@@ -98,7 +145,12 @@ module mln_lsu_drain #(
     access_o.set = head_set;
     access_o.tag = head_i.paddr[PaWidth-1:PageOffsetWidth];
     access_o.word = head_i.paddr[LineOffsetWidth-1:WordOffsetWidth];
-    access_o.way = lookup_i.way;
+    if (state_q == DrainWaitMshr) begin
+      access_o.set  = ahead_set;
+      access_o.tag  = ahead_i.paddr[PaWidth-1:PageOffsetWidth];
+      access_o.word = ahead_i.paddr[LineOffsetWidth-1:WordOffsetWidth];
+    end
+    access_o.way   = lookup_i.way;
     access_o.wdata = merge_bytes(lookup_i.word, head_i.data, head_i.byte_mask);
 
     unique case (state_q)
@@ -139,6 +191,8 @@ module mln_lsu_drain #(
       end
 
       DrainWaitMshr: begin
+        req_o = ahead_request;
+        access_o.read = ahead_request;
         if (done_mine) begin
           if (mshr_done_i.error) begin
             state_d = DrainDrop;
@@ -170,6 +224,15 @@ module mln_lsu_drain #(
         state_d = DrainIdle;
       end
     endcase
+
+    // Result of a lookup ahead: a line that is neither present nor on its
+    // way gets a prefetch fill
+    if (ahead_lookup_q && !lookup_i.hit && !mshr_match_i && mshr_free_i) begin
+      mshr_alloc_o.valid = 1'b1;
+      mshr_alloc_o.line = ahead_line;
+      mshr_alloc_o.set = ahead_set;
+      mshr_alloc_o.prefetch = 1'b1;
+    end
   end
 
   assign guard_o.valid = guard_q;
@@ -178,11 +241,15 @@ module mln_lsu_drain #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DrainIdle;
-      mshr_q  <= '0;
+      mshr_q <= '0;
       guard_q <= 1'b0;
+      offset_q <= sq_index_t'(1);
+      ahead_lookup_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      mshr_q  <= mshr_d;
+      mshr_q <= mshr_d;
+      offset_q <= offset_d;
+      ahead_lookup_q <= ahead_request && grant_i;
       if (guard_set) begin
         guard_q <= 1'b1;
       end else if (guard_clear) begin
@@ -199,5 +266,11 @@ module mln_lsu_drain #(
               head_valid_i |-> (head_i.addr_known && head_i.data_known && !head_i.io), clk_i,
               rst_ni)
   `MLN_ASSERT(guard_only_with_head, guard_q |-> head_valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(ahead_result_follows_read, ahead_lookup_q |-> lookup_mine, clk_i, rst_ni)
+  `MLN_ASSERT(ahead_apart_from_head, ahead_lookup_q |-> (state_q != DrainLookup), clk_i, rst_ni)
+  `MLN_ASSERT(ahead_entry_stays, ahead_lookup_q |-> ahead_valid_i && $stable(offset_q), clk_i,
+              rst_ni)
+  `MLN_ASSERT(ahead_offset_in_range, (offset_q != '0) && (offset_q <= LastOffset), clk_i, rst_ni)
+  `MLN_COVER(cover_fill_ahead, ahead_lookup_q && mshr_alloc_o.valid, clk_i, rst_ni)
 
 endmodule

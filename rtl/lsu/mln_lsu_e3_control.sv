@@ -556,6 +556,13 @@ module mln_lsu_e3_control (
       side_effects_never_killed,
       e3_kill_i |-> !((e3_state_i == E3Write) || (e3_state_i == E3Uncached) || uncached_wanted || started || amo_write_o),
       clk_i, rst_ni)
+  `MLN_ASSERT(
+      ordered_over_hold,
+      (e3_valid_i && ordered_i && (e3_i.op inside {LsuLr, LsuSc, LsuAmo}) && !flush_i && !e3_kill_i) |-> order_ready,
+      clk_i, rst_ni)
+  `MLN_ASSERT(killed_response_flushed,
+              (e3_valid_i && ((e3_state_i == E3Done) || finish_o) && e3_kill_i) |-> flush_i, clk_i,
+              rst_ni)
   `MLN_ASSERT(uncached_result_for_e3,
               uncached_done_i |-> (e3_valid_i && (e3_state_i == E3Uncached)), clk_i, rst_ni)
 

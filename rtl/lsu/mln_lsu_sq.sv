@@ -57,7 +57,13 @@ module mln_lsu_sq #(
     output logic               head_valid_o,
     output mln_pkg::sq_entry_t head_o,
     output logic               head_virtual_bit_o,
-    input  logic               pop_i
+    input  logic               pop_i,
+
+    // Committed entry behind the head, for fills ahead of the drain
+    input  mln_pkg::sq_index_t ahead_offset_i,
+    output logic               ahead_valid_o,
+    output mln_pkg::sq_entry_t ahead_o,
+    output logic               ahead_virtual_bit_o
 );
 
   import mln_pkg::*;
@@ -238,6 +244,16 @@ module mln_lsu_sq #(
     head_o.data = head_data_i;
   end
   assign head_virtual_bit_o = virtual_bit_q[head_q.index];
+
+  index_t ahead_index;
+  count_t ahead_sum;
+
+  assign ahead_sum = count_t'(head_q.index) + count_t'(ahead_offset_i);
+  assign ahead_index = (ahead_sum >= count_t'(NumEntries)) ?
+      index_t'(ahead_sum - count_t'(NumEntries)) : index_t'(ahead_sum);
+  assign ahead_valid_o = committed[ahead_index];
+  assign ahead_o = entry_q[ahead_index];
+  assign ahead_virtual_bit_o = virtual_bit_q[ahead_index];
 
   // ---------------------------------------------------------------------------
   // Marking, commit and release

@@ -756,6 +756,20 @@ module mln_lsu_tb;
   int queue_full_fails = 0;
   int agent_writes = 0;
 
+  // Fills the drain starts for committed stores behind the head, and late
+  // entries pushed into the spill
+  int fills_ahead = 0;
+  int late_spills = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_drain.ahead_lookup_q && dut.u_drain.mshr_alloc_o.valid) begin
+      fills_ahead++;
+    end
+    if (rst_n && dut.u_late.push_out) begin
+      late_spills++;
+    end
+  end
+
   // Deferred stores wait for their replay, which the window ends with
   typedef struct {
     int  index;
@@ -1883,7 +1897,7 @@ module mln_lsu_tb;
     if (device_log.size() != 0) begin
       fail($sformatf("%0d device accesses without an op", device_log.size()));
     end
-    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0) begin
+    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0 || fills_ahead == 0) begin
       fail("a feature was never exercised");
     end
 
@@ -1897,6 +1911,8 @@ module mln_lsu_tb;
     $display("  %0d speculative windows, %0d commits, %0d random fails, %0d agent writes,",
              spec_windows, spec_commits, random_fails, agent_writes);
     $display("  %0d fails on a full store queue", queue_full_fails);
+    $display("  %0d fills started ahead of the drain, %0d late entries spilled", fills_ahead,
+             late_spills);
     $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
              deferred_stores, replays_done, conflict_windows, conflict_fails);
     foreach (spec_fails[cause]) begin
