@@ -480,6 +480,20 @@ store of an uncommitted epoch ever reaches the L1D or the bus. A snoop, fill or
 eviction that meets a line between a drain's read and its write waits for the
 write.
 
+A committed store that misses would otherwise hold the drain for a whole
+fill, so a stream of stores to new lines would run at one fill latency per
+line. While the head waits for its fill, the drain therefore looks up the
+committed entries behind it, one per two cycles through its own array port,
+and starts a prefetch fill for every line that is neither present nor already
+being fetched, as long as an MSHR is free. The lookup pointer counts entries
+from the head and stops at the first entry that is not committed. Only the
+head is ever written, so stores still reach the L1D in order and each with
+its own read-modify-write. A prefetched line that is evicted before the head
+gets to it is simply fetched again. For example, with eight MSHRs and stores
+to lines A to H behind a head that missed on line Z, the drain starts the
+fills of A to G while Z is on its way, and each of them drains as soon as it
+reaches the head.
+
 .. list-table:: Store-queue entry
    :header-rows: 1
    :widths: 25 75
@@ -528,15 +542,32 @@ it the load is handled as a miss.
 A checkpoint is taken at W, while younger loads may already have compared
 their tags in E3. An ahead load therefore marks both the epoch it was issued
 in and the current one. The ahead loads that read the L1D are also kept in a
-two-entry late queue until the next memory op leaves E3 after them (by then
-they have left W). If the mode turns speculative or the current epoch changes
-while one is still there, its line is marked for the new epoch through a
-second set port of the marks, so a late mark never waits for the lookup
-owner's port and is never overwritten by the next load. For example, with
-``ld t0`` missing and ``ld t1`` and ``ld t6`` hitting right behind it, ``t1``
-may compare its tag in the take cycle and ``t6`` one cycle later; both lines
-get the bit of the new epoch. Marking an epoch too many only makes a fail or a
-skipped victim more likely.
+two-entry late queue (``mln_lsu_late``) until the next memory op leaves E3
+after them (by then they have left W). If the mode turns speculative or the
+current epoch changes while one is still there, its line is marked for the
+new epoch through a second set port of the marks, so a late mark never waits
+for the lookup owner's port and is never overwritten by the next load. For
+example, with ``ld t0`` missing and ``ld t1`` and ``ld t6`` hitting right
+behind it, ``t1`` may compare its tag in the take cycle and ``t6`` one cycle
+later; both lines get the bit of the new epoch. Marking an epoch too many
+only makes a fail or a skipped victim more likely.
+
+A parked load whose lookup comes in the cycle it leaves W without its data
+has deferred, and its replay reads the line again. It takes no entry. This is
+the missing load on which the epoch is opened, which would otherwise mark its
+own line for the new epoch and fail it on a snoop for nothing.
+
+A load that needs an entry while both are busy pushes the older entry into a
+spill register, which keeps the entry's age, its mark and its epoch but not
+its line. The spill leaves the way an entry would. In any cycle in which the
+mode is speculative or re-execute and the spill's mark does not name the
+current epoch, it fails the current epoch with cause eviction, because its
+line can no longer be marked or watched. An entry is therefore never lost,
+and the assertion ``late_entry_kept`` checks that every entry pushed out is
+in the spill in the next cycle. Several loads pushed out before the spill
+has left share it, and it keeps a mark only when all of them had the same
+one. A flush empties the queue and the spill, and no late mark is written in
+its cycle.
 
 A line with a read bit is taken away only with a fail. Victim choice passes
 over ways with read bits; when all four have one, a prefetch fill is dropped,
@@ -621,8 +652,11 @@ outputs. Faults found by speculative ops come back as exceptions, which
 the issue side turns into poisoned deferred-queue entries. LR, SC, AMOs and
 fences wait at issue for non-speculative mode. In E3 an LR, SC or AMO asks
 for the L1D one cycle after it has become the oldest op with the store queue
-empty, and an SC or AMO keeps the arrays locked through its lookup cycle
-whether it hits or not.
+empty (``ordered_q``), and an SC or AMO keeps the arrays locked through its
+lookup cycle whether it hits or not. Both conditions must then stay true for
+as long as E3 holds the op: nothing older can appear, and no store enters
+the queue while E3 holds an op. The assertion ``ordered_over_hold`` checks
+them in every cycle of the hold, not only when the access starts.
 
 PMP for loads and stores is checked in E2 on the DTLB output and registered
 into E3, next to the translation, so nothing in E3 that comes from the tag
@@ -644,7 +678,9 @@ Speculation ports of the LSU
        E3 treats every ahead op as speculative while the mode is not
        non-speculative. A fail drops the E1 to E3 ops and the parked load of
        the failed epochs. An E3 op that the fail drops may still show a
-       response in the fail cycle, which the flush of that cycle discards.
+       response in the fail cycle. The flush must come in that same cycle
+       and discard it (assertion ``killed_response_flushed``), and inside
+       the LSU such an op sets no mark, late entry, park entry or store.
    * - ``spec_fail_o``
      - out
      - A fail found by the memory system (snoop, eviction, alias, partial

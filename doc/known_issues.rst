@@ -174,12 +174,6 @@ Weaknesses and open points
      - That no NA reader can issue in the cycle of a commit decided from
        flops is argued in the design document and caught by the W-side
        assertions; the ``spec_na`` proof has no issue stage.
-   * - The late-mark queue holds two loads
-     - A third load that needs a late read mark while both entries wait
-       would drop the oldest. The assertion ``late_entry_kept`` guards it
-       and never fired. The missing load that opens an epoch can also get a
-       late mark for that epoch, which costs fails that are not needed
-       (found by reading a multi-core trace, not fixed).
    * - Repeated fails of the young epoch fail the older one
      - After two snoop or eviction fails of the younger epoch with no commit
        between them, the next one fails the oldest epoch and speculation
@@ -188,11 +182,12 @@ Weaknesses and open points
        work.
    * - Files over the size rule
      - ``mln_issue.sv`` (1,426 lines, about 1,220 without blank and comment
-       lines), ``mln_lsu.sv`` (925, 817), ``mln_issue_retire.sv`` (851,
+       lines), ``mln_lsu.sv`` (827, 743), ``mln_issue_retire.sv`` (851,
        683) and ``mln_icache.sv`` (762, 618) are past the house limit of
        about 600 lines of logic. The pipeline registers of the issue stage
-       and the LSU's late-mark queue and fail merge are the natural pieces
-       to move out; ``mln_lsu_pipe.sv`` was split and is now under it.
+       and the LSU's fail merge are the natural pieces to move out;
+       ``mln_lsu_pipe.sv`` was split and is now under it, and the late-mark
+       queue is now ``mln_lsu_late``.
    * - LSU and I-cache timing alone
      - ``make synth-unit PNR_UNIT=lsu`` now gives +114 ps flop to flop, under
        the 250 ps aim, on the tag RAM through the drain and walker
@@ -204,16 +199,21 @@ Weaknesses and open points
        ``dtlb_req_valid_o`` by 79 to 143 ps. The I-cache input path is
        ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
        be registered without adding a cycle to every fetch.
-   * - LSU behaviour changes for timing rest on reasoning
-     - ``lsu_rsp_o.valid`` can now be high for an op killed in the fail
-       cycle, because every fail flushes the pipeline, which holds in
-       ``mln_core`` and in the LSU testbench. The arrays of an LR, SC or AMO
-       are asked for one cycle after it became oldest with an empty store
-       queue (``ordered_q``), which assumes that both stay so while E3
-       holds the op; an assertion checks it only when the access starts. An
-       I/O access and an LR, SC or AMO take one more cycle, a missing SC or
-       AMO holds the arrays one idle cycle, and the first fetch after a
-       trap, a return or a PMP write can be looked up twice.
+   * - LSU behaviour changes for timing cost cycles
+     - An I/O access and an LR, SC or AMO take one more cycle, a missing SC
+       or AMO holds the arrays one idle cycle, and the first fetch after a
+       trap, a return or a PMP write can be looked up twice. The two rules
+       these changes rest on (a response of an op killed in the fail cycle
+       is flushed in that cycle, and an LR, SC or AMO stays oldest with an
+       empty store queue while E3 holds it) are now assertions,
+       ``killed_response_flushed`` and ``ordered_over_hold``.
+   * - The late-mark spill fails more than it must
+     - A load pushed out of the full late queue fails the current epoch
+       whenever it would have needed a late mark, whatever line it read. No
+       run has yet been shown to reach the spill; ``spec_late_marks_three``
+       drives four hits behind a miss with snoops at the first one's line,
+       and the cover points ``cover_spill`` and ``cover_spill_fail`` are not
+       collected by any target.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold

@@ -176,9 +176,9 @@ document (section "Suite"), some of them on the small build. The directed
 and FP programs under speculation off and on the small build, and the other
 bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
-``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
-added since (the new debug, trigger and FP programs) have passed in
-their designers' runs but the whole sweep has not been run again.
+``make tb-sweep`` passed all 2,165 runs it then had. The 97 sweep runs
+added since (the new debug, trigger, FP and memory programs) have not all
+been run, and the whole sweep has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -188,16 +188,16 @@ their designers' runs but the whole sweep has not been run again.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 73 directed programs
-     - 162
-     - 949
+   * - 75 directed programs
+     - 166
+     - 975
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
      - 585
      - as for directed programs
    * - Aimed snoops, device-read counts, reset, slow writes, bus modes
-     - 65
+     - 68
      - 125
      - every policy of both builds
    * - Self-checking programs
@@ -205,7 +205,7 @@ their designers' runs but the whole sweep has not been run again.
      - 20
      - every policy of both builds
    * - Kernel runs and target results
-     - 11
+     - 13
      - 0
      - the targets run in the suite only
    * - 16 FP programs and 8 generated ``fp`` seeds, with 3 programs also
@@ -229,8 +229,8 @@ their designers' runs but the whole sweep has not been run again.
      - 40
      - as for the debug programs
    * - Total
-     - 430
-     - 2,236
+     - 439
+     - 2,262
      -
 
 Every make target that runs tests, with its number of runs:
@@ -284,8 +284,8 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 430
-     - the CI set above, with the four target results
+     - 439
+     - the CI set above, with the target results
    * - ``mc-suite``
      - yes
      - 23
@@ -298,11 +298,11 @@ Every make target that runs tests, with its number of runs:
      - every row of the mutant table
    * - ``tb-sweep``
      - no
-     - 2,236
+     - 2,262
      - the sweep above
    * - ``tb-regress``
      - no
-     - 749
+     - 771
      - directed programs under every policy in three bus modes and on the
        small build, and reset runs of four programs
    * - ``fpu-test-long``, ``fpu-coverage``
@@ -478,6 +478,10 @@ requirement next to it.
        off
      - no figure
      - ``make measure-fp-pairs``
+   * - Committed stores to a stream of missing lines, cycles per line and
+       fills in flight
+     - no figure
+     - ``make measure-store-stream``
    * - Deferred mispredict to first correct-path fetch
      - at most 10 cycles
      - ``make target-redirect``

@@ -1783,7 +1783,7 @@ the suite does not end on one of them. The suite is made of these runs:
        module")
    * - Targets
      - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``,
-       ``measure-fp-pairs``
+       ``measure-fp-pairs``, ``measure-store-stream``
 
 The end prints ``tb-suite: N passed, N failed``. A run named in
 ``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
@@ -1839,6 +1839,12 @@ scoreboard prints for each counter read.
        build must show both cases. The small build has one checkpoint, so
        only the committed-PC case applies.
      - at most 10 cycles each
+   * - ``measure-store-stream``
+     - ``kernel_store_stream`` with speculation off: one store to each of
+       512 lines that miss, then a fence that waits for the drain. Cycles
+       per line from ``mcycle``, and fills in flight on average as event 17
+       over event 18
+     - no figure
 
 A target that cannot be measured fails with its reason: a kernel run that did
 not pass, a missing counter read, or a count of zero (no miss-outstanding

@@ -12,7 +12,7 @@ TB_SELFCHECK_NAMES  := $(sort $(basename $(notdir $(wildcard $(TB_SELFCHECK_DIR)
 TB_SELFCHECK_MAKE = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(TB_SELFCHECK_BUILD) \
                     SW_CASES_DIR=$(TB_SELFCHECK_DIR)
 
-.PHONY: tb-suite tb-sweep target-ipc target-mlp target-redirect measure-fetch
+.PHONY: tb-suite tb-sweep target-ipc target-mlp target-redirect measure-fetch measure-store-stream
 .SECONDARY: $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.elf) $(TB_SELFCHECK_NAMES:%=$(TB_SELFCHECK_BUILD)/%.hex)
 
 $(TB_SELFCHECK_BUILD)/%.hex: $(TB_SELFCHECK_DIR)/%.S $(SW_KIT)
@@ -177,10 +177,28 @@ $(TB_SUITE)/measure-fetch.result: $(TB_SUITE)/fetch_straight.large.off.target.s1
 	  echo "FAIL measure-fetch: $$straight $$loop"; \
 	fi | tee $@
 
-TB_suite_RUNS := target-mlp target-redirect target-ipc measure-fetch $(TB_suite_RUNS)
+# Committed stores to a stream of missing lines, drained behind a fence; the requirements set no figure
+$(call tb_add,suite,large,$(SW_BUILD),kernel_store_stream,1,fixed,0,off,target,$(TB_TARGET_ARGS))
+
+TB_STORE_STREAM_RUN := $(TB_SUITE)/kernel_store_stream.large.off.target.s1
+TB_STORE_STREAM_LINES := 512
+
+$(TB_SUITE)/measure-store-stream.result: $(TB_STORE_STREAM_RUN).result
+	@$(TB_COUNTERS); cycles=$$(tb_delta $(TB_STORE_STREAM_RUN).log b00); \
+	busy=$$(tb_delta $(TB_STORE_STREAM_RUN).log b03); outstanding=$$(tb_delta $(TB_STORE_STREAM_RUN).log b04); \
+	if ! grep -q '^PASS' $(TB_STORE_STREAM_RUN).result || [ -z "$$cycles" ] || [ -z "$$busy" ] || \
+	   [ -z "$$outstanding" ] || [ "$$outstanding" -eq 0 ]; then \
+	  echo "FAIL measure-store-stream: kernel_store_stream did not run to a pass with its counter reads, see $(TB_STORE_STREAM_RUN).log"; \
+	else \
+	  awk -v c=$$cycles -v b=$$busy -v o=$$outstanding -v n=$(TB_STORE_STREAM_LINES) 'BEGIN { \
+	    printf "PASS measure-store-stream: %.1f cycles per line (%d cycles for %d lines), %.2f fills in flight on average over %d miss-outstanding cycles, no figure required\n", \
+	      c / n, c, n, b / o, o }'; \
+	fi | tee $@
+
+TB_suite_RUNS := target-mlp target-redirect target-ipc measure-fetch measure-store-stream $(TB_suite_RUNS)
 
 # Alone, a target fails on FAIL
-target-ipc target-mlp target-redirect measure-fetch: %: $(TB_SUITE)/%.result
+target-ipc target-mlp target-redirect measure-fetch measure-store-stream: %: $(TB_SUITE)/%.result
 	@grep -q '^PASS' $<
 
 # -----------------------------------------------------------------------------
@@ -220,6 +238,11 @@ $(foreach name,$(TB_FORCED_FAIL_CASES),\
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)
+# Four hits behind a miss, the first on the snooped line, so that more loads wait for a late mark than the
+# late queue holds
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(SW_BUILD),spec_late_marks_three,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
+$(call tb_add,suite,small,$(SW_BUILD),spec_late_marks_three,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1)
@@ -559,7 +582,7 @@ $(eval $(call tb_set,fp))
 
 # The target results are not made through the inputs rule, so they are removed with the runs
 $(TB_SUITE)/target-mlp.result $(TB_SUITE)/target-redirect.result $(TB_SUITE)/target-ipc.result \
-$(TB_SUITE)/measure-fetch.result: | tb-suite-inputs
+$(TB_SUITE)/measure-fetch.result $(TB_SUITE)/measure-store-stream.result: | tb-suite-inputs
 
 # Under make test the summary waits for the unit tests, so that its count is the last line printed
 ifneq ($(filter test ci all,$(or $(MAKECMDGOALS),all)),)

@@ -7,6 +7,25 @@
     .text
     .globl main
 main:
+    // checkpoint takes, commits, fails by cause and scout entries in mhpmcounter3 to 10 (hpm events 5 to
+    // 10, 12 and 15); interrupt fails are the rest of the testbench's fail count
+    li      t0, 5
+    csrw    mhpmevent3, t0
+    li      t0, 6
+    csrw    mhpmevent4, t0
+    li      t0, 7
+    csrw    mhpmevent5, t0
+    li      t0, 8
+    csrw    mhpmevent6, t0
+    li      t0, 9
+    csrw    mhpmevent7, t0
+    li      t0, 10
+    csrw    mhpmevent8, t0
+    li      t0, 12
+    csrw    mhpmevent9, t0
+    li      t0, 15
+    csrw    mhpmevent10, t0
+
     // line k of each 512-byte group holds the group address at byte 8k
     la      s0, footprint
     li      t0, FOOTPRINT
@@ -46,6 +65,15 @@ main:
     add     a1, a1, t3
     addi    s0, s0, GROUP
     bne     s0, s1, 2b
+
+    csrr    s2, mhpmcounter3
+    csrr    s3, mhpmcounter4
+    csrr    s4, mhpmcounter5
+    csrr    s5, mhpmcounter6
+    csrr    s6, mhpmcounter7
+    csrr    s7, mhpmcounter8
+    csrr    s8, mhpmcounter9
+    csrr    s9, mhpmcounter10
 
     // each half sums 4 x (512 x base + 512 x 511 x 256)
     la      t0, footprint
