@@ -209,11 +209,12 @@ Weaknesses and open points
        ``killed_response_flushed`` and ``ordered_over_hold``.
    * - The late-mark spill fails more than it must
      - A load pushed out of the full late queue fails the current epoch
-       whenever it would have needed a late mark, whatever line it read. No
-       run has yet been shown to reach the spill; ``spec_late_marks_three``
-       drives four hits behind a miss with snoops at the first one's line,
-       and the cover points ``cover_spill`` and ``cover_spill_fail`` are not
-       collected by any target.
+       whenever it would have needed a late mark, whatever line it read.
+       ``unit-lsu-late`` drives the spill directly. No top-level run is
+       shown to reach it: ``spec_late_marks_three`` drives four hits behind
+       a miss with snoops at the first one's line and passes on the old
+       queue as well, and the cover points ``cover_spill`` and
+       ``cover_spill_fail`` are not collected by any target.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold
@@ -225,12 +226,6 @@ Weaknesses and open points
    * - The squash at thread sync is not aimed at
      - A slot that would wait at W while its epoch commits is now squashed
        and fetched again. No directed program is shown to reach this case.
-   * - Committed stores drain one fill at a time
-     - Committed stores to lines that miss drain one write-allocate fill
-       after another. The debug module saw the HALTED write 1,301 cycles
-       after a halt request in ``debug_halt_latency``, although the halt
-       itself was taken within 11 cycles, and an I/O store behind such
-       stores waits the same way.
 
 Speculation control unit test and proofs
 ----------------------------------------

@@ -265,10 +265,16 @@ Every make target that runs tests, with its number of runs:
      - 15
      - 13 self-test runs (one clean, twelve planted faults) on the stand-in FPU, the vector run and the reset
        run on the design, after the SoftFloat vectors are made and checked
-   * - ``unit-lsu``, ``unit-mmu``, ``unit-ram``
+   * - ``unit-lsu``
+     - yes
+     - 3
+     - both builds, and the directed cases of the late-mark queue alone
+       (``unit-lsu-late``: a queue pushed past full, a parked load that
+       defers in its lookup cycle)
+   * - ``unit-mmu``, ``unit-ram``
      - yes
      - 2 each
-     - both builds; PMP and MMU; seeds 1 and 2
+     - PMP and MMU; seeds 1 and 2
    * - ``unit-pipe``
      - yes
      - 1

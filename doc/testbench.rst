@@ -1489,9 +1489,12 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still
        waiting for their fills. Their debug entry comes within 11 cycles
-       of the request, but the last HALTED write 1,301 cycles after it on
-       the large build at fixed latency, since the stores drain one fill at a
-       time.
+       of the request, and the last HALTED write 418 cycles after it on the
+       large build at fixed latency under the exclusive policy
+       (``debug_halt_latency.large.exclusive.debug.s1`` of ``make
+       tb-suite``), because the
+       ROM's stores wait for the committed stores to drain, whose fills
+       overlap (1,308 cycles when they were fetched one at a time).
    * - ``debug_halt_mprv``
      - A request while M-mode loads run through ``mstatus.MPRV`` with MPP
        U under Sv39. ``dcsr.mprven`` reads 0, so the ROM's stores to the

@@ -215,6 +215,7 @@ module mln_lsu_late (
   `MLN_ASSERT(late_entry_kept, (push_out && !flush_i) |=> spill_q.valid, clk_i, rst_ni)
   `MLN_ASSERT_ONEHOT0(single_candidate, {pipe_candidate_i.valid, park_candidate_i.valid}, clk_i,
                       rst_ni)
+  `MLN_COVER(cover_deferred_park_lookup, park_candidate_i.valid && park_release_i, clk_i, rst_ni)
   `MLN_COVER(cover_spill, push_out, clk_i, rst_ni)
   `MLN_COVER(cover_spill_fail, spill_failing, clk_i, rst_ni)
 

@@ -15,9 +15,9 @@ LSU_RTL := \
 
 UNIT_TESTS += unit-lsu
 
-.PHONY: unit-lsu unit-lsu-large unit-lsu-small
+.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late
 
-unit-lsu: unit-lsu-large unit-lsu-small
+unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late
 
 unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED)
@@ -34,3 +34,12 @@ $(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
 	  -GSmall=1 -Mdir $(LSU_BUILD)/small -o mln_lsu_tb
+
+# Directed cases of the late-mark queue alone
+unit-lsu-late: $(LSU_BUILD)/late/mln_lsu_late_tb
+	$<
+
+$(LSU_BUILD)/late/mln_lsu_late_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_pkg.sv rtl/lsu/mln_lsu_late.sv \
+                                   dv/unit/lsu/mln_lsu_late_tb.sv
+	@mkdir -p $(@D)
+	$(LSU_VERILATOR) $^ --top-module mln_lsu_late_tb -Mdir $(LSU_BUILD)/late -o mln_lsu_late_tb

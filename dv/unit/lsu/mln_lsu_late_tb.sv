@@ -1,0 +1,152 @@
+// Late-mark queue: directed cases of a full queue and of a parked load that defers
+
+`include "mln_assert.svh"
+
+// We drive the queue's inputs the way the pipeline and the parked load would.
+// In the first case three loads need an entry before any of them leaves, the
+// mode then turns speculative, and the line of the first load is removed. The
+// epoch must fail. In the second case the parked load looks its line up in the
+// cycle it leaves W deferred, and no late mark may follow.
+module mln_lsu_late_tb;
+
+  import mln_pkg::*;
+  import mln_lsu_pkg::*;
+
+  logic           clk = 1'b0;
+  logic           rst_n = 1'b0;
+  spec_ctl_t      spec_ctl;
+  logic           flush;
+  logic           pipe_marked;
+  mark_req_t      pipe_candidate;
+  logic           park_marked;
+  mark_req_t      park_candidate;
+  logic           park_release;
+  logic           e3_leave;
+  line_addr_t     lookup_line;
+  logic           line_removed;
+  line_addr_t     line_removed_line;
+  mark_req_t      late_mark;
+  spec_fail_req_t fail;
+
+  always #5 clk = !clk;
+
+  mln_lsu_late dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .spec_ctl_i         (spec_ctl),
+      .flush_i            (flush),
+      .pipe_marked_i      (pipe_marked),
+      .pipe_candidate_i   (pipe_candidate),
+      .park_marked_i      (park_marked),
+      .park_candidate_i   (park_candidate),
+      .park_release_i     (park_release),
+      .e3_leave_i         (e3_leave),
+      .lookup_line_i      (lookup_line),
+      .line_removed_i     (line_removed),
+      .line_removed_line_i(line_removed_line),
+      .removed_cause_i    (FailSnoop),
+      .late_mark_o        (late_mark),
+      .fail_o             (fail)
+  );
+
+  int errors = 0;
+  int fails_seen = 0;
+  int marks_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fail.valid) begin
+      fails_seen++;
+    end
+    if (rst_n && late_mark.valid) begin
+      marks_seen++;
+    end
+  end
+
+  task automatic idle();
+    pipe_candidate = '0;
+    park_candidate = '0;
+    pipe_marked = 1'b0;
+    park_marked = 1'b0;
+    park_release = 1'b0;
+    e3_leave = 1'b0;
+    line_removed = 1'b0;
+    flush = 1'b0;
+  endtask
+
+  // One load that reads the L1D: from E3 (held there) or from the parked load
+  task automatic load(bit parked, line_addr_t line, bit leaves);
+    mark_req_t request;
+    request = '0;
+    request.valid = 1'b1;
+    request.set = set_t'(line);
+    request.epochs = '1;
+    idle();
+    lookup_line = line;
+    if (parked) begin
+      park_candidate = request;
+      park_release = leaves;
+    end else begin
+      pipe_candidate = request;
+    end
+    @(posedge clk);
+    #1 idle();
+  endtask
+
+  task automatic check(bit condition, string what);
+    if (!condition) begin
+      $display("FAIL: %s", what);
+      errors++;
+    end
+  endtask
+
+  localparam line_addr_t LineA = line_addr_t'('h200_1000);
+  localparam line_addr_t LineB = line_addr_t'('h200_1001);
+  localparam line_addr_t LineC = line_addr_t'('h200_1002);
+
+  initial begin
+    spec_ctl = '0;
+    lookup_line = '0;
+    line_removed_line = '0;
+    idle();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Full queue: A waits in E3, B comes from the parked load, C pushes A out
+    load(1'b0, LineA, 1'b0);
+    load(1'b1, LineB, 1'b0);
+    load(1'b0, LineC, 1'b0);
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '0;
+    line_removed = 1'b1;
+    line_removed_line = LineA;
+    @(posedge clk);
+    #1 idle();
+    repeat (2) @(posedge clk);
+    check(fails_seen != 0, "losing the line of a load pushed out of the full queue failed no epoch");
+
+    // Parked load that defers in the cycle of its lookup
+    spec_ctl.mode = ModeNonSpeculative;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    marks_seen = 0;
+    fails_seen = 0;
+    load(1'b1, LineA, 1'b1);
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    line_removed = 1'b1;
+    line_removed_line = LineA;
+    @(posedge clk);
+    #1 idle();
+    repeat (2) @(posedge clk);
+    check(marks_seen == 0, "a parked load that deferred got a late mark");
+    check(fails_seen == 0, "a parked load that deferred failed the epoch it opened");
+
+    if (errors != 0) begin
+      $fatal(1, "FAILED with %0d errors", errors);
+    end
+    $display("PASSED");
+    $finish;
+  end
+
+endmodule
