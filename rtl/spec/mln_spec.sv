@@ -216,6 +216,8 @@ module mln_spec #(
     end
   end
 
+  logic split_replayed;
+
   // Room in the queue the ahead thread appends to
   logic [IndexWidth:0] current_free;
   logic [IndexWidth:0] current_used;
@@ -224,7 +226,8 @@ module mln_spec #(
   assign current_used = (IndexWidth + 1)'(Entries) - current_free;
   assign dq_room_o = {current_free >= (IndexWidth + 1)'(2), current_free >= (IndexWidth + 1)'(1)};
   assign dq_half_o = current_used >= (IndexWidth + 1)'(HalfEntries);
-  assign dq_three_quarter_o = current_used >= (IndexWidth + 1)'(ThreeQuarterEntries);
+  assign dq_three_quarter_o = (current_used >= (IndexWidth + 1)'(ThreeQuarterEntries)) ||
+      split_replayed;
 
   // ---------------------------------------------------------------------------
   // Replay of the oldest queue
@@ -254,6 +257,12 @@ module mln_spec #(
   // thread sync or a fail
   assign ahead_stop_o = !(Cfg.has_simultaneous && policy_i == PolicySimultaneous) &&
       (replaying_q || replay_valid_o);
+
+  // Simultaneous policy: an epoch that the ahead thread keeps appending to
+  // while it is replayed never drains, so it never commits, and its read bits
+  // pile up until a fill has to evict one of its lines. Once replay has
+  // started we ask W for the second checkpoint, as at three-quarters full.
+  assign split_replayed = Cfg.has_simultaneous && (policy_i == PolicySimultaneous) && replaying_q;
 
   // ---------------------------------------------------------------------------
   // Commit
