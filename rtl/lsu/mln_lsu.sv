@@ -143,7 +143,8 @@ module mln_lsu #(
   sq_entry_t                        sq_head;
   logic                             sq_head_virtual_bit;
   logic                             sq_pop;
-  sq_index_t                        sq_ahead_offset;
+  sq_index_t                        sq_head_index;
+  sq_index_t                        sq_ahead_index;
   logic                             sq_ahead_valid;
   sq_entry_t                        sq_ahead;
   logic                             sq_ahead_virtual_bit;
@@ -373,7 +374,8 @@ module mln_lsu #(
       .head_o             (sq_head),
       .head_virtual_bit_o (sq_head_virtual_bit),
       .pop_i              (sq_pop),
-      .ahead_offset_i     (sq_ahead_offset),
+      .head_index_o       (sq_head_index),
+      .ahead_index_i      (sq_ahead_index),
       .ahead_valid_o      (sq_ahead_valid),
       .ahead_o            (sq_ahead),
       .ahead_virtual_bit_o(sq_ahead_virtual_bit)
@@ -499,7 +501,8 @@ module mln_lsu #(
       .head_i            (sq_head),
       .head_virtual_bit_i(sq_head_virtual_bit),
       .pop_o             (sq_pop),
-      .ahead_offset_o    (sq_ahead_offset),
+      .head_index_i      (sq_head_index),
+      .ahead_index_o     (sq_ahead_index),
       .ahead_valid_i     (sq_ahead_valid),
       .ahead_i           (sq_ahead),
       .ahead_virtual_bit_i(sq_ahead_virtual_bit),

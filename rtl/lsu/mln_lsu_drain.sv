@@ -27,7 +27,8 @@ module mln_lsu_drain #(
     input  logic               urgent_i,
 
     // Committed entries behind the head
-    output mln_pkg::sq_index_t ahead_offset_o,
+    input  mln_pkg::sq_index_t head_index_i,
+    output mln_pkg::sq_index_t ahead_index_o,
     input  logic               ahead_valid_i,
     input  mln_pkg::sq_entry_t ahead_i,
     input  logic               ahead_virtual_bit_i,
@@ -60,7 +61,11 @@ module mln_lsu_drain #(
 
   localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
   localparam bit HasSynonyms = SetWidth > PhysicalSetWidth;
-  localparam sq_index_t LastOffset = sq_index_t'(Cfg.sq_entries - 1);
+  localparam sq_index_t LastIndex = sq_index_t'(Cfg.sq_entries - 1);
+
+  function automatic sq_index_t next_index(sq_index_t index);
+    return (index == LastIndex) ? '0 : index + sq_index_t'(1);
+  endfunction
 
   drain_state_e state_q;
   drain_state_e state_d;
@@ -93,10 +98,12 @@ module mln_lsu_drain #(
   assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientDrain);
   assign done_mine = mshr_done_i.valid && (mshr_done_i.index == mshr_q);
 
-  // Fills ahead of the head. The offset counts entries from the head and
-  // moves back with every pop, so it keeps naming the same entry.
-  sq_index_t  offset_q;
-  sq_index_t  offset_d;
+  // Fills ahead of the head. The ahead pointer names an entry behind the
+  // head and is pushed on when the head pops onto it, so the array address
+  // comes from a pointer flop and the entry multiplexer, as for the head.
+  sq_index_t  ahead_q;
+  sq_index_t  ahead_d;
+  sq_index_t  ahead_next;
   logic       ahead_lookup_q;
   logic       ahead_request;
   logic       ahead_advance;
@@ -111,21 +118,21 @@ module mln_lsu_drain #(
   end
 
   assign ahead_line = ahead_i.paddr[PaWidth-1:LineOffsetWidth];
-  assign ahead_offset_o = offset_q;
+  assign ahead_index_o = ahead_q;
   assign ahead_request = (state_q == DrainWaitMshr) && !ahead_lookup_q && ahead_valid_i &&
       !ahead_i.io && mshr_free_i;
-  assign ahead_advance = ahead_lookup_q && (offset_q != LastOffset) &&
+  assign ahead_next = next_index(ahead_q);
+  assign ahead_advance = ahead_lookup_q && (ahead_next != head_index_i) &&
       (lookup_i.hit || mshr_match_i || mshr_free_i);
   assign lookup_line_o = ahead_lookup_q ? ahead_line : head_line;
 
   always_comb begin
-    offset_d = offset_q;
-    if (ahead_advance && !pop_o) begin
-      offset_d = offset_q + sq_index_t'(1);
-    end else if (pop_o && !ahead_advance && (offset_q != sq_index_t'(1))) begin
-      offset_d = offset_q - sq_index_t'(1);
+    ahead_d = ahead_q;
+    if (ahead_advance || (pop_o && (ahead_q == next_index(head_index_i)))) begin
+      ahead_d = ahead_next;
     end
   end
+
   assign urgent_o = urgent_i || guard_q || (state_q == DrainLookup) || (state_q == DrainDrop);
 
   always_comb begin
@@ -243,12 +250,12 @@ module mln_lsu_drain #(
       state_q <= DrainIdle;
       mshr_q <= '0;
       guard_q <= 1'b0;
-      offset_q <= sq_index_t'(1);
+      ahead_q <= sq_index_t'(1);
       ahead_lookup_q <= 1'b0;
     end else begin
       state_q <= state_d;
       mshr_q <= mshr_d;
-      offset_q <= offset_d;
+      ahead_q <= ahead_d;
       ahead_lookup_q <= ahead_request && grant_i;
       if (guard_set) begin
         guard_q <= 1'b1;
@@ -268,9 +275,9 @@ module mln_lsu_drain #(
   `MLN_ASSERT(guard_only_with_head, guard_q |-> head_valid_i, clk_i, rst_ni)
   `MLN_ASSERT(ahead_result_follows_read, ahead_lookup_q |-> lookup_mine, clk_i, rst_ni)
   `MLN_ASSERT(ahead_apart_from_head, ahead_lookup_q |-> (state_q != DrainLookup), clk_i, rst_ni)
-  `MLN_ASSERT(ahead_entry_stays, ahead_lookup_q |-> ahead_valid_i && $stable(offset_q), clk_i,
+  `MLN_ASSERT(ahead_entry_stays, ahead_lookup_q |-> ahead_valid_i && $stable(ahead_q), clk_i,
               rst_ni)
-  `MLN_ASSERT(ahead_offset_in_range, (offset_q != '0) && (offset_q <= LastOffset), clk_i, rst_ni)
+  `MLN_ASSERT(ahead_behind_head, (ahead_q != head_index_i) && (ahead_q <= LastIndex), clk_i, rst_ni)
   `MLN_COVER(cover_fill_ahead, ahead_lookup_q && mshr_alloc_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -60,7 +60,8 @@ module mln_lsu_sq #(
     input  logic               pop_i,
 
     // Committed entry behind the head, for fills ahead of the drain
-    input  mln_pkg::sq_index_t ahead_offset_i,
+    output mln_pkg::sq_index_t head_index_o,
+    input  mln_pkg::sq_index_t ahead_index_i,
     output logic               ahead_valid_o,
     output mln_pkg::sq_entry_t ahead_o,
     output logic               ahead_virtual_bit_o
@@ -245,15 +246,10 @@ module mln_lsu_sq #(
   end
   assign head_virtual_bit_o = virtual_bit_q[head_q.index];
 
-  index_t ahead_index;
-  count_t ahead_sum;
-
-  assign ahead_sum = count_t'(head_q.index) + count_t'(ahead_offset_i);
-  assign ahead_index = (ahead_sum >= count_t'(NumEntries)) ?
-      index_t'(ahead_sum - count_t'(NumEntries)) : index_t'(ahead_sum);
-  assign ahead_valid_o = committed[ahead_index];
-  assign ahead_o = entry_q[ahead_index];
-  assign ahead_virtual_bit_o = virtual_bit_q[ahead_index];
+  assign head_index_o = sq_index_t'(head_q.index);
+  assign ahead_valid_o = committed[PointerWidth'(ahead_index_i)];
+  assign ahead_o = entry_q[PointerWidth'(ahead_index_i)];
+  assign ahead_virtual_bit_o = virtual_bit_q[PointerWidth'(ahead_index_i)];
 
   // ---------------------------------------------------------------------------
   // Marking, commit and release
@@ -404,6 +400,7 @@ module mln_lsu_sq #(
               (entry_q[PointerWidth'(update_index_i)].state == SqSpeculative)), clk_i, rst_ni)
   `MLN_ASSERT(update_index_in_range, update_i |-> (32'(update_index_i) < NumEntries), clk_i,
               rst_ni)
+  `MLN_ASSERT(ahead_index_in_range, 32'(ahead_index_i) < NumEntries, clk_i, rst_ni)
   `MLN_ASSERT(pop_needs_committed_head, pop_i |-> head_valid_o, clk_i, rst_ni)
   `MLN_ASSERT(drained_entry_is_known,
               pop_i |-> (head_o.addr_known && head_o.data_known && marked_q[head_q.index]), clk_i,
