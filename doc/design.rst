@@ -490,8 +490,10 @@ fill, so a stream of stores to new lines would run at one fill latency per
 line. While the head waits for its fill, the drain therefore looks up the
 committed entries behind it, one per two cycles through its own array port,
 and starts a prefetch fill for every line that is neither present nor already
-being fetched, as long as an MSHR is free. The lookup pointer counts entries
-from the head and stops at the first entry that is not committed. Only the
+being fetched, as long as an MSHR is free. The lookup pointer names an entry
+behind the head. It moves on after every lookup that found the line present
+or on its way or could start its fill, it is pushed on when the head pops
+onto it, and it waits at the first entry that is not committed. Only the
 head is ever written, so stores still reach the L1D in order and each with
 its own read-modify-write. A prefetched line that is evicted before the head
 gets to it is simply fetched again. For example, with eight MSHRs and stores

@@ -147,13 +147,14 @@ Weaknesses and open points
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
-       per take).
-   * - Simultaneous policy on a streaming write-back program
-     - ``mem_writeback_256k`` under the simultaneous policy takes 5,614,928
-       cycles with 3,212 fails and 8 commits, against 1,010,031 cycles with
-       speculation off and 963,858 under the exclusive policy (large build,
-       seed 1, fixed latency). The fail causes have not been broken down yet;
-       the run passes but speculation costs far more than it gains here.
+       per take). Under the simultaneous policy every epoch whose replay
+       starts while it is the only one open is split this way, 507 times in
+       ``mem_writeback_256k`` (``make tb-run NAME=mem_writeback_256k``).
+   * - Fills ahead of the store drain can hold every MSHR
+     - The drain starts fills for committed stores as long as an MSHR is
+       free, so a demand miss behind a long store stream can wait for one
+       of them to complete (one fill latency). No MSHR is kept back for
+       loads.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page
@@ -199,6 +200,12 @@ Weaknesses and open points
        ``dtlb_req_valid_o`` by 79 to 143 ps. The I-cache input path is
        ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
        be registered without adding a cycle to every fetch.
+   * - Store-drain fills ahead and the late queue are not timed
+     - The drain's second store-queue read (the entry behind the head) and
+       the late queue's spill were added after the last ``make synth-unit
+       PNR_UNIT=lsu``. The ahead read has the shape of the head read
+       (pointer flop, entry multiplexer, array address), but no report
+       shows its slack.
    * - LSU behaviour changes for timing cost cycles
      - An I/O access and an LR, SC or AMO take one more cycle, a missing SC
        or AMO holds the arrays one idle cycle, and the first fetch after a

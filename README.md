@@ -144,6 +144,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (96 redirects; small build 4.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
+| Committed stores to 512 missing lines, speculation off: cycles per line and fills in flight on average | 33.5 cycles, 7.00 fills | none | `make measure-store-stream` |
 | Worst interrupt latency in the latency tests | 4 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 | Worst halt-request latency to debug entry in the suite's debug runs (150 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
@@ -154,4 +155,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
 against the faster baseline; the cause has not been analysed. Every redirect
-measured took exactly four cycles.
+measured took exactly four cycles. Before the drain started the fills of the
+committed stores behind its head, the store-stream kernel took 216.1 cycles per
+line with 1.01 fills in flight on average; those figures come from the
+target's kernel and arguments run on the earlier RTL, not from the target.
