@@ -148,8 +148,10 @@ Weaknesses and open points
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
        per take). Under the simultaneous policy every epoch whose replay
-       starts while it is the only one open is split this way, 507 times in
-       ``mem_writeback_256k`` (``make tb-run NAME=mem_writeback_256k``).
+       starts while it is the only one open is split this way. In
+       ``mem_writeback_256k`` that policy takes 521 checkpoints in all
+       (event 5, ``make tb-run NAME=mem_writeback_256k``); the splits are
+       not counted apart.
    * - Fills ahead of the store drain can hold every MSHR
      - The drain starts fills for committed stores as long as an MSHR is
        free, so a demand miss behind a long store stream can wait for one

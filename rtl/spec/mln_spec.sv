@@ -258,12 +258,6 @@ module mln_spec #(
   assign ahead_stop_o = !(Cfg.has_simultaneous && policy_i == PolicySimultaneous) &&
       (replaying_q || replay_valid_o);
 
-  // Simultaneous policy: an epoch that the ahead thread keeps appending to
-  // while it is replayed never drains, so it never commits, and its read bits
-  // pile up until a fill has to evict one of its lines. Once replay has
-  // started we ask W for the second checkpoint, as at three-quarters full.
-  assign split_replayed = Cfg.has_simultaneous && (policy_i == PolicySimultaneous) && replaying_q;
-
   // ---------------------------------------------------------------------------
   // Commit
   // ---------------------------------------------------------------------------
@@ -292,6 +286,15 @@ module mln_spec #(
       !(oldest_q == current_q && inflight_na_i);
   assign thread_sync = commit && !two_open;
   assign commit_copy_o = commit && two_open;
+
+  // Simultaneous policy: an epoch that the ahead thread keeps appending to
+  // while it is replayed never drains, so it never commits, and its read bits
+  // pile up until a fill has to evict one of its lines. Once replay has
+  // started we ask W for the second checkpoint, as at three-quarters full.
+  // An epoch whose queue is already empty is about to commit and is left
+  // alone, because a take may not meet the commit.
+  assign split_replayed = Cfg.has_simultaneous && (policy_i == PolicySimultaneous) &&
+      replaying_q && !dq_empty[oldest_q] && !commit_pending_q;
 
   // ---------------------------------------------------------------------------
   // Fail
