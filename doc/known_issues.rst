@@ -245,6 +245,12 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
+   * - The split request of a replayed epoch is not modelled
+     - The unit test's model still expects ``dq_three_quarter_o`` from the
+       occupancy alone and accepts it high in re-execute or scout mode under
+       the simultaneous policy, so it would not see the request come too
+       early or too late. ``mem_writeback_256k`` and the simultaneous runs
+       of the directed programs are what check it.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
