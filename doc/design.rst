@@ -592,7 +592,13 @@ The second checkpoint, when the CPF is free, is taken just after a deferred
 branch or indirect jump whose prediction was of low confidence (weak counter
 or no BTB hit). Once the current DQ is half full a deferred branch of high
 confidence takes it too, and at three-quarters full it is taken in front of
-the W pair whatever it holds. The CPF is free again once the older epoch has
+the W pair whatever it holds. Under the simultaneous policy it is also taken
+in front of the W pair as soon as the behind thread has started to replay
+the only open epoch, unless that epoch's DQ is already empty and its commit
+may come first. Otherwise the ahead thread would keep deferring into the
+epoch being replayed, whose DQ would then never drain, so the epoch would
+never commit. Its read bits would pile up over hundreds of lines until a fill
+found every way of a set marked and failed the whole window by eviction. The CPF is free again once the older epoch has
 committed. When it is taken, everything younger than the checkpoint is
 flushed and fetched again from the new epoch's first instruction. Memory ops
 in flight were sent with the older epoch's number, and the speculative-read
@@ -976,6 +982,22 @@ store of an uncommitted epoch ever reaches the L1D or the bus. A snoop, fill or
 eviction that meets a line between a drain's read and its write waits for the
 write.
 
+A committed store that misses would otherwise hold the drain for a whole
+fill, so a stream of stores to new lines would run at one fill latency per
+line. While the head waits for its fill, the drain therefore looks up the
+committed entries behind it, one per two cycles through its own array port,
+and starts a prefetch fill for every line that is neither present nor already
+being fetched, as long as an MSHR is free. The lookup pointer names an entry
+behind the head. It moves on after every lookup that found the line present
+or on its way or could start its fill, it is pushed on when the head pops
+onto it, and it waits at the first entry that is not committed. Only the
+head is ever written, so stores still reach the L1D in order and each with
+its own read-modify-write. A prefetched line that is evicted before the head
+gets to it is simply fetched again. For example, with eight MSHRs and stores
+to lines A to H behind a head that missed on line Z, the drain starts the
+fills of A to G while Z is on its way, and each of them drains as soon as it
+reaches the head.
+
 .. list-table:: Store-queue entry
    :header-rows: 1
    :widths: 25 75
@@ -1024,15 +1046,32 @@ it the load is handled as a miss.
 A checkpoint is taken at W, while younger loads may already have compared
 their tags in E3. An ahead load therefore marks both the epoch it was issued
 in and the current one. The ahead loads that read the L1D are also kept in a
-two-entry late queue until the next memory op leaves E3 after them (by then
-they have left W). If the mode turns speculative or the current epoch changes
-while one is still there, its line is marked for the new epoch through a
-second set port of the marks, so a late mark never waits for the lookup
-owner's port and is never overwritten by the next load. For example, with
-``ld t0`` missing and ``ld t1`` and ``ld t6`` hitting right behind it, ``t1``
-may compare its tag in the take cycle and ``t6`` one cycle later; both lines
-get the bit of the new epoch. Marking an epoch too many only makes a fail or a
-skipped victim more likely.
+two-entry late queue (``mln_lsu_late``) until the next memory op leaves E3
+after them (by then they have left W). If the mode turns speculative or the
+current epoch changes while one is still there, its line is marked for the
+new epoch through a second set port of the marks, so a late mark never waits
+for the lookup owner's port and is never overwritten by the next load. For
+example, with ``ld t0`` missing and ``ld t1`` and ``ld t6`` hitting right
+behind it, ``t1`` may compare its tag in the take cycle and ``t6`` one cycle
+later; both lines get the bit of the new epoch. Marking an epoch too many
+only makes a fail or a skipped victim more likely.
+
+A parked load whose lookup comes in the cycle it leaves W without its data
+has deferred, and its replay reads the line again. It takes no entry. This is
+the missing load on which the epoch is opened, which would otherwise mark its
+own line for the new epoch and fail it on a snoop for nothing.
+
+A load that needs an entry while both are busy pushes the older entry into a
+spill register, which keeps the entry's age, its mark and its epoch but not
+its line. The spill leaves the way an entry would. In any cycle in which the
+mode is speculative or re-execute and the spill's mark does not name the
+current epoch, it fails the current epoch with cause eviction, because its
+line can no longer be marked or watched. An entry is therefore never lost,
+and the assertion ``late_entry_kept`` checks that every entry pushed out is
+in the spill in the next cycle. Several loads pushed out before the spill
+has left share it, and it keeps a mark only when all of them had the same
+one. A flush empties the queue and the spill, and no late mark is written in
+its cycle.
 
 A line with a read bit is taken away only with a fail. Victim choice passes
 over ways with read bits; when all four have one, a prefetch fill is dropped,
@@ -1117,8 +1156,11 @@ outputs. Faults found by speculative ops come back as exceptions, which
 the issue side turns into poisoned deferred-queue entries. LR, SC, AMOs and
 fences wait at issue for non-speculative mode. In E3 an LR, SC or AMO asks
 for the L1D one cycle after it has become the oldest op with the store queue
-empty, and an SC or AMO keeps the arrays locked through its lookup cycle
-whether it hits or not.
+empty (``ordered_q``), and an SC or AMO keeps the arrays locked through its
+lookup cycle whether it hits or not. Both conditions must then stay true for
+as long as E3 holds the op: nothing older can appear, and no store enters
+the queue while E3 holds an op. The assertion ``ordered_over_hold`` checks
+them in every cycle of the hold, not only when the access starts.
 
 PMP for loads and stores is checked in E2 on the DTLB output and registered
 into E3, next to the translation, so nothing in E3 that comes from the tag
@@ -1242,7 +1284,10 @@ Speculation ports of the LSU
      - Mode, oldest and current epoch, and one-cycle commit and fail pulses.
        E3 treats every ahead op as speculative while the mode is not
        non-speculative. The fail is the registered one and comes in the
-       shadow cycle together with ``flush_i``, which drops the ops.
+       shadow cycle together with ``flush_i``, which drops the ops. An E3 op
+       dropped that way may still show a response in that cycle, which the
+       flush discards (assertion ``killed_response_flushed``), and inside the
+       LSU such an op sets no mark, late entry, park entry or store.
    * - ``spec_fail_o``
      - out
      - A fail found by the memory system (snoop, eviction, alias, partial

@@ -174,13 +174,16 @@ Weaknesses and open points
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
-       per take).
-   * - Simultaneous policy on a streaming write-back program
-     - ``mem_writeback_256k`` under the simultaneous policy takes 5,614,928
-       cycles with 3,212 fails and 8 commits, against 1,010,031 cycles with
-       speculation off and 963,858 under the exclusive policy (large build,
-       seed 1, fixed latency). The fail causes have not been broken down yet;
-       the run passes but speculation costs far more than it gains here.
+       per take). Under the simultaneous policy every epoch whose replay
+       starts while it is the only one open is split this way. In
+       ``mem_writeback_256k`` that policy takes 521 checkpoints in all
+       (event 5, ``make tb-run NAME=mem_writeback_256k``); the splits are
+       not counted apart.
+   * - Fills ahead of the store drain can hold every MSHR
+     - The drain starts fills for committed stores as long as an MSHR is
+       free, so a demand miss behind a long store stream can wait for one
+       of them to complete (one fill latency). No MSHR is kept back for
+       loads.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page
@@ -201,12 +204,6 @@ Weaknesses and open points
      - That no NA reader can issue in the cycle of a commit decided from
        flops is argued in the design document and caught by the W-side
        assertions; the ``spec_na`` proof has no issue stage.
-   * - The late-mark queue holds two loads
-     - A third load that needs a late read mark while both entries wait
-       would drop the oldest. The assertion ``late_entry_kept`` guards it
-       and never fired. The missing load that opens an epoch can also get a
-       late mark for that epoch, which costs fails that are not needed
-       (found by reading a multi-core trace, not fixed).
    * - Repeated fails of the young epoch fail the older one
      - After two snoop or eviction fails of the younger epoch with no commit
        between them, the next one fails the oldest epoch and speculation
@@ -215,10 +212,12 @@ Weaknesses and open points
        work.
    * - Files over the size rule
      - ``mln_issue.sv`` (1,426 lines, about 1,220 without blank and comment
-       lines), ``mln_lsu.sv`` (925, 817) and ``mln_issue_retire.sv`` (851,
-       683) are past the house limit of about 600 lines of logic. The pipeline registers of the issue stage
-       and the LSU's late-mark queue and fail merge are the natural pieces
-       to move out; ``mln_lsu_pipe.sv`` was split and is now under it.
+       lines), ``mln_lsu.sv`` (827, 743), ``mln_issue_retire.sv`` (851,
+       683) and ``mln_icache.sv`` (762, 618) are past the house limit of
+       about 600 lines of logic. The pipeline registers of the issue stage
+       and the LSU's fail merge are the natural pieces to move out;
+       ``mln_lsu_pipe.sv`` was split and is now under it, and the late-mark
+       queue is now ``mln_lsu_late``.
    * - LSU timing alone
      - ``make synth-unit PNR_UNIT=lsu`` now gives +114 ps flop to flop, under
        the 250 ps aim, on the tag RAM through the drain and walker
@@ -228,16 +227,28 @@ Weaknesses and open points
        from the store queue and lookup to ``lsu_rsp_o`` by 183 and 179 ps,
        and from the mode to ``fill_store_error_o``, ``hpm_o`` and
        ``dtlb_req_valid_o`` by 79 to 143 ps.
-   * - LSU behaviour changes for timing rest on reasoning
-     - ``lsu_rsp_o.valid`` can now be high for an op killed in the fail
-       cycle, because every fail flushes the pipeline, which holds in
-       ``mln_core`` and in the LSU testbench. The arrays of an LR, SC or AMO
-       are asked for one cycle after it became oldest with an empty store
-       queue (``ordered_q``), which assumes that both stay so while E3
-       holds the op; an assertion checks it only when the access starts. An
-       I/O access and an LR, SC or AMO take one more cycle, a missing SC or
-       AMO holds the arrays one idle cycle, and the first fetch after a
-       trap, a return or a PMP write can be looked up twice.
+   * - Store-drain fills ahead and the late queue are not timed
+     - The drain's second store-queue read (the entry behind the head) and
+       the late queue's spill were added after the last ``make synth-unit
+       PNR_UNIT=lsu``. The ahead read has the shape of the head read
+       (pointer flop, entry multiplexer, array address), but no report
+       shows its slack.
+   * - LSU behaviour changes for timing cost cycles
+     - An I/O access and an LR, SC or AMO take one more cycle, a missing SC
+       or AMO holds the arrays one idle cycle, and the first fetch after a
+       trap, a return or a PMP write can be looked up twice. The two rules
+       these changes rest on (a response of an op killed in the fail cycle
+       is flushed in that cycle, and an LR, SC or AMO stays oldest with an
+       empty store queue while E3 holds it) are now assertions,
+       ``killed_response_flushed`` and ``ordered_over_hold``.
+   * - The late-mark spill fails more than it must
+     - A load pushed out of the full late queue fails the current epoch
+       whenever it would have needed a late mark, whatever line it read.
+       ``unit-lsu-late`` drives the spill directly. No top-level run is
+       shown to reach it: ``spec_late_marks_three`` drives four hits behind
+       a miss with snoops at the first one's line and passes on the old
+       queue as well, and the cover points ``cover_spill`` and
+       ``cover_spill_fail`` are not collected by any target.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold
@@ -249,12 +260,6 @@ Weaknesses and open points
    * - The squash at thread sync is not aimed at
      - A slot that would wait at W while its epoch commits is now squashed
        and fetched again. No directed program is shown to reach this case.
-   * - Committed stores drain one fill at a time
-     - Committed stores to lines that miss drain one write-allocate fill
-       after another. The debug module saw the HALTED write 1,301 cycles
-       after a halt request in ``debug_halt_latency``, although the halt
-       itself was taken within 11 cycles, and an I/O store behind such
-       stores waits the same way.
 
 Speculation control unit test and proofs
 ----------------------------------------
@@ -265,6 +270,12 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
+   * - The split request of a replayed epoch is not modelled
+     - The unit test's model still expects ``dq_three_quarter_o`` from the
+       occupancy alone and accepts it high in re-execute or scout mode under
+       the simultaneous policy, so it would not see the request come too
+       early or too late. ``mem_writeback_256k`` and the simultaneous runs
+       of the directed programs are what check it.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA

@@ -184,9 +184,9 @@ document (section "Suite"), some of them on the small build. The directed
 and FP programs under speculation off and on the small build, and the other
 bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
-``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
-added since (the new debug, trigger and FP programs) have passed in
-their designers' runs but the whole sweep has not been run again.
+``make tb-sweep`` passed all 2,165 runs it then had. The 97 sweep runs
+added since (the new debug, trigger, FP and memory programs) have not all
+been run, and the whole sweep has not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -196,16 +196,16 @@ their designers' runs but the whole sweep has not been run again.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 73 directed programs
-     - 162
-     - 949
+   * - 75 directed programs
+     - 166
+     - 975
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
      - 585
      - as for directed programs
    * - Aimed snoops, device-read counts, reset, slow writes, bus modes
-     - 65
+     - 68
      - 125
      - every policy of both builds
    * - Self-checking programs
@@ -213,7 +213,7 @@ their designers' runs but the whole sweep has not been run again.
      - 20
      - every policy of both builds
    * - Kernel runs and target results
-     - 11
+     - 13
      - 0
      - the targets run in the suite only
    * - 16 FP programs and 8 generated ``fp`` seeds, with 3 programs also
@@ -273,10 +273,16 @@ Every make target that runs tests, with its number of runs:
      - 15
      - 13 self-test runs (one clean, twelve planted faults) on the stand-in FPU, the vector run and the reset
        run on the design, after the SoftFloat vectors are made and checked
-   * - ``unit-lsu``, ``unit-mmu``, ``unit-ram``
+   * - ``unit-lsu``
+     - yes
+     - 3
+     - both builds, and the directed cases of the late-mark queue alone
+       (``unit-lsu-late``: a queue pushed past full, a parked load that
+       defers in its lookup cycle)
+   * - ``unit-mmu``, ``unit-ram``
      - yes
      - 2 each
-     - both builds; PMP and MMU; seeds 1 and 2
+     - PMP and MMU; seeds 1 and 2
    * - ``unit-pipe``
      - yes
      - 1
@@ -306,11 +312,11 @@ Every make target that runs tests, with its number of runs:
      - every row of the mutant table
    * - ``tb-sweep``
      - no
-     - 2,236
+     - 2,262
      - the sweep above
    * - ``tb-regress``
      - no
-     - 749
+     - 771
      - directed programs under every policy in three bus modes and on the
        small build, and reset runs of four programs
    * - ``fpu-test-long``, ``fpu-coverage``
@@ -486,6 +492,10 @@ requirement next to it.
        off
      - no figure
      - ``make measure-fp-pairs``
+   * - Committed stores to a stream of missing lines, cycles per line and
+       fills in flight
+     - no figure
+     - ``make measure-store-stream``
    * - Deferred mispredict to first correct-path fetch
      - at most 10 cycles
      - ``make target-redirect``

@@ -1489,9 +1489,12 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still
        waiting for their fills. Their debug entry comes within 11 cycles
-       of the request, but the last HALTED write 1,301 cycles after it on
-       the large build at fixed latency, since the stores drain one fill at a
-       time.
+       of the request, and the last HALTED write 418 cycles after it on the
+       large build at fixed latency under the exclusive policy
+       (``debug_halt_latency.large.exclusive.debug.s1`` of ``make
+       tb-suite``), because the
+       ROM's stores wait for the committed stores to drain, whose fills
+       overlap (1,308 cycles when they were fetched one at a time).
    * - ``debug_halt_mprv``
      - A request while M-mode loads run through ``mstatus.MPRV`` with MPP
        U under Sv39. ``dcsr.mprven`` reads 0, so the ROM's stores to the
@@ -1788,7 +1791,7 @@ the suite does not end on one of them. The suite is made of these runs:
        module")
    * - Targets
      - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``,
-       ``measure-fp-pairs``
+       ``measure-fp-pairs``, ``measure-store-stream``
 
 The end prints ``tb-suite: N passed, N failed``. A run named in
 ``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
@@ -1844,6 +1847,12 @@ scoreboard prints for each counter read.
        build must show both cases. The small build has one checkpoint, so
        only the committed-PC case applies.
      - at most 10 cycles each
+   * - ``measure-store-stream``
+     - ``kernel_store_stream`` with speculation off: one store to each of
+       512 lines that miss, then a fence that waits for the drain. Cycles
+       per line from ``mcycle``, and fills in flight on average as event 17
+       over event 18
+     - no figure
 
 A target that cannot be measured fails with its reason: a kernel run that did
 not pass, a missing counter read, or a count of zero (no miss-outstanding

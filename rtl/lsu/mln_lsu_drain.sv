@@ -7,6 +7,12 @@
 // and in the next cycle merge the store's bytes into the hit way's word and
 // write it back. A miss allocates or joins an MSHR and the store is retried
 // once the line is in. If the fill errs, the store is dropped and reported.
+//
+// While the head waits for its fill, we look up the committed entries behind
+// it one at a time and start a prefetch fill for each line that misses and
+// has none yet, as long as an MSHR is free. Stores are still written only
+// from the head, so the order per address and the read-modify-write are
+// those of one store at a time.
 module mln_lsu_drain #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge
 ) (
@@ -19,6 +25,13 @@ module mln_lsu_drain #(
     input  logic               head_virtual_bit_i,
     output logic               pop_o,
     input  logic               urgent_i,
+
+    // Committed entries behind the head
+    input  mln_pkg::sq_index_t head_index_i,
+    output mln_pkg::sq_index_t ahead_index_o,
+    input  logic               ahead_valid_i,
+    input  mln_pkg::sq_entry_t ahead_i,
+    input  logic               ahead_virtual_bit_i,
 
     // L1D arrays
     output logic                      req_o,
@@ -48,6 +61,11 @@ module mln_lsu_drain #(
 
   localparam int unsigned SetWidth = $clog2(Cfg.l1d_sets);
   localparam bit HasSynonyms = SetWidth > PhysicalSetWidth;
+  localparam sq_index_t LastIndex = sq_index_t'(Cfg.sq_entries - 1);
+
+  function automatic sq_index_t next_index(sq_index_t index);
+    return (index == LastIndex) ? '0 : index + sq_index_t'(1);
+  endfunction
 
   drain_state_e state_q;
   drain_state_e state_d;
@@ -71,14 +89,50 @@ module mln_lsu_drain #(
 
   assign head_line = head_i.paddr[PaWidth-1:LineOffsetWidth];
 
-  // Only committed entries reach the head port
+  // Only committed entries reach the head and ahead ports
   logic unused_head;
 
   assign unused_head = ^{head_i.state, head_i.epoch, head_i.addr_known, head_i.data_known,
-                         head_i.io};
+                         head_i.io, ahead_i.state, ahead_i.epoch, ahead_i.addr_known,
+                         ahead_i.data_known, ahead_i.byte_mask, ahead_i.data};
   assign lookup_mine = lookup_i.valid && (lookup_i.client == ClientDrain);
   assign done_mine = mshr_done_i.valid && (mshr_done_i.index == mshr_q);
-  assign lookup_line_o = head_line;
+
+  // Fills ahead of the head. The ahead pointer names an entry behind the
+  // head and is pushed on when the head pops onto it, so the array address
+  // comes from a pointer flop and the entry multiplexer, as for the head.
+  sq_index_t  ahead_q;
+  sq_index_t  ahead_d;
+  sq_index_t  ahead_next;
+  logic       ahead_lookup_q;
+  logic       ahead_request;
+  logic       ahead_advance;
+  set_t       ahead_set;
+  line_addr_t ahead_line;
+
+  always_comb begin
+    ahead_set = set_t'(ahead_i.paddr[PageOffsetWidth-1:LineOffsetWidth]);
+    if (HasSynonyms) begin
+      ahead_set[PhysicalSetWidth] = ahead_virtual_bit_i;
+    end
+  end
+
+  assign ahead_line = ahead_i.paddr[PaWidth-1:LineOffsetWidth];
+  assign ahead_index_o = ahead_q;
+  assign ahead_request = (state_q == DrainWaitMshr) && !ahead_lookup_q && ahead_valid_i &&
+      !ahead_i.io && mshr_free_i;
+  assign ahead_next = next_index(ahead_q);
+  assign ahead_advance = ahead_lookup_q && (ahead_next != head_index_i) &&
+      (lookup_i.hit || mshr_match_i || mshr_free_i);
+  assign lookup_line_o = ahead_lookup_q ? ahead_line : head_line;
+
+  always_comb begin
+    ahead_d = ahead_q;
+    if (ahead_advance || (pop_o && (ahead_q == next_index(head_index_i)))) begin
+      ahead_d = ahead_next;
+    end
+  end
+
   assign urgent_o = urgent_i || guard_q || (state_q == DrainLookup) || (state_q == DrainDrop);
 
   always_comb begin
@@ -98,7 +152,12 @@ module mln_lsu_drain #(
     access_o.set = head_set;
     access_o.tag = head_i.paddr[PaWidth-1:PageOffsetWidth];
     access_o.word = head_i.paddr[LineOffsetWidth-1:WordOffsetWidth];
-    access_o.way = lookup_i.way;
+    if (state_q == DrainWaitMshr) begin
+      access_o.set  = ahead_set;
+      access_o.tag  = ahead_i.paddr[PaWidth-1:PageOffsetWidth];
+      access_o.word = ahead_i.paddr[LineOffsetWidth-1:WordOffsetWidth];
+    end
+    access_o.way   = lookup_i.way;
     access_o.wdata = merge_bytes(lookup_i.word, head_i.data, head_i.byte_mask);
 
     unique case (state_q)
@@ -139,6 +198,8 @@ module mln_lsu_drain #(
       end
 
       DrainWaitMshr: begin
+        req_o = ahead_request;
+        access_o.read = ahead_request;
         if (done_mine) begin
           if (mshr_done_i.error) begin
             state_d = DrainDrop;
@@ -170,6 +231,15 @@ module mln_lsu_drain #(
         state_d = DrainIdle;
       end
     endcase
+
+    // Result of a lookup ahead: a line that is neither present nor on its
+    // way gets a prefetch fill
+    if (ahead_lookup_q && !lookup_i.hit && !mshr_match_i && mshr_free_i) begin
+      mshr_alloc_o.valid = 1'b1;
+      mshr_alloc_o.line = ahead_line;
+      mshr_alloc_o.set = ahead_set;
+      mshr_alloc_o.prefetch = 1'b1;
+    end
   end
 
   assign guard_o.valid = guard_q;
@@ -178,11 +248,15 @@ module mln_lsu_drain #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DrainIdle;
-      mshr_q  <= '0;
+      mshr_q <= '0;
       guard_q <= 1'b0;
+      ahead_q <= sq_index_t'(1);
+      ahead_lookup_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      mshr_q  <= mshr_d;
+      mshr_q <= mshr_d;
+      ahead_q <= ahead_d;
+      ahead_lookup_q <= ahead_request && grant_i;
       if (guard_set) begin
         guard_q <= 1'b1;
       end else if (guard_clear) begin
@@ -199,5 +273,11 @@ module mln_lsu_drain #(
               head_valid_i |-> (head_i.addr_known && head_i.data_known && !head_i.io), clk_i,
               rst_ni)
   `MLN_ASSERT(guard_only_with_head, guard_q |-> head_valid_i, clk_i, rst_ni)
+  `MLN_ASSERT(ahead_result_follows_read, ahead_lookup_q |-> lookup_mine, clk_i, rst_ni)
+  `MLN_ASSERT(ahead_apart_from_head, ahead_lookup_q |-> (state_q != DrainLookup), clk_i, rst_ni)
+  `MLN_ASSERT(ahead_entry_stays, ahead_lookup_q |-> ahead_valid_i && $stable(ahead_q), clk_i,
+              rst_ni)
+  `MLN_ASSERT(ahead_behind_head, (ahead_q != head_index_i) && (ahead_q <= LastIndex), clk_i, rst_ni)
+  `MLN_COVER(cover_fill_ahead, ahead_lookup_q && mshr_alloc_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -545,6 +545,7 @@ module mln_lsu_e3_control (
     response_o = '0;
     response_o.data = (e3_i.op == LsuSc) ? '0 : loaded;
     response_o.vaddr = e3_vaddr_i;
+    response_o.paddr = exception_of_route ? '0 : paddr_i;
     response_o.mem_write = mem_write;
     response_o.mem_wdata = size_truncate(amo_new, e3_i.size);
     response_o.exception.valid = exception_of_route;
@@ -587,6 +588,13 @@ module mln_lsu_e3_control (
   `MLN_ASSERT(side_effects_never_killed,
               e3_kill_i |-> !((e3_state_i == E3Write) || uncached_wanted || started || amo_write_o),
               clk_i, rst_ni)
+  `MLN_ASSERT(
+      ordered_over_hold,
+      (e3_valid_i && ordered_i && (e3_i.op inside {LsuLr, LsuSc, LsuAmo}) && !flush_i && !e3_kill_i) |-> order_ready,
+      clk_i, rst_ni)
+  `MLN_ASSERT(killed_response_flushed,
+              (e3_valid_i && ((e3_state_i == E3Done) || finish_o) && e3_kill_i) |-> flush_i, clk_i,
+              rst_ni)
   `MLN_ASSERT(uncached_result_for_e3,
               uncached_done_i |-> (e3_valid_i && (e3_state_i == E3Uncached)), clk_i, rst_ni)
 
