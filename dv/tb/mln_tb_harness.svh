@@ -331,6 +331,9 @@ class mln_tb_harness;
         mln_tb_report::error("watchdog", $sformatf("hang: nothing retired for %0d cycles, %0d of %0d commit-log lines matched",
                                                    options.hang_cycles, scoreboard.next_entry, log.entries.size()));
     end
+    if (memory.finished)
+      mln_tb_report::note("harness", $sformatf("finisher written %0d cycles after the release of reset",
+                                               cycle - run_start_cycle));
   endtask
 
   // The finisher store is the last line of the log; then every store must drain and RAM must match

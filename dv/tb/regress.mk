@@ -525,6 +525,44 @@ $(foreach core,large small,\
     $(call tb_sweep_policies,snoop,$(core),$(TB_DEBUG_REF_BUILD),$(name),3,random,20)))
 
 # -----------------------------------------------------------------------------
+# policy-ratio, outside CI: every directed program, integer and FP, under each policy of the large build at
+# fixed latency, and the cycles of each speculating policy over those of speculation off. The cycles are
+# counted from the release of reset to the finisher write. A ratio above TB_RATIO_LIMIT is flagged, and a
+# run that fails has no figure, so either fails the target.
+# -----------------------------------------------------------------------------
+
+TB_RATIO          := $(TB_BUILD)/ratio
+TB_RATIO_LIMIT    ?= 1.25
+TB_RATIO_POLICIES := off exclusive simultaneous
+# folder, name
+tb_ratio_runs = $(foreach policy,$(TB_RATIO_POLICIES),$(call tb_add,ratio,large,$(1),$(2),1,fixed,0,$(policy),ratio,$(TB_TARGET_ARGS)))
+
+$(foreach name,$(TB_DIRECTED),$(call tb_ratio_runs,$(SW_BUILD),$(name)))
+$(foreach name,$(TB_FP_NAMES),$(call tb_ratio_runs,$(TB_FP_BUILD),$(name)))
+
+.PHONY: policy-ratio
+policy-ratio: $(TB_ratio_RUNS:%=$(TB_RATIO)/%.result)
+	@cycles() { log=$(TB_RATIO)/$$1.large.$$2.ratio.s1.log; grep -q '^mln_tb: PASS' $$log 2>/dev/null || return 0; \
+	  sed -n 's/.*harness: finisher written \([0-9]*\) cycles after.*/\1/p' $$log; }; \
+	flagged=0; failed=0; \
+	printf '%-32s %10s %10s %7s %12s %7s\n' program off exclusive ratio simultaneous ratio; \
+	for name in $(TB_DIRECTED) $(TB_FP_NAMES); do \
+	  off=$$(cycles $$name off); line=$$(printf '%-32s %10s' $$name "$${off:-FAIL}"); flag=""; \
+	  for policy in exclusive simultaneous; do \
+	    on=$$(cycles $$name $$policy); \
+	    if [ -z "$$off" ] || [ -z "$$on" ]; then ratio="-"; failed=$$((failed + 1)); \
+	    else ratio=$$(awk -v on=$$on -v off=$$off 'BEGIN { printf "%.3f", on / off }'); \
+	      if awk -v r=$$ratio -v limit=$(TB_RATIO_LIMIT) 'BEGIN { exit !(r > limit) }'; then flag=" FLAGGED"; fi; fi; \
+	    width=$$([ $$policy = exclusive ] && echo 10 || echo 12); \
+	    line="$$line $$(printf "%$${width}s %7s" "$${on:-FAIL}" $$ratio)"; \
+	  done; \
+	  if [ -n "$$flag" ]; then flagged=$$((flagged + 1)); fi; \
+	  echo "$$line$$flag"; \
+	done; \
+	echo "policy-ratio: $$flagged programs flagged above $(TB_RATIO_LIMIT) times the cycles of policy off, $$failed ratios without a figure (see $(TB_RATIO))"; \
+	test $$flagged -eq 0 && test $$failed -eq 0
+
+# -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
 # -----------------------------------------------------------------------------
 
@@ -556,6 +594,7 @@ endef
 $(eval $(call tb_set,suite))
 $(eval $(call tb_set,sweep))
 $(eval $(call tb_set,fp))
+$(eval $(call tb_set,ratio))
 
 # The target results are not made through the inputs rule, so they are removed with the runs
 $(TB_SUITE)/target-mlp.result $(TB_SUITE)/target-redirect.result $(TB_SUITE)/target-ipc.result \
