@@ -5,6 +5,7 @@ class mln_mc_harness;
   localparam bit [31:0] FinishPass = 32'h0000_5555;
   localparam longint unsigned DrainWaitCycles = 50_000;
   localparam longint unsigned FlushWaitCycles = 50_000;
+  localparam int unsigned BackInvalidateRate = 5;
 
   virtual mln_tb_core_if vifs[MaxCores];
   int unsigned built_cores;
@@ -30,7 +31,6 @@ class mln_mc_harness;
   bit ack_last_cycle;
   int first_error_core = -1;
   longint unsigned first_error_cycle;
-  int unsigned uncommitted_checks;
 
   function new(string build, int unsigned built_cores);
     this.build = build;
@@ -67,6 +67,7 @@ class mln_mc_harness;
     options.build = build;
     options.hang_cycles = 50_000;
     options.timeout_cycles = 2_000_000;
+    options.back_invalidate = BackInvalidateRate;
     options.parse();
     options.commits = "none";
     void'($value$plusargs("cores=%d", cores));
@@ -95,6 +96,7 @@ class mln_mc_harness;
     for (int unsigned c = 0; c < cores; c++) begin
       bus[c] = new(options);
       scoreboard[c] = new(options, log, bus[c]);
+      bus[c].scoreboard = scoreboard[c];
       l2.bus[c] = bus[c];
     end
   endfunction
@@ -149,29 +151,16 @@ class mln_mc_harness;
     end
   endfunction
 
-  // A drain must come from a committed store. One that matches only a store still held in an open epoch
-  // carries uncommitted data.
+  // A drain goes to a line the directory grants to its core. Its store and epoch are checked by the core's own
+  // bus checker.
   function void check_drain(int unsigned core, trace_drain_t drain);
     line_key_t line = drain.paddr[PaWidth-1:LineOffsetWidth];
     if (!drain.valid || pma_is_io(drain.paddr)) return;
-    uncommitted_checks++;
     if (!l2.owner.exists(line) || l2.owner[line] != core)
       mln_tb_report::error("directory", $sformatf("core %0d drained a store into %h, which the directory grants to %s",
                                                   core, drain.paddr,
                                                   l2.owner.exists(line) ? $sformatf("core %0d", l2.owner[line])
                                                                         : "no core"));
-    foreach (bus[core].stores[i])
-      if (bus[core].stores[i].vaddr[11:3] == drain.paddr[11:3] && (bus[core].stores[i].mask & drain.byte_mask) != 0)
-        return;
-    foreach (scoreboard[core].held[i]) begin
-      trace_retire_t record = scoreboard[core].held[i];
-      if (!record.mem_write || record.trap || record.mem_vaddr[11:3] != drain.paddr[11:3]) continue;
-      if ((mln_tb_bus_checker::byte_mask(record.mem_vaddr, record.mem_size) & drain.byte_mask) == 0) continue;
-      mln_tb_report::error("speculation", $sformatf(
-          "core %0d drained %h (mask %b, data %h) from the store at %h (seq %0d) of epoch %0d, which has not committed",
-          core, drain.paddr, drain.byte_mask, drain.data, record.pc, record.seq, record.epoch));
-      return;
-    end
   endfunction
 
   local function void blame(int unsigned core, int unsigned errors_before);
@@ -234,6 +223,7 @@ class mln_mc_harness;
         blame(c, errors_before);
       end
       l2.check_directory();
+      for (int unsigned c = 0; c < cores; c++) l2.epoch_open[c] = scoreboard[c].held.size() > 0;
       l2.prepare();
     end
     if (mln_tb_report::errors != 0 && first_error_cycle == 0) begin

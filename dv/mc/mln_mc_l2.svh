@@ -101,6 +101,10 @@ class mln_mc_l2;
   // Far above the 128-cycle LR hold plus a write-back, so only a lost acknowledge reaches it
   localparam longint unsigned SnoopAckCycles = 10_000;
 
+  // Back-invalidations pick one of the lines granted last half of the time, because those are the lines an
+  // open epoch has most likely read
+  localparam int unsigned RecentGrants = 16;
+
   mln_tb_options options;
   mln_tb_random random;
   mln_tb_memory ram;
@@ -120,11 +124,18 @@ class mln_mc_l2;
   bit injecting;
   int first_fail_core = -1;
 
+  // Lines granted last, and which cores hold records of an open epoch (set by the harness every cycle)
+  line_key_t recent_grants[$];
+  bit epoch_open[MaxCores];
+
   // Self-test only: unique fills are served without snooping the other holders
   bit skip_snoops;
   int unsigned grants;
   int unsigned snoops_for_reads;
   int unsigned snoops_injected;
+  int unsigned back_invalidations;
+  int unsigned back_invalidation_snoops;
+  int unsigned back_invalidations_in_epoch;
   int unsigned snoops_held;
   int unsigned l2_hits;
   int unsigned l2_misses;
@@ -229,6 +240,8 @@ class mln_mc_l2;
   local function void grant(mln_mc_read read);
     line_key_t line = read.line;
     grants++;
+    recent_grants.push_back(line);
+    if (recent_grants.size() > RecentGrants) void'(recent_grants.pop_front());
     for (int unsigned d = 0; d < cores; d++) begin
       if (d == read.core && read.unique_copy()) continue;
       if (read.unique_copy() ? holds(d, line) : (owner.exists(line) && owner[line] == d))
@@ -540,8 +553,47 @@ class mln_mc_l2;
     if (request_snoop(owner[line], line)) snoops_injected++;
   endfunction
 
+  local function bit held_anywhere(line_key_t line);
+    return owner.exists(line) || sharers.exists(line);
+  endfunction
+
+  // Any line that some core holds, owned or shared, each map in proportion to its size
+  local function bit pick_held_line(output line_key_t line);
+    int unsigned steps;
+    int unsigned total = owner.num() + sharers.num();
+    if (total == 0) return 0;
+    steps = random.below(total);
+    if (steps < owner.num()) begin
+      void'(owner.first(line));
+      repeat (steps) void'(owner.next(line));
+    end else begin
+      void'(sharers.first(line));
+      repeat (steps - owner.num()) void'(sharers.next(line));
+    end
+    return 1;
+  endfunction
+
+  // Capacity eviction of an inclusive L2: the line is taken from every core that holds it
+  local function void back_invalidate();
+    line_key_t line;
+    bit found = 0;
+    if (!injecting || options.back_invalidate == 0 || !random.chance(options.back_invalidate)) return;
+    if (recent_grants.size() > 0 && random.chance(500)) begin
+      line = recent_grants[random.below(recent_grants.size())];
+      found = held_anywhere(line);
+    end
+    if (!found && !pick_held_line(line)) return;
+    back_invalidations++;
+    for (int unsigned c = 0; c < cores; c++) begin
+      if (!holds(c, line) || !request_snoop(c, line)) continue;
+      back_invalidation_snoops++;
+      if (epoch_open[c]) back_invalidations_in_epoch++;
+    end
+  endfunction
+
   function void prepare();
     inject_snoop();
+    back_invalidate();
     for (int unsigned c = 0; c < cores; c++) begin
       mln_mc_port port = ports[c];
       port.rsp.ar_ready = ready_now(port.reads.size(), MaxReads);
@@ -587,6 +639,8 @@ class mln_mc_l2;
     mln_tb_report::note("l2", $sformatf({"%0d grants, %0d snoops for other cores' reads, %0d for another agent, ",
                                          "%0d cycles with a snoop held behind a fill burst, L2 %0d hits %0d misses"},
                                         grants, snoops_for_reads, snoops_injected, snoops_held, l2_hits, l2_misses));
+    mln_tb_report::note("l2", $sformatf("%0d back-invalidations, %0d snoops, %0d of them to a core with an open epoch",
+                                        back_invalidations, back_invalidation_snoops, back_invalidations_in_epoch));
   endfunction
 
   function int unsigned snoops_acknowledged();

@@ -360,7 +360,7 @@ class mln_tb_axi_traffic;
     address = {pool[index], 6'b0} + paddr_t'(offset);
     value = mln_tb_scoreboard::narrow(value, 1 << size);
     store_count++;
-    bus.expect_store(64'(address), mem_size_e'(size), value, store_count, 0);
+    bus.expect_store(address, mem_size_e'(size), value, store_count, 0, 0);
     if (injecting("lost_store")) begin
       injected = 1;
       return;
@@ -387,7 +387,7 @@ class mln_tb_axi_traffic;
     uncached_ax = aw;
     uncached_value = value;
     store_count++;
-    bus.expect_store(64'(address), mem_size_e'(size), value, store_count, 0);
+    bus.expect_store(address, mem_size_e'(size), value, store_count, 0, 0);
     send_drain(address, size, value);
     uncached_writes++;
   endfunction

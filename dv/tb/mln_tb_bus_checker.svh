@@ -7,11 +7,12 @@ class mln_tb_bus_checker;
   localparam int unsigned EarlyDrainCycles = 2000;
 
   typedef struct {
-    bit [63:0]       vaddr;
+    paddr_t          paddr;
     bit [7:0]        mask;
     bit [63:0]       data;
     longint unsigned record;
     bit              after_log;
+    bit              before_retire;
   } store_t;
 
   typedef struct {
@@ -23,7 +24,7 @@ class mln_tb_bus_checker;
 
   mln_tb_options options;
 
-  // Stores of epochs that have not committed, which must not reach the L1D or the bus
+  // Stores of open and failed epochs, which must not reach the L1D or the bus
   mln_tb_scoreboard scoreboard;
 
   // Initial image with every drained store applied: what RAM must hold once the caches are empty
@@ -355,36 +356,52 @@ class mln_tb_bus_checker;
   endfunction
 
   // -------------------------------------------------------------------------
-  // Committed stores against drains, and drains against the bus
+  // Committed stores against drains, and drains against the bus, by physical word
   // -------------------------------------------------------------------------
 
-  // A store of the commit log, in program order; the reference knows only its virtual address
-  function void expect_store(bit [63:0] vaddr, mem_size_e size, bit [63:0] value, longint unsigned record,
-                             bit after_log);
+  // A committed store, in program order, at the physical address the core's record gives. Only an access
+  // performed before it retires (an AMO, an SC or an I/O store) may find its drain already waiting.
+  function void expect_store(paddr_t paddr, mem_size_e size, bit [63:0] value, longint unsigned record,
+                             bit after_log, bit before_retire);
     store_t store;
     int unsigned bytes = 1 << size;
     bit [63:0] narrow = (bytes == 8) ? value : (value & ((64'd1 << (bytes * 8)) - 1));
-    store.vaddr = vaddr;
-    store.mask = byte_mask(vaddr, size);
-    store.data = narrow << (vaddr[2:0] * 8);
+    store.paddr = paddr;
+    store.mask = byte_mask(64'(paddr), size);
+    store.data = narrow << (paddr[2:0] * 8);
     store.record = record;
     store.after_log = after_log;
-    if (vaddr < 64'h1000) return;
-    foreach (early_drains[i]) begin
-      if (early_drains[i].paddr[11:3] == vaddr[11:3] && (early_drains[i].mask & store.mask) != 0) begin
-        compare_drain(early_drains[i], store);
-        early_drains.delete(i);
-        return;
-      end
+    store.before_retire = before_retire || pma_is_io(paddr);
+    if (paddr < 40'h00_0000_1000) return;
+    if (early_drains.size() > 0) begin
+      word_write_t drained = early_drains.pop_front();
+      if (drained.paddr != word_of(paddr))
+        fail($sformatf("drain to %h (mask %b, data %h) came before its store retired, but the next committed store is record %0d at %h%s",
+                       drained.paddr, drained.mask, drained.data, record, paddr, uncommitted_source(drained)));
+      else if (!store.before_retire)
+        fail($sformatf("drain to %h (mask %b, data %h) came before record %0d retired, which is no AMO, SC or I/O store%s",
+                       drained.paddr, drained.mask, drained.data, record, uncommitted_source(drained)));
+      compare_drain(drained, store);
+      return;
     end
     stores.push_back(store);
+  endfunction
+
+  static function paddr_t word_of(paddr_t address);
+    return {address[PaWidth-1:3], 3'b0};
+  endfunction
+
+  // Names the store of an open or failed epoch that a stray drain matches, if any
+  local function string uncommitted_source(word_write_t drained);
+    string source = (scoreboard != null) ? scoreboard.uncommitted_store(drained.paddr, drained.mask) : "";
+    return (source == "") ? "" : {"; it matches ", source};
   endfunction
 
   local function void compare_drain(word_write_t drained, store_t store);
     if (drained.mask != store.mask || ((drained.data ^ store.data) & byte_bits(store.mask)) != 0)
       fail($sformatf({"drain to %h (mask %b, data %h) is not the oldest committed store to that word, ",
                       "which is record %0d at %h (mask %b, data %h)"}, drained.paddr, drained.mask,
-                     drained.data, store.record, store.vaddr, store.mask, store.data));
+                     drained.data, store.record, store.paddr, store.mask, store.data));
     if (store.after_log && !pma_is_io(drained.paddr)) begin
       line_key_t line = drained.paddr[PaWidth-1:LineOffsetWidth];
       bit [LineBytes-1:0] bytes = unchecked_bytes.exists(line) ? unchecked_bytes[line] : '0;
@@ -393,12 +410,12 @@ class mln_tb_bus_checker;
     end
   endfunction
 
-  // Page offsets are compared because the commit log carries virtual addresses only
   local function void drain(trace_drain_t record);
     word_write_t drained;
     int index = -1;
+    string source;
     drains++;
-    drained.paddr = {record.paddr[PaWidth-1:3], 3'b0};
+    drained.paddr = word_of(record.paddr);
     drained.mask = record.byte_mask;
     drained.data = record.data & byte_bits(record.byte_mask);
     drained.cycle = mln_tb_report::cycle;
@@ -414,21 +431,24 @@ class mln_tb_bus_checker;
       fail($sformatf("store drained into line %h, which the core does not hold", {drained.paddr[PaWidth-1:6], 6'b0}));
 
     foreach (stores[i]) begin
-      if (stores[i].vaddr[11:3] == drained.paddr[11:3] && (stores[i].mask & drained.mask) != 0) begin
+      if (stores[i].paddr[PaWidth-1:3] == drained.paddr[PaWidth-1:3] && (stores[i].mask & drained.mask) != 0) begin
         index = i;
         break;
       end
     end
-    if (index < 0 && scoreboard != null && scoreboard.holds_store(drained.paddr[11:0], drained.mask))
-      fail($sformatf("drain to %h (mask %b, data %h) of a store whose epoch has not committed", drained.paddr,
-                     drained.mask, drained.data));
     if (index >= 0) begin
       compare_drain(drained, stores[index]);
       stores.delete(index);
-    end else if (!pma_is_io(drained.paddr) && drained.mask == 8'hFF
-                 && is_ad_update(image.read_word(drained.paddr), record.data))
-      ad_updates++;
-    else early_drains.push_back(drained);
+    end else begin
+      source = (scoreboard != null) ? scoreboard.held_store(drained.paddr, drained.mask) : "";
+      if (source != "")
+        fail($sformatf("drain to %h (mask %b, data %h) of %s, whose epoch has not committed", drained.paddr,
+                       drained.mask, drained.data, source));
+      else if (!pma_is_io(drained.paddr) && drained.mask == 8'hFF
+               && is_ad_update(image.read_word(drained.paddr), record.data))
+        ad_updates++;
+      else early_drains.push_back(drained);
+    end
 
     if (!pma_is_io(drained.paddr)) image.write_word(drained.paddr, record.data, record.byte_mask);
   endfunction
@@ -437,8 +457,9 @@ class mln_tb_bus_checker;
   // never finds one waiting; otherwise the store would match its own re-execution
   function void speculation_failed();
     foreach (early_drains[i])
-      fail($sformatf("drain to %h (mask %b, data %h) before its store retired, and then speculation failed",
-                     early_drains[i].paddr, early_drains[i].mask, early_drains[i].data));
+      fail($sformatf("drain to %h (mask %b, data %h) before its store retired, and then speculation failed%s",
+                     early_drains[i].paddr, early_drains[i].mask, early_drains[i].data,
+                     uncommitted_source(early_drains[i])));
     early_drains.delete();
   endfunction
 
@@ -457,8 +478,9 @@ class mln_tb_bus_checker;
 
   local function void check_early_drains();
     if (early_drains.size() > 0 && mln_tb_report::cycle > early_drains[0].cycle + 64'(EarlyDrainCycles)) begin
-      fail($sformatf("drain to %h (mask %b, data %h) matches no retired store after %0d cycles",
-                     early_drains[0].paddr, early_drains[0].mask, early_drains[0].data, EarlyDrainCycles));
+      fail($sformatf("drain to %h (mask %b, data %h) matches no retired store after %0d cycles%s",
+                     early_drains[0].paddr, early_drains[0].mask, early_drains[0].data, EarlyDrainCycles,
+                     uncommitted_source(early_drains[0])));
       void'(early_drains.pop_front());
     end
   endfunction
@@ -481,7 +503,7 @@ class mln_tb_bus_checker;
 
   // Stores retired after the end of the log may still sit in the core when the run ends
   local function bit must_drain(store_t store);
-    return !store.after_log && !options.is_bad_line(store.vaddr[PaWidth-1:LineOffsetWidth]);
+    return !store.after_log && !options.is_bad_line(store.paddr[PaWidth-1:LineOffsetWidth]);
   endfunction
 
   // An uncached store whose B has come may still wait for its drain record
@@ -497,11 +519,11 @@ class mln_tb_bus_checker;
     foreach (stores[i]) begin
       if (!must_drain(stores[i])) continue;
       fail($sformatf("committed store of record %0d to %h (mask %b, data %h) never drained",
-                     stores[i].record, stores[i].vaddr, stores[i].mask, stores[i].data));
+                     stores[i].record, stores[i].paddr, stores[i].mask, stores[i].data));
     end
     foreach (early_drains[i])
-      fail($sformatf("drain to %h (mask %b, data %h) matches no retired store", early_drains[i].paddr,
-                     early_drains[i].mask, early_drains[i].data));
+      fail($sformatf("drain to %h (mask %b, data %h) matches no retired store%s", early_drains[i].paddr,
+                     early_drains[i].mask, early_drains[i].data, uncommitted_source(early_drains[i])));
     if (io_drains.size() > 0) fail($sformatf("%0d I/O drains never reached the bus", io_drains.size()));
     if (io_writes.size() > 0) fail($sformatf("%0d uncached stores on the bus have no drain", io_writes.size()));
     if (snoops.size() > 0) fail($sformatf("%0d snoops never acknowledged", snoops.size()));

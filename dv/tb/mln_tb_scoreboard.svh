@@ -38,8 +38,10 @@ class mln_tb_scoreboard;
   int unsigned retry_records;
   longint unsigned sc_retries;
 
-  // Records of open epochs, held until their commit
+  // Records of open epochs, held until their commit, and the latest stores of failed epochs
+  localparam int unsigned FailedStoreLimit = 64;
   trace_retire_t held[$];
+  trace_retire_t failed_stores[$];
   longint unsigned commits;
   longint unsigned fails;
   longint unsigned records_dropped;
@@ -64,6 +66,7 @@ class mln_tb_scoreboard;
     next_seq = '0;
     lates.delete();
     held.delete();
+    failed_stores.delete();
     snoop_seen = 0;
     retrying = 0;
     last_retire_cycle = mln_tb_report::cycle;
@@ -92,13 +95,33 @@ class mln_tb_scoreboard;
     return snoop_seen && last_snoop_cycle + SnoopWindowCycles >= lr_cycle;
   endfunction
 
-  // A held record of an open epoch stores to this page offset
-  function bit holds_store(bit [11:0] offset, bit [7:0] mask);
-    foreach (held[i]) begin
-      if (!held[i].mem_write || held[i].trap || held[i].mem_vaddr[11:3] != offset[11:3]) continue;
-      if ((mln_tb_bus_checker::byte_mask(held[i].mem_vaddr, held[i].mem_size) & mask) != 0) return 1;
-    end
-    return 0;
+  static function bit is_atomic(bit [31:0] insn);
+    return insn[6:0] == 7'h2F;
+  endfunction
+
+  static function bit stores_to(trace_retire_t record, paddr_t word, bit [7:0] mask);
+    if (!record.mem_write || record.trap || record.mem_paddr[PaWidth-1:3] != word[PaWidth-1:3]) return 0;
+    return (mln_tb_bus_checker::byte_mask(64'(record.mem_paddr), record.mem_size) & mask) != 0;
+  endfunction
+
+  static function string describe_store(trace_retire_t record);
+    return $sformatf("the store at pc %h (seq %0d, %h=%h) of epoch %0d", record.pc, record.seq, record.mem_paddr,
+                     narrow(record.mem_wdata, 1 << record.mem_size), record.epoch);
+  endfunction
+
+  // The store of an open epoch to these bytes, or an empty string
+  function string held_store(paddr_t word, bit [7:0] mask);
+    foreach (held[i]) if (stores_to(held[i], word, mask)) return describe_store(held[i]);
+    return "";
+  endfunction
+
+  // The same for open epochs and then for the latest failed ones
+  function string uncommitted_store(paddr_t word, bit [7:0] mask);
+    string source = held_store(word, mask);
+    if (source != "") return {source, ", which has not committed"};
+    for (int i = failed_stores.size() - 1; i >= 0; i--)
+      if (stores_to(failed_stores[i], word, mask)) return {describe_store(failed_stores[i]), ", which failed"};
+    return "";
   endfunction
 
   function bit complete();
@@ -134,8 +157,8 @@ class mln_tb_scoreboard;
       text = {text, $sformatf(" %s%0d=%016h%s", record.rd_fp ? "f" : "x", record.rd, record.rd_wdata,
                               record.rd_late ? " (late)" : "")};
     if (record.mem_write)
-      text = {text, $sformatf(" m%0d@%016h=%016h", 1 << record.mem_size, record.mem_vaddr,
-                              narrow(record.mem_wdata, 1 << record.mem_size))};
+      text = {text, $sformatf(" m%0d@%016h=%016h (pa %h)", 1 << record.mem_size, record.mem_vaddr,
+                              narrow(record.mem_wdata, 1 << record.mem_size), record.mem_paddr)};
     return {text, $sformatf("  (seq %0d)", record.seq)};
   endfunction
 
@@ -269,16 +292,14 @@ class mln_tb_scoreboard;
         late.compare_value = 0;
         lates.push_back(late);
       end
-      if (record.mem_write && !record.trap)
-        bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 0);
+      if (record.mem_write && !record.trap) expect_store(record, 0);
       return;
     end
 
     if (next_entry >= log.entries.size()) begin
       // Past the finisher store the core keeps running; its stores must still drain
       records_after_log++;
-      if (record.mem_write && !record.trap)
-        bus.expect_store(record.mem_vaddr, record.mem_size, record.mem_wdata, records, 1);
+      if (record.mem_write && !record.trap) expect_store(record, 1);
       return;
     end
 
@@ -321,10 +342,16 @@ class mln_tb_scoreboard;
       late.line_number = entry.line_number;
       lates.push_back(late);
     end
-    // The bus is checked against the reference's store, which the record has just matched
-    if (entry.mem_valid)
-      bus.expect_store(entry.mem_vaddr, mem_size_e'($clog2(entry.mem_bytes)), entry.mem_value, records, 0);
+    // The record has just matched the reference's store, so its own physical address and value stand for it
+    if (entry.mem_valid) expect_store(record, 0);
     next_entry++;
+  endfunction
+
+  // A physical address keeps the page offset of its virtual one
+  local function void expect_store(trace_retire_t record, bit after_log);
+    if (record.mem_paddr[11:0] != record.mem_vaddr[11:0])
+      mismatch("memory write physical page offset", record, "", next_entry + 1);
+    bus.expect_store(record.mem_paddr, record.mem_size, record.mem_wdata, records, after_log, is_atomic(record.insn));
   endfunction
 
   local function void accept_late(trace_late_t late);
@@ -387,10 +414,12 @@ class mln_tb_scoreboard;
       mln_tb_report::error("scoreboard", $sformatf("fail names epoch %0d but its mask is %b", epoch, failed));
     for (int i = 0; i < held.size(); i++) begin
       if (!failed[held[i].epoch]) continue;
+      if (held[i].mem_write && !held[i].trap) failed_stores.push_back(held[i]);
       held.delete(i);
       i--;
       dropped++;
     end
+    while (failed_stores.size() > FailedStoreLimit) void'(failed_stores.pop_front());
     fail_causes[cause.name()]++;
     records_dropped += dropped;
     bus.speculation_failed();

@@ -84,6 +84,9 @@ class mln_tb_options;
   bit snoop_line_set = 0;
   line_key_t snoop_line;
 
+  // Multi-core L2 only: capacity back-invalidations per 1000 cycles
+  int unsigned back_invalidate = 0;
+
   // Fewest fails a run under a speculative policy must show, for runs that force them
   int unsigned min_fails = 0;
 
@@ -123,6 +126,7 @@ class mln_tb_options;
     void'($value$plusargs("snoop_lr=%d", snoop_lr));
     void'($value$plusargs("snoop_speculative=%d", snoop_speculative));
     void'($value$plusargs("snoop_replay=%d", snoop_replay));
+    void'($value$plusargs("back_invalidate=%d", back_invalidate));
     void'($value$plusargs("min_fails=%d", min_fails));
     void'($value$plusargs("write_delay=%d", write_delay));
     void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
