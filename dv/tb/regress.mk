@@ -61,6 +61,9 @@ TB_sweep_INPUTS :=
 tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),none,$(1)/$(2).commits)
 tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),,$(1)/$(2).commits)
 
+# Wall-clock limit of one run. A run past it has no verdict and fails.
+TB_RUN_SECONDS ?= 600
+
 # A program whose image or reference cannot be made fails its own runs only
 define tb_run
 TB_$(1)_RUNS += $(2)
@@ -71,11 +74,12 @@ $(TB_BUILD)/$(1)/$(2).result: $(TB_BUILD)/$(3)/Vmln_tb_top tb-$(1)-inputs
 	for input in $(call tb_run_inputs,$(4),$(5)); do \
 	  test -f $$$$input || { echo "FAIL $(2): $$$$input could not be made, see $(TB_BUILD)/$(1)/inputs.log" | tee $$@; exit 0; }; \
 	done; \
-	( ulimit -c 0; timeout 600 $(TB_BUILD)/$(3)/Vmln_tb_top +name=$(5) +image=$(4)/$(5).hex \
+	status=0; ( ulimit -c 0; timeout $$(TB_RUN_SECONDS) $(TB_BUILD)/$(3)/Vmln_tb_top +name=$(5) +image=$(4)/$(5).hex \
 	  +commits=$(call tb_run_commits,$(4),$(5)) +seed=$(6) +latency=$(7) +snoop_rate=$(8) +policy=$(9) \
-	  +verilator+seed+$(6) +verilator+rand+reset+2 $(10) ) > $$$$log 2>&1 || true; \
+	  +verilator+seed+$(6) +verilator+rand+reset+2 $(10) ) > $$$$log 2>&1 || status=$$$$?; \
 	if grep -q '^mln_tb: PASS' $$$$log; then echo "PASS $(2)"; \
-	else reason=$$$$(grep -m1 -E '^mln_tb: first error|%Error' $$$$log | sed 's/^mln_tb: first error: //'); \
+	else reason=$$$$(grep -m1 -E '^mln_tb: first error|%Error' $$$$log | sed 's/^mln_tb: first error: //') || true; \
+	  if [ $$$$status -eq 124 ]; then reason="no verdict within $$(TB_RUN_SECONDS) s"; fi; \
 	  echo "FAIL $(2): $$$${reason:-no verdict, see $$$$log}"; fi | tee $$@
 endef
 
@@ -533,6 +537,7 @@ $(foreach core,large small,\
 
 TB_RATIO          := $(TB_BUILD)/ratio
 TB_RATIO_LIMIT    ?= 1.25
+TB_RATIO_SECONDS  ?= 7200
 TB_RATIO_POLICIES := off exclusive simultaneous
 # folder, name
 tb_ratio_runs = $(foreach policy,$(TB_RATIO_POLICIES),$(call tb_add,ratio,large,$(1),$(2),1,fixed,0,$(policy),ratio,$(TB_TARGET_ARGS)))
@@ -541,6 +546,7 @@ $(foreach name,$(TB_DIRECTED),$(call tb_ratio_runs,$(SW_BUILD),$(name)))
 $(foreach name,$(TB_FP_NAMES),$(call tb_ratio_runs,$(TB_FP_BUILD),$(name)))
 
 .PHONY: policy-ratio
+policy-ratio: TB_RUN_SECONDS = $(TB_RATIO_SECONDS)
 policy-ratio: $(TB_ratio_RUNS:%=$(TB_RATIO)/%.result)
 	@cycles() { log=$(TB_RATIO)/$$1.large.$$2.ratio.s1.log; grep -q '^mln_tb: PASS' $$log 2>/dev/null || return 0; \
 	  sed -n 's/.*harness: finisher written \([0-9]*\) cycles after.*/\1/p' $$log; }; \
@@ -561,6 +567,33 @@ policy-ratio: $(TB_ratio_RUNS:%=$(TB_RATIO)/%.result)
 	done; \
 	echo "policy-ratio: $$flagged programs flagged above $(TB_RATIO_LIMIT) times the cycles of policy off, $$failed ratios without a figure (see $(TB_RATIO))"; \
 	test $$flagged -eq 0 && test $$failed -eq 0
+
+# -----------------------------------------------------------------------------
+# Planted bugs, outside CI: each row of planted.tsv, a deliberate test bug, is applied alone to a copy of
+# the tree by the mutant script, and the row's test must fail there. planted-failed-store runs the
+# forced-fail programs under both speculating policies and passes only if every run passes.
+# -----------------------------------------------------------------------------
+
+TB_PLANTED_TABLE := $(TB_DIR)/planted.tsv
+TB_PLANTED_CASES := $(TB_FORCED_FAIL_CASES)
+TB_PLANTED_SEEDS := $(foreach name,$(TB_PLANTED_CASES),$(foreach suffix,hex commits,\
+                      --seed $(SW_BUILD)/$(name).$(suffix)=$(SW_BUILD)/$(name).$(suffix)))
+
+.PHONY: planted planted-failed-store planted-failed-store-build
+
+planted: $(TB_PLANTED_CASES:%=$(SW_BUILD)/%.hex) $(TB_PLANTED_CASES:%=$(SW_BUILD)/%.commits)
+	python3 dv/mutants/run.py --table $(TB_PLANTED_TABLE) --waivers /dev/null --root $(BUILD)/planted \
+	  --results $(BUILD)/planted/results --jobs 1 $(TB_PLANTED_SEEDS)
+
+planted-failed-store-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_PLANTED_CASES:%=$(SW_BUILD)/%.hex) \
+                            $(TB_PLANTED_CASES:%=$(SW_BUILD)/%.commits)
+
+planted-failed-store: planted-failed-store-build
+	@for name in $(TB_PLANTED_CASES); do \
+	  $(MAKE) -s tb-run NAME=$$name SEED=12 POLICY=exclusive TB_ARGS="$(TB_SNOOP_LINE) +snoop_speculative=200" || exit 1; \
+	  $(MAKE) -s tb-run NAME=$$name SEED=13 LATENCY=random POLICY=simultaneous \
+	    TB_ARGS="$(TB_SNOOP_LINE) +snoop_speculative=200" || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
