@@ -33,7 +33,7 @@ FIELDS = ["id", "unit", "test", "verdict", "build_seconds", "test_seconds", "det
 
 
 def load_rows(table, units):
-    rows = list(csv.DictReader(open(table), delimiter="\t"))
+    rows = list(csv.DictReader((line for line in open(table) if not line.startswith("#")), delimiter="\t"))
     if units:
         wanted = set(units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]

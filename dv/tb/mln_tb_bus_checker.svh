@@ -373,12 +373,13 @@ class mln_tb_bus_checker;
     store.after_log = after_log;
     store.before_retire = before_retire || pma_is_io(paddr);
     if (paddr < 40'h00_0000_1000) return;
-    if (early_drains.size() > 0) begin
+    if (early_drains.size() > 0 && early_drains[0].paddr != word_of(paddr))
+      fail($sformatf("drain to %h (mask %b, data %h) came before its store retired, but the next committed store is record %0d at %h%s",
+                     early_drains[0].paddr, early_drains[0].mask, early_drains[0].data, record, paddr,
+                     uncommitted_source(early_drains[0])));
+    else if (early_drains.size() > 0) begin
       word_write_t drained = early_drains.pop_front();
-      if (drained.paddr != word_of(paddr))
-        fail($sformatf("drain to %h (mask %b, data %h) came before its store retired, but the next committed store is record %0d at %h%s",
-                       drained.paddr, drained.mask, drained.data, record, paddr, uncommitted_source(drained)));
-      else if (!store.before_retire)
+      if (!store.before_retire)
         fail($sformatf("drain to %h (mask %b, data %h) came before record %0d retired, which is no AMO, SC or I/O store%s",
                        drained.paddr, drained.mask, drained.data, record, uncommitted_source(drained)));
       compare_drain(drained, store);
