@@ -129,10 +129,20 @@ Weaknesses and open points
      - ``spec_irq_reexecute`` raises interrupts at a sweep of delays behind
        misses. Whether one arrived in re-execute mode is not checked, because
        a self-checking program cannot see the mode.
-   * - Drains are matched with stores by page offset
-     - The commit log carries virtual addresses. A drain of a store held in
-       an open epoch is caught only while no committed store to the same
-       page offset and bytes is still waiting to drain.
+   * - The bus checker takes a store's physical address from the core
+     - The reference gives virtual addresses only, so a committed store is
+       expected at the ``mem_paddr`` of its own retire record, checked only
+       for its page offset. A store translated to a wrong page that drains
+       there too is caught only when a later load of the right address
+       differs from the reference.
+   * - The planted failed-epoch store is caught by older checks
+     - P01 of ``dv/tb/planted.tsv`` keeps the store-queue entries of a failed
+       epoch. The store queue's own assertions stop the runs where that
+       matters, and with them compiled out the store-order check of both the
+       old and the new bus checker catches the wrong data (testbench
+       document, section "Planted bugs"). No planted bug yet shows the
+       physical-address match catching a drain that the page-offset match let
+       through.
    * - The policy stub adds records to every run
      - Five records and one I-cache miss at 0x87FF_FF00 come before the
        program, so cycle counts differ slightly from runs before the stub.
@@ -271,9 +281,15 @@ Multi-core runs
 
    * - Item
      - Reason
+   * - ``mc-suite`` was not run with the back-invalidations
+     - The three-core models did not finish building on a loaded machine in
+       time, so no multi-core run has yet had capacity back-invalidations,
+       which every run now has at 5 per 1000 cycles. Until ``make mc-suite``
+       has run, it is not known to pass.
    * - Limits of the multi-core L2 model
-     - It never evicts for capacity, grants every L1D fill a unique copy, has
-       no inter-hart interrupts and no reset in traffic (multi-core testbench
+     - Its capacity back-invalidations are drawn at random rather than from
+       L2 sets, it grants every L1D fill a unique copy, and it has no
+       inter-hart interrupts and no reset in traffic (multi-core testbench
        document, section "What the model leaves out").
 
 Floating point

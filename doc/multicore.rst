@@ -121,6 +121,19 @@ reported as an error, because no program makes one, and answered with SLVERR.
 ``+snoop_rate=N`` adds snoops on behalf of another agent, N per 1000 cycles on
 average, each to a line picked at random among the lines that some core owns.
 
+The L2 also takes lines back for capacity, as an inclusive L2 must when it
+evicts. ``+back_invalidate=N`` sets how many such back-invalidations start
+per 1000 cycles on average, 5 unless a run gives another rate (0 turns them
+off). Each picks a line that some core holds, owned or shared, and snoops every
+core that holds it. Half of the time the line is one of the 16 lines granted
+last, and otherwise any held line. The recent lines are the ones that an open
+epoch has most likely read, so the snoops can meet speculatively read lines
+in any mode of the core and not only lines it has left behind. The
+back-invalidations come on top of the snoops for other cores' fills and of
+``+snoop_rate``, and they stop at the final flush. The log counts them at the
+end, with the number of their snoops that reached a core while it held
+records of an open epoch.
+
 Checks
 ------
 
@@ -142,9 +155,11 @@ image of RAM.
        after the final flush RAM equals the committed image byte for byte.
    * - Uncommitted epochs
      - With the policy off, a behind-thread or epoch-tagged record or any
-       commit or fail event is an error. Under the other policies a drain that
-       matches only a store still held in an open epoch is an error (the store
-       has not committed), and the store of a failed epoch never drains.
+       commit or fail event is an error. Under the other policies each core's
+       bus checker matches its drains with its committed stores by physical
+       address and order, so a drain of a store of an open or failed epoch is
+       an error (single-core testbench document, section "Bus-side
+       checks").
    * - Snoops
      - Each accepted snoop is acknowledged exactly once, never while a
        write-back of its line waits for B, and none is left at the end.
@@ -292,17 +307,17 @@ fails them.
 What the model leaves out
 -------------------------
 
-* The L2 never evicts a line from a core for lack of capacity. Snoops come only
-  from other cores' fills, from ``+snoop_rate`` and from the final flush.
+* Back-invalidations are drawn at random. The model keeps no L2 sets, so
+  they do not follow the L2's own replacement, and a line is never taken
+  back because another line of the same set was filled.
 * Every L1D fill gets a unique copy, so two cores never share a data line.
 * Each core has its own CLINT and ``mtime``, and no core can interrupt another.
 * Reset in the middle of traffic is not run; the cores are reset once, together.
 * Instruction results are not compared with a reference, only the programs'
   own checks and the final words.
-* The epoch check follows the retire trace as the scoreboard reads it. A
-  drain is matched with stores by page offset, so a drain of a store held in
-  an open epoch is caught only while no committed store to the same bytes is
-  still waiting to drain.
+* The epoch check follows the retire trace as the scoreboard reads it, and
+  the physical address of a store is the one that the core's own record
+  gives.
 * ``mc_deadlock`` cannot force each core to own the line that the other wants
   at the moment both snoops arrive. It sweeps the timing and relies on the
   random latency to reach that order.

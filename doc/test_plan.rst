@@ -300,6 +300,16 @@ Every make target that runs tests, with its number of runs:
      - no
      - 2,236
      - the sweep above
+   * - ``policy-ratio``
+     - no
+     - 267
+     - every directed and FP program on the large build at fixed latency
+       under the three policies, cycles compared with speculation off
+   * - ``planted``
+     - no
+     - 1 row
+     - the deliberate test bug of ``dv/tb/planted.tsv`` in a copy of the
+       tree, against the forced-fail programs
    * - ``tb-regress``
      - no
      - 749
@@ -481,3 +491,405 @@ requirement next to it.
    * - Deferred mispredict to first correct-path fetch
      - at most 10 cycles
      - ``make target-redirect``
+
+Speculation against speculation off
+-----------------------------------
+
+``make policy-ratio`` runs every directed program on the large build at fixed
+latency under the three policies and flags a program where a speculating
+policy takes more than 1.25 times the cycles of speculation off (testbench
+document, section "Policy ratio"). It was run once with ``-j3``, on the RTL
+of this branch before the physical address was added to the retire trace, on
+a heavily loaded machine. When the figures below were taken, 63 of the 89
+programs had finished under all three policies. The other runs had not
+finished, so the target had printed no table and given no verdict, and the
+figures were read from the run logs by the target's rules. No finished program was flagged.
+
+.. list-table:: Cycles from reset to the finisher write (``make policy-ratio``)
+   :header-rows: 1
+   :widths: 34 14 14 10 14 10
+
+   * - Program
+     - Off
+     - Exclusive
+     - Ratio
+     - Simultaneous
+     - Ratio
+   * - ``access_fault``
+     - 3,753
+     - 3,856
+     - 1.027
+     - 3,816
+     - 1.017
+   * - ``alu_int``
+     - 3,040
+     - 3,040
+     - 1.000
+     - 3,040
+     - 1.000
+   * - ``alu_word``
+     - 2,267
+     - 2,267
+     - 1.000
+     - 2,267
+     - 1.000
+   * - ``branches``
+     - 3,068
+     - 3,069
+     - 1.000
+     - 3,065
+     - 0.999
+   * - ``c_checksum``
+     - 181,794
+     - 181,802
+     - 1.000
+     - 181,802
+     - 1.000
+   * - ``calls_deep``
+     - 3,217
+     - 3,217
+     - 1.000
+     - 3,217
+     - 1.000
+   * - ``csr_access``
+     - 6,399
+     - 6,429
+     - 1.005
+     - 6,429
+     - 1.005
+   * - ``dcache_evict_reread``
+     - 16,962
+     - 8,028
+     - 0.473
+     - 7,061
+     - 0.416
+   * - ``dcache_set_conflict``
+     - 4,738
+     - 4,508
+     - 0.951
+     - 4,508
+     - 0.951
+   * - ``dcache_synonym``
+     - 9,457
+     - 9,459
+     - 1.000
+     - 9,459
+     - 1.000
+   * - ``fe_call_recursion``
+     - 6,284
+     - 6,284
+     - 1.000
+     - 6,284
+     - 1.000
+   * - ``fe_indirect_table``
+     - 6,812
+     - 6,590
+     - 0.967
+     - 6,591
+     - 0.968
+   * - ``fe_page_cross``
+     - 3,712
+     - 3,673
+     - 0.989
+     - 3,673
+     - 0.989
+   * - ``fe_rvc_loops``
+     - 2,621
+     - 2,621
+     - 1.000
+     - 2,621
+     - 1.000
+   * - ``fe_smc_alias``
+     - 5,882
+     - 5,854
+     - 0.995
+     - 5,854
+     - 0.995
+   * - ``fe_straddle_fault``
+     - 4,900
+     - 4,900
+     - 1.000
+     - 4,900
+     - 1.000
+   * - ``fence_i_smc``
+     - 4,131
+     - 4,131
+     - 1.000
+     - 4,131
+     - 1.000
+   * - ``fetch_loop``
+     - 5,809
+     - 5,809
+     - 1.000
+     - 5,809
+     - 1.000
+   * - ``fetch_straight``
+     - 26,156
+     - 26,156
+     - 1.000
+     - 26,156
+     - 1.000
+   * - ``illegal_insn``
+     - 5,109
+     - 5,114
+     - 1.001
+     - 5,114
+     - 1.001
+   * - ``io_uncached``
+     - 2,354
+     - 2,360
+     - 1.003
+     - 2,360
+     - 1.003
+   * - ``irq_clint``
+     - 3,097
+     - 3,096
+     - 1.000
+     - 3,096
+     - 1.000
+   * - ``kernel_dep_add``
+     - 10,289
+     - 10,289
+     - 1.000
+     - 10,289
+     - 1.000
+   * - ``kernel_dram_loads``
+     - 468,569
+     - 143,088
+     - 0.305
+     - 146,436
+     - 0.313
+   * - ``kernel_mispredict``
+     - 240,585
+     - 48,399
+     - 0.201
+     - 48,380
+     - 0.201
+   * - ``ldst_forward``
+     - 3,457
+     - 3,457
+     - 1.000
+     - 3,457
+     - 1.000
+   * - ``lrsc_amo``
+     - 3,128
+     - 3,128
+     - 1.000
+     - 3,128
+     - 1.000
+   * - ``lrsc_snooped``
+     - 13,206
+     - 13,206
+     - 1.000
+     - 13,206
+     - 1.000
+   * - ``mem_ad_update``
+     - 5,310
+     - 4,775
+     - 0.899
+     - 4,775
+     - 0.899
+   * - ``mem_amo_store``
+     - 3,929
+     - 3,929
+     - 1.000
+     - 3,929
+     - 1.000
+   * - ``mem_error_loads``
+     - 4,450
+     - 4,762
+     - 1.070
+     - 4,765
+     - 1.071
+   * - ``mem_forward``
+     - 53,246
+     - 53,246
+     - 1.000
+     - 53,246
+     - 1.000
+   * - ``mem_io_sizes``
+     - 2,722
+     - 2,722
+     - 1.000
+     - 2,722
+     - 1.000
+   * - ``mem_sfence_forms``
+     - 5,192
+     - 5,007
+     - 0.964
+     - 5,007
+     - 0.964
+   * - ``misaligned_amo``
+     - 3,171
+     - 3,179
+     - 1.003
+     - 3,179
+     - 1.003
+   * - ``muldiv``
+     - 2,927
+     - 2,927
+     - 1.000
+     - 2,927
+     - 1.000
+   * - ``pipe_alu_pairs``
+     - 21,979
+     - 21,979
+     - 1.000
+     - 21,979
+     - 1.000
+   * - ``pipe_branch_slots``
+     - 5,391
+     - 5,391
+     - 1.000
+     - 5,391
+     - 1.000
+   * - ``pipe_bypass``
+     - 6,874
+     - 6,876
+     - 1.000
+     - 6,870
+     - 0.999
+   * - ``pipe_irq_stalls``
+     - 5,426
+     - 5,429
+     - 1.001
+     - 5,429
+     - 1.001
+   * - ``pipe_load_use``
+     - 12,107
+     - 11,969
+     - 0.989
+     - 11,975
+     - 0.989
+   * - ``pipe_muldiv_use``
+     - 9,369
+     - 9,369
+     - 1.000
+     - 9,369
+     - 1.000
+   * - ``pipe_pmp_modes``
+     - 8,045
+     - 7,856
+     - 0.977
+     - 7,856
+     - 0.977
+   * - ``pipe_priv_modes``
+     - 6,728
+     - 6,733
+     - 1.001
+     - 6,733
+     - 1.001
+   * - ``pmp``
+     - 4,663
+     - 4,669
+     - 1.001
+     - 4,669
+     - 1.001
+   * - ``review_l1_amo``
+     - 7,722
+     - 7,721
+     - 1.000
+     - 7,721
+     - 1.000
+   * - ``review_l1_clean_page``
+     - 11,000
+     - 9,067
+     - 0.824
+     - 9,067
+     - 0.824
+   * - ``review_l1_csr``
+     - 7,979
+     - 7,930
+     - 0.994
+     - 7,930
+     - 0.994
+   * - ``review_l1_io_load``
+     - 7,222
+     - 7,257
+     - 1.005
+     - 7,257
+     - 1.005
+   * - ``review_l2_io_pointer``
+     - 6,858
+     - 2,733
+     - 0.399
+     - 2,733
+     - 0.399
+   * - ``review_l5_merge_restore``
+     - 12,800
+     - 5,216
+     - 0.407
+     - 5,130
+     - 0.401
+   * - ``review_o1_commit_inflight``
+     - 40,764
+     - 28,768
+     - 0.706
+     - 27,656
+     - 0.678
+   * - ``review_o2_cpf_merge``
+     - 28,593
+     - 18,223
+     - 0.637
+     - 18,083
+     - 0.632
+   * - ``review_o2_jalr_link``
+     - 9,324
+     - 9,490
+     - 1.018
+     - 9,490
+     - 1.018
+   * - ``review_o2_pair_take``
+     - 9,154
+     - 9,147
+     - 0.999
+     - 9,147
+     - 0.999
+   * - ``review_o3_alias_spacing``
+     - 41,568
+     - 29,754
+     - 0.716
+     - 29,448
+     - 0.708
+   * - ``review_o4_divide_pair``
+     - 16,453
+     - 10,118
+     - 0.615
+     - 10,118
+     - 0.615
+   * - ``rvc_all``
+     - 3,355
+     - 3,355
+     - 1.000
+     - 3,355
+     - 1.000
+   * - ``smoke``
+     - 1,532
+     - 1,532
+     - 1.000
+     - 1,532
+     - 1.000
+   * - ``spec_branch_second_checkpoint``
+     - 23,494
+     - 5,753
+     - 0.245
+     - 5,958
+     - 0.254
+   * - ``spec_ebreak_ahead``
+     - 3,450
+     - 3,459
+     - 1.003
+     - 3,459
+     - 1.003
+   * - ``spec_ecall_ahead``
+     - 3,495
+     - 3,509
+     - 1.004
+     - 3,509
+     - 1.004
+   * - ``spec_fetch_access_ahead``
+     - 3,597
+     - 3,628
+     - 1.009
+     - 3,628
+     - 1.009

@@ -1073,13 +1073,14 @@ Late register writes are matched by sequence number with a held divide (which
 then takes the value) or with a compared one. The number of commits and of
 fails by cause is printed at the end of the log.
 
-The testbench also checks the stores of open epochs. A drain that matches no
-committed store but does match a store record held in an open epoch has left
-the core before its commit, and fails the run. A drain that arrives before its
-store retires is allowed only for a non-speculative access (an I/O store, an
-AMO or an SC), so if speculation fails while such a drain waits for its
-record, the run fails too. Otherwise the store would be matched later by its
-own re-execution.
+The scoreboard also keeps the stores of epochs that did not commit, so that
+the bus checker can tell when one of them leaves the core. The store records
+of an open epoch are the held records. At a fail, the store records of the
+failed epochs are kept as well (the latest 64), because the re-execution of a
+failed epoch usually stores the same value to the same word, and a drain of
+the failed store would otherwise look like an early drain of the new one
+(section "Bus-side checks"). Every store record must also give a physical
+address with the page offset of its virtual one.
 
 Two differences from the reference are legal and are let through. The
 interface specification lets a snoop that has waited 128 cycles clear an LR
@@ -1844,6 +1845,21 @@ A target that cannot be measured fails with its reason: a kernel run that did
 not pass, a missing counter read, or a count of zero (no miss-outstanding
 cycle, no redirect of a case).
 
+Policy ratio
+~~~~~~~~~~~~
+
+``make policy-ratio`` runs every directed program, integer and FP, on the
+large build at fixed latency (seed 1) under each of the three policies, and
+prints one line per program: the cycles with speculation off, under the
+exclusive policy and under the simultaneous one, and each speculating figure
+over the figure with speculation off. The cycles run from the release of reset
+to the finisher write, as the harness logs them, so the final drain and flush
+are left out. A program where a speculating policy takes more than 1.25 times
+the cycles of speculation off is flagged (``TB_RATIO_LIMIT``), and a run that
+fails has no figure. Either fails the target, after the whole table has been
+printed. The 267 runs take long, so the target is not part of CI and is run
+with ``make -jN policy-ratio``. The logs are in ``build/tb/ratio``.
+
 Self-test
 ~~~~~~~~~
 
@@ -1882,6 +1898,53 @@ that catches it.
    * - AR valid during reset
      - ``reset_quiet`` assertion
 
+Planted bugs
+~~~~~~~~~~~~
+
+``dv/tb/planted.tsv`` holds deliberate test bugs: one-line RTL changes that a
+check of the testbench is meant to catch. They are never part of the design.
+``make planted`` applies each row alone to a copy of the tree with the mutant
+script (mutant document) and runs the row's test in that copy, so a row
+passes when its test fails. The table has the columns of the mutant table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 20 25
+
+   * - Row
+     - Change
+     - Test
+     - Result
+   * - P01
+     - ``mln_lsu_sq.sv``: the fail handling of one epoch's store-queue
+       entries, ``if (fail_epochs_i[e]) begin``, made ``if (1'b0) begin``,
+       so that the entries of a failed epoch are not handed back
+     - ``planted-failed-store``
+     - see below
+
+P01 was run by hand on copies of the tree, on the large build, once with the
+bus checker that matched drains by page offset and once with the one described
+under "Bus-side checks", each against the same 29 runs: the forced-fail
+programs under both speculating policies, ``spec_r13_two_hits``,
+``spec_snoop_replay`` under both policies, and six directed programs at fixed
+latency and with snoops. Both checkers gave the same result. 25 runs passed,
+and four (``spec_snoop_replay`` under both policies, ``c_checksum`` and
+``dcache_set_conflict`` with snoops) stopped on the store queue's own
+assertion ``marked_entries_oldest``. The same change on the second line of
+that text in the file stopped the same four runs on ``epoch_counts_match``
+and let the others pass.
+
+With the RTL's assertions compiled out (``+define+SYNTHESIS``), both checkers
+failed both ``spec_snoop_replay`` runs on the same store-order check, a drain
+of a word with data that the oldest committed store to it does not have::
+
+   bus: drain to 0080710010 (mask 11111111, data 000000002b4cd391) is not the oldest committed store to that word, which is record 77 at 0080710010 (mask 11111111, data 000000000000246b)
+
+The old checker also hung on ``c_checksum`` with snoops, and its forced-fail
+runs passed. The new checker's runs had not all finished when this was
+written. So P01 is caught, but not yet by a check that the page-offset match
+lacked (known issues).
+
 Bus-side checks
 ---------------
 
@@ -1890,9 +1953,26 @@ knows nothing of the core's insides. The committed stores it expects are the
 reference's memory writes, in program order, handed over by the scoreboard as
 each record is matched (at once without speculation, at the commit of its
 epoch with it). It keeps a committed image of RAM: the program image with every
-drained store applied. Because the commit log gives virtual addresses and
-drain records physical ones, a drain is matched with a committed store by page
-offset, byte mask and data. The checks are the same under every policy.
+drained store applied. The commit log gives virtual addresses only, so once a
+retire record has matched its reference line, the store is expected at the
+physical address of the record's own ``mem_paddr``. A drain is matched with
+the oldest committed store still waiting that touches the same physical 8-byte
+word, and must have the same byte mask and data. The checks are the same
+under every policy.
+
+A drain normally follows its store's retire record, because a store becomes
+committed at W and the trace is registered. Only an access performed before it
+retires (an AMO, a successful SC or an I/O store) can drain first. Such an
+early drain waits for the next committed store, which must be that same access
+to the same word. A drain that matches no committed store is therefore an
+error in one of four ways: it matches a store of an open epoch (an error at
+once), the next committed store is to another word, the next committed store
+is a plain store, or speculation fails first. Each message names the store of
+an open or failed epoch that the drain matches, if there is one. For example,
+a store of a failed epoch that drains after its epoch was re-executed is
+matched by the re-executed store, because it has the same word and data. The
+drain of the re-executed store then finds no store waiting and is reported
+when the next store retires, naming the failed store.
 
 .. list-table::
    :header-rows: 1
@@ -1902,9 +1982,10 @@ offset, byte mask and data. The checks are the same under every policy.
      - Rule
    * - Store order
      - Each drain must be the oldest committed store still waiting that
-       touches the same 8-byte word, with the same mask and data. A drain that
-       comes before its store retires (an I/O store is sent before it retires)
-       must be matched within 2000 cycles.
+       touches the same physical 8-byte word, with the same mask and data. A
+       drain that comes before its store retires must be matched by the next
+       committed store, which must be an AMO, an SC or an I/O store, within
+       2000 cycles.
    * - Stores reach memory once
      - At the end every committed store has drained exactly once, except
        stores to bad lines, and after the final flush RAM equals the committed
@@ -1912,8 +1993,10 @@ offset, byte mask and data. The checks are the same under every policy.
    * - No uncommitted data
      - Every write-back carries the committed image of its line. An uncached
        store on the bus must equal the next I/O drain, in order. No drain
-       matches a store held in an open epoch, and none waits for its record
-       when speculation fails (section "Scoreboard").
+       matches only a store of an open epoch, none waits for its record when
+       speculation fails, and a plain store never finds its drain already
+       there, so no store of an open or failed epoch leaves the core
+       unnoticed.
    * - Ownership
      - A drain or a write-back must be to a line the core holds with a unique
        copy, and never to a line whose snoop has been acknowledged since its

@@ -570,12 +570,13 @@ policy-ratio: $(TB_ratio_RUNS:%=$(TB_RATIO)/%.result)
 
 # -----------------------------------------------------------------------------
 # Planted bugs, outside CI: each row of planted.tsv, a deliberate test bug, is applied alone to a copy of
-# the tree by the mutant script, and the row's test must fail there. planted-failed-store runs the
-# forced-fail programs under both speculating policies and passes only if every run passes.
+# the tree by the mutant script, and the row's test must fail there. planted-failed-store runs the snoops
+# during replay of spec_snoop_replay and the forced-fail programs, under both speculating policies, and
+# passes only if every run passes.
 # -----------------------------------------------------------------------------
 
 TB_PLANTED_TABLE := $(TB_DIR)/planted.tsv
-TB_PLANTED_CASES := $(TB_FORCED_FAIL_CASES)
+TB_PLANTED_CASES := spec_snoop_replay $(TB_FORCED_FAIL_CASES)
 TB_PLANTED_SEEDS := $(foreach name,$(TB_PLANTED_CASES),$(foreach suffix,hex commits,\
                       --seed $(SW_BUILD)/$(name).$(suffix)=$(SW_BUILD)/$(name).$(suffix)))
 
@@ -589,7 +590,10 @@ planted-failed-store-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_PLANTED_CASES:%=$
                             $(TB_PLANTED_CASES:%=$(SW_BUILD)/%.commits)
 
 planted-failed-store: planted-failed-store-build
-	@for name in $(TB_PLANTED_CASES); do \
+	@for policy in exclusive simultaneous; do \
+	  $(MAKE) -s tb-run NAME=spec_snoop_replay SEED=14 POLICY=$$policy TB_ARGS="$(TB_SNOOP_LINE) +snoop_replay=300" || exit 1; \
+	done
+	@for name in $(TB_FORCED_FAIL_CASES); do \
 	  $(MAKE) -s tb-run NAME=$$name SEED=12 POLICY=exclusive TB_ARGS="$(TB_SNOOP_LINE) +snoop_speculative=200" || exit 1; \
 	  $(MAKE) -s tb-run NAME=$$name SEED=13 LATENCY=random POLICY=simultaneous \
 	    TB_ARGS="$(TB_SNOOP_LINE) +snoop_speculative=200" || exit 1; \
