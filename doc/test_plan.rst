@@ -500,7 +500,7 @@ latency under the three policies and flags a program where a speculating
 policy takes more than 1.25 times the cycles of speculation off (testbench
 document, section "Policy ratio"). It was run once with ``-j3``, on the RTL
 of this branch before the physical address was added to the retire trace, on
-a heavily loaded machine. When the figures below were taken, 63 of the 89
+a heavily loaded machine. When the figures below were taken, 75 of the 89
 programs had finished under all three policies. The other runs had not
 finished, so the target had printed no table and given no verdict, and the
 figures were read from the run logs by the target's rules. No finished program was flagged.
@@ -628,6 +628,24 @@ figures were read from the run logs by the target's rules. No finished program w
      - 26,156
      - 1.000
      - 26,156
+     - 1.000
+   * - ``fp_bypass_chain``
+     - 5,429
+     - 5,442
+     - 1.002
+     - 5,436
+     - 1.001
+   * - ``fp_commit_inflight``
+     - 46,879
+     - 29,799
+     - 0.636
+     - 26,853
+     - 0.573
+   * - ``fp_convert``
+     - 5,394
+     - 5,394
+     - 1.000
+     - 5,394
      - 1.000
    * - ``illegal_insn``
      - 5,109
@@ -893,3 +911,57 @@ figures were read from the run logs by the target's rules. No finished program w
      - 1.009
      - 3,628
      - 1.009
+   * - ``spec_fetch_page_ahead``
+     - 4,251
+     - 4,286
+     - 1.008
+     - 4,286
+     - 1.008
+   * - ``spec_illegal_ahead``
+     - 3,451
+     - 3,462
+     - 1.003
+     - 3,462
+     - 1.003
+   * - ``spec_illegal_ecall_ahead``
+     - 3,842
+     - 3,858
+     - 1.004
+     - 3,858
+     - 1.004
+   * - ``spec_page_fault_ahead``
+     - 4,063
+     - 3,993
+     - 0.983
+     - 3,993
+     - 0.983
+   * - ``spec_r13_two_hits``
+     - 7,770
+     - 7,745
+     - 0.997
+     - 7,745
+     - 0.997
+   * - ``spec_scout_load_fault``
+     - 5,098
+     - 4,553
+     - 0.893
+     - 4,624
+     - 0.907
+   * - ``spec_snoop_replay``
+     - 12,671
+     - 4,004
+     - 0.316
+     - 4,033
+     - 0.318
+   * - ``trap_deleg``
+     - 4,169
+     - 4,186
+     - 1.004
+     - 4,186
+     - 1.004
+   * - ``vm_sv39``
+     - 6,276
+     - 6,062
+     - 0.966
+     - 6,062
+     - 0.966
