@@ -1940,11 +1940,10 @@ of a word with data that the oldest committed store to it does not have::
 
    bus: drain to 0080710010 (mask 11111111, data 000000002b4cd391) is not the oldest committed store to that word, which is record 77 at 0080710010 (mask 11111111, data 000000000000246b)
 
-Both also stopped ``c_checksum`` with snoops on the hang watchdog, and the
-old one stopped ``dcache_set_conflict`` with snoops on a committed store that
-never drained. Their forced-fail runs passed. Three runs of the new checker
-had not finished when this was written. So P01 is caught, but not yet by a
-check that the page-offset match lacked (known issues).
+Both also stopped ``c_checksum`` with snoops on the hang watchdog and
+``dcache_set_conflict`` with snoops on a committed store that never drained,
+and both passed the other 25 runs. So P01 is caught, but not yet by a check
+that the page-offset match lacked (known issues).
 
 Bus-side checks
 ---------------
