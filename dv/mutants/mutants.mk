@@ -123,7 +123,7 @@ mutant-debug: mutant-debug-build
 	  name=$$1; policy=$$2; shift 2; log=$(TB_BUILD)/runs/$$name.large.$$policy.debug.s1.log; \
 	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(TB_DEBUG_BUILD)/$$name.hex \
 	    +commits=none +seed=1 +latency=fixed +snoop_rate=0 +policy=$$policy +verilator+seed+1 \
-	    +verilator+rand+reset+2 "$$@" ) > $$log 2>&1 || true; \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$${log%.log}.cover "$$@" ) > $$log 2>&1 || true; \
 	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$name under $$policy, see $$log"; exit 1; }; }; \
 	$(foreach name,$(MUTANT_DEBUG_CASES),debug_run $(name) exclusive $(call tb_debug_args,$(name)); ) \
 	$(foreach name,$(TB_DEBUG_SPECULATIVE),debug_run $(name) simultaneous $(call tb_debug_args,$(name)); ) \

@@ -332,6 +332,7 @@ class mln_tb_axi_memory;
       return active_read;
     end
     if (options.latency == LatencyRandom && random.chance(150)) return null;
+    if (hold_reads) return null;
     foreach (reads[i]) begin
       mln_tb_read read = reads[i];
       if (read.ready_cycle > now || !oldest_for_id(i, 1)) continue;
@@ -396,6 +397,9 @@ class mln_tb_axi_memory;
     rsp.b.id = active_write.ax.id;
     rsp.b.resp = active_write.resp;
   endfunction
+
+  // Read responses held back until a predicted shadow cycle
+  bit hold_reads;
 
   function void prepare();
     finish_cold_flush();

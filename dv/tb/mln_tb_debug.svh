@@ -70,7 +70,8 @@ class mln_tb_debug;
     EventNone = 8'd0,
     EventReplay = 8'd1,
     EventSpeculative = 8'd2,
-    EventFail = 8'd3
+    EventFail = 8'd3,
+    EventFlush = 8'd4
   } halt_event_e;
 
   typedef enum {
@@ -499,6 +500,11 @@ class mln_tb_debug;
       EventFail: if (sample.trace.spec_event.fail) start_countdown(event_delay);
       default: ;
     endcase
+  endfunction
+
+  // A predicted shadow cycle is due; the delay counts from it
+  function void flush_due();
+    if (enabled && armed_event == EventFlush) start_countdown(event_delay);
   endfunction
 
   function void prepare(mln_tb_axi_memory memory);

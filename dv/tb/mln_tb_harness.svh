@@ -27,6 +27,8 @@ class mln_tb_harness;
   bit in_reset;
 
   mln_tb_random aim_random;
+  mln_tb_flush_aim flush_aim;
+  bit pair_reversed;
   int unsigned interrupts_measured;
   longint unsigned worst_latency;
 
@@ -43,9 +45,11 @@ class mln_tb_harness;
   virtual function void build();
     random = new(options.seed, 0);
     aim_random = new(options.seed, 5);
+    flush_aim = new();
     image = new();
     ram = new();
     irq = new(options.mtime_period);
+    irq.raise_at_flush = options.irq_flush;
     memory = new(options, ram, irq);
     snoop = new(options, memory);
     bus = new(options);
@@ -109,7 +113,9 @@ class mln_tb_harness;
   virtual function void reset_components();
     ram.copy(image);
     irq.reset();
+    flush_aim.reset();
     memory.reset();
+    memory.hold_reads = 0;
     snoop.reset();
     bus.reset(image);
     if (scoreboard != null) scoreboard.restart();
@@ -202,10 +208,34 @@ class mln_tb_harness;
     if (aim_random.chance(rate)) snoop.request(options.snoop_line);
   endfunction
 
+  // Two snoops in consecutive cycles, in turn in each order, so that the fails they cause meet
+  function void aim_snoop_pair(trace_retire_t record);
+    line_key_t first = options.snoop_line;
+    line_key_t second = options.snoop_line + line_key_t'(1);
+    if (options.snoop_pair == 0 || !record.speculative || record.behind) return;
+    if (!aim_random.chance(options.snoop_pair)) return;
+    pair_reversed = !pair_reversed;
+    snoop.request(pair_reversed ? second : first);
+    snoop.request(pair_reversed ? first : second);
+  endfunction
+
+  // Snoops, read responses, the delayed interrupt and halt requests placed at predicted shadow cycles
+  function void aim_at_flush(trace_t trace);
+    bit was_pending = flush_aim.pending(cycle);
+    flush_aim.observe(trace, cycle);
+    if (!was_pending && flush_aim.pending(cycle) && aim_random.chance(options.fill_flush)) memory.hold_reads = 1;
+    if (!flush_aim.due(cycle)) return;
+    memory.hold_reads = 0;
+    if (options.snoop_flush != 0 && aim_random.chance(options.snoop_flush)) snoop.request(options.snoop_line);
+    if (irq.raise_waiting) irq.raise();
+    memory.debug.flush_due();
+  endfunction
+
   function void watch_trace(trace_t trace);
     for (int slot = 0; slot < 2; slot++) begin
       if (!trace.retire[slot].valid) continue;
       aim_speculative_snoop(trace.retire[slot]);
+      aim_snoop_pair(trace.retire[slot]);
       if (trace.retire[slot].trap && trace.retire[slot].is_interrupt) measure_interrupt(trace.retire[slot]);
       aim_store_snoop(trace.retire[slot]);
       aim_reservation_snoop(trace.retire[slot]);
@@ -227,6 +257,7 @@ class mln_tb_harness;
       if (scoreboard != null && sample.snoop_valid && sample.snoop_ready) scoreboard.snoop_accepted();
       if (scoreboard != null) scoreboard.observe(sample.trace);
       watch_trace(sample.trace);
+      aim_at_flush(sample.trace);
       bus.observe(sample);
       memory.observe(sample);
       snoop.observe(sample);
@@ -338,6 +369,11 @@ class mln_tb_harness;
     longint unsigned start;
     if (irq.raise_measured)
       mln_tb_report::error("interrupt", $sformatf("raised at cycle %0d and never taken", irq.raised_cycle));
+    if (irq.raise_waiting)
+      mln_tb_report::error("interrupt", "a delayed raise still waits for a flush to aim at");
+    if (flush_aim.predictions != 0)
+      mln_tb_report::note("harness", $sformatf("%0d shadow cycles predicted from the spacing of flushes",
+                                               flush_aim.predictions));
     if (interrupts_measured != 0)
       mln_tb_report::note("interrupt", $sformatf("%0d raised by the testbench, worst latency %0d cycles (bound %0d)",
                                                  interrupts_measured, worst_latency, options.irq_latency_max));

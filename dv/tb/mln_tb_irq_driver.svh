@@ -16,6 +16,9 @@ class mln_tb_irq_driver;
   longint unsigned raise_countdown;
   longint unsigned raised_cycle;
   bit raise_measured;
+  // With +irq_flush the raise waits for the next predicted shadow cycle instead
+  bit raise_at_flush;
+  bit raise_waiting;
   local int unsigned period;
   local int unsigned divider;
 
@@ -33,16 +36,23 @@ class mln_tb_irq_driver;
     divider = 0;
     raise_countdown = 0;
     raise_measured = 0;
+    raise_waiting = 0;
+  endfunction
+
+  function void raise();
+    // The core first samples the input at the next rising edge
+    external[0] = 1'b1;
+    raised_cycle = mln_tb_report::cycle + 1;
+    raise_measured = 1;
+    raise_waiting = 0;
   endfunction
 
   function void tick();
     if (raise_countdown != 0) begin
       raise_countdown--;
       if (raise_countdown == 0) begin
-        // The core first samples the input at the next rising edge
-        external[0] = 1'b1;
-        raised_cycle = mln_tb_report::cycle + 1;
-        raise_measured = 1;
+        if (raise_at_flush) raise_waiting = 1;
+        else raise();
       end
     end
     divider++;

@@ -21,6 +21,7 @@ package mln_tb_pkg;
   } mln_tb_sample_t;
 
   `include "mln_tb_util.svh"
+  `include "mln_tb_flush_aim.svh"
   `include "mln_tb_memory.svh"
   `include "mln_tb_irq_driver.svh"
   `include "mln_tb_debug.svh"

@@ -84,6 +84,15 @@ class mln_tb_options;
   bit snoop_line_set = 0;
   line_key_t snoop_line;
 
+  // Inputs aimed at predicted shadow cycles: snoops at +snoop_line and read responses, per 1000
+  // predictions, and the delayed interrupt raise
+  int unsigned snoop_flush = 0;
+  int unsigned fill_flush = 0;
+  bit irq_flush = 0;
+
+  // Two snoops in consecutive cycles, at +snoop_line and the line after it, per 1000 speculative records
+  int unsigned snoop_pair = 0;
+
   // Fewest fails a run under a speculative policy must show, for runs that force them
   int unsigned min_fails = 0;
 
@@ -123,6 +132,10 @@ class mln_tb_options;
     void'($value$plusargs("snoop_lr=%d", snoop_lr));
     void'($value$plusargs("snoop_speculative=%d", snoop_speculative));
     void'($value$plusargs("snoop_replay=%d", snoop_replay));
+    void'($value$plusargs("snoop_flush=%d", snoop_flush));
+    void'($value$plusargs("snoop_pair=%d", snoop_pair));
+    void'($value$plusargs("fill_flush=%d", fill_flush));
+    void'($value$plusargs("irq_flush=%d", irq_flush));
     void'($value$plusargs("min_fails=%d", min_fails));
     void'($value$plusargs("write_delay=%d", write_delay));
     void'($value$plusargs("irq_latency_max=%d", irq_latency_max));
@@ -154,8 +167,12 @@ class mln_tb_options;
     if (snoop_lr > 1000) snoop_lr = 1000;
     if (snoop_speculative > 1000) snoop_speculative = 1000;
     if (snoop_replay > 1000) snoop_replay = 1000;
-    if ((snoop_speculative != 0 || snoop_replay != 0 || snoop_lr != 0) && !snoop_line_set)
-      mln_tb_report::error("options", "aimed snoops at speculative records, replays or LRs need +snoop_line");
+    if (snoop_flush > 1000) snoop_flush = 1000;
+    if (snoop_pair > 1000) snoop_pair = 1000;
+    if (fill_flush > 1000) fill_flush = 1000;
+    if ((snoop_speculative != 0 || snoop_replay != 0 || snoop_lr != 0 || snoop_flush != 0 || snoop_pair != 0)
+        && !snoop_line_set)
+      mln_tb_report::error("options", "aimed snoops at speculative records, replays, LRs or flushes need +snoop_line");
     if ($value$plusargs("io_reads=%s", text)) begin
       paddr_t address;
       if ($sscanf(text, "%h:%d", address, io_read_count) == 2) begin

@@ -23,6 +23,7 @@ TB_HEADERS      := $(wildcard $(TB_DIR)/*.svh)
 TB_FLAGS        := --binary --assert --timing -O2 -j $(TB_JOBS) --x-initial unique --x-assign unique \
                    --timescale 1ns/10ps -I$(TB_DIR) -Irtl/common
 TB_SELFTEST     := $(TB_BUILD)/selftest/Vmln_tb_axi_selftest
+TB_COVER        := $(TB_DIR)/mln_tb_cover.py
 
 tb_build_index_large := 0
 tb_build_index_small := 1
@@ -47,7 +48,7 @@ tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
 $(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS)
 	mkdir -p $(TB_BUILD)/$*
-	$(TB_VERILATOR) $(TB_FLAGS) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
+	$(TB_VERILATOR) $(TB_FLAGS) --coverage-user -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
 	  $(TB_DIR)/mln_tb_top.sv --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
 $(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv
@@ -58,11 +59,14 @@ $(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl
 # A run passes only on its PASS line; core dumps are off because a failing run aborts
 TB_RUN_CASE = tb_run_case() { \
 	  label=$$1; core=$$2; name=$$3; seed=$$4; latency=$$5; snoops=$$6; policy=$$7; shift 7; \
-	  log=$(TB_BUILD)/runs/$$label.log; \
+	  log=$(TB_BUILD)/runs/$$label.log; cover=$(TB_BUILD)/runs/$$label.cover; rm -f $$cover; \
 	  ( ulimit -c 0; $(TB_BUILD)/$$core/Vmln_tb_top +name=$$name +image=$(TB_PROGRAMS)/$$name.hex \
 	    +commits=$(TB_PROGRAMS)/$$name.commits +seed=$$seed +latency=$$latency +snoop_rate=$$snoops \
-	    +policy=$$policy +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" ) > $$log 2>&1 || true; \
-	  if grep -q '^mln_tb: PASS' $$log; then echo "PASS $$label"; return 0; fi; \
+	    +policy=$$policy +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$cover \
+	    "$$@" ) > $$log 2>&1 || true; \
+	  if grep -q '^mln_tb: PASS' $$log; then \
+	    if missed=$$(python3 $(TB_COVER) $$cover $$log "$$@"); then echo "PASS $$label"; return 0; fi; \
+	    echo "FAIL $$label: $$missed"; echo "     see $$log"; return 1; fi; \
 	  echo "FAIL $$label: $$(grep -m1 -E '^mln_tb: first error|%Error' $$log | sed 's/^mln_tb: first error: //')"; \
 	  echo "     see $$log"; return 1; }
 

@@ -35,6 +35,7 @@
 #define DBG_ON_REPLAY       1
 #define DBG_ON_SPECULATIVE  2
 #define DBG_ON_FAIL         3
+#define DBG_ON_FLUSH        4
 
 #define CSR_TSELECT         0x7a0
 #define CSR_TDATA1          0x7a1
