@@ -277,3 +277,78 @@ Second reading
        missing load marked as performed behind an I/O store, which delayed
        the interrupt by a whole miss; fixed, and the worst latency measured
        is now 1 cycle.
+
+Cycle timing rules
+------------------
+
+The first whole-core synthesis missed 400 MHz, and the rules that register
+every W decision (design document, sections "Flush and the shadow cycle" and
+"The E1 kill") were reviewed before they were built. Each row below is a case
+worked through those rules. The shadow-cycle programs of the testbench
+document (section "Flush programs") cover the rules themselves, each with a
+cover point on its coincidence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A ``beq`` mispredicts in E1 with a wrong-path ``sw`` in the younger
+       slot and a wrong-path ``bne`` in I. If the outcome reaches only
+       fetch's next-PC mux, nothing kills the wrong path: the ``sw`` writes
+       the SQ and commits, and the ``bne`` can redirect fetch again.
+     - high
+     - An E1 mispredict registers a kill. In the next cycle the younger slot
+       (then in E2), E1, I and the decode buffer are killed, nothing issues,
+       and fetch takes no other E1 redirect.
+     - ``review_t1_mispredict_slots`` under every policy of both builds,
+       requiring ``cover_kill_younger_store`` and ``cover_kill_branch_e1``,
+       and ``cover_kill_held`` with speculation off.
+   * - T2
+     - W takes an interrupt at an ``addi``, and a UART read behind it moves
+       to W in the shadow cycle as the oldest non-speculative instruction and
+       is sent a cycle later. The handler returns and the read is made again,
+       so a byte is lost. The same holds for A/D updates and LR, SC and AMO
+       accesses behind any trap, ``xret`` or restart.
+     - high
+     - In the shadow cycle every E1 to W slot is invalid for every decision,
+       including those that act a cycle later. I/O and uncached requests,
+       A/D updates and LR, SC and AMO accesses are on that list.
+     - ``review_t2_io_behind_trap`` under every policy of both builds,
+       with the bus-side count of device reads and ``cover_shadow_io_w``.
+   * - T3
+     - The second checkpoint is taken after a deferred weak branch while
+       replays of DQ 0 are in flight. The take's refetch kills them, but only
+       failed DQs rewind, so they never replay, epoch 0 never commits and the
+       core hangs in scout.
+     - high
+     - Every flush rewinds every surviving DQ to its oldest unretired entry.
+     - ``review_t3_take_replay`` under the simultaneous policy, with
+       ``cover_take_rewinds_replay`` and the recovery-bound assertion, and
+       under the other policies without the cover point.
+   * - T4
+     - A snoop fails epoch 1 during replay of DQ 0. W retires entry H, the
+       head buffer already holds H+5, and DQ 0 rewinds to H+1, whose read
+       lands a cycle later, so H+5 issues in the shadow cycle ahead of H+1
+       and merges a wrong value that thread sync then commits.
+     - high
+     - Neither thread issues in the shadow cycle, and the head buffer stays
+       invalid until the rewound entry has been read.
+     - ``review_t4_snoop_young`` with snoops on replay records, requiring
+       ``cover_young_fail_head_buffered`` under both speculating policies of
+       the large build.
+   * - T5
+     - The branch unit's E1 operands were flops in the issue unit, so the
+       redirect ran issue flop, branch compare and fetch mux across three
+       units, about 1,064 ps inside the execution unit against 500 ps left by
+       two port budgets.
+     - high
+     - Operand registers sit in the unit that computes on them. The branch
+       unit's E1 operands are flops inside the execution unit.
+     - ``make synth-unit PNR_UNIT=exu_top`` and ``make pnr`` with no
+       port-budget miss.

@@ -119,6 +119,16 @@ Programs and checks
        written after younger instructions retire; divide in flight at a
        checkpoint, at a fail and at a miss; flags and FS Dirty added at a
        commit and dropped at a fail
+   * - Registered flush and E1 kill
+     - the ``review_t`` programs for review rows T1 to T4 and the ``flush_``
+       programs (testbench document, section "Flush programs"): stores,
+       loads, branches, CSR writes, deferring pairs and device reads placed
+       zero to seven halfwords behind traps, ``mret``, checkpoint takes and
+       fails; commits and fails meeting; two fails in consecutive cycles;
+       snoops, fills, interrupts and halt requests aimed at predicted shadow
+       cycles
+     - the cover points of the flush in the design document, each required
+       by the runs of its program (``+require_cover``)
    * - Speculation (planned)
      - every program under the exclusive and simultaneous policies; the
        corner cases of the requirements
@@ -178,7 +188,8 @@ bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
 ``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
 added since (the new debug, trigger and FP programs) have passed in
-their designers' runs but the whole sweep has not been run again.
+their designers' runs but the whole sweep has not been run again. The 166
+sweep runs of the flush programs have not been run.
 
 .. list-table::
    :header-rows: 1
@@ -228,9 +239,17 @@ their designers' runs but the whole sweep has not been run again.
      - 4
      - 40
      - as for the debug programs
+   * - 14 flush programs (12 compared with QEMU, ``flush_shadow_irq``
+       self-checking, ``flush_shadow_halt`` with the debug module)
+     - 84
+     - 166
+     - in the suite every policy of both builds at fixed latency with the
+       required cover points, and the simultaneous policy with snoops; in the
+       sweep the 12 as directed programs and ``flush_shadow_halt`` as a debug
+       program
    * - Total
-     - 430
-     - 2,236
+     - 514
+     - 2,402
      -
 
 Every make target that runs tests, with its number of runs:

@@ -1045,6 +1045,53 @@ the random ones, and a read of a queued line waits for its acknowledge.
    * - ``+snoop_line=A``, ``+snoop_replay=N``
      - At line A after N in 1000 records of the behind thread, so that the
        snoop lands during replay.
+   * - ``+snoop_line=A``, ``+snoop_pair=N``
+     - At line A and the line after it, in consecutive cycles, after N in
+       1000 speculative records of the ahead thread. The order alternates,
+       so a program that reads one line in each epoch sees two fails meet
+       in both orders.
+   * - ``+snoop_line=A``, ``+snoop_flush=N``
+     - At line A in N of 1000 aimed cycles (section "Aiming at the shadow
+       cycle").
+
+Aiming at the shadow cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+W decides a flush in one cycle and the flush acts in the next, the shadow
+cycle (design document, section "Flush and the shadow cycle"). The trace
+record of the flush comes out in the shadow cycle itself, so an input that
+the testbench places after seeing it always comes too late. Instead the
+harness predicts the next shadow cycle from the spacing of the last two
+flushes it has seen, which is exact when a program flushes at a steady rate
+(a loop of ``ecall`` or CSR writes), and places the aimed inputs about that
+cycle. Each prediction takes the next of the offsets -5 to +2 cycles from
+the predicted cycle, so a steady loop meets the shadow cycle every eighth
+flush whatever the pipeline adds. The early offsets are there because a fill
+writes its line some cycles after its first beat. The harness counts as a
+flush a trap or debug entry, a fail event, and a retired ``mret``, ``sret``,
+``dret``, CSR write, ``wfi``, ``fence.i`` or ``sfence.vma``. A spacing of more
+than 2,000 cycles is not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Input at the aimed cycle
+   * - ``+snoop_line=A``, ``+snoop_flush=N``
+     - A snoop at line A, for N of 1000 predictions.
+   * - ``+fill_flush=N``
+     - For N of 1000 predictions, no read response starts from the
+       prediction until the aimed cycle, so the fills that became due in
+       between start there.
+   * - ``+irq_flush=1``
+     - The delayed raise (0x0020_0004) waits after its countdown for the next
+       aimed cycle, and the latency is measured from there.
+   * - HALT_ON event 4
+     - A debug halt request (section "Script registers").
+
+Whether the input met the shadow cycle is shown by the design's cover points
+(section "Cover points"), not by the testbench.
 
 Scoreboard
 ~~~~~~~~~~
@@ -1107,6 +1154,25 @@ line the core holds with a unique copy, waits for the acknowledges and write
 responses, and compares RAM with the committed image. A finisher value other
 than 0x5555 fails the run. So does a watchdog: no finisher write within
 ``+timeout`` cycles, or nothing retired for ``+hang`` cycles.
+
+Cover points
+~~~~~~~~~~~~
+
+The core model is built with Verilator's ``--coverage-user``, which counts
+the hits of every ``cover property`` in the RTL. Each run writes the counts
+to its own file next to its log (``RUN.cover``, given with
+``+verilator+coverage+file+``), and once the run has passed,
+``dv/tb/mln_tb_cover.py`` appends one line per cover point to the log, with
+the hits of all instances added up::
+
+   mln_tb: cover cover_shadow_store_e3 12
+
+A run given ``+require_cover=NAME,NAME`` then fails with ``required cover
+point NAME not reached`` when a named cover point has no hit, and with ``is
+not in the design`` when the RTL has no cover property of that name. A
+coverage file that is missing or cannot be read fails the run as well. The
+counts are read from the file because ``get_coverage()`` returns 0 in
+Verilator.
 
 Reset
 ~~~~~
@@ -1209,6 +1275,12 @@ Running
    * - ``+debug_rom=FILE``, ``+halt_latency_max=N``
      - Debug module with its ROM image, and the bound on the latency of a
        requested halt (512), section "Debug module".
+   * - ``+snoop_pair=N``, ``+snoop_flush=N``, ``+fill_flush=N``,
+       ``+irq_flush=1``
+     - Snoops in pairs and inputs aimed at the shadow cycle (sections
+       "Snoops" and "Aiming at the shadow cycle").
+   * - ``+require_cover=NAME,NAME``
+     - Cover points the run must hit (section "Cover points").
 
 .. list-table::
    :header-rows: 1
@@ -1358,7 +1430,8 @@ macros.
      - write 32
      - HALT_ON: raise it the number of cycles in bits 31 to 8 after the
        first event of bits 7 to 0 (1 a record of the behind thread, 2 a
-       speculative record, 3 a fail). An event that has not come after
+       speculative record, 3 a fail, 4 an aimed cycle of section "Aiming at
+       the shadow cycle"). An event that has not come after
        10,000 cycles raises the request anyway, with a note in the log,
        because a snoop or scout can end the epoch before its replay.
    * - ``0x08``
@@ -1715,6 +1788,98 @@ snoops.
 Review rows B1 and B2 are the ``target-redirect`` and ``target-mlp``
 measurements (section "Targets").
 
+Flush programs
+~~~~~~~~~~~~~~
+
+These programs aim at the registered flush and the E1 kill (design document,
+sections "Flush and the shadow cycle", "The E1 kill" and "Fail timing"). The
+``review_t`` programs carry the cases of the review of the cycle timing
+rules, and the ``flush_`` programs put each kind of work into the shadow
+cycle. Most place the work zero to seven halfwords behind the flush, so that
+one position meets the exact cycle whatever the final pipeline adds, and the
+rest get their inputs from the aiming of section "Aiming at the shadow
+cycle". A wrong effect shows up in the commit log, in a store that drains
+twice or without a commit, in the count of device reads, or in the program's
+own check. Each run must also hit the cover points listed, which name the
+exact coincidence (design document, section "Cover points of the flush").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 45 28
+
+   * - Program
+     - Case
+     - Cover points
+   * - ``review_t1_mispredict_slots``
+     - T1: a branch with a random direction and, first on each path, a store
+       and a branch, at every halfword alignment, behind a load-use bubble
+       and behind a missing load.
+     - ``cover_kill_younger_store``, ``cover_kill_branch_e1``, and with
+       speculation off ``cover_kill_held``
+   * - ``review_t2_io_behind_trap``
+     - T2: a UART read zero to three instructions behind an instruction that
+       takes an interrupt, behind an ``ecall`` and behind an ``mret``, and an
+       AMO behind an ``ecall``. ``+io_reads=10000005:24``.
+     - ``cover_shadow_io_w``
+   * - ``review_t3_take_replay``
+     - T3: a chain behind a missing load, a spin swept in steps of four, then
+       a deferred branch that takes the second checkpoint while the chain
+       replays.
+     - ``cover_take_rewinds_replay`` (large, simultaneous)
+   * - ``review_t4_snoop_young``
+     - T4: a chain of twelve behind a missing load in DQ 0, a branch that
+       opens epoch 1, and epoch 1 reading the snooped line, with
+       ``+snoop_replay=1000``.
+     - ``cover_young_fail_head_buffered`` (large, speculating)
+   * - ``flush_shadow_store``
+     - Stores behind an ``ecall``, an ``mret`` and a checkpoint take.
+     - ``cover_shadow_store_e3``
+   * - ``flush_shadow_load``
+     - Loads of warm lines behind a checkpoint take and an ``ecall``, with
+       ``+snoop_speculative=200`` at a line each epoch reads.
+     - ``cover_shadow_load_mark_e2`` (speculating)
+   * - ``flush_shadow_branch``
+     - Branches with a random direction behind an ``ecall`` and an ``mret``.
+     - ``cover_shadow_branch_e1``
+   * - ``flush_shadow_csr``
+     - A ``csrrw`` of ``sscratch`` behind an ``ecall``, an ``mret`` and an
+       instruction that takes an interrupt, and one that takes the interrupt
+       itself. Each reads what the one before wrote.
+     - ``cover_shadow_csr_write_w``
+   * - ``flush_shadow_defer_pair``
+     - Pairs on a missing value behind a checkpoint take and behind a
+       deferred branch that mispredicts with the checkpoint after it.
+     - ``cover_shadow_defer_pair_w`` (speculating)
+   * - ``flush_commit_fail``
+     - Epochs that end in a deferred load of the snooped line and zero to
+       three more entries, with ``+snoop_replay=1000``.
+     - ``cover_commit_meets_fail`` (speculating)
+   * - ``flush_double_fail``
+     - Epoch 0 reads the snooped line and epoch 1 the line after it, with
+       ``+snoop_pair=300``.
+     - ``cover_shadow_lsu_fail`` (speculating), and on the large build
+       ``cover_fail_older_after_younger`` and
+       ``cover_fail_younger_after_older``
+   * - ``flush_shadow_bus``
+     - A steady loop of ``ecall`` behind a store to a cold line and a read
+       of the snooped line, with ``+snoop_flush=500 +fill_flush=500``.
+     - ``cover_shadow_snoop``, ``cover_shadow_fill``
+   * - ``selfcheck/flush_shadow_irq``
+     - A steady loop of CSR writes with interrupts enabled and
+       ``+irq_flush=1``. Each of 32 interrupts is taken once.
+     - ``cover_shadow_interrupt``
+   * - ``debug/flush_shadow_halt``
+     - A steady loop of CSR writes with HALT_ON event 4. Each of 24 halts is
+       entered once with the cause of a halt request.
+     - ``cover_shadow_halt_request``
+
+A cover point marked "speculating" is required only under the exclusive and
+the simultaneous policy, and one marked "large" only on the large build,
+because the work it needs does not happen otherwise. The suite runs every
+flush program at fixed latency under every policy of both builds, and on the
+large build under the simultaneous policy at random latency with snoops,
+where no cover point is required because the spacing is not exact.
+
 Suite
 ~~~~~
 
@@ -1760,6 +1925,10 @@ the suite does not end on one of them. The suite is made of these runs:
    * - ``review_l1_io_load``, ``review_l2_io_pointer``
      - device reads counted on the bus (``+io_reads=10000005:24``) under every
        policy of the large build, and the second one on the small build
+   * - The 14 flush programs (section "Flush programs")
+     - every policy of both builds at fixed latency (seed 1), each with its
+       plusargs and required cover points, and the large build under the
+       simultaneous policy at random latency with snoops (seed 3)
    * - ``smoke``, ``io_uncached``, ``ldst_forward``, ``lrsc_amo``,
        ``irq_clint``, ``vm_sv39``
      - reset in traffic on the large build (simultaneous, random latency,

@@ -43,6 +43,7 @@ TB_LONG_NAMES := mem_writeback_256k kernel_dram_loads c_checksum kernel_mispredi
                  spec_branch_second_checkpoint pipe_alu_pairs
 TB_DIRECTED   := $(foreach name,$(TB_LONG_NAMES),$(filter $(name),$(SW_NAMES))) $(filter-out $(TB_LONG_NAMES),$(SW_NAMES))
 TB_GENERATED  := $(filter defer_% serial_%,$(GEN_NAMES)) $(filter-out defer_% serial_%,$(GEN_NAMES))
+TB_FLUSH_NAMES := $(filter review_t% flush_%,$(SW_NAMES))
 
 # The line that aimed snoops target in the speculation programs
 TB_SNOOP_LINE := +snoop_line=80710000
@@ -61,20 +62,22 @@ TB_sweep_INPUTS :=
 tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),none,$(1)/$(2).commits)
 tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),,$(1)/$(2).commits)
 
-# A program whose image or reference cannot be made fails its own runs only
+# A program whose image or reference cannot be made fails its own runs only. A run that passes then
+# reports its cover-point hits and fails on a required one it did not reach.
 define tb_run
 TB_$(1)_RUNS += $(2)
 TB_$(1)_INPUTS += $(call tb_run_inputs,$(4),$(5))
 $(TB_BUILD)/$(1)/$(2).result: $(TB_BUILD)/$(3)/Vmln_tb_top tb-$(1)-inputs
 	@mkdir -p $(TB_BUILD)/$(1)
-	@log=$(TB_BUILD)/$(1)/$(2).log; \
+	@log=$(TB_BUILD)/$(1)/$(2).log; cover=$(TB_BUILD)/$(1)/$(2).cover; rm -f $$$$cover; \
 	for input in $(call tb_run_inputs,$(4),$(5)); do \
 	  test -f $$$$input || { echo "FAIL $(2): $$$$input could not be made, see $(TB_BUILD)/$(1)/inputs.log" | tee $$@; exit 0; }; \
 	done; \
 	( ulimit -c 0; timeout 600 $(TB_BUILD)/$(3)/Vmln_tb_top +name=$(5) +image=$(4)/$(5).hex \
 	  +commits=$(call tb_run_commits,$(4),$(5)) +seed=$(6) +latency=$(7) +snoop_rate=$(8) +policy=$(9) \
-	  +verilator+seed+$(6) +verilator+rand+reset+2 $(10) ) > $$$$log 2>&1 || true; \
-	if grep -q '^mln_tb: PASS' $$$$log; then echo "PASS $(2)"; \
+	  +verilator+seed+$(6) +verilator+rand+reset+2 +verilator+coverage+file+$$$$cover $(10) ) > $$$$log 2>&1 || true; \
+	if grep -q '^mln_tb: PASS' $$$$log; then \
+	  if missed=$$$$(python3 $(TB_COVER) $$$$cover $$$$log $(10)); then echo "PASS $(2)"; else echo "FAIL $(2): $$$$missed"; fi; \
 	else reason=$$$$(grep -m1 -E '^mln_tb: first error|%Error' $$$$log | sed 's/^mln_tb: first error: //'); \
 	  echo "FAIL $(2): $$$${reason:-no verdict, see $$$$log}"; fi | tee $$@
 endef
@@ -191,7 +194,7 @@ target-ipc target-mlp target-redirect measure-fetch: %: $(TB_SUITE)/%.result
 # at random latency with snoops. Speculation off and the small build run them in the sweep. The two
 # DRAM-bound kernels run at fixed latency for their targets already.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
-$(foreach name,$(TB_DIRECTED),\
+$(foreach name,$(filter-out $(TB_FLUSH_NAMES),$(TB_DIRECTED)),\
   $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
     $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed))\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop))
@@ -275,6 +278,65 @@ $(foreach name,$(TB_FAULT_AHEAD_CASES),\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,poison,+min_fails=1)\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,poison,+min_fails=1)\
   $(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,exclusive,poison,+min_fails=1))
+
+# -----------------------------------------------------------------------------
+# Registered flush: the programs of review rows T1 to T4 and of the shadow cycle. Each runs at fixed latency,
+# where its swept spacing is exact, under every policy of both builds, and must reach the cover points
+# listed for the run's policy. A cover point that a policy cannot reach is not required there: the marks,
+# deferrals, takes and fails need speculation, and epoch 1 needs the large build.
+# -----------------------------------------------------------------------------
+
+TB_FLUSH_SELFCHECK_NAMES := flush_shadow_irq
+TB_FLUSH_DEBUG_NAMES := flush_shadow_halt
+
+TB_FLUSH_ARGS_review_t2_io_behind_trap := +io_reads=10000005:24
+TB_FLUSH_ARGS_review_t4_snoop_young := $(TB_SNOOP_LINE) +snoop_replay=1000 +min_fails=1
+TB_FLUSH_ARGS_flush_shadow_load := $(TB_SNOOP_LINE) +snoop_speculative=200
+TB_FLUSH_ARGS_flush_commit_fail := $(TB_SNOOP_LINE) +snoop_replay=1000 +min_fails=1
+TB_FLUSH_ARGS_flush_double_fail := $(TB_SNOOP_LINE) +snoop_pair=300 +min_fails=1
+TB_FLUSH_ARGS_flush_shadow_bus := $(TB_SNOOP_LINE) +snoop_flush=500 +fill_flush=500
+TB_FLUSH_ARGS_flush_shadow_irq := +irq_flush=1
+
+# Cover points required in every run, under a speculating policy, and in one build and policy
+TB_FLUSH_COVER_review_t1_mispredict_slots := cover_kill_younger_store cover_kill_branch_e1
+TB_FLUSH_COVER_review_t1_mispredict_slots_large_off := cover_kill_held
+TB_FLUSH_COVER_review_t2_io_behind_trap := cover_shadow_io_w
+TB_FLUSH_COVER_review_t3_take_replay_large_simultaneous := cover_take_rewinds_replay
+TB_FLUSH_COVER_review_t4_snoop_young_large_exclusive := cover_young_fail_head_buffered
+TB_FLUSH_COVER_review_t4_snoop_young_large_simultaneous := cover_young_fail_head_buffered
+TB_FLUSH_COVER_flush_shadow_store := cover_shadow_store_e3
+TB_FLUSH_COVER_flush_shadow_load_speculating := cover_shadow_load_mark_e2
+TB_FLUSH_COVER_flush_shadow_branch := cover_shadow_branch_e1
+TB_FLUSH_COVER_flush_shadow_csr := cover_shadow_csr_write_w
+TB_FLUSH_COVER_flush_shadow_defer_pair_speculating := cover_shadow_defer_pair_w
+TB_FLUSH_COVER_flush_commit_fail_speculating := cover_commit_meets_fail
+TB_FLUSH_COVER_flush_double_fail_speculating := cover_shadow_lsu_fail
+TB_FLUSH_COVER_flush_double_fail_large_exclusive := cover_fail_older_after_younger cover_fail_younger_after_older
+TB_FLUSH_COVER_flush_double_fail_large_simultaneous := cover_fail_older_after_younger cover_fail_younger_after_older
+TB_FLUSH_COVER_flush_shadow_bus := cover_shadow_snoop cover_shadow_fill
+TB_FLUSH_COVER_flush_shadow_irq := cover_shadow_interrupt
+TB_FLUSH_COVER_flush_shadow_halt := cover_shadow_halt_request
+
+tb_comma := ,
+tb_space := $(subst ,, )
+
+# name, core, policy
+tb_flush_covers = $(strip $(TB_FLUSH_COVER_$(1)) $(if $(filter-out off,$(3)),$(TB_FLUSH_COVER_$(1)_speculating)) \
+                    $(TB_FLUSH_COVER_$(1)_$(2)_$(3)))
+tb_flush_require = $(if $(call tb_flush_covers,$(1),$(2),$(3)),\
+                     +require_cover=$(subst $(tb_space),$(tb_comma),$(call tb_flush_covers,$(1),$(2),$(3))))
+
+# folder, name, core, policy
+tb_flush_add = $(call tb_add,suite,$(3),$(1),$(2),1,fixed,0,$(4),flush,\
+                 $(TB_FLUSH_ARGS_$(2)) $(call tb_flush_require,$(2),$(3),$(4)))
+
+# folder, name: every policy of both builds, and random latency with snoops with no cover point required
+tb_flush_runs = $(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
+                  $(call tb_flush_add,$(1),$(2),$(core),$(policy))))\
+                $(call tb_add,suite,large,$(1),$(2),3,random,20,simultaneous,snoop,$(TB_FLUSH_ARGS_$(2)))
+
+$(foreach name,$(TB_FLUSH_NAMES),$(call tb_flush_runs,$(SW_BUILD),$(name)))
+$(foreach name,$(TB_FLUSH_SELFCHECK_NAMES),$(call tb_flush_runs,$(TB_SELFCHECK_BUILD),$(name)))
 
 # -----------------------------------------------------------------------------
 # Sweep of make tb-sweep, outside CI: every program under every policy of each build, at fixed latency,
@@ -456,7 +518,8 @@ TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) 
 
 TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halt_mprv debug_halted_snoop \
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
-                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret
+                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret \
+                  flush_shadow_halt
 TB_DEBUG_REF_NAMES := debug_trigger_ref
 TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount trig_hits
 
@@ -514,6 +577,10 @@ $(call tb_add,suite,large,$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,simu
 $(foreach core,large small,\
   $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,$(TB_DEBUG_PRIORITY_ARGS))\
   $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,$(TB_DEBUG_PRIORITY_ARGS)))
+
+# Halt requests in the shadow cycle, with the runs of the other flush programs
+TB_FLUSH_ARGS_flush_shadow_halt := $(TB_DEBUG_ARGS)
+$(foreach name,$(TB_FLUSH_DEBUG_NAMES),$(call tb_flush_runs,$(TB_DEBUG_BUILD),$(name)))
 
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\

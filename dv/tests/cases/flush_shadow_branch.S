@@ -1,0 +1,71 @@
+// Branches with a random direction zero to seven halfwords behind an ecall and an mret, so that one of
+// them mispredicts in E1 in the shadow cycle, where it must neither redirect fetch nor train the
+// predictor. The branch behind the mret never runs.
+#include "mln_test.h"
+
+#define ROUNDS      16
+#define MSTATUS_MPP (3 << 11)
+#define MSTATUS_MPIE (1 << 7)
+
+.macro next_direction
+    slli    t0, s1, 13
+    xor     s1, s1, t0
+    srli    t0, s1, 7
+    xor     s1, s1, t0
+    slli    t0, s1, 17
+    xor     s1, s1, t0
+    andi    a1, s1, 1
+.endm
+
+.macro behind_ecall pad
+    next_direction
+    ecall
+    .rept \pad
+    c.nop
+    .endr
+    beqz    a1, 1f
+    addi    s4, s4, 1
+1:
+    addi    s4, s4, 2
+.endm
+
+.macro behind_mret pad
+    next_direction
+    la      t0, 2f
+    csrw    mepc, t0
+    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
+    li      t0, MSTATUS_MPP
+    csrs    mstatus, t0
+    li      t0, MSTATUS_MPIE
+    csrc    mstatus, t0
+    mret
+    .rept \pad
+    c.nop
+    .endr
+    beqz    a1, 1f
+    addi    s5, s5, 1
+1:
+    addi    s5, s5, 2
+2:
+    addi    s4, s4, 5
+.endm
+
+    .text
+    .globl main
+main:
+    mln_resume MLN_RESUME_SKIP
+    li      s1, 0x6a09e667f3bcc909
+    li      s4, 0
+    li      s5, 0
+    li      s8, ROUNDS
+round:
+    .irp pad, 0, 1, 2, 3, 4, 5, 6, 7
+    behind_ecall \pad
+    behind_mret \pad
+    .endr
+    addi    s8, s8, -1
+    bnez    s8, round
+
+    mln_check s5, 0, 1
+    li      a0, 0
+    ret

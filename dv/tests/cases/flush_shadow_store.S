@@ -1,0 +1,86 @@
+// Stores zero to seven halfwords behind an ecall, an mret and a deferred branch that takes the second
+// checkpoint, so that one of them is in E3 in the shadow cycle. The store behind the ecall runs again
+// after the handler and the one behind the mret never runs, so a store written in the shadow cycle
+// drains twice or drains without a commit.
+#include "mln_test.h"
+
+#define ROUNDS      8
+#define MSTATUS_MPP (3 << 11)
+#define MSTATUS_MPIE (1 << 7)
+
+.macro behind_ecall pad
+    ecall
+    .rept \pad
+    c.nop
+    .endr
+    sd      s2, 0(s3)
+    addi    s2, s2, 1
+    addi    s3, s3, 8
+.endm
+
+.macro behind_mret pad
+    la      t0, 1f
+    csrw    mepc, t0
+    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
+    li      t0, MSTATUS_MPP
+    csrs    mstatus, t0
+    li      t0, MSTATUS_MPIE
+    csrc    mstatus, t0
+    mret
+    .rept \pad
+    c.nop
+    .endr
+    sd      s2, 0(s5)
+1:
+    addi    s2, s2, 1
+.endm
+
+// With speculation the branch on the cold value defers and takes the checkpoint, whose refetch flushes
+// the store behind it; with speculation off it waits for the line
+.macro behind_take pad
+    ld      t1, 0(s0)
+    addi    s0, s0, 64
+    bnez    t1, 2f
+    addi    s2, s2, 3
+2:
+    .rept \pad
+    c.nop
+    .endr
+    sd      s2, 0(s3)
+    addi    s2, s2, 1
+    addi    s3, s3, 8
+.endm
+
+    .text
+    .globl main
+main:
+    mln_resume MLN_RESUME_SKIP
+    la      s3, stores
+    la      s5, never
+    la      s0, cold
+    li      s2, 0x1000
+    li      s8, ROUNDS
+round:
+    .irp pad, 0, 1, 2, 3, 4, 5, 6, 7
+    behind_ecall \pad
+    behind_mret \pad
+    behind_take \pad
+    .endr
+    addi    s8, s8, -1
+    bnez    s8, round
+
+    ld      t0, 0(s5)
+    mln_check t0, 0, 1
+    li      a0, 0
+    ret
+
+    .data
+    .balign 64
+never:
+    .dword 0
+    .balign 64
+stores:
+    .skip ROUNDS * 16 * 8
+    .balign 64
+cold:
+    mln_cold_lines ROUNDS * 8, 43

@@ -1,0 +1,91 @@
+// Design review T2: a UART line-status read right behind an instruction that takes an interrupt, behind an
+// ecall and behind an mret, zero to three instructions back, and an AMO behind an ecall. Each read is made
+// once when its instruction runs, three per round and 24 in all (+io_reads=10000005:24), and the read
+// behind the mret is never made.
+#include "mln_test.h"
+
+#define MIE_MSIE    (1 << 3)
+#define MSTATUS_MPP (3 << 11)
+#define MSTATUS_MPIE (1 << 7)
+
+// A machine software interrupt is made pending with MIE clear and taken at the addi
+.macro behind_interrupt gap
+    li      t0, MLN_CLINT_MSIP
+    li      t1, 1
+    sw      t1, 0(t0)
+    wfi
+    csrsi   mstatus, 8
+    addi    s3, s3, 1
+    .rept \gap
+    addi    s4, s4, 1
+    .endr
+    lbu     t2, 0(s1)
+    add     s3, s3, t2
+    csrci   mstatus, 8
+.endm
+
+// The handler returns past the ecall
+.macro behind_ecall gap
+    ecall
+    .rept \gap
+    addi    s4, s4, 1
+    .endr
+    lbu     t2, 0(s1)
+    add     s3, s3, t2
+    ecall
+    amoadd.w t3, s5, 0(s2)
+    add     s3, s3, t3
+.endm
+
+// The mret jumps over the read that follows it
+.macro behind_mret gap
+    la      t0, 1f
+    csrw    mepc, t0
+    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
+    li      t0, MSTATUS_MPP
+    csrs    mstatus, t0
+    li      t0, MSTATUS_MPIE
+    csrc    mstatus, t0
+    mret
+    .rept \gap
+    addi    s4, s4, 1
+    .endr
+    lbu     t2, 0(s1)
+    add     s6, s6, t2
+1:
+    lbu     t2, 0(s1)
+    add     s3, s3, t2
+.endm
+
+    .text
+    .globl main
+main:
+    li      t0, MIE_MSIE
+    csrs    mie, t0
+    mln_resume MLN_RESUME_SKIP
+    li      s1, MLN_UART_LSR
+    la      s2, counter
+    li      s3, 0
+    li      s4, 0
+    li      s5, 1
+    li      s6, 0
+    li      s7, 2
+round:
+    .irp gap, 0, 1, 2, 3
+    behind_interrupt \gap
+    behind_ecall \gap
+    behind_mret \gap
+    .endr
+    addi    s7, s7, -1
+    bnez    s7, round
+
+    mln_check s6, 0, 1
+    lw      t0, 0(s2)
+    mln_check t0, 8, 2
+    li      a0, 0
+    ret
+
+    .data
+    .balign 8
+counter:
+    .word 0
