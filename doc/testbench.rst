@@ -1802,6 +1802,9 @@ cycle". A wrong effect shows up in the commit log, in a store that drains
 twice or without a commit, in the count of device reads, or in the program's
 own check. Each run must also hit the cover points listed, which name the
 exact coincidence (design document, section "Cover points of the flush").
+The macros they share (a return through ``mret`` in M-mode, a random branch
+direction, an interrupt taken at a chosen instruction) are in
+``dv/tests/cases/flush_test.h``.
 
 .. list-table::
    :header-rows: 1

@@ -286,6 +286,8 @@ $(foreach name,$(TB_FAULT_AHEAD_CASES),\
 # deferrals, takes and fails need speculation, and epoch 1 needs the large build.
 # -----------------------------------------------------------------------------
 
+$(TB_FLUSH_NAMES:%=$(SW_BUILD)/%.elf): $(SW_CASES_DIR)/flush_test.h
+
 TB_FLUSH_SELFCHECK_NAMES := flush_shadow_irq
 TB_FLUSH_DEBUG_NAMES := flush_shadow_halt
 

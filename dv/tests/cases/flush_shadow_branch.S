@@ -2,20 +2,9 @@
 // them mispredicts in E1 in the shadow cycle, where it must neither redirect fetch nor train the
 // predictor. The branch behind the mret never runs.
 #include "mln_test.h"
+#include "flush_test.h"
 
 #define ROUNDS      16
-#define MSTATUS_MPP (3 << 11)
-#define MSTATUS_MPIE (1 << 7)
-
-.macro next_direction
-    slli    t0, s1, 13
-    xor     s1, s1, t0
-    srli    t0, s1, 7
-    xor     s1, s1, t0
-    slli    t0, s1, 17
-    xor     s1, s1, t0
-    andi    a1, s1, 1
-.endm
 
 .macro behind_ecall pad
     next_direction
@@ -31,14 +20,7 @@
 
 .macro behind_mret pad
     next_direction
-    la      t0, 2f
-    csrw    mepc, t0
-    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
-    li      t0, MSTATUS_MPP
-    csrs    mstatus, t0
-    li      t0, MSTATUS_MPIE
-    csrc    mstatus, t0
-    mret
+    mret_to 2f
     .rept \pad
     c.nop
     .endr

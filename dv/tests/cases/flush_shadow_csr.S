@@ -3,11 +3,9 @@
 // the shadow cycle and again when the instruction runs returns its own value, and one behind the mret
 // changes what the next one reads.
 #include "mln_test.h"
+#include "flush_test.h"
 
 #define ROUNDS      8
-#define MIE_MSIE    (1 << 3)
-#define MSTATUS_MPP (3 << 11)
-#define MSTATUS_MPIE (1 << 7)
 
 .macro write_scratch
     addi    s2, s2, 3
@@ -24,14 +22,7 @@
 .endm
 
 .macro behind_mret pad
-    la      t0, 1f
-    csrw    mepc, t0
-    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
-    li      t0, MSTATUS_MPP
-    csrs    mstatus, t0
-    li      t0, MSTATUS_MPIE
-    csrc    mstatus, t0
-    mret
+    mret_to 1f
     .rept \pad
     c.nop
     .endr
@@ -42,11 +33,7 @@
 
 // The interrupt is pending while MIE is clear and is taken at the first instruction after csrsi
 .macro interrupt_at pad
-    li      t0, MLN_CLINT_MSIP
-    li      t1, 1
-    sw      t1, 0(t0)
-    wfi
-    csrsi   mstatus, 8
+    interrupt_next
     .rept \pad
     addi    s5, s5, 1
     .endr

@@ -3,10 +3,9 @@
 // after the handler and the one behind the mret never runs, so a store written in the shadow cycle
 // drains twice or drains without a commit.
 #include "mln_test.h"
+#include "flush_test.h"
 
 #define ROUNDS      8
-#define MSTATUS_MPP (3 << 11)
-#define MSTATUS_MPIE (1 << 7)
 
 .macro behind_ecall pad
     ecall
@@ -19,14 +18,7 @@
 .endm
 
 .macro behind_mret pad
-    la      t0, 1f
-    csrw    mepc, t0
-    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
-    li      t0, MSTATUS_MPP
-    csrs    mstatus, t0
-    li      t0, MSTATUS_MPIE
-    csrc    mstatus, t0
-    mret
+    mret_to 1f
     .rept \pad
     c.nop
     .endr

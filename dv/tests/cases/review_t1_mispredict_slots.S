@@ -3,19 +3,9 @@
 // held in E1 behind a load-use bubble or a miss. Each path stores a value of its own, so a wrong-path store
 // that reaches the store queue shows up in memory.
 #include "mln_test.h"
+#include "flush_test.h"
 
 #define ROUNDS 24
-
-// xorshift on s1; its low bit picks the direction
-.macro next_direction
-    slli    t0, s1, 13
-    xor     s1, s1, t0
-    srli    t0, s1, 7
-    xor     s1, s1, t0
-    slli    t0, s1, 17
-    xor     s1, s1, t0
-    andi    a1, s1, 1
-.endm
 
 // The beq on a1, with a store and a branch first on each path
 .macro paths

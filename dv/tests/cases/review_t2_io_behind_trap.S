@@ -3,18 +3,12 @@
 // once when its instruction runs, three per round and 24 in all (+io_reads=10000005:24), and the read
 // behind the mret is never made.
 #include "mln_test.h"
+#include "flush_test.h"
 
-#define MIE_MSIE    (1 << 3)
-#define MSTATUS_MPP (3 << 11)
-#define MSTATUS_MPIE (1 << 7)
 
 // A machine software interrupt is made pending with MIE clear and taken at the addi
 .macro behind_interrupt gap
-    li      t0, MLN_CLINT_MSIP
-    li      t1, 1
-    sw      t1, 0(t0)
-    wfi
-    csrsi   mstatus, 8
+    interrupt_next
     addi    s3, s3, 1
     .rept \gap
     addi    s4, s4, 1
@@ -39,14 +33,7 @@
 
 // The mret jumps over the read that follows it
 .macro behind_mret gap
-    la      t0, 1f
-    csrw    mepc, t0
-    // back to M-mode with MIE clear, because the last mret left MPP at U and MPIE set
-    li      t0, MSTATUS_MPP
-    csrs    mstatus, t0
-    li      t0, MSTATUS_MPIE
-    csrc    mstatus, t0
-    mret
+    mret_to 1f
     .rept \gap
     addi    s4, s4, 1
     .endr
