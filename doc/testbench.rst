@@ -1066,7 +1066,9 @@ flushes it has seen, which is exact when a program flushes at a steady rate
 (a loop of ``ecall`` or CSR writes), and places the aimed inputs about that
 cycle. Each prediction takes the next of the offsets -5 to +2 cycles from
 the predicted cycle, so a steady loop meets the shadow cycle every eighth
-flush whatever the pipeline adds. The early offsets are there because a fill
+flush whatever the pipeline adds. Interrupts and halt requests come one at a
+time, so they take the offsets in turn among themselves instead: the eight
+raises of a program that makes eight see each offset once. The early offsets are there because a fill
 writes its line some cycles after its first beat. The harness counts as a
 flush a trap or debug entry, a fail event, and a retired ``mret``, ``sret``,
 ``dret``, CSR write, ``wfi``, ``fence.i`` or ``sfence.vma``. A spacing of more
@@ -1086,7 +1088,8 @@ than 2,000 cycles is not used.
        between start there.
    * - ``+irq_flush=1``
      - The delayed raise (0x0020_0004) waits after its countdown for the next
-       aimed cycle, and the latency is measured from there.
+       aimed cycle, and the latency is measured from there. A raise that
+       finds none in 10,000 cycles is made anyway and noted in the log.
    * - HALT_ON event 4
      - A debug halt request (section "Script registers").
 

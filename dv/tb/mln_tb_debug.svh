@@ -503,8 +503,10 @@ class mln_tb_debug;
   endfunction
 
   // A predicted shadow cycle is due; the delay counts from it
-  function void flush_due();
-    if (enabled && armed_event == EventFlush) start_countdown(event_delay);
+  function bit flush_due();
+    if (!enabled || armed_event != EventFlush) return 0;
+    start_countdown(event_delay);
+    return 1;
   endfunction
 
   function void prepare(mln_tb_axi_memory memory);

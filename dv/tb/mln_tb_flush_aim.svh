@@ -17,6 +17,7 @@ class mln_tb_flush_aim;
   longint unsigned target;
   bit armed;
   longint unsigned turn;
+  longint unsigned armed_offset;
   int unsigned predictions;
 
   function void reset();
@@ -49,8 +50,10 @@ class mln_tb_flush_aim;
     longint unsigned interval;
     if (!shows_flush(trace)) return;
     interval = cycle - last_flush;
-    if (seen && interval > Offsets && interval <= MaxInterval) begin
+    // An aim still to come is kept, since the late offsets fall after the next flush is seen
+    if (seen && !armed && interval > Offsets && interval <= MaxInterval) begin
       target = cycle + interval - Early + turn;
+      armed_offset = turn;
       turn = (turn + 1) % Offsets;
       armed = 1;
       predictions++;

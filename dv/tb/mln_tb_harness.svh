@@ -29,6 +29,8 @@ class mln_tb_harness;
   mln_tb_random aim_random;
   mln_tb_flush_aim flush_aim;
   bit pair_reversed;
+  longint unsigned irq_offset;
+  longint unsigned halt_offset;
   int unsigned interrupts_measured;
   longint unsigned worst_latency;
 
@@ -219,7 +221,9 @@ class mln_tb_harness;
     snoop.request(pair_reversed ? first : second);
   endfunction
 
-  // Snoops, read responses, the delayed interrupt and halt requests placed at predicted shadow cycles
+  // Snoops, read responses, the delayed interrupt and halt requests placed at predicted shadow cycles. A
+  // program makes one interrupt or halt at a time, so each of those takes the next offset of its own,
+  // whatever number of flushes the program makes in between.
   function void aim_at_flush(trace_t trace);
     bit was_pending = flush_aim.pending(cycle);
     flush_aim.observe(trace, cycle);
@@ -227,8 +231,12 @@ class mln_tb_harness;
     if (!flush_aim.due(cycle)) return;
     memory.hold_reads = 0;
     if (options.snoop_flush != 0 && aim_random.chance(options.snoop_flush)) snoop.request(options.snoop_line);
-    if (irq.raise_waiting) irq.raise();
-    memory.debug.flush_due();
+    if (flush_aim.armed_offset == irq_offset && irq.raise_waiting) begin
+      irq.raise();
+      irq_offset = (irq_offset + 1) % mln_tb_flush_aim::Offsets;
+    end
+    if (flush_aim.armed_offset == halt_offset && memory.debug.flush_due())
+      halt_offset = (halt_offset + 1) % mln_tb_flush_aim::Offsets;
   endfunction
 
   function void watch_trace(trace_t trace);
@@ -371,6 +379,9 @@ class mln_tb_harness;
       mln_tb_report::error("interrupt", $sformatf("raised at cycle %0d and never taken", irq.raised_cycle));
     if (irq.raise_waiting)
       mln_tb_report::error("interrupt", "a delayed raise still waits for a flush to aim at");
+    if (irq.raises_not_aimed != 0)
+      mln_tb_report::note("interrupt", $sformatf("%0d delayed raises found no flush to aim at in %0d cycles",
+                                                 irq.raises_not_aimed, irq.WaitCycles));
     if (flush_aim.predictions != 0)
       mln_tb_report::note("harness", $sformatf("%0d shadow cycles predicted from the spacing of flushes",
                                                flush_aim.predictions));

@@ -16,9 +16,12 @@ class mln_tb_irq_driver;
   longint unsigned raise_countdown;
   longint unsigned raised_cycle;
   bit raise_measured;
-  // With +irq_flush the raise waits for the next predicted shadow cycle instead
+  // With +irq_flush the raise waits for the next predicted shadow cycle instead, or at most WaitCycles
+  localparam longint unsigned WaitCycles = 10_000;
   bit raise_at_flush;
   bit raise_waiting;
+  longint unsigned waiting_since;
+  int unsigned raises_not_aimed;
   local int unsigned period;
   local int unsigned divider;
 
@@ -51,9 +54,15 @@ class mln_tb_irq_driver;
     if (raise_countdown != 0) begin
       raise_countdown--;
       if (raise_countdown == 0) begin
-        if (raise_at_flush) raise_waiting = 1;
-        else raise();
+        if (raise_at_flush) begin
+          raise_waiting = 1;
+          waiting_since = mln_tb_report::cycle;
+        end else raise();
       end
+    end
+    if (raise_waiting && mln_tb_report::cycle - waiting_since >= WaitCycles) begin
+      raises_not_aimed++;
+      raise();
     end
     divider++;
     if (divider >= period) begin
