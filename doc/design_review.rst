@@ -308,7 +308,7 @@ cover point on its coincidence.
        and fetch takes no other E1 redirect.
      - ``review_t1_mispredict_slots`` under every policy of both builds,
        requiring ``cover_kill_younger_store`` and ``cover_kill_branch_e1``,
-       and ``cover_kill_held`` with speculation off.
+       and ``cover_kill_stalled`` with speculation off.
    * - T2
      - W takes an interrupt at an ``addi``, and a UART read behind it moves
        to W in the shadow cycle as the oldest non-speculative instruction and

@@ -231,6 +231,12 @@ Weaknesses and open points
        after a halt request in ``debug_halt_latency``, although the halt
        itself was taken within 11 cycles, and an I/O store behind such
        stores waits the same way.
+   * - Inputs aimed at the shadow cycle are placed by prediction
+     - The trace shows a flush only in its shadow cycle, so the testbench
+       places snoops, fills, interrupts and halt requests from the spacing
+       of earlier flushes (testbench document, section "Aiming at the shadow
+       cycle"). Only a program that flushes at a steady rate reaches the
+       cycle, and only the design's cover points show that it did.
 
 Speculation control unit test and proofs
 ----------------------------------------

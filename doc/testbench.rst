@@ -1821,7 +1821,7 @@ direction, an interrupt taken at a chosen instruction) are in
        and a branch, at every halfword alignment, behind a load-use bubble
        and behind a missing load.
      - ``cover_kill_younger_store``, ``cover_kill_branch_e1``, and with
-       speculation off ``cover_kill_held``
+       speculation off ``cover_kill_stalled``
    * - ``review_t2_io_behind_trap``
      - T2: a UART read zero to three instructions behind an instruction that
        takes an interrupt, behind an ``ecall`` and behind an ``mret``, and an

@@ -301,7 +301,8 @@ TB_FLUSH_ARGS_flush_shadow_irq := +irq_flush=1
 
 # Cover points required in every run, under a speculating policy, and in one build and policy
 TB_FLUSH_COVER_review_t1_mispredict_slots := cover_kill_younger_store cover_kill_branch_e1
-TB_FLUSH_COVER_review_t1_mispredict_slots_large_off := cover_kill_held
+TB_FLUSH_COVER_review_t1_mispredict_slots_large_off := cover_kill_stalled
+TB_FLUSH_COVER_review_t1_mispredict_slots_small_off := cover_kill_stalled
 TB_FLUSH_COVER_review_t2_io_behind_trap := cover_shadow_io_w
 TB_FLUSH_COVER_review_t3_take_replay_large_simultaneous := cover_take_rewinds_replay
 TB_FLUSH_COVER_review_t4_snoop_young_large_exclusive := cover_young_fail_head_buffered
