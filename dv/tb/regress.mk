@@ -521,8 +521,7 @@ TB_DEBUG_MAKE       = $(MAKE) --no-print-directory -f dv/sw/sw.mk SW_BUILD=$(1) 
 
 TB_DEBUG_NAMES := debug_halt_miss debug_halt_reexecute debug_halt_walk debug_halt_latency debug_halt_mprv debug_halted_snoop \
                   debug_step debug_stepie debug_ebreak debug_stopcount debug_dmode debug_trigger_execute \
-                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret \
-                  flush_shadow_halt
+                  debug_trigger_ahead debug_trigger_deferred_store debug_icount debug_cause_priority debug_xret
 TB_DEBUG_REF_NAMES := debug_trigger_ref
 TB_TRIGGER_NAMES := trig_execute trig_loadstore trig_icount trig_hits
 
@@ -581,10 +580,6 @@ $(foreach core,large small,\
   $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,$(TB_DEBUG_PRIORITY_ARGS))\
   $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,$(TB_DEBUG_PRIORITY_ARGS)))
 
-# Halt requests in the shadow cycle, with the runs of the other flush programs
-TB_FLUSH_ARGS_flush_shadow_halt := $(TB_DEBUG_ARGS)
-$(foreach name,$(TB_FLUSH_DEBUG_NAMES),$(call tb_flush_runs,$(TB_DEBUG_BUILD),$(name)))
-
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
   $(foreach name,$(TB_DEBUG_NAMES) $(TB_TRIGGER_NAMES),\
@@ -593,6 +588,16 @@ $(foreach core,large small,\
   $(foreach name,$(TB_DEBUG_REF_NAMES),\
     $(call tb_sweep_policies,fixed,$(core),$(TB_DEBUG_REF_BUILD),$(name),1,fixed,0)\
     $(call tb_sweep_policies,snoop,$(core),$(TB_DEBUG_REF_BUILD),$(name),3,random,20)))
+
+# Halt requests in the shadow cycle: the runs of the other flush programs, and in the sweep those of a debug
+# program
+TB_FLUSH_ARGS_flush_shadow_halt := $(TB_DEBUG_ARGS)
+.SECONDARY: $(TB_FLUSH_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.elf) $(TB_FLUSH_DEBUG_NAMES:%=$(TB_DEBUG_BUILD)/%.hex)
+$(foreach name,$(TB_FLUSH_DEBUG_NAMES),\
+  $(call tb_flush_runs,$(TB_DEBUG_BUILD),$(name))\
+  $(foreach core,large small,\
+    $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(TB_DEBUG_ARGS))\
+    $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(TB_DEBUG_ARGS))))
 
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
