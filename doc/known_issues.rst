@@ -83,8 +83,35 @@ was wired in (891,929 then), so the baseline of the ratio has moved.
 Failing top-level runs
 ----------------------
 
-No run of ``make test`` failed in the last CI run, and
-``dv/tb/known_failures.txt`` lists none.
+No run of ``make test`` failed in the last CI run. ``dv/tb/known_failures.txt``
+lists 31 runs of the flush programs (testbench document, section "Flush
+programs") that did not reach a required cover point on a trial integration
+of the registered flush with the front-end change. Each of them matched the
+reference and passed every bus-side check, so the failures are the programs'
+reach, not wrong results:
+
+* A program that flushes with ``ecall`` or ``mret`` puts nothing into the
+  shadow cycle, because those instructions issue alone with E1 to W empty and
+  nothing issues behind them before they leave W. Behind an interrupt taken
+  right after ``csrsi`` the pipeline is empty as well. This leaves
+  ``cover_shadow_io_w``, ``cover_shadow_store_e3`` (without a checkpoint
+  take), ``cover_shadow_branch_e1`` and ``cover_shadow_csr_write_w`` unmet in
+  ``review_t2_io_behind_trap``, ``flush_shadow_store``,
+  ``flush_shadow_branch`` and ``flush_shadow_csr``. The interrupts and halt
+  requests aimed at a steady loop of CSR writes (``flush_shadow_irq``,
+  ``flush_shadow_halt``) do reach ``cover_shadow_csr_write_w`` and
+  ``cover_shadow_io_w``, so the fix is a program that streams the work and
+  takes aimed interrupts.
+* ``cover_shadow_load_mark_e2`` (``flush_shadow_load``),
+  ``cover_shadow_snoop`` (``flush_shadow_bus``),
+  ``cover_fail_older_after_younger`` and, on the small build,
+  ``cover_shadow_lsu_fail`` (``flush_double_fail``), and
+  ``cover_young_fail_head_buffered`` (``review_t4_snoop_young``) were not
+  reached by their programs. ``flush_double_fail`` does reach
+  ``cover_young_fail_head_buffered``.
+
+On the RTL before the registered flush every run with a required cover point
+fails with ``is not in the design``.
 
 Weaknesses and open points
 --------------------------
