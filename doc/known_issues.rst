@@ -90,10 +90,10 @@ of the registered flush with the front-end change. Each of them matched the
 reference and passed every bus-side check, so the failures are the programs'
 reach, not wrong results:
 
-* A program that flushes with ``ecall`` or ``mret`` puts nothing into the
-  shadow cycle, because those instructions issue alone with E1 to W empty and
-  nothing issues behind them before they leave W. Behind an interrupt taken
-  right after ``csrsi`` the pipeline is empty as well. This leaves
+* A program that flushes with ``ecall`` or ``mret`` put nothing into the
+  shadow cycle on that integration. Those instructions issue alone with E1 to
+  W empty (design document, section "Pipeline"), and an interrupt taken right
+  after ``csrsi`` also meets an empty pipeline. This leaves
   ``cover_shadow_io_w``, ``cover_shadow_store_e3`` (without a checkpoint
   take), ``cover_shadow_branch_e1`` and ``cover_shadow_csr_write_w`` unmet in
   ``review_t2_io_behind_trap``, ``flush_shadow_store``,
