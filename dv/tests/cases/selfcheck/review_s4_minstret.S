@@ -1,0 +1,57 @@
+// Review S4: a store retires about the cycle that its epoch commits at thread sync, with the delay before
+// it swept across the fill. minstret must count every instruction between two reads exactly once, and
+// the stores are checked by the bus model.
+#include "mln_test.h"
+
+#define ROUNDS 96
+#define SPIN_FIRST 40
+
+    .text
+    .globl main
+main:
+    la      s0, cold
+    la      a2, stores
+    li      a1, 1
+    li      s4, 0
+    li      s7, SPIN_FIRST
+1:
+    fence
+    csrr    s8, minstret
+    ld      t0, 0(s0)
+    add     s4, s4, t0
+    mv      t6, s7
+    mln_spin t6
+    sd      a1, 0(a2)
+    addi    a1, a1, 1
+    sd      a1, 8(a2)
+    csrr    s9, minstret
+
+    // the first read, the load, the add, the mv, the spin and the three after it
+    sub     s9, s9, s8
+    slli    t1, s7, 1
+    addi    t1, t1, 7
+    bne     s9, t1, wrong_count
+    ld      t1, 0(a2)
+    addi    t2, a1, -1
+    bne     t1, t2, wrong_store
+    addi    a2, a2, 16
+    addi    s0, s0, 64
+    addi    s7, s7, 1
+    li      t5, SPIN_FIRST + ROUNDS
+    bltu    s7, t5, 1b
+
+    li      a0, 0
+    ret
+
+wrong_count:
+    mln_fail 1
+wrong_store:
+    mln_fail 2
+
+    .data
+    .balign 64
+stores:
+    .skip 16 * ROUNDS
+    .balign 64
+cold:
+    mln_cold_lines ROUNDS, 41
