@@ -515,6 +515,39 @@ $(foreach core,large small,\
   $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,1,fixed,0,$(TB_DEBUG_PRIORITY_ARGS))\
   $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),debug_priority_spec,3,random,20,$(TB_DEBUG_PRIORITY_ARGS)))
 
+# Programs of the registered-flush review (S rows), each under every policy of both builds. The suite
+# already runs the top-level and FP ones on the large build under the two speculating policies, so
+# speculation off, the simultaneous policy at fixed latency (where the swept spacing is exact) and the small
+# build are added for them. The aimed snoops need an epoch, so those runs leave speculation off out.
+TB_REVIEW_S_CASES     := review_s2_divide_kill review_s3_poison_kill review_s5_commit_snoop \
+                         review_s9_kill_flush review_s10_late_fail
+TB_REVIEW_S_FP_CASES  := review_s1_fma_trap review_s1_fma_take review_s2_fdiv_kill review_s4_commit_store
+TB_REVIEW_S_SELFCHECK := review_s1_fma_irq_sweep review_s4_minstret
+TB_REVIEW_S_FAIL_ARGS := $(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1
+TB_REVIEW_S_SYNC_ARGS := $(TB_SNOOP_LINE) +snoop_replay=1000
+
+# folder, name, mode label, plusargs; every policy, or the speculating ones
+tb_review_s_all = $(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
+  $(call tb_add,suite,$(core),$(1),$(2),1,fixed,0,$(policy),$(3),$(4))))
+tb_review_s_speculating = $(foreach core,large small,$(foreach policy,$(filter-out off,$(TB_POLICIES_$(core))),\
+  $(call tb_add,suite,$(core),$(1),$(2),12,fixed,0,$(policy),$(3),$(4))))
+
+$(foreach name,$(TB_REVIEW_S_CASES),\
+  $(foreach policy,off simultaneous,$(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,$(policy),fixed))\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_add,suite,small,$(SW_BUILD),$(name),1,fixed,0,$(policy),fixed)))
+$(foreach name,$(TB_REVIEW_S_FP_CASES),\
+  $(foreach policy,off simultaneous,$(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,$(policy),fixed))\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,$(policy),fixed)))
+$(foreach name,$(TB_REVIEW_S_SELFCHECK),$(call tb_review_s_all,$(TB_SELFCHECK_BUILD),$(name),fixed))
+$(call tb_review_s_all,$(TB_SELFCHECK_BUILD),review_s6_remiss_redirect,snoop_replay,$(TB_REVIEW_S_SYNC_ARGS))
+$(call tb_review_s_all,$(TB_DEBUG_BUILD),review_s7_step_miss,debug,$(TB_DEBUG_ARGS))
+$(call tb_review_s_all,$(TB_DEBUG_REF_BUILD),review_s3_trigger_kill,fixed)
+$(call tb_review_s_all,$(SW_BUILD),review_s5_commit_snoop,snoop_commit,$(TB_REVIEW_S_SYNC_ARGS) +io_reads=10000005:48)
+$(foreach name,review_s9_kill_flush review_s10_late_fail,\
+  $(call tb_review_s_speculating,$(SW_BUILD),$(name),forced_fail,$(TB_REVIEW_S_FAIL_ARGS)))
+$(foreach name,review_s1_fma_take review_s4_commit_store,\
+  $(call tb_review_s_speculating,$(TB_FP_BUILD),$(name),forced_fail,$(TB_REVIEW_S_FAIL_ARGS)))
+
 # Sweep: every program under every policy of both builds at fixed latency and at random latency with snoops
 $(foreach core,large small,\
   $(foreach name,$(TB_DEBUG_NAMES) $(TB_TRIGGER_NAMES),\
