@@ -277,3 +277,166 @@ Second reading
        missing load marked as performed behind an I/O store, which delayed
        the interrupt by a whole miss; fixed, and the worst latency measured
        is now 1 cycle.
+
+Registered flush
+----------------
+
+A fresh reading of the registered-flush change (design document, sections
+"Flush and the shadow cycle", "The E1 kill" and "Fail timing") worked each case
+cycle by cycle through the text. Cycle N is the one in which W or
+``mln_spec`` decides and N+1 the shadow cycle, or for an E1 mispredict the
+resolving and the kill cycle. The programs named below sweep the spacing or
+the alignment that makes each coincidence likely, so that a cycle or two of
+extra latency in the RTL does not make them miss it. Assertions and cover
+points that a row asks for belong in the RTL and are listed with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 7 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The multiply-add result was written one cycle after W, whether or not
+       the slot retired. W takes an interrupt at an ``fmadd.d f1``, or the
+       load paired ahead of it faults, and f1 is still written, so the
+       handler sees the new value and the ``fmadd.d`` is applied twice after
+       the return. An ``fmadd.d`` beside a missing load that takes the
+       checkpoint writes after the copy, so a later fail of every epoch
+       restores a stale f1. The FP chapter said otherwise.
+     - high
+     - FP results, the multiply-add's included, are written at W through the
+       slot's port. The divider completion is the only late write left.
+     - ``fp/review_s1_fma_trap``: a faulting load paired ahead of the
+       ``fmadd.d`` at four offsets, and software and timer interrupts opened
+       at it. ``selfcheck/review_s1_fma_irq_sweep``: an external interrupt at
+       a swept delay into an ``fmadd.d`` chain. ``fp/review_s1_fma_take``: the
+       ``fmadd.d`` paired with the load or branch that takes the first or the
+       second checkpoint, with forced fails. Wanted in the RTL:
+       ``cover_take_after_fma``.
+   * - S2
+     - A taken ``beq`` predicted not taken pairs with a ``div a0`` on its
+       fall-through. The divide is sent to the divider from E1 before the
+       registered kill, so it writes a0 after the correct path's ``li a0,5``,
+       or, if its completion is refused, holds the divider for ever. A killed
+       FP op in stage 2 was out of reach of the stage-1 kill.
+     - high
+     - The kill flushes the integer or FP divider in the kill cycle. The LSU
+       and the FPU have kill flops of their own for E1 and E2 (FPU stages 1
+       and 2).
+     - ``review_s2_divide_kill``: eight divide forms at four offsets, with the
+       branch resolving at once or after a load. ``fp/review_s2_fdiv_kill``:
+       ``fdiv``, ``fsqrt`` and ``fmadd.d`` on the fall-through. Wanted in the
+       RTL: an assertion that the divider holds an op only for a divide in E2
+       to W or retired and not yet written, and ``cover_kill_divide_younger``.
+   * - S3
+     - Behind a miss, an ahead ``bnez`` predicted not taken is taken, and the
+       illegal halfword on its fall-through issues in the resolving cycle and
+       stops the ahead thread. The kill removes the op but not the stop, and
+       no flush follows, so after thread sync nothing issues until an
+       interrupt. An ``ecall`` or an execute trigger there does the same.
+     - high
+     - The stop lasts only while its poisoned op is in the pipeline or a DQ,
+       so the kill or flush that removes the op clears it.
+     - ``review_s3_poison_kill``: an illegal halfword, ``unimp``, an all-ones
+       word, ``ecall`` and ``ebreak`` at eight offsets, and scout rounds.
+       ``debug/review_s3_trigger_kill``: an execute trigger on the
+       fall-through of a branch on a pseudo-random bit. A hang fails on the
+       watchdog. Wanted in
+       the RTL: an assertion that the stop implies a poisoned op in E1 to W
+       or in a DQ, and ``cover_kill_poisoned_e1``.
+   * - S4
+     - An ahead ``sd`` and ``fadd.d`` of epoch 0 retire at W in the cycle
+       epoch 0 commits at thread sync. The store is marked with the closing
+       epoch and never drains, so younger stores queue behind it until the
+       core hangs, or a later fail of epoch 0 hands it back and the store is
+       lost. The retire count and FP flags of that cycle had no rule.
+     - high
+     - A W retire of the committing epoch in the commit cycle is committed
+       with it. Its store is committed at once, and its retire count and
+       flags are part of what the commit adds.
+     - ``fp/review_s4_commit_store``: two stores and two inexact ``fadd.d``
+       swept across thread sync, flags read back, also with forced fails.
+       ``selfcheck/review_s4_minstret``: ``minstret`` counted exactly over
+       each swept round. Wanted in the RTL: an assertion that no SQ entry is
+       marked with an epoch that is not open, and ``cover_commit_w_store``.
+   * - S5
+     - The snoop sequencer decides on a line read by epoch 0 in the cycle
+       epoch 0 commits at thread sync. The registered fail reaches
+       ``mln_spec`` two cycles later, with no epoch open, and taken as written
+       it restores the ARF and refetches committed instructions, so a
+       counter in memory is incremented twice and a device is read twice.
+       With epoch 1 still open the fail names the wrong epoch.
+     - high
+     - ``mln_spec`` checks a registered fail against the epochs open in its
+       decision cycle, moves it to the younger open epoch or drops it, and
+       never reports a commit and a fail in one cycle.
+     - ``review_s5_commit_snoop`` with snoops aimed at replay records, one to
+       four deferred instructions, a memory counter checked at the end and
+       the UART status reads counted on the bus
+       (``+io_reads=10000005:48``). Wanted in the RTL: an assertion that
+       every fail names only open epochs, and
+       ``cover_commit_then_lsu_fail``.
+   * - S6
+     - A snoop removes the line of a deferred load between its fill and its
+       replay. The load misses again at W and holds the deferred branch
+       behind it, which resolved mispredicted in E1, for a whole fill, far
+       past the 10-cycle redirect requirement. Events 19 to 22 clamp each
+       latency at 15.
+     - medium
+     - Open.
+     - ``selfcheck/review_s6_remiss_redirect``: each round reads events 19 to
+       22 and fails if its branch took more than 10 cycles, and a speculating
+       run fails if no load missed again. Wanted in the RTL:
+       ``cover_mispredict_behind_remiss`` and a maximum-latency capture.
+   * - S7
+     - ``dcsr.step`` is set and ``dret`` returns to a missing load under a
+       speculating policy. The load takes a checkpoint, the step end fails
+       every epoch and is taken at the load, so debug entry reports the load
+       again and the step makes no progress.
+     - medium
+     - With ``dcsr.step`` set, and in debug mode, the core does not
+       speculate, so the load waits at W as with the policy off.
+     - ``debug/review_s7_step_miss``: steps over a missing ``ld``, a missing
+       ``fld`` and a load whose line the debug module snooped, checking
+       ``dpc`` and the loaded values after every step.
+   * - S8
+     - ``cover_kill_held`` cannot be hit, because a branch redirects only
+       with E1 moving on. ``cover_commit_meets_fail`` cannot be hit, because
+       a commit is not decided in a cycle with a fail. The x7 example of
+       "Register state" described a merge in the shadow cycle, where no W
+       slot merges.
+     - low
+     - ``cover_kill_held`` became ``cover_kill_stalled`` (a kill while the
+       pipeline holds), ``cover_commit_meets_fail`` names an LSU request that
+       arrives the cycle after the commit was decided, and the example uses a
+       replayed divide.
+     - A coverage run is not built (known issues). The restated commit
+       coincidence is aimed at by ``review_s5_commit_snoop``.
+   * - S9
+     - W decides a fail of every epoch in the cycle an ahead ``ret``
+       mispredicts in E1. The flush and the kill both repair the history and
+       the return stack in N+1, and if the kill lands last the predictor
+       restarts wrong. This costs only performance.
+     - low
+     - The registered flush wins over the registered kill in every unit.
+     - ``review_s9_kill_flush``: a ``ret`` to a changed return address at a
+       swept delay after the epoch reads the snooped line, with forced
+       fails. It checks results only. Wanted in the RTL: an assertion that
+       the return-stack pointer and history equal the epoch's saved values
+       after such a cycle, and ``cover_kill_and_flush``.
+   * - S10
+     - A divide of epoch 1 retires with a late write, epoch 1 fails in N, and
+       the divider finishes in N+1. The write is overwritten by the restore,
+       but its late record follows the fail event, and the scoreboard meets
+       a late record for a dropped divide.
+     - low
+     - When the registered fail names its epoch, the completion writes
+       nothing and gives no late record.
+     - ``review_s10_late_fail``: the divide swept in delay and dividend size
+       behind a read of the snooped line in epoch 1, with forced fails. The
+       scoreboard fails a late record that matches no held or compared
+       divide. Wanted in the RTL: ``cover_shadow_late_failed_epoch``.

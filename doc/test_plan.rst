@@ -165,6 +165,48 @@ The cases of the second reading are covered as follows:
 * an interrupt raised while a load walks three levels of cold page tables in
   DRAM, during cold misses, divides and ``wfi``: ``irq_latency``.
 
+The rows of the registered-flush review (S1 to S10) have these programs. Each
+runs under every policy of both builds in ``make test``, 96 runs in all, and
+the aimed snoops run under the speculating policies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Row
+     - Programs
+     - Runs beyond the plain ones
+   * - S1
+     - ``fp/review_s1_fma_trap``, ``fp/review_s1_fma_take``,
+       ``selfcheck/review_s1_fma_irq_sweep``
+     - ``review_s1_fma_take`` with forced fails
+   * - S2
+     - ``review_s2_divide_kill``, ``fp/review_s2_fdiv_kill``
+     -
+   * - S3
+     - ``review_s3_poison_kill``, ``debug/review_s3_trigger_kill``
+     - the second with an execute trigger, compared with QEMU
+   * - S4
+     - ``fp/review_s4_commit_store``, ``selfcheck/review_s4_minstret``
+     - ``review_s4_commit_store`` with forced fails
+   * - S5
+     - ``review_s5_commit_snoop``
+     - snoops aimed at replay records, UART status reads counted
+   * - S6
+     - ``selfcheck/review_s6_remiss_redirect``
+     - snoops aimed at replay records
+   * - S7
+     - ``debug/review_s7_step_miss``
+     - with the debug module
+   * - S9
+     - ``review_s9_kill_flush``
+     - forced fails
+   * - S10
+     - ``review_s10_late_fail``
+     - forced fails
+
+S8 asks for a coverage run, which is not built.
+
 Runs
 ----
 
