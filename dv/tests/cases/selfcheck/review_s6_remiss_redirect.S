@@ -1,14 +1,16 @@
 // Review S6: a deferred branch mispredicts at replay while an older replayed load misses again at W,
 // because a snoop aimed at replay records (+snoop_replay at the load's line) removed the line between its
 // fill and the replay. The deferred queue of each round is [ld a1, k adds, ld a0, bne a1], with k swept
-// from 0 to 7. Each round reads the redirect-latency events and fails if its branch took more than the
-// requirement's 10 cycles, and a speculating run fails if no round missed again.
+// from 0 to 15. Each round reads the redirect-latency events and fails if its branch took more than the
+// requirement's 10 cycles, and a speculating run fails if no round missed again. A round in which the
+// snoop came after the load's replay fails every epoch and restarts before the branch, so its redirect
+// never reaches the target and its latency is not checked.
 #include "mln_test.h"
 
 #define COLD_FLUSH  0x00200008
 #define MLNSPEC     0x7c0
 #define LIMIT       10
-#define PASSES      4
+#define PASSES      2
 
 // Snoop every line out of the core and empty the L2, so the next accesses go to DRAM
 .macro cold_caches
@@ -27,6 +29,7 @@
     csrr    a4, mhpmcounter5
     csrr    a5, mhpmcounter6
     csrr    a6, mhpmcounter7
+    csrr    a7, mhpmcounter8
 .endm
 
 // Every round is its own branch, so the predictor has not seen it and takes it as not taken
@@ -55,6 +58,14 @@
     remiss_round 5
     remiss_round 6
     remiss_round 7
+    remiss_round 8
+    remiss_round 9
+    remiss_round 10
+    remiss_round 11
+    remiss_round 12
+    remiss_round 13
+    remiss_round 14
+    remiss_round 15
 .endm
 
     .text
@@ -71,6 +82,8 @@ main:
     csrw    mhpmevent6, t0
     li      t0, 23
     csrw    mhpmevent7, t0
+    li      t0, 8
+    csrw    mhpmevent8, t0
     la      s0, line_y
     li      s6, MLN_SNOOP_LINE
     li      t0, 0x19
@@ -101,8 +114,11 @@ no_branch:
 no_remiss:
     mln_fail 3
 
-// s7 counts deferred-mispredict redirects and s8 the rounds with a third L1D miss
+// s7 counts deferred-mispredict redirects and s8 the rounds with a third L1D miss, both in rounds
+// without a snoop fail
 check_round:
+    csrr    t0, mhpmcounter8
+    bne     t0, a7, 1f
     csrr    t0, mhpmcounter3
     sub     t0, t0, a2
     csrr    t1, mhpmcounter5
