@@ -1,8 +1,9 @@
 // Review S5: an epoch reads the snooped line and commits at thread sync, and the snoops aimed at replay
 // records (+snoop_replay) land about the commit. The number of deferred instructions is swept from one to
-// four, so that a snoop meets the commit cycle or one of the two after it. After the commit the program
-// increments a word in memory and reads the UART status once, and neither may be done twice. The second
-// half keeps epoch 1 open across epoch 0's commit, with both reading the line.
+// four, so that a snoop meets the commit cycle or one of the two after it. The epoch increments a word in
+// memory, and a fence then holds the UART status read until the commit, so that it is made just after
+// it. Neither may be done twice. The second half keeps epoch 1 open across epoch 0's commit, with both
+// reading the line.
 #include "mln_test.h"
 
 #define ROUNDS 12
@@ -20,6 +21,7 @@
     ld      a0, 0(s1)
     addi    a0, a0, 1
     sd      a0, 0(s1)
+    fence
     lbu     t2, 5(s2)
     add     s3, s3, t2
     addi    s0, s0, 64
@@ -42,6 +44,7 @@
     ld      a0, 0(s1)
     addi    a0, a0, 1
     sd      a0, 0(s1)
+    fence
     lbu     t2, 5(s2)
     add     s3, s3, t2
     addi    s0, s0, 64
