@@ -83,8 +83,24 @@ was wired in (891,929 then), so the baseline of the ratio has moved.
 Failing top-level runs
 ----------------------
 
-No run of ``make test`` failed in the last CI run, and
-``dv/tb/known_failures.txt`` lists none.
+No run of ``make test`` failed in the last CI run. The runs added since that
+fail are listed in ``dv/tb/known_failures.txt`` and here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Runs
+     - Reason
+   * - ``review_s6_remiss_redirect`` under the speculating policies of both
+       builds
+     - Review row S6, not fixed. A snoop removes the line of a deferred load
+       between its fill and its replay, and the load misses again at W
+       while the deferred branch behind it has already resolved
+       mispredicted in E1. The branch fails only from W, so its redirect
+       waits for the second fill (an L2 hit of about 35 cycles here), past
+       the 10-cycle requirement, and the round reads a clamped latency of
+       15 from events 19 and 20.
 
 Weaknesses and open points
 --------------------------
