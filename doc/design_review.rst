@@ -371,9 +371,10 @@ points that a row asks for belong in the RTL and are listed with it.
        counter in memory is incremented twice and a device is read twice.
        With epoch 1 still open the fail names the wrong epoch.
      - high
-     - ``mln_spec`` checks a registered fail against the epochs open in its
-       decision cycle, moves it to the younger open epoch or drops it, and
-       never reports a commit and a fail in one cycle.
+     - An LSU request that names the committing epoch in the commit cycle
+       is moved to the younger epoch, or dropped at thread sync. A registered
+       fail holds the commit of the next cycle, so a commit and a restore
+       never share a cycle.
      - ``review_s5_commit_snoop`` with snoops aimed at replay records, one to
        four deferred instructions, a memory counter checked at the end and
        the UART status reads counted on the bus
@@ -411,9 +412,9 @@ points that a row asks for belong in the RTL and are listed with it.
        slot merges.
      - low
      - ``cover_kill_held`` became ``cover_kill_stalled`` (a kill while the
-       pipeline holds), ``cover_commit_meets_fail`` names an LSU request that
-       arrives the cycle after the commit was decided, and the example uses a
-       replayed divide.
+       pipeline holds), ``cover_commit_meets_fail`` became
+       ``cover_commit_meets_request`` (an LSU request naming the committing
+       epoch in the commit cycle), and the example uses a replayed divide.
      - A coverage run is not built (known issues). The restated commit
        coincidence is aimed at by ``review_s5_commit_snoop``.
    * - S9
