@@ -8,8 +8,9 @@
 
 #define ROUNDS 12
 
-// deferred instructions, then the increment and the device read
-.macro sync_case deferred
+// Deferred instructions, then the increment and the device read. With two_epochs set, the branch on the
+// missing load takes the CPF, so epoch 1 reads the line as well.
+.macro sync_case deferred, two_epochs
     ld      t5, 8(s6)
     fence
     ld      t0, 0(s0)
@@ -17,29 +18,12 @@
     .rept \deferred
     add     s4, s4, t0
     .endr
-    add     s3, s3, t1
-    ld      a0, 0(s1)
-    addi    a0, a0, 1
-    sd      a0, 0(s1)
-    fence
-    lbu     t2, 5(s2)
-    add     s3, s3, t2
-    addi    s0, s0, 64
-.endm
-
-// The branch on the missing load takes the CPF, so epoch 1 reads the line as well
-.macro two_epoch_case deferred
-    ld      t5, 8(s6)
-    fence
-    ld      t0, 0(s0)
-    ld      t1, 0(s6)
-    .rept \deferred
-    add     s4, s4, t0
-    .endr
+    .if \two_epochs
     beqz    t0, 1f
     ld      t3, 8(s6)
     add     s3, s3, t3
 1:
+    .endif
     add     s3, s3, t1
     ld      a0, 0(s1)
     addi    a0, a0, 1
@@ -64,14 +48,14 @@ main:
     li      s4, 0
     li      s5, ROUNDS / 2
 9:
-    sync_case 1
-    sync_case 2
-    sync_case 3
-    sync_case 4
-    two_epoch_case 1
-    two_epoch_case 2
-    two_epoch_case 3
-    two_epoch_case 4
+    sync_case 1, 0
+    sync_case 2, 0
+    sync_case 3, 0
+    sync_case 4, 0
+    sync_case 1, 1
+    sync_case 2, 1
+    sync_case 3, 1
+    sync_case 4, 1
     addi    s5, s5, -1
     bnez    s5, 9b
 
