@@ -288,7 +288,10 @@ cycle by cycle through the text. Cycle N is the one in which W or
 resolving and the kill cycle. The programs named below sweep the spacing or
 the alignment that makes each coincidence likely, so that a cycle or two of
 extra latency in the RTL does not make them miss it. Assertions and cover
-points that a row asks for belong in the RTL and are listed with it.
+points that a row asks for belong in the RTL and are listed with it. On the RTL
+before the change every program passes under every policy of both builds
+except ``review_s6_remiss_redirect``, which fails as its row describes. The
+programs have not yet run on the merged change.
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +391,7 @@ points that a row asks for belong in the RTL and are listed with it.
        past the 10-cycle redirect requirement. Events 19 to 22 clamp each
        latency at 15.
      - medium
-     - Open.
+     - None yet. The case stays open in the known issues.
      - ``selfcheck/review_s6_remiss_redirect``: each round reads events 19 to
        22 and fails if its branch took more than 10 cycles, and a speculating
        run fails if no load missed again. Wanted in the RTL:
@@ -399,8 +402,10 @@ points that a row asks for belong in the RTL and are listed with it.
        every epoch and is taken at the load, so debug entry reports the load
        again and the step makes no progress.
      - medium
-     - With ``dcsr.step`` set, and in debug mode, the core does not
-       speculate, so the load waits at W as with the policy off.
+     - None in the design. The debug-mode document already keeps
+       speculation off for a stepped instruction, so the load waits at W
+       for its data as with the policy off. The flush text must not be read
+       as overriding that.
      - ``debug/review_s7_step_miss``: steps over a missing ``ld``, a missing
        ``fld`` and a load whose line the debug module snooped, checking
        ``dpc`` and the loaded values after every step.
