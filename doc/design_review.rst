@@ -291,7 +291,8 @@ extra latency in the RTL does not make them miss it. Assertions and cover
 points that a row asks for belong in the RTL and are listed with it. On the RTL
 before the change every program passes under every policy of both builds
 except ``review_s6_remiss_redirect``, which fails as its row describes. The
-programs have not yet run on the merged change.
+same holds for the registered-flush RTL with speculation control and the LSU
+merged in, before the front end's part of the change was merged.
 
 .. list-table::
    :header-rows: 1
