@@ -92,7 +92,7 @@ Failing top-level runs
 No run of ``make test`` failed in the last CI run, and
 ``dv/tb/known_failures.txt`` lists none. That run predates the registered
 flush. On the branch that merges it, ``make tb-suite`` has not been run in
-full. What was run passed: 13 programs of the suite under every policy of the
+full. What was run passed: 23 programs of the suite under every policy of the
 large build and 12 under both policies of the small build, at fixed latency
 and seed 1 (``make tb-run``).
 
