@@ -94,7 +94,13 @@ No run of ``make test`` failed in the last CI run, and
 flush. On the branch that merges it, ``make tb-suite`` has not been run in
 full. What was run passed: 23 programs of the suite under every policy of the
 large build and 12 under both policies of the small build, at fixed latency
-and seed 1 (``make tb-run``).
+and seed 1 (``make tb-run``). ``make unit-pipe`` passed 21 of its 22 tests
+at the merge of the speculation-control and LSU branches. ``irq0`` failed on
+the testbench's LSU model, which took an I/O access as irrevocable in the
+first cycle it became the oldest, so an interrupt taken with W empty in that
+cycle met it in the shadow cycle. The LSU sends such an access one cycle
+later, and the model now does the same. Its rerun had not finished at the
+time of writing.
 
 Weaknesses and open points
 --------------------------

@@ -1266,7 +1266,9 @@ module mln_pipe_tb;
     op = lsu_stage_q[2];
     lsu_stall = op.valid && !e3_exception.valid &&
         !((lsu_phase_q inside {PhaseCountdown, PhasePerform}) && lsu_count_q == 0);
-    lsu_irrevocable = op.valid && lsu_phase_q == PhasePerform &&
+    // As in the LSU, the access goes out one cycle after it became the
+    // oldest, so a flush decided in that cycle still cancels it
+    lsu_irrevocable = op.valid && lsu_phase_q == PhasePerform && lsu_count_q < 2 &&
         (e3_atomic || (op.op inside {LsuLoad, LsuStore} && is_io(e3_address)));
     lsu_rsp = '0;
     lsu_rsp.valid = op.valid && !lsu_stall;
