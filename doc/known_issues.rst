@@ -78,11 +78,13 @@ Targets not met
        other targets. Most of the time still goes to Verilator builds of the
        mutant rows (test plan, "CI time").
 
-The performance targets were met in the last run of ``make test``.
-``target-mlp`` measured a cycle ratio of 0.303 (141,488 cycles under the
-exclusive policy, 466,969 with speculation off) and 7.14 MSHRs busy on
-average over 128,176 cycles with a miss outstanding; ``target-redirect``
-4.00 cycles on both builds; ``target-ipc`` 1.947. Note that with speculation
+The performance targets were met with the registered flush merged
+(``make target-mlp target-ipc target-redirect`` on the testbench built at
+revision 0623ac9). ``target-mlp`` measured a cycle ratio of 0.302 (140,978
+cycles under the exclusive policy, 466,969 with speculation off) and 7.14
+MSHRs busy on average over 128,176 cycles with a miss outstanding;
+``target-redirect`` 5.00 cycles on both builds, one more than before the
+fail was registered; ``target-ipc`` 1.947. Note that with speculation
 off the kernel took about half the cycles it took before speculation control
 was wired in (891,929 then), so the baseline of the ratio has moved.
 

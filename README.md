@@ -139,10 +139,10 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 
 | Figure | Result | Requirement | Make target |
 |---|---|---|---|
-| Four-loads kernel, cycles under the exclusive policy relative to off | 0.303 (141,488 and 466,969 cycles) | at most 0.6 | `make target-mlp` |
+| Four-loads kernel, cycles under the exclusive policy relative to off | 0.302 (140,978 and 466,969 cycles) | at most 0.6 | `make target-mlp` |
 | Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.14 | at least 6 | `make target-mlp` |
-| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 4.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
-| Deferred mispredict to first correct-path fetch, restart at the committed PC | 4.00 cycles (96 redirects; small build 4.00 over 257) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 5.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, restart at the committed PC | 5.00 cycles (96 redirects; small build 5.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Worst interrupt latency in the latency tests | 4 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 | Worst halt-request latency to debug entry in the suite's debug runs (150 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
@@ -154,4 +154,5 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
 against the faster baseline; the cause has not been analysed. Every redirect
-measured took exactly four cycles.
+measured took exactly five cycles, one more than before the fail was
+registered.
