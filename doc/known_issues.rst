@@ -96,8 +96,9 @@ No run of ``make test`` failed in the last CI run, and
 flush. On the branch that merges it, ``make tb-suite`` has not been run in
 full. What was run passed: 23 programs of the suite under every policy of the
 large build and 12 under both policies of the small build, at fixed latency
-and seed 1 (``make tb-run``). ``make unit-pipe`` passed 21 of its 22 tests
-at the merge of the speculation-control and LSU branches. ``irq0`` failed on
+and seed 1 (``make tb-run`` on the testbench built at revision 0623ac9).
+``make unit-pipe``, built before the privilege unit's final version was
+merged, passed 21 of its 22 tests. ``irq0`` failed on
 the testbench's LSU model, which took an I/O access as irrevocable in the
 first cycle it became the oldest, so an interrupt taken with W empty in that
 cycle met it in the shadow cycle. The LSU sends such an access one cycle
