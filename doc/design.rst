@@ -682,11 +682,13 @@ on and act. Each of those acts is undone by the flush or is harmless:
 
 In the shadow cycle ``flush_i`` drops E1, E2, E3 and the parked load, and
 masks at each request what their state would still ask for in that cycle:
-no store-queue write or update, no array request (whose hit would touch the
-PLRU bits a cycle later), no mark, no MSHR request, no DTLB lookup, no
+no store-queue write or update, no mark, no MSHR request, no DTLB lookup, no
 uncached request, no reservation and no fail request. ``lsu_rsp_o.valid`` is
-low. The E3 state machine never sees the flush, so the gates do not lengthen
-its paths. A fail needs no kill of its own, because the registered fail in
+low. Array reads are still asked for and granted, because a flush gate in
+front of the arbiter would lie on the path through the array address and the
+store-queue search; the L1D marks such a read as dropped when it grants it,
+and its hit then leaves the PLRU bits alone. The E3 state machine never sees
+the flush either. A fail needs no kill of its own, because the registered fail in
 ``spec_ctl_i`` always comes with ``flush_i``; in the LSU it only releases the
 store-queue entries, read bits and MSHR demands of the failed epochs.
 
@@ -702,13 +704,19 @@ The registered kill of an E1 mispredict comes in the kill cycle on
 ``kill_e2_i`` for the younger op of the branch's pair, which has moved to E2,
 and on ``kill_e1_i`` for the op in E1: one issued in the resolving cycle, or
 the younger op itself when E1 held. The named stage asks for nothing in that
-cycle (no DTLB lookup from E1, no array read from E2, no alias check against
-the E2 load) and is dropped at its end. The DTLB lookup that the killed op
+cycle (no DTLB lookup from E1, no PLRU update from an E2 read, no alias
+check against the E2 load) and is dropped at its end. The DTLB lookup that the killed op
 sent from E1 in the resolving cycle can still start a walk in the kill cycle.
 This is harmless: a lookup from E1 never carries the right to set A or D
 (``dtlb_req_ad_allowed_o`` is given only to the oldest committed op in E3),
 so the walk can only fill the TLBs from the page table, as any speculative
 translation may.
+
+The cover points ``cover_shadow_store_e3`` and ``cover_shadow_load_mark_e2``
+sit in ``mln_lsu_pipe``, and ``cover_shadow_snoop`` and ``cover_shadow_fill``
+in ``mln_lsu``. Whether a load in E2 would hit is only known in E3, so the load
+cover takes a load whose line E3 has just found in the L1D. The LSU testbench
+counts the same four coincidences and fails a run that misses any of them.
 
 .. list-table:: Flush and kill ports of the LSU
    :header-rows: 1

@@ -397,9 +397,8 @@ module mln_lsu #(
   // pipeline stage is then. The select is taken from the requests rather than
   // the grant, which waits on the lookups of the drain and the walker: when
   // the parked load asks and E3 does not read, E2 cannot win the arrays
-  // either, so nobody else needs the search. The select ignores the flush,
-  // which only takes the requests away from the arbiter.
-  assign park_search = park_req && !e3_access.read;
+  // either, so nobody else needs the search.
+  assign park_search = park_req && !(e3_req && e3_access.read);
   assign sq_search_word = park_search ? park_search_word : pipe_search_word;
   assign sq_search_mask = park_search ? park_search_mask : pipe_search_mask;
   assign sq_search_limit = park_search ? park_search_limit : pipe_search_limit;
@@ -806,12 +805,14 @@ module mln_lsu #(
       .drain_lock_i  (drain_lock),
       .drain_access_i(drain_access),
       .drain_grant_o (drain_grant),
-      .park_req_i    (park_req && !flush_i),
+      .park_req_i    (park_req),
       .park_access_i (park_access),
       .park_grant_o  (park_grant),
       .e2_req_i      (e2_req),
       .e2_access_i   (e2_access),
       .e2_grant_o    (e2_grant),
+      .drop_i        (flush_i),
+      .drop_e2_i     (flush_i || kill_e2_i),
       .lookup_o      (lookup),
       .seq_set_i     (seq_set),
       .tag_row_o     (tag_row),
@@ -892,8 +893,6 @@ module mln_lsu #(
   `MLN_ASSERT(fail_comes_with_flush, spec_ctl_i.fail |-> flush_i, clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_queue_change, flush_i |-> !(sq_write || sq_update || sq_retire_i.valid),
               clk_i, rst_ni)
-  `MLN_ASSERT(shadow_no_array_request, flush_i |-> !(e2_req || e3_req || park_grant), clk_i,
-              rst_ni)
   `MLN_ASSERT(shadow_no_mark, flush_i |-> !(mark.valid || pipe_mark_candidate.valid ||
               park_mark_candidate.valid), clk_i, rst_ni)
   `MLN_ASSERT(shadow_no_miss_request, flush_i |-> !(pipe_alloc.valid || park_alloc.valid ||

@@ -42,6 +42,10 @@ module mln_lsu_dcache #(
     input  mln_lsu_pkg::word_access_t e2_access_i,
     output logic                      e2_grant_o,
 
+    // The E3 op and the parked load, or the E2 op, are dropped this cycle
+    input logic drop_i,
+    input logic drop_e2_i,
+
     // Word read result
     output mln_lsu_pkg::lookup_t lookup_o,
 
@@ -233,6 +237,7 @@ module mln_lsu_dcache #(
 
   // Lookup of the word read granted last cycle
   logic                     lookup_valid_q;
+  logic                     lookup_dropped_q;
   client_e                  lookup_client_q;
   logic      [SetWidth-1:0] lookup_set_q;
   tag_t                     lookup_tag_q;
@@ -267,6 +272,7 @@ module mln_lsu_dcache #(
     if (!rst_ni) begin
       lock_client_q   <= ClientNone;
       lookup_valid_q  <= 1'b0;
+      lookup_dropped_q <= 1'b0;
       lookup_client_q <= ClientNone;
       lookup_set_q    <= '0;
       lookup_tag_q    <= '0;
@@ -277,8 +283,10 @@ module mln_lsu_dcache #(
         plru_q[s]  <= '0;
       end
     end else begin
-      lock_client_q  <= lock_client_d;
+      lock_client_q <= lock_client_d;
       lookup_valid_q <= word_read;
+      lookup_dropped_q <= (drop_i && ((word_client == ClientE3) || (word_client == ClientPark))) ||
+          (drop_e2_i && (word_client == ClientE2));
       if (word_read) begin
         lookup_client_q <= word_client;
         lookup_set_q    <= word_access.set[SetWidth-1:0];
@@ -286,8 +294,10 @@ module mln_lsu_dcache #(
         lookup_bank_q   <= word_bank;
       end
 
-      // Hits refresh the replacement order
-      if (lookup_o.hit) begin
+      // Hits refresh the replacement order, except for an op that was dropped
+      // as it was granted. Gating the requests instead would put the flush in
+      // front of the arbiter, the array address and the store-queue search.
+      if (lookup_o.hit && !lookup_dropped_q) begin
         plru_q[lookup_set_q] <= plru_update(plru_q[lookup_set_q], lookup_way);
       end
 

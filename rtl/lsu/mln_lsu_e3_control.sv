@@ -157,9 +157,8 @@ module mln_lsu_e3_control (
   assign array_read = cache_op && !looked_up && ((e3_i.op == LsuLoad) || ordered_i) &&
       !((e3_i.op == LsuSc) && !reservation_match);
   assign lock_hold = cache_op && looked_up && locked_op;
-  assign e3_req_o = ((array_read || lock_hold) && !e3_kill_i) ||
-      (e3_valid_i && (e3_state_i == E3Write));
-  assign e3_lock_o = ((array_read && locked_op) || lock_hold) && !e3_kill_i;
+  assign e3_req_o = array_read || lock_hold || (e3_valid_i && (e3_state_i == E3Write));
+  assign e3_lock_o = (array_read && locked_op) || lock_hold;
 
   // State machine
   logic        deliver;
@@ -583,9 +582,10 @@ module mln_lsu_e3_control (
               clk_i, rst_ni)
   `MLN_ASSERT(oldest_never_poisoned, (e3_valid_i && lsu_oldest_i) |-> !poison_i, clk_i, rst_ni)
   `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_i && started) |-> lsu_oldest_i, clk_i, rst_ni)
-  `MLN_ASSERT(side_effects_never_killed,
-              e3_kill_i |-> !((e3_state_i == E3Write) || uncached_wanted || started || amo_write_o),
-              clk_i, rst_ni)
+  `MLN_ASSERT(
+      side_effects_never_killed,
+      e3_kill_i |-> !((e3_state_i == E3Write) || uncached_wanted || started_o || amo_write_o),
+      clk_i, rst_ni)
   `MLN_ASSERT(uncached_result_for_e3,
               uncached_done_i |-> (e3_valid_i && (e3_state_i == E3Uncached)), clk_i, rst_ni)
 

@@ -112,7 +112,7 @@ module mln_lsu_front #(
   // Stores read too, so that a miss starts its write-allocate fill from E3.
   // A stalled E2 does not ask, which would starve the drain below it.
   assign e2_req_o = e2_valid_q && ((e2_q.op == LsuLoad) || (e2_q.op == LsuStore)) &&
-      !e2_q.base_na && !e2_misaligned_q && !stall_i && !e2_kill;
+      !e2_q.base_na && !e2_misaligned_q && !stall_i;
 
   always_comb begin
     e2_access_o = '0;
@@ -170,8 +170,8 @@ module mln_lsu_front #(
   // Assertions
   `MLN_ASSERT(request_only_when_moving, lsu_req_i.valid |-> advance_i, clk_i, rst_ni)
   `MLN_ASSERT(e2_request_has_address, e2_req_o |-> has_address(e2_q.op), clk_i, rst_ni)
-  `MLN_ASSERT(no_request_in_shadow, flush_i |-> !(e1_tlb_request_o || e2_req_o || lsu_req_i.valid),
-              clk_i, rst_ni)
+  `MLN_ASSERT(no_request_in_shadow, flush_i |-> !(e1_tlb_request_o || lsu_req_i.valid), clk_i,
+              rst_ni)
   `MLN_ASSERT(no_request_when_killed, (kill_e1_i || kill_e2_i) |-> !lsu_req_i.valid, clk_i, rst_ni)
 
 endmodule
