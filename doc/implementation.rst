@@ -1307,6 +1307,91 @@ outputs (-157 ps from the mode to the alias and partial-overlap fail of
 ``fail_o``, -145 ps to the load data). Each of them meets a flop only in the
 neighbouring unit, which the whole core's synthesis times.
 
+Registered flush and the LSU's ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the registered flush, ``flush_i`` and the fail of ``spec_ctl_i`` come
+from flops in other units, but in the unit's own synthesis they still arrive
+after the 1,000 ps input budget. The gates of the shadow cycle therefore sit
+where the flush reaches nothing long: at the requests to the store queue, the
+MSHRs, the marks, the DTLB and the uncached port, and at the PLRU update of
+the L1D. A first version also gated the array requests, which put the flush
+in front of the arbiter, the array address and the store-queue search
+(-85 ps from ``flush_i`` to the parked load's search result); now a read of
+a dropped op is granted and only its PLRU update is held back, and the
+store-queue bypass of the store leaving E3 ignores the flush. The paths that
+missed before were cut as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path that missed
+     - Change
+   * - The mode to ``lsu_rsp_o`` and to ``dtlb_req_valid_o``, through the
+       stall and the E3 decisions
+     - The stall no longer depends on the mode. A poisoned op and a
+       speculative store that finds the store queue full stall E3 for one
+       cycle and answer from the result register. A forward past a store
+       with an unknown address waits for the line unless the load is a scout
+       op, which needs no mode, since such a store exists only while
+       speculating. ``tlb_wanted`` drops the poison, which
+       ``lsu_oldest_i`` already excludes (assertion
+       ``oldest_never_poisoned``).
+   * - The store-queue head through the drain, the sequencer and the MSHR
+       completion to ``lsu_rsp_o``
+     - The response of an op that finishes in its first E3 cycle
+       (``response_o`` of ``mln_lsu_e3_control``) is built only from that
+       cycle's lookup, search and route. An op that is done after waiting
+       answers from ``e3_result_q`` a cycle later. The load data is no
+       longer masked by whether the load delivers.
+   * - The lookup client through the store-data forward to ``lsu_rsp_o``
+     - ``mln_lsu_sq_data`` reads the forwarded entry through an AND-OR tree
+       instead of a priority chain over 48 entries, which alone took about
+       750 ps.
+   * - The mode to ``hpm_o`` and ``fill_store_error_o``, through the MSHR
+       request and the array grant
+     - Both outputs leave from flops, one cycle after their events.
+
+.. list-table:: Worst setup slack (ps) of ``make synth-unit PNR_UNIT=lsu``
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Path group
+     - Before
+     - After
+     - Worst path after
+   * - Flop to flop
+     - 114
+     - -46
+     - tag RAM to the read flop of a data RAM wrapper in ``u_dcache``
+   * - From an input
+     - -144
+     - 89
+     - ``spec_ctl_i[8]`` to ``lsu_rsp_o[18]``
+   * - To an output
+     - -183
+     - 89
+     - ``spec_ctl_i[8]`` to ``lsu_rsp_o[18]``
+
+The "before" column is the same target on the tree before the change, run on
+the same machine. The whole LSU comes to 177,670 cells and 18,028
+flops (174,618 and 18,019 before); ``mln_lsu_sq_data`` grew from 30,042 to
+33,452 cells with the AND-OR tree.
+
+Every path from an input or to an output now meets its budget, the worst
+being the mode to the MSHR-wait bit of ``lsu_rsp_o`` (+89 ps). The flop-to-flop
+group now misses by 46 ps on the path that was the worst before (+114 ps):
+from the tag RAM through the hit compare of a drain or walker
+read-modify-write and the arbiter to the read requests of the data RAMs. Of
+its 2,535 ps, 743 ps are one AO21 and one inverter that drive the request
+of 17 loads before placement has buffered the net. The earlier runs of this
+change, with the array requests gated by the flush, gave +172 ps and +121 ps
+on the same group; the run that gives -46 ps is the last one, on the
+committed design, and was not repeated. The LSU's sub-units alone
+(``lsu_pipe``, ``lsu_sq_data`` and the others of ``syn/pnr.mk``) were not
+synthesized again, and the whole core's figures below predate the change.
+
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1
    :widths: 22 14 12 10 16 26

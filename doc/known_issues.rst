@@ -160,6 +160,12 @@ Weaknesses and open points
        walk and no pending write-back of the line. ``mln_spec`` asserts 2048
        cycles because the testbench draws a latency per read, and 2048 is
        not a proven worst case either.
+   * - A shadow-cycle load cover is met rarely in the LSU smoke test
+     - The testbench fails a run that never meets a load in E2, in a shadow
+       cycle, to a line that E3 has just found. Seeds 1 and 2 of both builds
+       meet it 1 to 5 times per run, because it needs two loads to one line
+       right behind the op that flushes, so another seed or a change of the
+       traffic can miss it and fail the run.
    * - Scout ops and few replays in the LSU smoke test
      - Its speculative windows now include stores with an unknown address or
        data and their replay, and a set-filling case that must fail by
@@ -188,32 +194,48 @@ Weaknesses and open points
        work.
    * - Files over the size rule
      - ``mln_issue.sv`` (1,426 lines, about 1,220 without blank and comment
-       lines), ``mln_lsu.sv`` (925, 817), ``mln_issue_retire.sv`` (851,
+       lines), ``mln_lsu.sv`` (911, 809), ``mln_issue_retire.sv`` (851,
        683) and ``mln_icache.sv`` (762, 618) are past the house limit of
        about 600 lines of logic. The pipeline registers of the issue stage
-       and the LSU's late-mark queue and fail merge are the natural pieces
-       to move out; ``mln_lsu_pipe.sv`` was split and is now under it.
+       and the LSU's late-mark queue are the natural pieces to move out; the
+       LSU's fail merge is now ``mln_lsu_fail_merge.sv``. Without the
+       late-mark queue ``mln_lsu.sv`` still has about 730 lines of logic,
+       nearly all of them the nets and port connections of the modules it
+       connects, so a further split would have to group modules (the MSHRs
+       with the sequencer, for example), which moves layout units.
+       ``mln_lsu_pipe.sv`` was split and is now under the limit.
    * - LSU and I-cache timing alone
-     - ``make synth-unit PNR_UNIT=lsu`` now gives +114 ps flop to flop, under
-       the 250 ps aim, on the tag RAM through the drain and walker
-       read-modify-write into the data RAM's write enable and address
-       (+127 ps on the next path). From the mode in ``spec_ctl_i`` to
-       ``lsu_rsp_o`` data the LSU misses its 500 ps port budget by 144 ps,
-       from the store queue and lookup to ``lsu_rsp_o`` by 183 and 179 ps,
-       and from the mode to ``fill_store_error_o``, ``hpm_o`` and
-       ``dtlb_req_valid_o`` by 79 to 143 ps. The I-cache input path is
+     - ``make synth-unit PNR_UNIT=lsu`` now meets every port budget (worst
+       +89 ps, from the mode to ``lsu_rsp_o``) but misses flop to flop by
+       46 ps, from the tag RAM through the drain and walker
+       read-modify-write to the read request of the data RAMs, where one
+       AO21 drives 17 loads for 540 ps before placement buffers it. That path
+       had +114 ps before the registered flush and +121 ps to +172 ps in the
+       earlier runs of the change. The LSU's sub-units (``lsu_pipe`` and the
+       others) were not synthesized again. The I-cache input path is
        ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
        be registered without adding a cycle to every fetch.
    * - LSU behaviour changes for timing rest on reasoning
-     - ``lsu_rsp_o.valid`` can now be high for an op killed in the fail
-       cycle, because every fail flushes the pipeline, which holds in
-       ``mln_core`` and in the LSU testbench. The arrays of an LR, SC or AMO
-       are asked for one cycle after it became oldest with an empty store
-       queue (``ordered_q``), which assumes that both stay so while E3
-       holds the op; an assertion checks it only when the access starts. An
-       I/O access and an LR, SC or AMO take one more cycle, a missing SC or
-       AMO holds the arrays one idle cycle, and the first fetch after a
-       trap, a return or a PMP write can be looked up twice.
+     - The LSU drops no op on a fail alone, because the registered fail always
+       comes with the registered flush; the assertion ``fail_comes_with_flush``
+       checks it in the LSU testbench, which plays both. A poisoned op and a
+       speculative store that finds the store queue full stall E3 one cycle
+       more. The response of an op that finishes in its first cycle carries the
+       load data even when the load defers or faults, and a load that misses
+       where an MSHR completes in the same cycle reports that MSHR as the one it
+       waits for. A DTLB lookup sent from E1 in the cycle of an E1 mispredict
+       can start a walk in the kill cycle, which the design argues is harmless
+       because it never carries A/D rights. ``hpm_o`` and ``fill_store_error_o``
+       come one cycle after their events. The arrays of an LR, SC or AMO are
+       asked for one cycle after it became oldest with an empty store queue
+       (``ordered_q``), which assumes that both stay so while E3 holds the op;
+       an assertion checks it only when the access starts. An I/O access and an
+       LR, SC or AMO take one more cycle, a missing SC or AMO holds the arrays
+       one idle cycle, and the first fetch after a trap, a return or a PMP write
+       can be looked up twice. In the shadow cycle the late-mark queue can still
+       set a read bit for a load that the flush drops, which only makes a fail
+       more likely; the shadow-cycle assertions of ``mln_lsu`` leave the late-
+       mark port out.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold
