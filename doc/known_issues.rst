@@ -162,7 +162,7 @@ Weaknesses and open points
        not a proven worst case either.
    * - A shadow-cycle load cover is met rarely in the LSU smoke test
      - The testbench fails a run that never meets a load in E2, in a shadow
-       cycle, to a line that E3 has just found. Seeds 1 and 2 of both builds
+       cycle, to a line that E3 has just found. Seeds 1 to 3 of both builds
        meet it 1 to 5 times per run, because it needs two loads to one line
        right behind the op that flushes, so another seed or a change of the
        traffic can miss it and fail the run.
