@@ -681,16 +681,16 @@ on and act. Each of those acts is undone by the flush or is harmless:
        after the start, so no later flush is decided.
 
 In the shadow cycle ``flush_i`` drops E1, E2, E3 and the parked load, and
-masks at each request what their state would still ask for in that cycle:
-no store-queue write or update, no mark, no MSHR request, no DTLB lookup, no
+masks at each request what their state would still ask for in that cycle: no
+store-queue write or update, no mark, no MSHR request, no DTLB lookup, no
 uncached request, no reservation and no fail request. ``lsu_rsp_o.valid`` is
 low. Array reads are still asked for and granted, because a flush gate in
 front of the arbiter would lie on the path through the array address and the
 store-queue search; the L1D marks such a read as dropped when it grants it,
 and its hit then leaves the PLRU bits alone. The E3 state machine never sees
-the flush either. A fail needs no kill of its own, because the registered fail in
-``spec_ctl_i`` always comes with ``flush_i``; in the LSU it only releases the
-store-queue entries, read bits and MSHR demands of the failed epochs.
+the flush either. A fail needs no kill of its own, because the registered fail
+in ``spec_ctl_i`` always comes with ``flush_i``; in the LSU it only releases
+the store-queue entries, read bits and MSHR demands of the failed epochs.
 
 The sequencer, the drain, the walker port and the MSHRs hold no slot and run
 through the shadow cycle, so a snoop, a fill or an eviction in that cycle is
