@@ -1388,9 +1388,16 @@ its 2,535 ps, 743 ps are one AO21 and one inverter that drive the request
 of 17 loads before placement has buffered the net. The earlier runs of this
 change, with the array requests gated by the flush, gave +172 ps and +121 ps
 on the same group; the run that gives -46 ps is the last one, on the
-committed design, and was not repeated. The LSU's sub-units alone
-(``lsu_pipe``, ``lsu_sq_data`` and the others of ``syn/pnr.mk``) were not
-synthesized again, and the whole core's figures below predate the change.
+committed design, and was not repeated.
+
+``make synth-unit PNR_UNIT=lsu_pipe`` on the committed design gives 13,968
+cells and 1,316 flops, +1,334 ps flop to flop, and -77 ps from an input to an
+output (-157 ps before): from ``dtlb_rsp_i`` through the alias check of the
+E2 load to ``fail_o``, then ``sq_full_i`` to ``fail_o`` (-8 ps) and the
+forwarded store data to ``lsu_rsp_o`` (-3 ps). Inside the LSU each of these
+ends at a flop of the fail merge or in the issue stage. The other LSU
+sub-units were not synthesized again, and the whole core's figures below
+predate the change.
 
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1

@@ -211,8 +211,10 @@ Weaknesses and open points
        read-modify-write to the read request of the data RAMs, where one
        AO21 drives 17 loads for 540 ps before placement buffers it. That path
        had +114 ps before the registered flush and +121 ps to +172 ps in the
-       earlier runs of the change. The LSU's sub-units (``lsu_pipe`` and the
-       others) were not synthesized again. The I-cache input path is
+       earlier runs of the change. ``lsu_pipe`` alone misses its port
+       budgets by 77 ps, from ``dtlb_rsp_i`` through the E2 alias check to
+       ``fail_o`` (-157 ps before); the other sub-units were not synthesized
+       again. The I-cache input path is
        ``fetch_pc_i`` through the ITLB to the PMP check (-148 ps); it cannot
        be registered without adding a cycle to every fetch.
    * - LSU behaviour changes for timing rest on reasoning
