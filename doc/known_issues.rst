@@ -239,7 +239,8 @@ Weaknesses and open points
        (the MSHRs with the sequencer, for example), which moves layout units.
        ``mln_lsu_pipe.sv`` was split and is now under the limit. The issue
        stage is split along its pipeline registers, flush, thread select,
-       entries, writeback and restart (``mln_issue.sv`` in the row below).
+       entries, writeback and restart (see the row on the size of
+       ``mln_issue.sv``).
    * - LSU and I-cache timing alone
      - ``make synth-unit PNR_UNIT=lsu`` now meets every port budget (worst
        +89 ps, from the mode to ``lsu_rsp_o``) but misses flop to flop by
