@@ -261,7 +261,9 @@ Each unit gates these with its own registered copy of the flush. The flops
 sit in ``mln_issue`` and are replicated, one per consuming unit (fetch,
 decode, execution unit, LSU, FPU, speculation control, privilege unit), so no
 unit sees the W decision of the same cycle and no flop drives more than one
-unit. The restore and the DQ clear come from the fail flops of ``mln_spec``.
+unit. Synthesis would merge flops with the same input, so each copy is a
+process of its own with the ``keep`` attribute (Yosys keeps all seven when it
+synthesizes ``mln_issue_flush`` alone; the whole flow has not been rerun since). The restore and the DQ clear come from the fail flops of ``mln_spec``.
 
 The E1 kill
 ~~~~~~~~~~~

@@ -146,12 +146,6 @@ Weaknesses and open points
 
    * - Item
      - Reason
-   * - Copies of the registered flush
-     - ``mln_issue_flush`` holds one flop per consuming unit, but Yosys merges
-       flops with the same input, so the netlist of ``issue_top`` has one
-       flop (``u_flush.shadow_o``) driving every unit. A ``keep`` attribute
-       on the variables does not stop it. The copies need hierarchy or a
-       cell attribute that the flow keeps.
    * - Size of ``mln_issue.sv``
      - After the split the file has 980 lines, about 700 of them neither
        blank nor comments after the port list. About 400 of those are the

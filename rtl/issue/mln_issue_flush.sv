@@ -57,80 +57,86 @@ module mln_issue_flush (
     end
   end
 
-  // Each copy is its own flop for fanout, so they must not be merged
-  logic shadow_q;
+  // Copies of the flush, one per consuming unit
+  typedef enum logic [2:0] {
+    CopyIssue,
+    CopyExu,
+    CopyLsu,
+    CopyFpu,
+    CopySpec,
+    CopyMmu,
+    CopyPriv
+  } flush_copy_e;
+  localparam int unsigned NumFlushCopies = 7;
+
+  logic flush_copy_q[NumFlushCopies];
+
+  // Synthesis merges flops that have the same input, and keep on the variable
+  // does not stop it, so each copy is a process of its own marked keep.
+  for (genvar copy = 0; copy < NumFlushCopies; copy++) begin : gen_flush_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flush_copy_q[copy] <= 1'b0;
+      end else begin
+        flush_copy_q[copy] <= flush;
+      end
+    end
+  end
+
+  // Kills and the redirect
   logic kill_q;
   logic kill_slot_q;
   mln_pkg::redirect_t redirect_q;
   logic decode_flush_q;
-  logic exu_flush_q;
-  logic lsu_flush_q;
   logic lsu_kill_e1_q;
   logic lsu_kill_e2_q;
-  logic fpu_flush_q;
   logic fpu_kill_e1_q;
   logic fpu_kill_e2_q;
-  logic spec_flush_q;
-  logic mmu_flush_q;
-  logic priv_flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shadow_q       <= 1'b0;
       kill_q         <= 1'b0;
       kill_slot_q    <= 1'b0;
       redirect_q     <= '0;
       decode_flush_q <= 1'b0;
-      exu_flush_q    <= 1'b0;
-      lsu_flush_q    <= 1'b0;
       lsu_kill_e1_q  <= 1'b0;
       lsu_kill_e2_q  <= 1'b0;
-      fpu_flush_q    <= 1'b0;
       fpu_kill_e1_q  <= 1'b0;
       fpu_kill_e2_q  <= 1'b0;
-      spec_flush_q   <= 1'b0;
-      mmu_flush_q    <= 1'b0;
-      priv_flush_q   <= 1'b0;
     end else begin
-      shadow_q       <= flush;
       kill_q         <= mispredict_i;
       kill_slot_q    <= mispredict_slot_i;
       redirect_q     <= redirect_d;
       decode_flush_q <= flush || mispredict_i;
-      exu_flush_q    <= flush;
-      lsu_flush_q    <= flush;
       lsu_kill_e1_q  <= mispredict_i && issue_memory_i;
       lsu_kill_e2_q  <= mispredict_i && !mispredict_slot_i && e1_slot1_memory_i;
-      fpu_flush_q    <= flush;
       fpu_kill_e1_q  <= mispredict_i && issue_fpu_i;
       fpu_kill_e2_q  <= mispredict_i && !mispredict_slot_i && e1_slot1_fpu_i;
-      spec_flush_q   <= flush;
-      mmu_flush_q    <= flush;
-      priv_flush_q   <= flush;
     end
   end
 
-  assign shadow_o       = shadow_q;
+  assign shadow_o       = flush_copy_q[CopyIssue];
   assign kill_o         = kill_q;
   assign kill_slot_o    = kill_slot_q;
   assign redirect_o     = redirect_q;
   assign decode_flush_o = decode_flush_q;
-  assign exu_flush_o    = exu_flush_q;
-  assign lsu_flush_o    = lsu_flush_q;
+  assign exu_flush_o    = flush_copy_q[CopyExu];
+  assign lsu_flush_o    = flush_copy_q[CopyLsu];
   assign lsu_kill_e1_o  = lsu_kill_e1_q;
   assign lsu_kill_e2_o  = lsu_kill_e2_q;
-  assign fpu_flush_o    = fpu_flush_q;
+  assign fpu_flush_o    = flush_copy_q[CopyFpu];
   assign fpu_kill_e1_o  = fpu_kill_e1_q;
   assign fpu_kill_e2_o  = fpu_kill_e2_q;
-  assign spec_flush_o   = spec_flush_q;
-  assign mmu_flush_o    = mmu_flush_q;
-  assign priv_flush_o   = priv_flush_q;
+  assign spec_flush_o   = flush_copy_q[CopySpec];
+  assign mmu_flush_o    = flush_copy_q[CopyMmu];
+  assign priv_flush_o   = flush_copy_q[CopyPriv];
 
-  `MLN_ASSERT(redirect_with_flush, redirect_q.valid == shadow_q, clk_i, rst_ni)
-  `MLN_ASSERT(copies_agree, shadow_q == lsu_flush_q && shadow_q == exu_flush_q &&
-              shadow_q == fpu_flush_q && shadow_q == spec_flush_q && shadow_q == priv_flush_q &&
-              shadow_q == mmu_flush_q,
-              clk_i, rst_ni)
+  `MLN_ASSERT(redirect_with_flush, redirect_q.valid == flush_copy_q[CopyIssue], clk_i, rst_ni)
+  `MLN_ASSERT(
+      copies_agree,
+      flush_copy_q[CopyIssue] == flush_copy_q[CopyExu] && flush_copy_q[CopyIssue] == flush_copy_q[CopyLsu] && flush_copy_q[CopyIssue] == flush_copy_q[CopyFpu] && flush_copy_q[CopyIssue] == flush_copy_q[CopySpec] && flush_copy_q[CopyIssue] == flush_copy_q[CopyMmu] && flush_copy_q[CopyIssue] == flush_copy_q[CopyPriv],
+      clk_i, rst_ni)
   `MLN_ASSERT(retire_redirects, retire_flush_i |-> retire_redirect_i.valid, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(flush_known, flush, clk_i, rst_ni)
 
