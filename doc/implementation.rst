@@ -764,12 +764,12 @@ queue's room check and the predictor's ready.
      - 6
      - 6
    * - ``icache``
-     - 56,373
+     - 56,503
      - 4,982
      - 10
-     - 1,239
-     - 129
-     - 129
+     - 1,243
+     - 118
+     - 118
    * - ``mmu_dtlb``
      - 18,601
      - 2,797
@@ -844,36 +844,36 @@ queue's room check and the predictor's ready.
    * - Slack (ps)
      - Startpoint
      - Endpoint
-   * - 1,239
+   * - 1,243
      - ``pmp_translate_q/QN``
      - ``u_lookup.f2_pmp_allow_q/D``
    * - 1,244
      - ``pmp_translate_q/QN``
      - ``u_lookup.replay_pmp_allow_q[3]/D``
-   * - 1,253
+   * - 1,244
      - ``pmp_translate_q/QN``
      - ``u_lookup.scan_allow_q[0]/D``
-   * - 1,611
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``probe_line_q[29]/D``
-   * - 1,611
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``probe_tag_q[26]/D``
-   * - 1,617
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``u_mshr.line_o[75]/D``
-   * - 1,617
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``u_mshr.set_o[10]/D``
-   * - 1,618
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``u_mshr.has_data_o[2]/D``
    * - 1,620
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``u_mshr.way_o[0]/D``
-   * - 1,622
-     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[25]``
-     - ``probe_set_q[3]/D``
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``u_mshr.line_o[100]/D``
+   * - 1,620
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``u_mshr.set_o[14]/D``
+   * - 1,626
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``u_mshr.has_data_o[1]/D``
+   * - 1,627
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``u_mshr.no_alloc_q[1]/D``
+   * - 1,628
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``probe_tag_q[19]/D``
+   * - 1,628
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``probe_line_q[33]/D``
+   * - 1,636
+     - ``u_tags.gen_macro.gen_row[0].gen_column[0].gen_fakeram7_128x64.u_macro/rd_out[29]``
+     - ``probe_set_q[1]/D``
 
 ``mmu_dtlb``
 ~~~~~~~~~~~~
@@ -1363,10 +1363,10 @@ neighbouring unit, which the whole core's synthesis times.
      - no endpoint
      - PMP check of the fetch address
    * - top level
-     - 34,546
+     - 34,676
      - 4,982
      - 10
-     - 129
+     - 118
      - everything else, ITLB and PMP state included
 
 The I-cache checked PMP in F1 directly on the CSR inputs, so the range decode
@@ -1381,13 +1381,13 @@ checker's compare into ``f2_pmp_allow_q``, at -148 ps.
 
 The checker now takes a predicted physical page (design document, "Front
 end"), so the ITLB's match is no longer in front of it. In the table above,
-from the same run, ``fetch_pc_i`` reaches ``f2_pmp_allow_q`` with +322 ps, the
+from the same run, ``fetch_pc_i`` reaches ``f2_pmp_allow_q`` with +318 ps, the
 ITLB's match ends in the registered compare with the predicted page
-(``f2_pmp_stale_q``, +738 ps), and the worst flop-to-flop path runs from the
-translation flag of the prediction through the checker (+1,239 ps). The worst
-path of the top level is now ``snoop_line_i`` to ``snoop_ready_o`` (+129 ps).
-That run was made before the squash from fetch became a register, which
-adds ``fetch_squash_i`` to ``fetch_rsp_o`` (+192 ps in ``icache_top``).
+(``f2_pmp_stale_q``, +724 ps), and the worst flop-to-flop path runs from the
+translation flag of the prediction through the checker (+1,243 ps). The
+squash from fetch, now a register there, reaches ``fetch_rsp_o`` with
++192 ps. The worst path of the top level is ``snoop_line_i`` to
+``snoop_ready_o`` (+118 ps), which the change leaves alone.
 
 
 Synthesis of the issue stage and the integer execution unit
