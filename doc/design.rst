@@ -653,7 +653,8 @@ flush" that belong to ``mln_spec`` are there, together with
 ``cover_shadow_snoop_fail`` (a snoop-caused LSU request in a shadow cycle),
 ``cover_shadow_interrupt_speculative`` (an interrupt becoming pending in a
 shadow cycle while speculative) and ``cover_commit_meets_request`` (an LSU
-request for the committing epoch in the commit cycle).
+request for the committing epoch in the commit cycle). ``make unit-spec-cover``
+checks that the unit test hits every one of them.
 
 Memory ordering
 ---------------

@@ -90,8 +90,8 @@ Programs and checks
        follow it, and replay takes in the decision cycle, against the
        testbench's own model of the epochs and queues
      - the ``mln_spec`` cover properties of the design document ("Inside
-       speculation control"); each was hit in a coverage build of the unit
-       testbench (seeds 1 to 3, large build), which no make target runs yet
+       speculation control"), each hit by ``make unit-spec-cover`` (coverage
+       build of the large unit test, seeds 1 to 3, outside CI)
    * - Committed state only
      - scoreboard holding records per epoch; bus checker matching every
        drain and write-back with committed stores under every policy

@@ -53,3 +53,25 @@ $(SPEC_BUILD)/%/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/
 	@mkdir -p $(@D)
 	$(SPEC_VERILATOR) $(SPEC_RTL) $(SPEC_TB) --top-module mln_spec_tb \
 	  -GSmall=$(if $(filter small,$*),1,0) -Mdir $(@D) -o mln_spec_tb
+
+# Cover points of mln_spec: a coverage build of the large unit test, seeds 1 to 3.
+# Every cover property must be hit at least once. Outside CI.
+SPEC_COVER_BUILD := $(SPEC_BUILD)/cover
+
+.PHONY: unit-spec-cover
+
+unit-spec-cover: $(SPEC_COVER_BUILD)/mln_spec_tb
+	rm -f $(SPEC_COVER_BUILD)/*.dat
+	for seed in $(SPEC_SEEDS); do $< +seed=$$seed $(SPEC_WAIVERS) \
+	  +verilator+coverage+file+$(SPEC_COVER_BUILD)/seed$$seed.dat || exit 1; done
+	@cat $(SPEC_COVER_BUILD)/seed*.dat | grep -a "u_dut\.cover_" | \
+	  sed -E "s/.*u_dut\.(cover_[a-z_]*)' ([0-9]+)$$/\1 \2/" | \
+	  awk '{hits[$$1] += $$2} END {missed = 0; for (name in hits) { \
+	    printf "%-40s %d\n", name, hits[name]; if (hits[name] == 0) missed++ } \
+	    if (length(hits) == 0) { print "no cover points found"; exit 1 } \
+	    if (missed) { print missed " cover points not hit"; exit 1 } }'
+
+$(SPEC_COVER_BUILD)/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt
+	@mkdir -p $(@D)
+	$(SPEC_VERILATOR) --coverage-user $(SPEC_RTL) $(SPEC_TB) --top-module mln_spec_tb -GSmall=0 \
+	  -Mdir $(@D) -o mln_spec_tb
