@@ -633,7 +633,10 @@ Performance events
 The hpm increments leave from flops, so each one shows one cycle after its
 event. The redirect-latency increment is computed in the decision cycle of the
 fail and shows in the shadow cycle, which is the cycle the redirect is sent.
-Appends are counted after the shadow-cycle gate.
+Appends are counted after the shadow-cycle gate. An increment is four bits
+wide and saturates at 15, and no maximum is kept. A replayed branch held at W
+behind an older replay that misses again (about 200 cycles) therefore counts
+as 15, and the events cannot show by how far it missed the 10-cycle target.
 
 Checks
 ^^^^^^
