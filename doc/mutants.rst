@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Fifty-one one-line faults are planted in copies of the RTL to check that the
+Forty-nine one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 

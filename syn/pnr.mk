@@ -34,7 +34,13 @@ SYNTH_UNIT_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYNTH_UNIT_DIR) 
 SYNTH_UNIT_SECTIONS := "Cells" "Cells per sub-unit" "Worst setup paths from a flop or macro to a flop or macro" \
   "Worst setup paths from the inputs" "Worst setup paths to the outputs"
 
-.PHONY: pnr synth-unit abstract
+.PHONY: pnr synth-unit abstract pnr-table
+
+# One row per laid-out unit from the flow's reports; fails on a unit without a
+# routed report or with a figure it cannot read
+PNR_TABLE_UNITS ?= $(PNR_UNITS)
+pnr-table:
+	python3 $(SYN_ROOT)/syn/pnr_table.py $(PNR_DIR) $(PNR_TABLE_UNITS)
 
 synth-unit:
 	@test -n "$(filter $(PNR_UNIT),$(PNR_UNITS))" || \

@@ -106,6 +106,7 @@ alone:
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | places and routes one layout unit (outside CI) |
 | `make abstract PNR_UNIT=<unit>` | writes the macro views of a routed sub-unit for the layout of its `<unit>_top` (outside CI) |
+| `make pnr-table` | one table row per laid-out unit from the flow's reports (cells, area, utilization, setup and hold slack at both corners, DRC, unrouted nets, run time, peak memory); fails on a unit with no routed report (outside CI) |
 
 Place and route runs unit by unit, each unit from the same `syn/config.mk`
 and `syn/constraints.sdc`. The layout units are `fetch`, `decode`, `spec`, `priv`
