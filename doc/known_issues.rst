@@ -219,11 +219,7 @@ Weaknesses and open points
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
-       per take). Under the simultaneous policy every epoch whose replay
-       starts while it is the only one open is split this way. In
-       ``mem_writeback_256k`` that policy takes 521 checkpoints in all
-       (event 5, ``make tb-run NAME=mem_writeback_256k``); the splits are
-       not counted apart.
+       per take).
    * - Fills ahead of the store drain can hold every MSHR
      - The drain starts fills for committed stores as long as an MSHR is
        free, so a demand miss behind a long store stream can wait for one
@@ -341,12 +337,6 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
-   * - The split request of a replayed epoch is not modelled
-     - The unit test's model still expects ``dq_three_quarter_o`` from the
-       occupancy alone and accepts it high in re-execute or scout mode under
-       the simultaneous policy, so it would not see the request come too
-       early or too late. ``mem_writeback_256k`` and the simultaneous runs
-       of the directed programs are what check it.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
