@@ -914,8 +914,10 @@ module mln_core #(
     trace_d.spec_event = spec_event;
   end
 
-  // FP NA bits live only while an epoch is open, as on the integer side
-  `MLN_ASSERT(fp_na_only_speculative, spec_ctl.mode == ModeNonSpeculative |->
+  // FP NA bits live only while an epoch is open, as on the integer side. A
+  // fail clears them with its restore in the shadow cycle, after the mode has
+  // already gone back to non-speculative.
+  `MLN_ASSERT(fp_na_only_speculative, spec_ctl.mode == ModeNonSpeculative && !spec_ctl.fail |->
               fp_wrf_na == '0 && fp_cpf_na == '0, clk_i, rst_n)
 
   logic unused_fp_tags;
