@@ -91,35 +91,61 @@ was wired in (891,929 then), so the baseline of the ratio has moved.
 Failing top-level runs
 ----------------------
 
-No run of ``make test`` failed in the last CI run. ``dv/tb/known_failures.txt``
-lists 31 runs of the flush programs (testbench document, section "Flush
-programs") that did not reach a required cover point on a trial integration
-of the registered flush with the front-end change. Each of them matched the
-reference and passed every bus-side check, so the failures are the programs'
-reach, not wrong results:
+``dv/tb/known_failures.txt`` lists 34 runs that fail in ``make test`` on the
+registered flush (``make -j8 test`` on the merged RTL, where nothing else
+failed once the two faults below were fixed). Thirty-one are runs of the
+flush programs (testbench document, section "Flush programs") that did not
+reach a required cover point. Each of them matched the reference and passed
+every bus-side check, so the failures are the programs' reach, not wrong
+results.
 
-* A program that flushes with ``ecall`` or ``mret`` put nothing into the
-  shadow cycle on that integration. Those instructions issue alone with E1 to
-  W empty (design document, section "Pipeline"), and an interrupt taken right
-  after ``csrsi`` also meets an empty pipeline. This leaves
-  ``cover_shadow_io_w``, ``cover_shadow_store_e3`` (without a checkpoint
-  take), ``cover_shadow_branch_e1`` and ``cover_shadow_csr_write_w`` unmet in
-  ``review_t2_io_behind_trap``, ``flush_shadow_store``,
-  ``flush_shadow_branch`` and ``flush_shadow_csr``. The interrupts and halt
-  requests aimed at a steady loop of CSR writes (``flush_shadow_irq``,
-  ``flush_shadow_halt``) do reach ``cover_shadow_csr_write_w`` and
-  ``cover_shadow_io_w``, so the fix is a program that streams the work and
-  takes aimed interrupts.
-* ``cover_shadow_load_mark_e2`` (``flush_shadow_load``),
-  ``cover_shadow_snoop`` (``flush_shadow_bus``),
-  ``cover_fail_older_after_younger`` and, on the small build,
-  ``cover_shadow_lsu_fail`` (``flush_double_fail``), and
-  ``cover_young_fail_head_buffered`` (``review_t4_snoop_young``) were not
-  reached by their programs. ``flush_double_fail`` does reach
-  ``cover_young_fail_head_buffered``.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
 
-On the RTL before the registered flush every run with a required cover point
-fails with ``is not in the design``.
+   * - Program
+     - Runs
+     - Cover point not reached
+   * - ``flush_shadow_branch``
+     - 5
+     - ``cover_shadow_branch_e1``
+   * - ``flush_shadow_bus``
+     - 5
+     - ``cover_shadow_snoop``
+   * - ``flush_shadow_csr``
+     - 5
+     - ``cover_shadow_csr_write_w``
+   * - ``review_t2_io_behind_trap``
+     - 5
+     - ``cover_shadow_io_w``
+   * - ``flush_shadow_load``
+     - 3
+     - ``cover_shadow_load_mark_e2``
+   * - ``flush_shadow_store``
+     - 3
+     - ``cover_shadow_store_e3``
+   * - ``flush_double_fail``
+     - 3
+     - ``cover_fail_older_after_younger`` (2), ``cover_shadow_lsu_fail``
+       (small build)
+   * - ``review_t4_snoop_young``
+     - 2
+     - ``cover_young_fail_head_buffered``
+
+A program that flushes with ``ecall`` or ``mret`` puts nothing into the
+shadow cycle, because those instructions issue alone with E1 to W empty
+(design document, section "Pipeline"), and an interrupt taken right after
+``csrsi`` also meets an empty pipeline. The interrupts and halt requests
+aimed at a steady loop of CSR writes (``flush_shadow_irq``,
+``flush_shadow_halt``) do reach ``cover_shadow_csr_write_w`` and
+``cover_shadow_io_w``, so the fix is a program that streams the work and
+takes aimed interrupts. The same run of ``make test`` first failed 18 FP runs
+on the assertion ``fp_na_only_speculative``, which did not yet allow the
+shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
+random latency, snoops, seed 3) on a stale load, which came from the second
+checkpoint of a replayed epoch and was fixed by taking that rule out (see
+"Simultaneous policy on a streaming write-back program" below). The FP runs
+and ``review_o3_alias_spacing`` were run again alone after the fixes.
 
 .. list-table::
    :header-rows: 1
@@ -225,6 +251,25 @@ Weaknesses and open points
        free, so a demand miss behind a long store stream can wait for one
        of them to complete (one fill latency). No MSHR is kept back for
        loads.
+   * - Simultaneous policy on a streaming write-back program
+     - ``mem_writeback_256k`` under the simultaneous policy took 4,704,784
+       cycles with 2,572 fails and 10 commits before the registered flush
+       (``make tb-run NAME=mem_writeback_256k``, large build, seed 1, fixed
+       latency), far above speculation off. The hpm events counted 2,570
+       fails by eviction. With one epoch open, the ahead thread keeps
+       deferring into the epoch that is being replayed, so its DQ never
+       drains and it never commits, and its read bits pile up over about 700
+       lines until a fill finds every way of a set marked and fails the
+       whole window. Taking the second checkpoint as soon as replay of the
+       only open epoch starts brought it to 203,051 cycles with 3 fails, but
+       together with the registered flush that rule gave a stale load in
+       ``review_o3_alias_spacing`` (simultaneous policy, random latency,
+       snoops, seed 3): a replayed ``ld`` right behind the replayed ``sd``
+       to the same word returned the value of an older store. The rule was
+       taken out again and the cause of the stale load has not been found.
+       It points at a second-checkpoint take with refetch during replay,
+       which can still happen at three-quarters full, so it is a possible
+       data corruption and stands in the way of a release.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page
