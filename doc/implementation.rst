@@ -2912,13 +2912,73 @@ Paths from the inputs
      - ``hart_id_i[19]``
      - ``u_mmu/u_l2tlb/valid_q[864]/D``
 
+Layout results
+~~~~~~~~~~~~~~
+
+``make pnr-table PNR_TABLE_UNITS="biu mmu_walk_cache"`` gives one row per
+unit from the flow's own reports (``syn/pnr_table.py`` reads the report that
+``make pnr`` writes, the flow's metrics and the run time and peak memory that
+each step logs). Both units were laid out with ``make pnr PNR_JOBS=2`` from
+the RTL of the main line before the registered flush, which changes neither
+unit, while two other layouts and the builds of seven other jobs shared the
+machine. Every net is routed, the router reports no violation, and setup and
+hold are met at both corners, so both pass. The BIU's worst setup path is still
+``dc_writeback_i`` to ``dc_writeback_ready_o`` (+43.3 ps), a path from input
+to output through its write-back arbitration. Cells count every instance of
+the routed database, with buffers, tap and fill cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 8 8 8 8 8 6 7 7 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Run time (min)
+     - Peak memory (GB)
+   * - biu
+     - 58036
+     - 3107
+     - 0.47
+     - 43.3
+     - 41.7
+     - 291.4
+     - 36.2
+     - 0
+     - 0
+     - 171
+     - 6.8
+   * - mmu_walk_cache
+     - 10433
+     - 549
+     - 0.42
+     - 792.6
+     - 12.3
+     - 1176.8
+     - 42.2
+     - 0
+     - 0
+     - 24
+     - 1.9
+
+``regstate_int_slice`` was started in the same way and stopped in detailed
+routing after 73 minutes, at 6.5 GB, when the machine ran out of memory, so it
+has no result. ``pmp`` was still in detailed routing when these figures were
+written.
+
 What was not run
 ----------------
 
-Only ``mln_biu`` has been laid out to the end, before its fill request
-buffers, and that layout did not pass. Its layout on the current RTL had not
-finished routing (see Layout of the bus interface). The other units, the
-sub-units, the top levels of the split units (so ``make abstract`` too) and
+Only ``mln_biu`` and ``mln_mmu_walk_cache`` have been laid out to the end
+on the current RTL, and both pass (see Layout results). The other units,
+the other sub-units, the top levels of the split units (so ``make abstract`` too) and
 the small build have not been placed and routed. ``make synth`` of the whole
 core was last run on the revision named at the start of its section, before
 the two BIU changes named there. The flow's ``finish`` stage, DRC and LVS in KLayout, and a

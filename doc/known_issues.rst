@@ -20,7 +20,7 @@ Features not yet built
        out of ``make ci`` until its time is within the aim (see CI time).
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
-       the largest being ``issue_top`` at 35,032. The whole-unit targets
+       the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,880). The whole-unit targets
        (``issue``, ``exu``, ``icache``, ``lsu``, ``regstate_int``,
        ``regstate_fp``) still lay out the whole unit. No ``<unit>_top``
        has been laid out, and neither ``make abstract`` nor the layout of
@@ -38,14 +38,14 @@ Features not yet built
        on those paths until the result registers move into the units or the
        ports get budgets that match the flops on both sides.
    * - Layout of every unit
-     - ``make pnr PNR_UNIT=biu`` on the BIU with both fill-request buffers
-       reached detailed routing with +48.7 ps worst setup and no hold
-       violation after global routing (``dc_writeback_i`` to
-       ``dc_writeback_ready_o``, a path from input to output), and stopped
-       there without a routed result on a heavily loaded machine. The
-       earlier BIU layout, before the buffers, missed setup by 3.3 ps. The
-       other units, the sub-units, the small build, the flow's finish stage,
-       DRC and LVS and a gate-level simulation have not been run.
+     - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
+       corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``) and
+       ``mmu_walk_cache``, and both pass (``make pnr-table``, implementation
+       document, section "Layout results"). ``regstate_int_slice`` ran out of
+       memory in detailed routing beside two other layouts, and ``pmp`` had
+       not finished. The other units and sub-units, the top levels of the
+       split units, the small build, the flow's finish stage, DRC and LVS and
+       a gate-level simulation have not been run.
 
 Targets not met
 ---------------
@@ -57,19 +57,19 @@ Targets not met
    * - Target
      - Result
    * - Timing at 400 MHz for the whole core
-     - Not met after two rounds of pipelining. The best figure is the last
-       ``make synth``: -1,594 ps worst setup slack before placement, into the
-       DQ's replay read in ``u_spec``, with every unit except the BIU failing
-       (the LSU at -890 ps). The rounds took the DQ room check and the commit
-       from flops, made the hold of the pipeline a flop (``hold_q``), put a
-       four-entry buffer in decode so that fetch no longer waits on the
-       issue take, and retimed the LSU and the FMA front. What remains is
-       the flush, the fail and the replay choice made at W in the same cycle
-       as the room check of the DQ, which still reach fetch, the divider,
-       the FPU and the register files (implementation document, "Synthesis
-       of the whole core", which names the change that would close it). The
-       run before speculation control gave -1,327 ps and the one before this
-       round -1,901 ps.
+     - Not shown yet. Every W decision now acts from a flop (design
+       document, "Flush and the shadow cycle"), the DQ head is read a cycle
+       ahead, and the branch unit's operands sit in the execution unit, which
+       removes the paths that failed the last ``make synth`` (-1,594 ps
+       before placement, into the DQ's replay read, on the revision before
+       this change). ``make synth`` has not been run to the end on the
+       changed RTL. ``make synth-unit`` gives positive flop-to-flop slack in
+       every unit that was run again except the LSU (-46 ps, the tag RAM
+       through the drain and walker read-modify-write into the data RAM's
+       read request, implementation document), and input-to-output paths
+       that miss the 500 ps the two port budgets leave in ``issue_retire``
+       (-574 ps), ``exu_top`` (-388 ps), ``issue_top`` (-215 ps), ``priv``
+       (-166 ps) and ``lsu_pipe`` (-77 ps).
    * - CI time of about ten minutes on the 8-core machine
      - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
        1,734 s on the 8-core development machine (1,598 s in the run before

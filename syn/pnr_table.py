@@ -42,7 +42,7 @@ def run_cost(log_dir):
     seconds = 0
     peak_kb = 0
     logs = 0
-    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+\[h:\]min:sec.*Peak memory: (\d+)KB")
+    pattern = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec.*Peak memory: (\d+)KB")
     for path in sorted(log_dir.glob("*.log")):
         for match in pattern.finditer(path.read_text(errors="replace")):
             hours, minutes, secs, memory = match.groups()

@@ -122,8 +122,9 @@ control part and four identical 16-bit slices, laid out as
 `regstate_int_control`, `regstate_int_slice`, `regstate_fp_control` and
 `regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
 abstracts that `make abstract` writes from their layouts. The largest unit is
-`issue_top` at 35,032 cells (`make synth-unit`). Only the BIU has been taken
-into layout, and no top level has (known issues).
+`icache_top` at 34,646 cells (`make synth-unit`). The BIU and the MMU's walk
+cache have been laid out and pass (`make pnr-table`); the other units and the
+top levels have not (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
@@ -146,8 +147,8 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 5.00 cycles (96 redirects; small build 5.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Committed stores to 512 missing lines, speculation off: cycles per line and fills in flight on average | 33.5 cycles, 7.00 fills | none | `make measure-store-stream` |
-| Worst interrupt latency in the latency tests | 4 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
-| Worst halt-request latency to debug entry in the suite's debug runs (150 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
+| Worst interrupt latency in the latency tests | 5 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
+| Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -1,594 ps (before the last two BIU changes) | none negative at 400 MHz | `make synth` |
