@@ -297,9 +297,11 @@ sweep runs of the flush programs have not been run.
        required cover points, and the simultaneous policy with snoops; in the
        sweep the 12 as directed programs and ``flush_shadow_halt`` as a debug
        program
-   * - Total
-     - 514
-     - 2,402
+   * - Total, as make lists the runs (with the five target and measurement
+       runs of the suite, the review-row programs of the registered flush
+       and the memory-system programs)
+     - 621
+     - 2,555
      -
 
 Every make target that runs tests, with its number of runs:
@@ -359,8 +361,8 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 432
-     - the CI set above, with the four target results
+     - 621
+     - the CI set above, with the target and measurement results
    * - ``mc-suite``
      - yes
      - 23
