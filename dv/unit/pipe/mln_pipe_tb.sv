@@ -1203,6 +1203,7 @@ module mln_pipe_tb;
   lsu_req_t lsu_stage_q[3];
   lsu_phase_e lsu_phase_q;
   int unsigned lsu_count_q;
+  bit lsu_irrevocable_q;
   bit dut_reservation_valid;
   longint unsigned dut_reservation;
 
@@ -1317,6 +1318,7 @@ module mln_pipe_tb;
       foreach (lsu_stage_q[i]) lsu_stage_q[i].valid <= 1'b0;
       lsu_phase_q <= PhaseCountdown;
       lsu_count_q <= 0;
+      lsu_irrevocable_q <= 1'b0;
       store_queue.delete();
       dut_reservation_valid <= 1'b0;
       irq_timer <= 1'b0;
@@ -1364,7 +1366,13 @@ module mln_pipe_tb;
         end
         if (op.op == LsuSc) dut_reservation_valid <= 1'b0;
       end
-      if (lsu_flush && lsu_irrevocable) fail("flush while an irrevocable access is in progress");
+      // Irrevocable in the decision cycle. An access started in that cycle
+      // is irrevocable in the shadow cycle too, and the flush takes it back
+      // before it performs
+      if (lsu_flush && lsu_irrevocable_q) begin
+        fail("flush while an irrevocable access is in progress");
+      end
+      lsu_irrevocable_q <= lsu_irrevocable;
 
       // Stages
       if (lsu_flush) begin
