@@ -587,6 +587,7 @@ module mln_icache #(
   // Invariants
   `MLN_ASSERT(lookup_when_ready, lookup |-> fetch_ready_o, clk_i, rst_ni)
   `MLN_ASSERT(one_alloc, !(demand_alloc && prefetch_alloc), clk_i, rst_ni)
+  `MLN_ASSERT(prefetch_keeps_one_free, prefetch_alloc |-> ($countones(~mshr_busy) >= 2), clk_i, rst_ni)
   `MLN_ASSERT(no_lookup_in_reset, !running_q |-> !fetch_ready_o, clk_i, 1'b1)
 
 endmodule
