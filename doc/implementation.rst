@@ -2973,6 +2973,72 @@ routing after 73 minutes, at 6.5 GB, when the machine ran out of memory, so it
 has no result. ``pmp`` was still in detailed routing when these figures were
 written.
 
+Synthesis after the registered flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on revision 69ea1f5, with the registered flush, the DQ head
+buffer and the memory-system changes, gives 789,967 cells (76,096 flops) and
+108 macros. The worst setup slack before placement, per unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Start of the worst path
+   * - ``u_fetch``, ``u_icache``, ``u_mmu``, ``u_biu``
+     - 0
+     - positive
+     -
+   * - ``u_fpu``
+     - 596
+     - -887.8
+     - DQ 0 RAM output (replay entry)
+   * - ``u_regstate_fp``
+     - 8,704
+     - -658.8
+     - DQ 0 tail pointer
+   * - ``u_priv``
+     - 7
+     - -658.4
+     - DQ 0 tail pointer
+   * - ``u_decode``
+     - 1,511
+     - -655.6
+     - DQ 0 tail pointer
+   * - ``u_issue``
+     - 315
+     - -620.6
+     - DQ 0 tail pointer
+   * - ``u_regstate_int``
+     - 8,432
+     - -614.7
+     - DQ 0 tail pointer
+   * - ``u_spec``
+     - 1,242
+     - -556.1
+     - DQ 0 tail pointer
+   * - ``u_lsu``
+     - 174
+     - -513.6
+     - DQ 0 tail pointer
+   * - ``u_exu``
+     - 129
+     - -384.4
+     - DQ 0 tail pointer
+   * - ``mln_core``
+     - 87
+     - -228.4
+     -
+
+What is left is the room check of the DQ, from its tail pointer, steering the
+W append and checkpoint-take decision that the issue take, the register
+states and the FPU's first stage see in the same cycle, and the replay entry
+read from the DQ's RAM going through the issue stage's operand select into
+the FMA front in one cycle.
+
 What was not run
 ----------------
 
@@ -2980,6 +3046,6 @@ Only ``mln_biu`` and ``mln_mmu_walk_cache`` have been laid out to the end
 on the current RTL, and both pass (see Layout results). The other units,
 the other sub-units, the top levels of the split units (so ``make abstract`` too) and
 the small build have not been placed and routed. ``make synth`` of the whole
-core was last run on the revision named at the start of its section, before
-the two BIU changes named there. The flow's ``finish`` stage, DRC and LVS in KLayout, and a
+core was last run on revision 69ea1f5 (section "Synthesis after the
+registered flush"). The flow's ``finish`` stage, DRC and LVS in KLayout, and a
 gate-level simulation of any netlist have not been run.

@@ -57,19 +57,26 @@ Targets not met
    * - Target
      - Result
    * - Timing at 400 MHz for the whole core
-     - Not shown yet. Every W decision now acts from a flop (design
-       document, "Flush and the shadow cycle"), the DQ head is read a cycle
-       ahead, and the branch unit's operands sit in the execution unit, which
-       removes the paths that failed the last ``make synth`` (-1,594 ps
-       before placement, into the DQ's replay read, on the revision before
-       this change). ``make synth`` has not been run to the end on the
-       changed RTL. ``make synth-unit`` gives positive flop-to-flop slack in
-       every unit that was run again except the LSU (-46 ps, the tag RAM
-       through the drain and walker read-modify-write into the data RAM's
-       read request, implementation document), and input-to-output paths
-       that miss the 500 ps the two port budgets leave in ``issue_retire``
-       (-574 ps), ``exu_top`` (-388 ps), ``issue_top`` (-215 ps), ``priv``
-       (-166 ps) and ``lsu_pipe`` (-77 ps).
+     - Not met. Every W decision now acts from a flop (design document,
+       "Flush and the shadow cycle"), the DQ head is read a cycle ahead, and
+       the branch unit's operands sit in the execution unit. ``make synth``
+       on the merged change (revision 69ea1f5, 789,967 cells) gives
+       -888 ps worst setup slack before placement, against -1,594 ps
+       before it. Fetch, the I-cache, the MMU and the BIU have no failing
+       path. The worst path runs from the RAM output of DQ 0 (the replay
+       entry) into the partial products of the FMA front. Every other
+       failing path listed starts at the tail pointer of DQ 0
+       (``u_spec/gen_dq[0].gen_queue.u_dq.tail_o``) and ends in decode
+       (-656 ps), the issue stage (-621 ps, the FP divide scoreboard), the
+       register states (-615 and -659 ps), speculation control (-556 ps), the
+       LSU (-514 ps), the privilege unit (-658 ps) and the FPU (-552 ps), so
+       the room check of the DQ still steers the W append and take decision that the
+       whole pipeline sees in the same cycle. ``make synth-unit`` gives
+       positive flop-to-flop slack in every unit that was run again except
+       the LSU (-46 ps), and input-to-output paths that miss the 500 ps the
+       two port budgets leave in ``issue_retire`` (-574 ps), ``exu_top``
+       (-388 ps), ``issue_top`` (-215 ps), ``priv`` (-166 ps) and
+       ``lsu_pipe`` (-77 ps).
    * - CI time of about ten minutes on the 8-core machine
      - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
        1,734 s on the 8-core development machine (1,598 s in the run before
