@@ -238,7 +238,7 @@ bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
 ``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
 added since (the new debug, trigger and FP programs) have passed in
-their designers' runs but the whole sweep has not been run again. The 166
+the runs made when they were added, but the whole sweep has not been run again. The 166
 sweep runs of the flush programs have not been run.
 
 .. list-table::
