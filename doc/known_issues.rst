@@ -79,8 +79,12 @@ Targets not met
        ``lsu_pipe`` (-77 ps).
    * - CI time of about ten minutes on the 8-core machine
      - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
-       1,734 s on the 8-core development machine (1,598 s in the run before
-       it, 1,921 s before the mutant builds shared a compiler cache), with the suite cut to a fixed-seed
+       3,022 s and 229 minutes of CPU (217 user, 12 system) on the 8-core
+       development machine while a whole-core synthesis and a layout ran
+       beside it, with 621 suite runs (587 passed, 34 listed known failures),
+       ``mc-suite`` 23 passed, and 49 mutant rows (48 killed, M39 survived
+       and waived). The run before took 1,734 s (1,598 s before that,
+       1,921 s before the mutant builds shared a compiler cache), with the suite cut to a fixed-seed
        CI set (430 runs) and the mutant rows run as make jobs beside the
        other targets. Most of the time still goes to Verilator builds of the
        mutant rows (test plan, "CI time").

@@ -152,7 +152,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -888 ps (DQ replay entry into the FMA front; -1,594 ps before the registered flush), fetch, I-cache, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
-| `.ci/run` on a fresh clone, 8 cores | 1,734 s (1,598 s in the run before) | about 600 s | `.ci/run` |
+| `.ci/run` on a fresh clone, 8 cores | 3,022 s (229 min of CPU, with a whole-core synthesis and a layout sharing the machine; 1,734 s in the run before) | about 600 s | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
