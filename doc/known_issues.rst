@@ -83,15 +83,14 @@ Targets not met
        development machine while a whole-core synthesis and a layout ran
        beside it, with 621 suite runs (587 passed, 34 listed known failures),
        ``mc-suite`` 23 passed, and 49 mutant rows (48 killed, M39 survived
-       and waived). The run before took 1,734 s (1,598 s before that,
-       1,921 s before the mutant builds shared a compiler cache), with the suite cut to a fixed-seed
-       CI set (430 runs) and the mutant rows run as make jobs beside the
-       other targets. Most of the time still goes to Verilator builds of the
-       mutant rows (test plan, "CI time").
+       and waived). The run before took 1,734 s with 430 suite runs (1,598 s
+       before that, 1,921 s before the mutant builds shared a compiler
+       cache). Most of the time still goes to Verilator builds of the mutant
+       rows (test plan, "CI time").
 
 The performance targets were met with the registered flush merged
-(``make target-mlp target-ipc target-redirect`` on the testbench built at
-revision 0623ac9). ``target-mlp`` measured a cycle ratio of 0.302 (140,978
+(``make target-mlp target-ipc target-redirect``, in the last ``make test``
+and ``.ci/run``). ``target-mlp`` measured a cycle ratio of 0.302 (140,978
 cycles under the exclusive policy, 466,969 with speculation off) and 7.14
 MSHRs busy on average over 128,176 cycles with a miss outstanding;
 ``target-redirect`` 5.00 cycles on both builds, one more than before the
