@@ -14,6 +14,7 @@ FORMAL_SIM_SOURCES := \
   rtl/spec/mln_spec_pkg.sv \
   rtl/lsu/mln_lsu_pkg.sv \
   rtl/lsu/mln_lsu_sq.sv \
+  rtl/lsu/mln_lsu_sq_data.sv \
   rtl/common/mln_ram_1r1w.sv \
   rtl/spec/mln_spec_dq.sv \
   rtl/spec/mln_spec.sv \

@@ -62,11 +62,18 @@ module mln_formal_sq (
   sq_pointer_t                           tail;
   logic                                  update_addr_known;
   mln_lsu_pkg::sq_forward_t              search;
-  mln_lsu_pkg::word_t                    forward_data;
   logic               [MaxSqEntries-1:0] entry_valid;
   logic                                  head_valid;
   sq_entry_t                             head;
   logic                                  head_virtual_bit;
+
+  // Store data sub-unit
+  logic                                  data_write;
+  logic               [$clog2(Entries)-1:0] data_write_index;
+  logic               [$clog2(Entries)-1:0] data_update_index;
+  logic               [$clog2(Entries)-1:0] data_head_index;
+  mln_lsu_pkg::word_t                    head_data;
+  mln_lsu_pkg::word_t                    forward_data;
 
   logic                                  write;
   sq_entry_t                             write_entry;
@@ -103,18 +110,44 @@ module mln_formal_sq (
       .fail_i             (fail),
       .fail_epochs_i      (fail_epochs),
       .flush_i            (flush),
+      .open_epochs_i      (open_q),
       .search_word_i      ('0),
       .search_mask_i      ('0),
       .search_limit_i     ('0),
       .bypass_valid_i     (1'b0),
       .search_o           (search),
-      .forward_index_i    ('0),
-      .forward_data_o     (forward_data),
       .entry_valid_o      (entry_valid),
+      .data_write_o       (data_write),
+      .data_write_index_o (data_write_index),
+      .data_update_index_o(data_update_index),
+      .data_head_index_o  (data_head_index),
+      .head_data_i        (head_data),
       .head_valid_o       (head_valid),
       .head_o             (head),
       .head_virtual_bit_o (head_virtual_bit),
-      .pop_i              (pop)
+      .pop_i              (pop),
+      .head_index_o       (),
+      .ahead_index_i      ('0),
+      .ahead_valid_o      (),
+      .ahead_o            (),
+      .ahead_virtual_bit_o()
+  );
+
+  mln_lsu_sq_data #(
+      .Cfg(Cfg)
+  ) u_sq_data (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (data_write),
+      .write_index_i  (data_write_index),
+      .write_data_i   (write_entry.data),
+      .update_i       (update),
+      .update_index_i (data_update_index),
+      .update_data_i  (update_data.data),
+      .forward_index_i('0),
+      .forward_data_o (forward_data),
+      .head_index_i   (data_head_index),
+      .head_data_o    (head_data)
   );
 
   // Reference queue views

@@ -13,7 +13,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_lsu_pkg.sv mln_lsu_sq.sv mln_formal_sq.sv --top mln_formal_sq
+read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_lsu_pkg.sv mln_lsu_sq.sv mln_lsu_sq_data.sv mln_formal_sq.sv --top mln_formal_sq
 prep -top mln_formal_sq
 async2sync
 
@@ -22,4 +22,5 @@ rtl/common/mln_assert.svh
 rtl/pkg/mln_pkg.sv
 rtl/lsu/mln_lsu_pkg.sv
 rtl/lsu/mln_lsu_sq.sv
+rtl/lsu/mln_lsu_sq_data.sv
 dv/formal/mln_formal_sq.sv
