@@ -40,6 +40,9 @@ module mln_formal_na (
 
   typedef logic [Width-1:0] value_t;
   typedef logic [PointerWidth-1:0] pointer_t;
+  typedef logic [PointerWidth-2:0] position_t;
+  // Every append gets the next serial number, carried in the entry's seq field
+  typedef logic [2:0] serial_t;
 
   // ---------------------------------------------------------------------------
   // Epochs, kept by the harness in place of speculation control
@@ -59,6 +62,8 @@ module mln_formal_na (
   logic    replay_valid_q;
   na_tag_t replay_tag_q;
   logic [1:0] replay_addr_q;
+  serial_t replay_serial_q;
+  serial_t next_serial_q;
 
   // ---------------------------------------------------------------------------
   // Deferred queues
@@ -177,6 +182,7 @@ module mln_formal_na (
         append_entry[port_epoch[port]][slot].uop.valid = 1'b1;
         append_entry[port_epoch[port]][slot].uop.rd = reg_index_t'(write_addr_i[port]);
         append_entry[port_epoch[port]][slot].uop.rd_write = 1'b1;
+        append_entry[port_epoch[port]][slot].seq = seq_t'(next_serial_q + serial_t'(port == 1 && write_na[0]));
       end
     end
   end
@@ -349,6 +355,7 @@ module mln_formal_na (
       replay_valid_q <= 1'b0;
       replay_tag_q <= '0;
       replay_addr_q <= '0;
+      replay_serial_q <= '0;
       wrf_value_q <= '0;
       wrf_na_q <= '0;
       wrf_tag_q <= '0;
@@ -364,6 +371,7 @@ module mln_formal_na (
       replay_valid_q <= replay;
       replay_tag_q <= '{dq: oldest_q, entry: dq_index_t'(replay_pointer[oldest_q][PointerWidth-2:0])};
       replay_addr_q <= 2'(head_entry[oldest_q].uop.rd);
+      replay_serial_q <= serial_t'(head_entry[oldest_q].seq);
 
       // Epochs
       if (fail_young) begin
@@ -417,6 +425,107 @@ module mln_formal_na (
   end
 
   // ---------------------------------------------------------------------------
+  // Deferred-queue reference: serial numbers in append order
+  // ---------------------------------------------------------------------------
+
+  // Per queue, first_q is the oldest entry not yet retired at W, count_q the
+  // entries appended and not retired or cleared, and taken_q how many of them,
+  // from the oldest, have left for W since the last rewind
+  localparam int unsigned OfferBound = 1;
+
+  typedef logic [PointerWidth-1:0] count_t;
+
+  serial_t   [1:0][Entries-1:0] serial_q;
+  position_t [1:0]              first_q;
+  count_t    [1:0]              count_q;
+  count_t    [1:0]              taken_q;
+  logic      [1:0][1:0]         offer_wait_q;
+
+  logic [1:0] dq_retire;
+  logic [1:0] offer_due;
+
+  always_comb begin
+    for (int dq = 0; dq < 2; dq++) begin
+      dq_retire[dq] = merge && replay_tag_q.dq == 1'(dq);
+      // A rewind or clear holds the RAM read, so its cycle does not count
+      offer_due[dq] = taken_q[dq] < count_q[dq] && !head_valid[dq] && !rewind[dq] && !clear[dq];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_q <= '0;
+      first_q <= '0;
+      count_q <= '0;
+      taken_q <= '0;
+      next_serial_q <= '0;
+      offer_wait_q <= '0;
+    end else begin
+      next_serial_q <= next_serial_q + serial_t'(write_na[0]) + serial_t'(write_na[1]);
+      for (int dq = 0; dq < 2; dq++) begin
+        automatic position_t first = first_q[dq];
+        automatic count_t count = count_q[dq];
+        automatic count_t taken = taken_q[dq];
+
+        // Retire at W, then the take of this cycle, then a rewind
+        if (dq_retire[dq]) begin
+          first = first + position_t'(1);
+          count = count - count_t'(1);
+          taken = taken - count_t'(1);
+        end
+        if (replay_take[dq]) begin
+          taken = taken + count_t'(1);
+        end
+        if (rewind[dq]) begin
+          taken = '0;
+        end
+
+        // Appends, oldest first
+        for (int slot = 0; slot < 2; slot++) begin
+          if (append_valid[dq][slot]) begin
+            serial_q[dq][position_t'(first + position_t'(count))] <=
+                serial_t'(append_entry[dq][slot].seq);
+            count = count + count_t'(1);
+          end
+        end
+
+        if (clear[dq]) begin
+          first = '0;
+          count = '0;
+          taken = '0;
+        end
+        first_q[dq] <= first;
+        count_q[dq] <= count;
+        taken_q[dq] <= taken;
+
+        // Cycles in a row with an entry due for replay and none offered
+        offer_wait_q[dq] <= offer_due[dq] ? offer_wait_q[dq] + 2'd1 : 2'd0;
+      end
+    end
+  end
+
+  // One epoch from its checkpoint through a merge at W to its end
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseTaken,
+    PhaseReplayed
+  } phase_e;
+
+  phase_e phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseIdle;
+    end else if (commit || fail) begin
+      phase_q <= PhaseIdle;
+    end else if (take_arf && |write_na) begin
+      phase_q <= PhaseTaken;
+    end else if (phase_q == PhaseTaken && merge) begin
+      phase_q <= PhaseReplayed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -457,6 +566,28 @@ module mln_formal_na (
   assign sync_clean = speculating || wrf_na[Registers-1:0] == '0;
   assign zero_never_na = !wrf_na[0] && !cpf_na[0];
 
+  // Every appended entry is offered in order, retires once as the oldest
+  // taken entry, or is cleared by a fail
+  logic [1:0] dq_count_exact;
+  logic [1:0] dq_offer_in_order;
+  logic [1:0] dq_offer_in_time;
+  logic       dq_retire_oldest;
+
+  always_comb begin
+    for (int dq = 0; dq < 2; dq++) begin
+      dq_count_exact[dq] = pointer_t'(tail[dq] - head_pointer[dq]) == count_q[dq] &&
+          empty[dq] == (count_q[dq] == '0);
+      dq_offer_in_order[dq] = !head_valid[dq] || (taken_q[dq] < count_q[dq] &&
+          serial_t'(head_entry[dq].seq) ==
+          serial_q[dq][position_t'(first_q[dq] + position_t'(taken_q[dq]))]);
+      dq_offer_in_time[dq] = offer_wait_q[dq] <= 2'(OfferBound);
+    end
+  end
+
+  assign dq_retire_oldest = !merge || (count_q[replay_tag_q.dq] != '0 &&
+      taken_q[replay_tag_q.dq] != '0 &&
+      replay_serial_q == serial_q[replay_tag_q.dq][first_q[replay_tag_q.dq]]);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -474,6 +605,10 @@ module mln_formal_na (
       p_read_value: assert (&read_value_exact);
       p_sync_clean: assert (sync_clean);
       p_zero: assert (zero_never_na);
+      p_dq_count: assert (&dq_count_exact);
+      p_dq_offer_in_order: assert (&dq_offer_in_order);
+      p_dq_retire_oldest: assert (dq_retire_oldest);
+      p_dq_offer_in_time: assert (&dq_offer_in_time);
     end
   end
 
@@ -485,6 +620,8 @@ module mln_formal_na (
       c_young_fail_with_merge: cover (fail_young && merge && cpf_na_q[replay_addr_q] &&
                                       cpf_tag_q[replay_addr_q] == replay_tag_q);
       c_sync: cover (commit && !two_open && replay_pointer[oldest_q] != '0);
+      c_speculate_replay_commit: cover (phase_q == PhaseReplayed && commit);
+      c_speculate_replay_fail: cover (phase_q == PhaseReplayed && fail);
     end
   end
 `else
@@ -499,6 +636,15 @@ module mln_formal_na (
   `MLN_ASSERT(a_sync_idle, !speculating |-> wrf_na[Registers-1:0] == '0, clk_i, rst_ni)
   `MLN_ASSERT(a_zero, !wrf_na[0] && !cpf_na[0], clk_i, rst_ni)
 
+  // Nothing lost or duplicated in the DQs, and the next entry offered in time
+  for (genvar dq = 0; dq < 2; dq++) begin : gen_dq_check
+    `MLN_ASSERT(a_dq_count, pointer_t'(tail[dq] - head_pointer[dq]) == count_q[dq], clk_i, rst_ni)
+    `MLN_ASSERT(a_dq_offer_in_order, head_valid[dq] |-> dq_offer_in_order[dq], clk_i, rst_ni)
+    `MLN_ASSERT(a_dq_offer_in_time, offer_due[dq] [*OfferBound] |=> !offer_due[dq], clk_i,
+                rst_ni)
+  end
+  `MLN_ASSERT(a_dq_retire_oldest, merge |-> dq_retire_oldest, clk_i, rst_ni)
+
   // Copies keep the writes and merges of their own cycle
   logic merge_cpf_na;
   assign merge_cpf_na = cpf_na_next[replay_addr_q];
@@ -508,6 +654,8 @@ module mln_formal_na (
   `MLN_COVER(c_take_with_older_write, take_arf && write_valid[0] && take_include[0] && write_na[1], clk_i,
              rst_ni)
   `MLN_COVER(c_young_fail_with_merge, fail_young && merge && cpf_na_q[replay_addr_q], clk_i, rst_ni)
+  `MLN_COVER(c_speculate_replay_commit, phase_q == PhaseReplayed && commit, clk_i, rst_ni)
+  `MLN_COVER(c_speculate_replay_fail, phase_q == PhaseReplayed && fail, clk_i, rst_ni)
 `endif
 
 endmodule
