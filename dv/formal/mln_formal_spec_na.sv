@@ -205,6 +205,16 @@ module mln_formal_spec_na (
   end
   assign behind_retire = retire;
 
+  // After a fail of every epoch, fetch brings the restart instruction to W
+  // within a few cycles, so W waits at most RecoveryStallLimit cycles in a row
+  localparam int unsigned RecoveryStallLimit = 2;
+
+  logic       recovering_q;
+  logic [1:0] recovery_stall_q;
+  logic [1:0] write_req;
+
+  assign write_req = write_req_i | {1'b0, recovering_q && recovery_stall_q == 2'(RecoveryStallLimit)};
+
   // Ahead-thread W, only when the behind thread does not own it
   logic ahead_w;
   logic room_one;
@@ -217,10 +227,10 @@ module mln_formal_spec_na (
   assign room_one = dq_room[0];
   assign room_two = dq_room[1];
 
-  assign take_arf = ahead_w && take_req_i && !speculating && spec_allowed && write_req_i[0] &&
+  assign take_arf = ahead_w && take_req_i && !speculating && spec_allowed && write_req[0] &&
       write_defer_i[0] && write_addr_i[0] != '0 && !write_branch_i[0];
   assign take_cpf = ahead_w && take_req_i && speculating && cpf_free && !ahead_stop &&
-      take_after_first_i && write_req_i[0] && write_defer_i[0] &&
+      take_after_first_i && write_req[0] && write_defer_i[0] &&
       (write_addr_i[0] != '0 || write_branch_i[0]) && room_one && !sync_now;
 
   always_comb begin
@@ -236,7 +246,7 @@ module mln_formal_spec_na (
     defer = '0;
     if (ahead_w && (!speculating || !ahead_stop || take_arf)) begin
       // W slot 1 only ever holds an instruction behind one in slot 0
-      slot_valid = {write_req_i[1] && write_req_i[0], write_req_i[0]};
+      slot_valid = {write_req[1] && write_req[0], write_req[0]};
       for (int port = 0; port < 2; port++) begin
         if (slot_valid[port] && write_defer_i[port] && (write_addr_i[port] != '0 || write_branch_i[port]) &&
             (speculating || port_new[port])) begin
@@ -508,6 +518,63 @@ module mln_formal_spec_na (
   end
 
   // ---------------------------------------------------------------------------
+  // Recovery after a fail of every epoch, and the sequences the covers look for
+  // ---------------------------------------------------------------------------
+
+  // Counted from the shadow cycle, in which restore_arf_o is asserted
+  localparam int unsigned RecoveryBound = 3;
+
+  seq_t       restart_seq_q;
+  logic [1:0] recovery_cycles_q;
+  logic       recovery_retire;
+
+  assign recovery_retire = recovering_q && |record_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_seq_q <= '0;
+      recovering_q <= 1'b0;
+      recovery_cycles_q <= '0;
+      recovery_stall_q <= '0;
+    end else begin
+      if (fail) begin
+        restart_seq_q <= restart_seq;
+      end
+      if (restore_arf) begin
+        recovering_q <= 1'b1;
+        recovery_cycles_q <= '0;
+        recovery_stall_q <= '0;
+      end else if (recovery_retire) begin
+        recovering_q <= 1'b0;
+      end else if (recovering_q) begin
+        recovery_cycles_q <= recovery_cycles_q + 2'd1;
+        recovery_stall_q <= recovery_stall_q + 2'd1;
+      end
+    end
+  end
+
+  // One epoch from its checkpoint through a replay at W to its end
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseTaken,
+    PhaseReplayed
+  } phase_e;
+
+  phase_e phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseIdle;
+    end else if (spec_ctl.commit || fail) begin
+      phase_q <= PhaseIdle;
+    end else if (take_arf && defer[0]) begin
+      phase_q <= PhaseTaken;
+    end else if (phase_q == PhaseTaken && |retire) begin
+      phase_q <= PhaseReplayed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 
@@ -533,6 +600,15 @@ module mln_formal_spec_na (
   assign sync_clean = speculating || spec_ctl.fail || wrf_na[Registers-1:0] == '0;
   assign zero_never_na = !wrf_na[0] && !cpf_na[0];
 
+  // The first instruction to retire after a fail of every epoch is the
+  // restart instruction, without speculation, and it retires in time
+  logic recovery_in_order;
+  logic recovery_in_time;
+
+  assign recovery_in_order = !recovery_retire || (record_valid[0] && !retire[0] &&
+      record_seq[0] == restart_seq_q && !speculating && !take_arf);
+  assign recovery_in_time = !recovering_q || recovery_cycles_q < 2'(RecoveryBound);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -547,11 +623,16 @@ module mln_formal_spec_na (
       p_tag_fresh: assert (&tag_fresh);
       p_sync_clean: assert (sync_clean);
       p_zero: assert (zero_never_na);
+      p_recovery_in_order: assert (recovery_in_order);
+      p_recovery_in_time: assert (recovery_in_time);
     end
   end
 
   always_comb begin
     if (rst_ni && started_q) begin
+      c_speculate_replay_commit: cover (phase_q == PhaseReplayed && spec_ctl.commit);
+      c_speculate_replay_fail: cover (phase_q == PhaseReplayed && fail);
+      c_recovery: cover (recovery_retire);
       c_young_fail_with_merge: cover (restore_cpf && merge_q);
       c_commit_copy: cover (commit_copy);
       c_sync: cover (spec_ctl.commit && !commit_copy);
@@ -565,6 +646,11 @@ module mln_formal_spec_na (
               clk_i, rst_ni)
   `MLN_ASSERT(a_sync_idle, !speculating && !spec_ctl.fail |-> wrf_na[Registers-1:0] == '0, clk_i, rst_ni)
   `MLN_ASSERT(a_zero, !wrf_na[0] && !cpf_na[0], clk_i, rst_ni)
+  `MLN_ASSERT(a_recovery_in_order, recovery_retire |-> recovery_in_order, clk_i, rst_ni)
+  `MLN_ASSERT(a_recovery_in_time, restore_arf ##1 !(|record_valid) [*RecoveryBound] |=> 1'b0, clk_i,
+              rst_ni)
+  `MLN_COVER(c_speculate_replay_commit, phase_q == PhaseReplayed && spec_ctl.commit, clk_i, rst_ni)
+  `MLN_COVER(c_speculate_replay_fail, phase_q == PhaseReplayed && fail, clk_i, rst_ni)
 `endif
 
 endmodule
