@@ -349,6 +349,25 @@ module mln_formal_sq (
     end
   end
 
+  // A store marked in an epoch, followed to the drain
+  logic      tracked_q;
+  store_id_t tracked_id_q;
+  logic      tracked_drain;
+
+  assign tracked_drain = tracked_q && pop && head.data[7:0] == tracked_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= 1'b0;
+      tracked_id_q <= '0;
+    end else if (!tracked_q && retire.valid && retire.speculative && !commit) begin
+      tracked_q <= 1'b1;
+      tracked_id_q <= id_q[slot_at(marked_count)];
+    end else if (tracked_drain || ((fail || flush) && count_q == '0)) begin
+      tracked_q <= 1'b0;
+    end
+  end
+
   logic drain_only_committed;
   logic drain_in_order;
   logic occupancy_matches;
@@ -391,6 +410,7 @@ module mln_formal_sq (
       c_commit_and_mark: cover (commit && retire.valid && retire.epoch == commit_epoch);
       c_full_drain: cover (full && pop);
       c_update: cover (update && two_open);
+      c_speculative_store_drains: cover (tracked_drain);
     end
   end
 `else
@@ -410,6 +430,7 @@ module mln_formal_sq (
              clk_i, rst_ni)
   `MLN_COVER(c_commit_and_mark, commit && retire.valid && retire.epoch == commit_epoch, clk_i, rst_ni)
   `MLN_COVER(c_full_drain, full && pop, clk_i, rst_ni)
+  `MLN_COVER(c_speculative_store_drains, tracked_drain, clk_i, rst_ni)
 `endif
 
 endmodule
