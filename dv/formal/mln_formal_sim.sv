@@ -115,6 +115,9 @@ module mln_formal_sim;
   int unsigned spec_syncs = 0;
   int unsigned spec_commit_copies = 0;
   int unsigned spec_young_fails = 0;
+  int unsigned sq_speculative_drains = 0;
+  int unsigned na_replayed_epochs = 0;
+  int unsigned spec_recoveries = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -127,6 +130,9 @@ module mln_formal_sim;
       if (u_spec_na.spec_ctl.commit && !u_spec_na.commit_copy) spec_syncs++;
       if (u_spec_na.commit_copy) spec_commit_copies++;
       if (u_spec_na.restore_cpf) spec_young_fails++;
+      if (u_sq.tracked_drain) sq_speculative_drains++;
+      if (u_na.phase_q == u_na.PhaseReplayed && (u_na.commit || u_na.fail)) na_replayed_epochs++;
+      if (u_spec_na.recovery_retire) spec_recoveries++;
     end
   end
 
@@ -195,13 +201,17 @@ module mln_formal_sim;
     $display("mln_formal_sim: %0d cycles, %0d reset cycles, seed %0d", NumCycles, reset_count, seed);
     $display("store queue: %0d drains, %0d young-end releases by a younger-epoch fail, %0d cycles full",
              sq_drains, sq_young_releases, sq_full_cycles);
+    $display("store queue: %0d drains of a store marked in an epoch", sq_speculative_drains);
     $display("NA: %0d thread syncs, %0d takes with an older write, %0d young fails with a merge",
              na_syncs, na_take_writes, na_young_merges);
+    $display("NA: %0d epochs ended after a merge", na_replayed_epochs);
     $display("speculation control: %0d thread syncs, %0d commits with a CPF copy, %0d younger-epoch fails",
              spec_syncs, spec_commit_copies, spec_young_fails);
+    $display("speculation control: %0d recoveries after a fail of every epoch", spec_recoveries);
     if (sq_drains == 0 || sq_young_releases == 0 || sq_full_cycles == 0 || na_syncs == 0 ||
         na_take_writes == 0 || na_young_merges == 0 || spec_syncs == 0 || spec_commit_copies == 0 ||
-        spec_young_fails == 0) begin
+        spec_young_fails == 0 || sq_speculative_drains == 0 || na_replayed_epochs == 0 ||
+        spec_recoveries == 0) begin
       $fatal(1, "a required event was not reached");
     end
     $finish;
