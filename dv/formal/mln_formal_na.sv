@@ -436,6 +436,7 @@ module mln_formal_na (
   typedef logic [PointerWidth-1:0] count_t;
 
   serial_t   [1:0][Entries-1:0] serial_q;
+  logic      [1:0][Entries-1:0][1:0] rd_q;
   position_t [1:0]              first_q;
   count_t    [1:0]              count_q;
   count_t    [1:0]              taken_q;
@@ -455,6 +456,7 @@ module mln_formal_na (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       serial_q <= '0;
+      rd_q <= '0;
       first_q <= '0;
       count_q <= '0;
       taken_q <= '0;
@@ -485,6 +487,7 @@ module mln_formal_na (
           if (append_valid[dq][slot]) begin
             serial_q[dq][position_t'(first + position_t'(count))] <=
                 serial_t'(append_entry[dq][slot].seq);
+            rd_q[dq][position_t'(first + position_t'(count))] <= 2'(append_entry[dq][slot].uop.rd);
             count = count + count_t'(1);
           end
         end
@@ -588,6 +591,112 @@ module mln_formal_na (
       taken_q[replay_tag_q.dq] != '0 &&
       replay_serial_q == serial_q[replay_tag_q.dq][first_q[replay_tag_q.dq]]);
 
+  // ---------------------------------------------------------------------------
+  // Invariants that tie the RTL state to the reference
+  // ---------------------------------------------------------------------------
+
+  // They reach into the DQs and the register slices, so that the properties
+  // close by induction rather than only up to a depth
+  localparam int unsigned Checks = 8;
+
+  logic [1:0][Checks-1:0] dq_invariant;
+
+  for (genvar dq = 0; dq < 2; dq++) begin : gen_dq_invariant
+    pointer_t              read_position;
+    pointer_t              used;
+    logic                  skid_valid;
+    logic                  landing_valid;
+    pointer_t              skid_position;
+    pointer_t              landing_position;
+    dq_entry_t             skid_entry;
+    dq_entry_t             landing_entry;
+    dq_entry_t [Entries-1:0] stored;
+    logic      [Entries-1:0] stored_exact;
+
+    assign read_position = gen_dq[dq].u_dq.read_q;
+    assign skid_valid = gen_dq[dq].u_dq.skid_valid_q;
+    assign landing_valid = gen_dq[dq].u_dq.landing_q;
+    assign skid_position = gen_dq[dq].u_dq.skid_position_q;
+    assign landing_position = gen_dq[dq].u_dq.landing_position_q;
+    assign skid_entry = gen_dq[dq].u_dq.skid_entry_q;
+    assign landing_entry = gen_dq[dq].u_dq.landing_entry;
+    assign used = tail[dq] - head_pointer[dq];
+
+    // Entry p sits in bank p[0], row p[1]
+    for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+      for (genvar row = 0; row < Entries / 2; row++) begin : gen_row
+        assign stored[row*2+bank] =
+            dq_entry_t'(gen_dq[dq].u_dq.gen_bank[bank].u_ram.gen_model.memory_q[row]);
+      end
+    end
+
+    always_comb begin
+      for (int slot = 0; slot < Entries; slot++) begin
+        stored_exact[slot] = position_t'(position_t'(slot) - first_q[dq]) >= count_q[dq] ||
+            (serial_t'(stored[slot].seq) == serial_q[dq][slot] &&
+             2'(stored[slot].uop.rd) == rd_q[dq][slot]);
+      end
+    end
+
+    assign dq_invariant[dq][0] = used <= pointer_t'(Entries) &&
+        pointer_t'(replay_pointer[dq] - head_pointer[dq]) <= used &&
+        pointer_t'(read_position - replay_pointer[dq]) <=
+        pointer_t'(tail[dq] - replay_pointer[dq]) &&
+        32'(pointer_t'(read_position - replay_pointer[dq])) == 32'(skid_valid) + 32'(landing_valid);
+    assign dq_invariant[dq][1] = 32'(gen_dq[dq].u_dq.free_q) == Entries - 32'(used) &&
+        room[dq] == {32'(used) + 2 <= Entries, 32'(used) + 1 <= Entries};
+    assign dq_invariant[dq][2] = first_q[dq] == position_t'(head_pointer[dq]) &&
+        taken_q[dq] == pointer_t'(replay_pointer[dq] - head_pointer[dq]);
+    assign dq_invariant[dq][3] = !landing_valid || (landing_position == read_position - 1'b1 &&
+        gen_dq[dq].u_dq.landing_bank_q == landing_position[0] &&
+        serial_t'(landing_entry.seq) == serial_q[dq][position_t'(landing_position)] &&
+        2'(landing_entry.uop.rd) == rd_q[dq][position_t'(landing_position)]);
+    assign dq_invariant[dq][4] = !skid_valid || (skid_position == replay_pointer[dq] &&
+        serial_t'(skid_entry.seq) == serial_q[dq][position_t'(skid_position)] &&
+        2'(skid_entry.uop.rd) == rd_q[dq][position_t'(skid_position)]);
+    assign dq_invariant[dq][5] = &stored_exact;
+    assign dq_invariant[dq][6] = (open_q[dq] || count_q[dq] == '0) &&
+        (offer_wait_q[dq] == '0 || landing_valid);
+    // The one replay in flight is the head of the oldest DQ
+    assign dq_invariant[dq][7] =
+        taken_q[dq] == pointer_t'(replay_valid_q && replay_tag_q.dq == 1'(dq));
+  end
+
+  logic                 replay_invariant;
+  logic [Registers-1:0] wrf_producer_known;
+  logic [Registers-1:0] cpf_producer_known;
+  logic [Registers-1:0] wrf_value_exact;
+  logic [Registers-1:0] arf_value_exact;
+  logic [Registers-1:0] cpf_value_exact;
+
+  logic epoch_invariant;
+  logic zero_clean;
+
+  assign epoch_invariant = !speculating || open_q[oldest_q];
+  assign zero_clean = !wrf_known_q[0] && !wrf_na_q[0] && !cpf_known_q[0] && !cpf_na_q[0] &&
+      !arf_known_q[0];
+
+  assign replay_invariant = !replay_valid_q || (replay_tag_q.dq == oldest_q && open_q[oldest_q] &&
+      replay_tag_q.entry == dq_index_t'(first_q[oldest_q]) &&
+      replay_serial_q == serial_q[oldest_q][first_q[oldest_q]] &&
+      replay_addr_q == rd_q[oldest_q][first_q[oldest_q]]);
+
+  always_comb begin
+    for (int index = 0; index < Registers; index++) begin
+      wrf_producer_known[index] = !wrf_na_q[index] || (waiting(wrf_tag_q[index]) &&
+          rd_q[wrf_tag_q[index].dq][position_t'(wrf_tag_q[index].entry)] == 2'(index));
+      cpf_producer_known[index] = !two_open || !cpf_na_q[index] ||
+          (cpf_tag_q[index].dq == oldest_q && waiting(cpf_tag_q[index]) &&
+          rd_q[cpf_tag_q[index].dq][position_t'(cpf_tag_q[index].entry)] == 2'(index));
+      wrf_value_exact[index] = index == 0 || !wrf_known_q[index] ||
+          u_regstate.gen_slice[0].u_slice.wrf_q[index] == wrf_value_q[index];
+      arf_value_exact[index] = index == 0 || !arf_known_q[index] ||
+          u_regstate.gen_slice[0].u_slice.arf_q[index] == arf_value_q[index];
+      cpf_value_exact[index] = index == 0 || !two_open || !cpf_known_q[index] ||
+          u_regstate.gen_slice[0].u_slice.cpf_q[index] == cpf_value_q[index];
+    end
+  end
+
 `ifdef FORMAL
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -609,6 +718,11 @@ module mln_formal_na (
       p_dq_offer_in_order: assert (&dq_offer_in_order);
       p_dq_retire_oldest: assert (dq_retire_oldest);
       p_dq_offer_in_time: assert (&dq_offer_in_time);
+
+      i_dq: assert (&dq_invariant);
+      i_replay: assert (epoch_invariant && replay_invariant);
+      i_producer: assert ((&wrf_producer_known) && (&cpf_producer_known));
+      i_value: assert ((&wrf_value_exact) && (&arf_value_exact) && (&cpf_value_exact) && zero_clean);
     end
   end
 
@@ -644,6 +758,13 @@ module mln_formal_na (
                 rst_ni)
   end
   `MLN_ASSERT(a_dq_retire_oldest, merge |-> dq_retire_oldest, clk_i, rst_ni)
+
+  // Invariants of the proof
+  `MLN_ASSERT(i_dq, &dq_invariant, clk_i, rst_ni)
+  `MLN_ASSERT(i_replay, epoch_invariant && replay_invariant, clk_i, rst_ni)
+  `MLN_ASSERT(i_producer, (&wrf_producer_known) && (&cpf_producer_known), clk_i, rst_ni)
+  `MLN_ASSERT(i_value, (&wrf_value_exact) && (&arf_value_exact) && (&cpf_value_exact) && zero_clean,
+              clk_i, rst_ni)
 
   // Copies keep the writes and merges of their own cycle
   logic merge_cpf_na;

@@ -4,18 +4,25 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
-cover: depth 12
-timeout 1500
+cover: depth 8
+timeout 900
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_ram_1r1w.sv mln_spec_dq.sv mln_regstate_control.sv mln_regstate_slice.sv mln_regstate.sv mln_formal_na.sv --top mln_formal_na
 prep -top mln_formal_na
 async2sync
+# Bit-level flops, so that the unused fields of the DQ entries drop out
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 rtl/common/mln_assert.svh
