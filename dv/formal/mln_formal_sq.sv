@@ -384,6 +384,74 @@ module mln_formal_sq (
   assign no_stray_entries = entry_valid[MaxSqEntries-1:Entries] == '0;
   assign drain_progress = drain_wait_q <= 4'(DrainBound);
 
+  // ---------------------------------------------------------------------------
+  // Invariants that tie the RTL state to the reference
+  // ---------------------------------------------------------------------------
+
+  // They reach into the store queue and its data, so that the properties
+  // close by induction. The first group is about the reference alone.
+  typedef logic [2:0] pointer_t;
+
+  pointer_t                 rtl_head;
+  pointer_t                 rtl_retire;
+  pointer_t                 rtl_tail;
+  logic     [Entries-1:0]   live;
+  logic     [Entries-1:0]   pending;
+  logic     [Entries-1:0]   reference_order;
+  logic     [Entries-1:0]   entry_exact;
+  count_t   [NumEpochs-1:0] pending_count;
+  logic                     pointers_exact;
+  logic                     reference_epochs;
+  logic                     drain_counters;
+
+  assign rtl_head = u_sq.head_q;
+  assign rtl_retire = u_sq.retire_q;
+  assign rtl_tail = u_sq.tail_q;
+
+  always_comb begin
+    pending_count = '0;
+    for (int slot = 0; slot < Entries; slot++) begin
+      automatic count_t position = count_t'(slot_t'(slot_t'(slot) - head_q));
+      automatic slot_t previous = slot_t'(slot - 1);
+      live[slot] = position < count_q;
+      pending[slot] = live[slot] && marked_q[slot] && !committed_q[slot];
+      if (pending[slot]) begin
+        pending_count[epoch_q[slot]] = pending_count[epoch_q[slot]] + count_t'(1);
+      end
+
+      // Marked and committed entries are prefixes, a younger epoch follows
+      // the older, and a committed store is known
+      reference_order[slot] = !live[slot] || (
+          marked_q[slot] == (position < marked_count) &&
+          (!committed_q[slot] || (marked_q[slot] && known_q[slot])) &&
+          (!pending[slot] || open_q[epoch_q[slot]]) &&
+          (speculating || known_q[slot]) &&
+          (position == '0 || (
+              (!committed_q[slot] || committed_q[previous]) &&
+              (!pending[slot] || !pending[previous] || epoch_q[previous] == oldest_q ||
+               epoch_q[slot] != oldest_q))) &&
+          index_q[slot] == sq_index_t'(slot));
+
+      entry_exact[slot] = (u_sq.entry_q[slot].state != SqFree) == live[slot] &&
+          u_sq.marked_q[slot] == (live[slot] && marked_q[slot]) &&
+          (u_sq.entry_q[slot].state == SqCommitted) == (live[slot] && committed_q[slot]) &&
+          (!live[slot] || (
+              u_sq.entry_q[slot].state == (committed_q[slot] ? SqCommitted : SqSpeculative) &&
+              u_sq.entry_q[slot].addr_known == known_q[slot] &&
+              u_sq.entry_q[slot].data_known == known_q[slot] &&
+              u_sq.entry_q[slot].paddr == (MainMemoryBase | paddr_t'({id_q[slot], 3'b000})) &&
+              u_sq.entry_q[slot].byte_mask == 8'hFF &&
+              u_sq_data.data_q[slot] == mln_lsu_pkg::word_t'(id_q[slot]) &&
+              (!pending[slot] || u_sq.entry_q[slot].epoch == epoch_q[slot])));
+    end
+  end
+
+  assign pointers_exact = rtl_head[1:0] == head_q && pointer_t'(rtl_tail - rtl_head) == count_q &&
+      pointer_t'(rtl_retire - rtl_head) == marked_count &&
+      u_sq.epoch_count_q[0] == pending_count[0] && u_sq.epoch_count_q[1] == pending_count[1];
+  assign reference_epochs = !speculating || open_q[oldest_q];
+  assign drain_counters = drain_wait_q == 4'(drain_stall_q) && drain_stall_q <= 2'(DrainStallLimit);
+
 `ifdef FORMAL
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
@@ -400,6 +468,10 @@ module mln_formal_sq (
       p_empty: assert (empty_matches);
       p_no_stray: assert (no_stray_entries);
       p_drain_progress: assert (drain_progress);
+
+      i_reference: assert ((&reference_order) && reference_epochs && drain_counters);
+      i_entries: assert (&entry_exact);
+      i_pointers: assert (pointers_exact);
     end
   end
 
@@ -425,6 +497,11 @@ module mln_formal_sq (
   `MLN_ASSERT(a_full, full == (count_q == count_t'(Entries)), clk_i, rst_ni)
   `MLN_ASSERT(a_empty, empty == (count_q == '0), clk_i, rst_ni)
   `MLN_ASSERT(a_no_stray, entry_valid[MaxSqEntries-1:Entries] == '0, clk_i, rst_ni)
+
+  // Invariants of the proof
+  `MLN_ASSERT(i_reference, (&reference_order) && reference_epochs && drain_counters, clk_i, rst_ni)
+  `MLN_ASSERT(i_entries, &entry_exact, clk_i, rst_ni)
+  `MLN_ASSERT(i_pointers, pointers_exact, clk_i, rst_ni)
 
   `MLN_COVER(c_fail_young, fail && !(&fail_epochs) && count_q > survivor_count && survivor_count != '0,
              clk_i, rst_ni)

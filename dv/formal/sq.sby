@@ -4,13 +4,14 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 2
 cover: mode cover
-cover: depth 12
-timeout 1500
+cover: depth 8
+timeout 900
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_lsu_pkg.sv mln_lsu_sq.sv mln_lsu_sq_data.sv mln_formal_sq.sv --top mln_formal_sq
