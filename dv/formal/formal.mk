@@ -26,9 +26,13 @@ FORMAL_SIM_SOURCES := \
   dv/formal/mln_formal_spec_na.sv \
   dv/formal/mln_formal_sim.sv
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_RUNS))
+.PHONY: formal formal-all formal-sim $(addprefix formal-,$(FORMAL_RUNS))
 
-formal: $(addprefix formal-,$(FORMAL_RUNS)) formal-sim
+# At most FORMAL_JOBS solvers run at once, whatever -j the caller gave
+formal:
+	$(MAKE) -j$(FORMAL_JOBS) formal-all
+
+formal-all: $(addprefix formal-,$(FORMAL_RUNS)) formal-sim
 
 # sby exits non-zero on FAIL, ERROR, UNKNOWN and TIMEOUT; the status file
 # must also say PASS, so a run that stops early never counts as a proof

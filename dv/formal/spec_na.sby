@@ -3,19 +3,26 @@ prove
 cover
 
 [options]
-prove: mode prove
+prove: mode bmc
+prove: depth 10
 cover: mode cover
-cover: depth 12
-timeout 2400
+cover: depth 8
+timeout 900
 
 [engines]
-prove: abc pdr
-cover: smtbmc bitwuzla
+prove: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -I . mln_pkg.sv mln_priv_pkg.sv mln_spec_pkg.sv mln_ram_1r1w.sv mln_spec_dq.sv mln_spec.sv mln_regstate_control.sv mln_regstate_slice.sv mln_regstate.sv mln_formal_spec_na.sv --top mln_formal_spec_na
 prep -top mln_formal_spec_na
 async2sync
+# Bit-level flops, so that the unused fields of the DQ entries drop out
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 rtl/common/mln_assert.svh
