@@ -395,6 +395,8 @@ module mln_formal_sq (
   pointer_t                 rtl_head;
   pointer_t                 rtl_retire;
   pointer_t                 rtl_tail;
+  count_t   [Entries-1:0]   position;
+  slot_t    [Entries-1:0]   previous;
   logic     [Entries-1:0]   live;
   logic     [Entries-1:0]   pending;
   logic     [Entries-1:0]   reference_order;
@@ -409,12 +411,19 @@ module mln_formal_sq (
   assign rtl_tail = u_sq.tail_q;
 
   always_comb begin
+    for (int slot = 0; slot < Entries; slot++) begin
+      position[slot] = count_t'(slot_t'(slot_t'(slot) - head_q));
+      previous[slot] = slot_t'(slot - 1);
+      live[slot] = position[slot] < count_q;
+      pending[slot] = live[slot] && marked_q[slot] && !committed_q[slot];
+    end
+  end
+
+  // Each slot reads the pending bit of the slot before it, so pending is
+  // complete before this block starts
+  always_comb begin
     pending_count = '0;
     for (int slot = 0; slot < Entries; slot++) begin
-      automatic count_t position = count_t'(slot_t'(slot_t'(slot) - head_q));
-      automatic slot_t previous = slot_t'(slot - 1);
-      live[slot] = position < count_q;
-      pending[slot] = live[slot] && marked_q[slot] && !committed_q[slot];
       if (pending[slot]) begin
         pending_count[epoch_q[slot]] = pending_count[epoch_q[slot]] + count_t'(1);
       end
@@ -422,13 +431,13 @@ module mln_formal_sq (
       // Marked and committed entries are prefixes, a younger epoch follows
       // the older, and a committed store is known
       reference_order[slot] = !live[slot] || (
-          marked_q[slot] == (position < marked_count) &&
+          marked_q[slot] == (position[slot] < marked_count) &&
           (!committed_q[slot] || (marked_q[slot] && known_q[slot])) &&
           (!pending[slot] || open_q[epoch_q[slot]]) &&
           (speculating || known_q[slot]) &&
-          (position == '0 || (
-              (!committed_q[slot] || committed_q[previous]) &&
-              (!pending[slot] || !pending[previous] || epoch_q[previous] == oldest_q ||
+          (position[slot] == '0 || (
+              (!committed_q[slot] || committed_q[previous[slot]]) &&
+              (!pending[slot] || !pending[previous[slot]] || epoch_q[previous[slot]] == oldest_q ||
                epoch_q[slot] != oldest_q))) &&
           index_q[slot] == sq_index_t'(slot));
 
