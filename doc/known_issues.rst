@@ -14,10 +14,9 @@ Features not yet built
    * - Item
      - Reason
    * - Coverage and formal in CI
-     - Not built. ``make formal`` runs three full proofs and their
-       simulation (formal document) outside CI; the NA proof through
-       speculation control alone took 1,542 s on a loaded machine. Both stay
-       out of ``make ci`` until its time is within the aim (see CI time).
+     - Coverage is not built. ``make formal`` is ready for CI (formal
+       document, "Results") but is not yet a part of ``make ci``, so CI does
+       not run the proofs.
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
        the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,880). The whole-unit targets
@@ -401,25 +400,22 @@ Speculation control unit test and proofs
        unit test only requires it to hold the commit of the current epoch
        and does not check that the older epoch commits while a reader of the
        younger one is in flight.
-   * - The register-state proof after the slice split
-     - ``formal-na-prove`` gave no result within 1,000 s after the register
-       state was split into slices (stopped at depth 10 on a heavily loaded
-       machine); its cover run and ``formal-sim`` pass. A comparison of the
-       old and new register state on random inputs (400,000 cycles in each
-       of four configurations, no mismatch) was run outside the repository.
+   * - The NA proof through speculation control is bounded
+     - ``formal-spec_na-prove`` checks its properties to depth 10 only (9
+       cycles after reset), which contains a whole epoch with its replay and
+       commit or fail. A full proof needs invariants over the internal state
+       of ``mln_spec`` and its DQs, which are not written, and a deeper bound
+       does not fit the CPU budget of ``make formal`` (formal document,
+       "Results").
    * - The NA proof through speculation control leaves cases out
      - ``mln_formal_spec_na`` has no scout, interrupts, poisoned entries,
        squashes or MSHR waits, and checks NA bits and tags but not register
        values. Values after take, restore and commit are proved only with
        ``mln_formal_na``, which plays speculation control itself.
-   * - ``formal-sim`` does not build
-     - ``mln_formal_sq`` still connects ``forward_index_i`` and
-       ``forward_data_o``, which ``mln_lsu_sq`` no longer has (seen on the
-       main branch before the registered flush too). The concurrent
-       assertions of ``mln_formal_spec_na`` and ``mln_formal_na`` were
-       therefore not simulated after the registered flush. Their cover
-       tasks (``formal-spec_na-cover``, ``formal-na-cover``) were run and
-       pass; their proofs were not rerun.
+   * - Recovery is bounded only after a fail of every epoch
+     - ``p_recovery_in_time`` covers a fail of every epoch. After a fail of
+       the younger epoch alone no recovery bound is proved beyond the DQ
+       offer bound of ``mln_formal_na``.
    * - The shadow cycle is checked from one side in the unit test
      - The speculation-control testbench keeps W and issue idle in the
        shadow cycle, as the issue stage must. A slot event that the issue

@@ -100,7 +100,7 @@ alone:
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, the builds sharing one compiler cache |
 | `make model` | runs the Murphi models (outside CI) |
-| `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
+| `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` (outside CI) |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
