@@ -526,9 +526,10 @@ Deferred queues and epochs
 Each DQ (``mln_spec_dq``) sits in two 1R1W RAM banks, even entries in one and
 odd ones in the other, so that W can append two entries in a cycle. The
 entries next in line for replay are read ahead into a small head buffer, so
-the RAM address never depends on a decision of its own cycle. An entry
-appended in one cycle can be replayed two cycles later at the earliest. The
-pointers and the buffer are described under "Inside speculation control".
+the RAM address never depends on a decision of its own cycle and the entry
+offered for replay always comes from a flop. An entry appended in one cycle
+can be replayed three cycles later at the earliest. The pointers and the
+buffer are described under "Inside speculation control".
 
 An epoch is named by its DQ number, so the large build has epochs 0 and 1 and
 the small build only epoch 0. ``oldest_epoch`` says which one is older. The
@@ -727,8 +728,8 @@ from the shadow cycle until the rewound entry has been read, so nothing at or
 behind the old replay pointer can issue ahead of the rewound one. For example,
 with DQ 0 replaying, W retires entry H in the decision cycle of an epoch-1
 fail while the head buffer already holds H+5. In the shadow cycle DQ 0 is
-rewound to H+1 and the buffer is dropped, H+1 is read, and it issues in the
-cycle after.
+rewound to H+1 and the buffer is dropped, H+1 is read in the cycle after,
+and it issues two cycles after that.
 
 The commit is decided one cycle ahead. A commit does not fire in a cycle
 whose registered fail names its epoch, and the decision of the commit in the
@@ -806,28 +807,46 @@ queue can be told from an empty one.
 
 A clear sets all four to zero. The order is always head, replay, read, tail,
 and the free count, held in a flop, is the queue size less the entries from
-the head to the tail. The room flags for W (room for one and for two appends,
-half and three-quarters full) are computed from the next-state free count into
-flops, and ``mln_spec`` selects those of the current epoch with a 2:1 mux.
+the head to the tail. Everything that W, the commit and the scout fail read
+from a DQ is a flop loaded from the next-state pointers and count: the room
+flags (room for one and for two appends, half and three-quarters full), the
+empty flag (head equals tail) and the replay-empty flag (replay pointer equals
+tail). ``mln_spec`` selects the flags of the current or the oldest epoch with
+a 2:1 mux, so no pointer compare or subtraction lies on the path from a DQ to
+the W decision. The flags are exact, not conservative, because the next-state
+count already includes the appends and retires of the cycle.
 
 Head buffer
 ^^^^^^^^^^^
 
-The entries between the replay and read pointers are in the head buffer, which
-has two places: the RAM output register (the entry read in the last cycle) and
-a skid register that holds the older of the two. The head offered to issue is
-the skid entry when it is valid and the RAM output otherwise. The RAM is read
-at the read pointer whenever the buffer is not full, the read pointer has not
-reached the tail, and no rewind or clear is under way. All of these are flops,
-so the read address and enable never depend on the take of the same cycle. If
-the head is not taken and the skid register is empty, the RAM output moves
-into it. If both places are full, no read is made and the RAM output register
-keeps its data.
+The entries between the replay and read pointers are in the head buffer,
+which has three places. In age order these are the head register, a skid
+register and the RAM output register (the entry read in the last cycle). The
+head offered to issue is always the head register, so the replay entry
+reaches the issue stage's operand select, and through it the first stage of
+the FPU, from a flop and not from the RAM. The RAM is read at the read
+pointer whenever the three places are not all full, the read pointer has not
+reached the tail, and no rewind or clear is under way. All of these are
+flops, so the read address and enable never depend on the take of the same
+cycle.
+
+The head register loads whenever it is taken or empty, from the skid
+register when that is full and from the RAM output otherwise. The take only
+enables that load, and the data select is the skid flag, a flop. The RAM
+output moves into the skid register when the head register stays full and the
+skid register is empty. If all three places are full and nothing is taken, no
+read is made and the RAM output register keeps its data.
 
 This keeps replay at one entry a cycle. In steady state the skid register is
-empty, the head is the RAM output, and each cycle one entry is taken and the
-next one is read. A cycle without a take fills the skid register, and the next
-take empties it again.
+empty, the head register holds the entry offered and the RAM output the next
+one, and each cycle one entry is taken, the next one moves up and a third is
+read. A cycle without a take fills the skid register, and the next take
+empties it again. The price is one cycle of latency. An entry offered after
+the buffer ran dry (after a rewind, or when replay has caught up with the
+appends) is offered three cycles after it was written or two after it was
+read, one cycle later than if the RAM output were offered directly. A replay
+that starts after a miss is not affected, because the buffer has filled while
+the miss was outstanding.
 
 Flush and rewind
 ^^^^^^^^^^^^^^^^
@@ -837,7 +856,8 @@ cycle of every flush (our fails included). In that cycle the head is not
 offered, nothing is appended, every DQ drops its buffer and sets its replay
 and read pointers back to its head, and the DQs that the registered fail names
 are cleared. No read is made in the shadow cycle. For a flush decided in cycle
-N the rewound head is read in N+2 and offered in N+3.
+N the rewound head is read in N+2, loaded into the head register at the end
+of N+3 and offered in N+4.
 
 .. list-table::
    :header-rows: 1
@@ -853,7 +873,10 @@ N the rewound head is read in N+2 and offered in N+3.
    * - N+2
      - H+1 is read.
    * - N+3
-     - H+1 is offered, and H+2 is read.
+     - H+1 is in the RAM output and moves into the head register, and H+2
+       is read.
+   * - N+4
+     - H+1 is offered, and H+3 is read.
 
 Registered fail
 ^^^^^^^^^^^^^^^
@@ -951,7 +974,7 @@ Besides the invariants of the queues, ``mln_spec_dq`` asserts that what it
 offers is always the entry at its replay pointer, that nothing is offered in
 the cycle after a rewind or clear, that every appended entry is taken before
 it retires and retires exactly once unless a clear drops it, and that after a
-take the next entry is offered in the following cycle whenever it was written
+take the next entry is offered in the following cycle whenever it had been read
 before the take. ``mln_spec`` asserts that ``flush_i`` follows every fail and
 that no append, take, scout request, retire, record, branch resolution, branch
 fail, replay fault, squash or replay take comes in a cycle with ``flush_i``,

@@ -6,9 +6,10 @@
 // other, so that W can append two entries a cycle. Four pointers walk it in
 // order: the head (oldest entry whose replay has not retired), the replay
 // pointer (next entry to offer), the read pointer (next entry to read) and the
-// tail. The entries between the replay and read pointers sit in a two-entry
-// head buffer, the RAM output register and a skid register, so the read
-// address comes from flops only and replay still takes one entry a cycle.
+// tail. The entries between the replay and read pointers sit in a head buffer
+// of three places (the head register, a skid register and the RAM output), so
+// the entry offered for replay is always a flop, the read address comes from
+// flops only and replay still takes one entry a cycle.
 module mln_spec_dq #(
     parameter  int unsigned Entries      = 64,
     localparam int unsigned IndexWidth   = $clog2(Entries),
@@ -55,24 +56,26 @@ module mln_spec_dq #(
   pointer_t read_q, read_d;
   pointer_t head_q, head_d;
 
-  assign empty_o = tail_q == head_q;
-  assign replay_empty_o = tail_q == replay_q;
-  assign tail_o = tail_q;
+  assign tail_o   = tail_q;
   assign replay_o = replay_q;
-  assign head_o = head_q;
+  assign head_o   = head_q;
 
-  // Head buffer state
+  // Head buffer, oldest first: head register, skid register, RAM output
+  logic head_valid_q, head_valid_d;
+  mln_pkg::dq_entry_t head_entry_q;
   logic skid_valid_q, skid_valid_d;
   mln_pkg::dq_entry_t skid_entry_q;
   logic landing_q, landing_d;
   logic landing_bank_q;
   mln_pkg::dq_entry_t landing_entry;
+  logic load_head;
   logic load_skid;
   logic read;
 
-  // The RAM output register is the second buffer entry, so we read only when
-  // the buffer cannot overflow whatever replay takes in this cycle
-  assign read = !(skid_valid_q && landing_q) && read_q != tail_q && !rewind_i && !clear_i;
+  // The RAM output register is the youngest place, so we read only when the
+  // buffer cannot overflow whatever replay takes in this cycle
+  assign read = !(head_valid_q && skid_valid_q && landing_q) && read_q != tail_q && !rewind_i &&
+      !clear_i;
 
   // Pointers
   always_comb begin
@@ -92,31 +95,34 @@ module mln_spec_dq #(
     end
   end
 
-  // Head buffer: the skid register holds the older entry
+  // Head buffer moves. The head register loads whenever it is taken or
+  // empty, from the skid register if that is full and else from the RAM
+  // output, so the take only enables the load and never steers the data.
+  assign load_head = replay_take_i || !head_valid_q;
+  assign load_skid = landing_q && (load_head || !skid_valid_q);
+
   always_comb begin
-    skid_valid_d = skid_valid_q;
-    landing_d = read;
-    load_skid = 1'b0;
-    if (replay_take_i) begin
+    if (load_head) begin
+      head_valid_d = skid_valid_q || landing_q;
       skid_valid_d = skid_valid_q && landing_q;
-      load_skid = skid_valid_q && landing_q;
-    end else if (landing_q && !skid_valid_q) begin
-      skid_valid_d = 1'b1;
-      load_skid = 1'b1;
-    end else if (landing_q) begin
-      landing_d = 1'b1;
+      landing_d    = read;
+    end else begin
+      head_valid_d = 1'b1;
+      skid_valid_d = skid_valid_q || landing_q;
+      landing_d    = read || (landing_q && skid_valid_q);
     end
     if (rewind_i || clear_i) begin
+      head_valid_d = 1'b0;
       skid_valid_d = 1'b0;
-      landing_d = 1'b0;
+      landing_d    = 1'b0;
     end
   end
 
-  assign head_valid_o = skid_valid_q || landing_q;
-  assign head_entry_o = skid_valid_q ? skid_entry_q : landing_entry;
+  assign head_valid_o = head_valid_q;
+  assign head_entry_o = head_entry_q;
 
-  // Room flags for W, kept in flops so that the room check starts from a
-  // register rather than from the pointer difference
+  // Room and empty flags for W and the commit, kept in flops so that every
+  // check starts from a register rather than from a pointer difference
   count_t free_q, free_d;
   count_t used_d;
 
@@ -133,10 +139,14 @@ module mln_spec_dq #(
   logic [1:0] room_q;
   logic half_q;
   logic three_quarter_q;
+  logic empty_q;
+  logic replay_empty_q;
 
   assign room_o = room_q;
   assign half_o = half_q;
   assign three_quarter_o = three_quarter_q;
+  assign empty_o = empty_q;
+  assign replay_empty_o = replay_empty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,6 +154,7 @@ module mln_spec_dq #(
       replay_q        <= '0;
       read_q          <= '0;
       head_q          <= '0;
+      head_valid_q    <= 1'b0;
       skid_valid_q    <= 1'b0;
       landing_q       <= 1'b0;
       landing_bank_q  <= 1'b0;
@@ -151,11 +162,14 @@ module mln_spec_dq #(
       room_q          <= 2'b11;
       half_q          <= 1'b0;
       three_quarter_q <= 1'b0;
+      empty_q         <= 1'b1;
+      replay_empty_q  <= 1'b1;
     end else begin
       tail_q          <= tail_d;
       replay_q        <= replay_d;
       read_q          <= read_d;
       head_q          <= head_d;
+      head_valid_q    <= head_valid_d;
       skid_valid_q    <= skid_valid_d;
       landing_q       <= landing_d;
       landing_bank_q  <= read ? read_q[0] : landing_bank_q;
@@ -163,11 +177,16 @@ module mln_spec_dq #(
       room_q          <= {free_d >= count_t'(2), free_d >= count_t'(1)};
       half_q          <= used_d >= count_t'(HalfEntries);
       three_quarter_q <= used_d >= count_t'(ThreeQuarterEntries);
+      empty_q         <= tail_d == head_d;
+      replay_empty_q  <= tail_d == replay_d;
     end
   end
 
-  // Entry data needs no reset, it is only used behind skid_valid_q
+  // Entry data needs no reset, it is only used behind the valid flags
   always_ff @(posedge clk_i) begin
+    if (load_head) begin
+      head_entry_q <= skid_valid_q ? skid_entry_q : landing_entry;
+    end
     if (load_skid) begin
       skid_entry_q <= landing_entry;
     end
@@ -226,21 +245,23 @@ module mln_spec_dq #(
   // these, so synthesis drops them.
   typedef logic [IndexWidth-1:0] index_t;
 
+  pointer_t head_position_q;
   pointer_t skid_position_q;
   pointer_t landing_position_q;
-  pointer_t head_position;
   logic [Entries-1:0] live_q;
   logic [Entries-1:0] taken_q;
 
-  assign head_position = skid_valid_q ? skid_position_q : landing_position_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      head_position_q    <= '0;
       skid_position_q    <= '0;
       landing_position_q <= '0;
       live_q             <= '0;
       taken_q            <= '0;
     end else begin
+      if (load_head) begin
+        head_position_q <= skid_valid_q ? skid_position_q : landing_position_q;
+      end
       if (load_skid) begin
         skid_position_q <= landing_position_q;
       end
@@ -292,30 +313,40 @@ module mln_spec_dq #(
   `MLN_ASSERT(read_inside, pointer_t'(read_q - replay_q) <= pointer_t'(tail_q - replay_q), clk_i,
               rst_ni)
   `MLN_ASSERT(used_bounded, 32'(pointer_t'(tail_q - head_q)) <= Entries, clk_i, rst_ni)
-  `MLN_ASSERT(buffer_matches_pointers,
-              32'(pointer_t'(read_q - replay_q)) == 32'(skid_valid_q) + 32'(landing_q), clk_i,
+  `MLN_ASSERT(
+      buffer_matches_pointers,
+      32'(pointer_t'(read_q - replay_q)) == 32'(head_valid_q) + 32'(skid_valid_q) + 32'(landing_q),
+      clk_i, rst_ni)
+  `MLN_ASSERT(skid_behind_head,
+              skid_valid_q |-> head_valid_q && skid_position_q == head_position_q + 1'b1, clk_i,
               rst_ni)
-  `MLN_ASSERT(skid_is_older,
-              skid_valid_q && landing_q |-> landing_position_q == skid_position_q + 1'b1, clk_i,
+  `MLN_ASSERT(landing_behind_skid,
+              landing_q && skid_valid_q |-> landing_position_q == skid_position_q + 1'b1, clk_i,
+              rst_ni)
+  `MLN_ASSERT(
+      landing_behind_head,
+      landing_q && head_valid_q && !skid_valid_q |-> landing_position_q == head_position_q + 1'b1,
+      clk_i, rst_ni)
+  `MLN_ASSERT(flags_match_pointers,
+              empty_q == (tail_q == head_q) && replay_empty_q == (tail_q == replay_q), clk_i,
               rst_ni)
 
   // Replay keeps one entry a cycle: after a take, the next entry is offered
-  // in the following cycle whenever it was in the RAM before the take
-  `MLN_ASSERT(replay_back_to_back,
-              replay_take_i && 32'(pointer_t'(tail_q - replay_q)) >= 2 |=> head_valid_o, clk_i,
-              rst_ni)
+  // in the following cycle whenever it had been read before the take
+  `MLN_ASSERT(replay_back_to_back, replay_take_i && (skid_valid_q || landing_q) |=> head_valid_o,
+              clk_i, rst_ni)
 
   // A rewound head is offered only once it has been read again, and what is
   // offered is always the entry at the replay pointer
   `MLN_ASSERT(rewound_head_read_first, rewind_i || clear_i |=> !head_valid_o, clk_i, rst_ni)
-  `MLN_ASSERT(head_at_replay_pointer, head_valid_o |-> head_position == replay_q, clk_i, rst_ni)
+  `MLN_ASSERT(head_at_replay_pointer, head_valid_o |-> head_position_q == replay_q, clk_i, rst_ni)
 
   // Every appended entry is replayed and retired once, or cleared by a fail
   `MLN_ASSERT(append_to_free_entry, !clear_i && append_valid_i[0] |-> !live_q[index_t'(tail_q)],
               clk_i, rst_ni)
   `MLN_ASSERT(second_append_to_free_entry,
               !clear_i && append_valid_i[1] |-> !live_q[index_t'(tail_q+1'b1)], clk_i, rst_ni)
-  `MLN_ASSERT(head_live, head_valid_o |-> live_q[index_t'(head_position)], clk_i, rst_ni)
+  `MLN_ASSERT(head_live, head_valid_o |-> live_q[index_t'(head_position_q)], clk_i, rst_ni)
   `MLN_ASSERT(take_once, replay_take_i |-> !taken_q[index_t'(replay_q)], clk_i, rst_ni)
   `MLN_ASSERT(
       retire_taken,
