@@ -54,10 +54,13 @@ module mln_issue_restart (
   assign next_retire_pc = started_q ? next_pc_q : boot_pc_i;
   assign next_retire_pc_o = next_retire_pc;
 
-  // A deferred branch has no resolved next PC, so its prediction stands in
+  // A deferred branch has no resolved next PC, so its prediction stands in.
+  // The sequence number after each slot is summed before the slot select.
   pc_t ahead_next_pc[NumSlots];
+  seq_t seq_after[NumSlots];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_next_pc
+    assign seq_after[slot] = w_i[slot].seq + seq_t'(1);
     assign ahead_next_pc[slot] = (w_i[slot].uop.unit == UnitBranch && na_read_i[slot]) ?
         (w_i[slot].uop.pred.taken ? w_i[slot].uop.pred.target :
                                     mln_pipe_pkg::fallthrough(w_i[slot].uop.pc, w_i[slot].uop.compressed)) :
@@ -173,7 +176,7 @@ module mln_issue_restart (
       next_seq_d = next_seq_q + seq_t'(1);
     end else if (trap_o.valid) begin
       next_pc_d  = trap_pc_i;
-      next_seq_d = trap_seq_o + seq_t'(1);
+      next_seq_d = trap_i[0] ? seq_after[0] : seq_after[1];
     end else if (cpf_refetch_i) begin
       next_pc_d  = start_i.pc;
       next_seq_d = start_i.seq;
@@ -182,13 +185,13 @@ module mln_issue_restart (
       next_seq_d = w_i[squash_slot_i].seq;
     end else if (moves_on_i[1]) begin
       next_pc_d  = ahead_next_pc[1];
-      next_seq_d = w_i[1].seq + seq_t'(1);
+      next_seq_d = seq_after[1];
     end else if (xret_i) begin
       next_pc_d  = xret_pc_i;
-      next_seq_d = w_i[0].seq + seq_t'(1);
+      next_seq_d = seq_after[0];
     end else if (moves_on_i[0]) begin
       next_pc_d  = ahead_next_pc[0];
-      next_seq_d = w_i[0].seq + seq_t'(1);
+      next_seq_d = seq_after[0];
     end
   end
 

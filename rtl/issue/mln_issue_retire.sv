@@ -524,12 +524,27 @@ module mln_issue_retire (
   assign take_cpf_o = take_cpf;
   assign take_include_o = older_than_take;
 
+  // Sums of each slot. They are formed ahead of the slot selects, which
+  // come from the W decision and arrive late.
+  pc_t slot_fallthrough[NumSlots];
+  pc_t slot_predicted[NumSlots];
+  seq_t slot_seq_after[NumSlots];
+  logic [NumSlots-1:0] slot_taken;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_sums
+    assign slot_fallthrough[slot] = mln_pipe_pkg::fallthrough(w_i[slot].uop.pc,
+                                                              w_i[slot].uop.compressed);
+    assign slot_predicted[slot] = w_i[slot].uop.pred.taken ? w_i[slot].uop.pred.target :
+        slot_fallthrough[slot];
+    assign slot_seq_after[slot] = w_i[slot].seq + seq_t'(1);
+    assign slot_taken[slot] = w_i[slot].next_pc != slot_fallthrough[slot];
+  end
+
   // Where the new epoch starts: at the slot, or just after a branch
   pc_t take_pc;
   seq_t take_seq;
   logic take_conditional;
   logic take_predicted_taken;
-  pc_t take_predicted;
   ghist_t take_history;
   logic [RasPointerWidth-1:0] take_ras_pointer;
 
@@ -537,8 +552,6 @@ module mln_issue_retire (
   assign take_seq = w_i[take_slot].seq;
   assign take_conditional = !(w_i[take_slot].uop.branch_op inside {BrJal, BrJalr});
   assign take_predicted_taken = w_i[take_slot].uop.pred.taken;
-  assign take_predicted = take_predicted_taken ? w_i[take_slot].uop.pred.target :
-      mln_pipe_pkg::fallthrough(take_pc, w_i[take_slot].uop.compressed);
   assign take_history = w_i[take_slot].uop.pred.history;
   assign take_ras_pointer = w_i[take_slot].uop.pred.ras_pointer;
 
@@ -546,8 +559,8 @@ module mln_issue_retire (
     start_o = '0;
     start_o.ras_pointer = take_ras_pointer;
     if (take_after) begin
-      start_o.pc = take_predicted;
-      start_o.seq = take_seq + seq_t'(1);
+      start_o.pc = slot_predicted[take_slot];
+      start_o.seq = slot_seq_after[take_slot];
       start_o.history = take_conditional ?
           {take_history[GhistWidth-2:0], take_predicted_taken} : take_history;
       start_o.after_branch = 1'b1;
@@ -591,17 +604,14 @@ module mln_issue_retire (
   end
 
   // Replayed branch fail
-  pc_t fail_pc;
   pc_t fail_next_pc;
   logic fail_taken;
   logic fail_conditional;
   ghist_t fail_history;
 
-  assign fail_pc = w_i[branch_fail_slot].uop.pc;
   assign fail_next_pc = w_i[branch_fail_slot].next_pc;
   assign fail_conditional = !(w_i[branch_fail_slot].uop.branch_op inside {BrJal, BrJalr});
-  assign fail_taken = fail_next_pc !=
-      mln_pipe_pkg::fallthrough(fail_pc, w_i[branch_fail_slot].uop.compressed);
+  assign fail_taken = slot_taken[branch_fail_slot];
   assign fail_history = w_i[branch_fail_slot].uop.pred.history;
 
   always_comb begin
