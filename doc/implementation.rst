@@ -1839,6 +1839,245 @@ with the old RTL. 1,224 of its flops are the skid registers of
 the two head buffers. ``make synth`` has not been run on this revision, so
 the whole-core figures below still show the old unit.
 
+Head register and flag flops
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The whole-core run on revision 69ea1f5 (see "Synthesis after the registered
+flush") still had two cones through speculation control. The replay entry
+went from the RAM output of DQ 0 through the issue stage's operand select
+into the partial products of the FMA front, and the scout fail compared the
+tail and replay pointers of the oldest DQ in the cycle in which W reads it as
+``fail_external_o``. Every W decision waits for that fail, so the tail
+pointer led the failing paths into decode, issue, both register states, the
+LSU, the privilege unit and the FPU. Two changes take both cones off:
+
+* the head buffer of each DQ has a head register in front of the skid
+  register, and the entry offered for replay is always that register, so
+  the replay operands, the poison flag and the MSHR wait that decide
+  ``replay_valid_o`` and the poison fail all start at a flop,
+* the empty and replay-empty flags are flops loaded from the next-state
+  pointers, like the room flags.
+
+``fail_external_o`` and ``replay_valid_o`` now depend on flops of the unit
+and on ``mshr_pending_i`` only. The head register costs 612 flops per DQ and
+one cycle of latency from an empty buffer (design document, "Head buffer").
+
+The W decision itself got a smaller change in ``mln_issue_retire`` and
+``mln_issue_restart``: the fall-through PC, the predicted start of a new
+epoch, the taken check of a failing branch and the next sequence numbers are
+summed per slot, and the slot picked by the decision selects a finished sum.
+
+We ran ``make synth-unit`` on each unit before (revision b0c8179) and after
+the changes. ``issue_top`` was not run again, because none of its logic
+outside the black boxes changed. The slack columns are the worst of each
+section of the report, at the slow corner before placement.
+
+.. list-table:: ``make synth-unit`` before and after the head register
+   :header-rows: 1
+   :widths: 18 12 14 12 14 14 16
+
+   * - Unit
+     - Revision
+     - Cells
+     - Flops
+     - Flop to flop (ps)
+     - Input to output (ps)
+     - Worst input to output path
+   * - ``spec``
+     - b0c8179
+     - 31,612
+     - 4,125
+     - 325
+     - 26
+     - ``branch_fail_i`` to ``fail_redirect_o``
+   * - ``spec``
+     - ded839f
+     - 36,055
+     - 5,355
+     - 982
+     - -14
+     - ``branch_fail_i`` to ``fail_redirect_o``
+   * - ``issue_retire``
+     - b0c8179
+     - 8,924
+     - 81
+     - 1,939
+     - -574
+     - ``w_i`` to ``redirect_o``
+   * - ``issue_retire``
+     - 99464ff
+     - 7,579
+     - 81
+     - 1,863
+     - -329
+     - ``w_i`` to ``flush_seq_o``
+   * - ``issue_fp``
+     - b0c8179
+     - 6,028
+     - 260
+     - 1,851
+     - -99
+     - ``w_i`` to ``hpm_o``
+   * - ``issue_top``
+     - b0c8179
+     - 33,886
+     - 6,404
+     - 1,761
+     - -170
+     - ``replay_valid_i`` to ``lsu_req_o``
+   * - ``fpu_fma_front``
+     - b0c8179
+     - 31,996
+     - 474
+     - 2,304
+     - 347 (input to flop)
+     - ``req_i`` to the partial products
+
+In ``spec`` the worst flop-to-flop path is in both runs the update of a read
+pointer (compare with the tail, read enable, increment), and the paths from
+the tail pointer into the epoch state, which followed it at about 1,180 ps,
+are gone. The input-to-output path from ``branch_fail_i`` to
+``fail_redirect_o`` is logic that the change did not touch: half of its
+delay is the buffer tree that spreads the young-epoch select over the
+restart fields, and it moved by 40 ps with the mapping of the larger unit.
+The front half of the multiply-add needs 1,153 ps from its request, so the
+issue stage has to deliver the FP operands within 1,347 ps of the clock edge,
+which the replay entry now starts from a flop.
+
+``issue_fp`` keeps -99 ps. Its worst paths run from the W slots and
+``behind_i`` through the 5-bit destination compare of the W forward and the
+operand select into ``operand_o`` and ``hpm_o``, and about 170 ps of each is
+the buffer tree that spreads the select over the 64 operand bits. A variant
+that compared both W slots and picked the slot after the compare gave
+-121 ps and was not kept. Closing it needs the forward decision in a flop,
+for example a compare against the W destination made one cycle ahead.
+
+``issue_retire`` is still combinational from the W register, which sits in
+``mln_issue_stages``, to the flush register and the ports to speculation
+control, the register states and the privilege unit. What is left of its
+paths (``w_i`` to ``flush_seq_o``, ``trap_req_o`` and ``redirect_o``, each
+about -325 ps) is the W decision itself, about 20 gates from the slot
+valids to the last select. Closing it against the port budgets needs the W
+register, or a copy of the fields that the decision reads, inside the unit.
+
+The ten worst paths of each section after the change follow, with the
+flops named as in the report (Yosys names a flop after the output it
+drives, so ``tail_o`` is the tail pointer).
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec`` at ded839f, flop to flop
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 982
+     - ``gen_dq[0].gen_queue.u_dq.read_q[2]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.read_q[6]/D``
+   * - 1,372
+     - ``open_q[1]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.empty_o/D``
+   * - 1,379
+     - ``open_q[1]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.replay_empty_o/D``
+   * - 1,392
+     - ``gen_dq[0].gen_queue.u_dq.tail_o[2]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/waddr_in[3]``
+   * - 1,438
+     - ``gen_dq[0].gen_queue.u_dq.read_q[1]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.gen_bank[0].u_ram.gen_macro.gen_row[0].gen_column[0].gen_fakeregfile_32x46.u_macro/raddr_in[0]``
+   * - 1,493
+     - ``open_q[1]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.tail_o[5]/D``
+   * - 1,561
+     - ``gen_dq[0].gen_queue.u_dq.tail_o[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.read_q[0]/D``
+   * - 1,561
+     - ``gen_dq[1].gen_queue.u_dq.tail_o[0]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.landing_bank_q/D``
+   * - 1,598
+     - ``gen_dq[1].gen_queue.u_dq.tail_o[0]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.gen_bank[1].u_ram.gen_macro.read_q/D``
+   * - 1,607
+     - ``open_q[1]/QN``
+     - ``instret_q[18]/D``
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec`` at ded839f, input to output
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - -14
+     - ``branch_fail_i[96]``
+     - ``fail_redirect_o[72]``
+   * - 6
+     - ``replay_fault_i``
+     - ``fail_redirect_o[11]``
+   * - 71
+     - ``branch_fail_i[96]``
+     - ``restart_seq_o[10]``
+   * - 78
+     - ``branch_fail_i[96]``
+     - ``trace_event_o[7]``
+   * - 80
+     - ``replay_fault_i``
+     - ``restart_seq_o[6]``
+   * - 96
+     - ``append_new_i[0]``
+     - ``append_tag_o[12]``
+   * - 134
+     - ``branch_fail_i[96]``
+     - ``fail_o``
+   * - 162
+     - ``replay_fault_i``
+     - ``trace_event_o[4]``
+   * - 311
+     - ``mshr_pending_i[4]``
+     - ``ahead_stop_o``
+   * - 332
+     - ``behind_div_pending_i``
+     - ``spec_ctl_o[4]``
+
+.. list-table:: ``make synth-unit PNR_UNIT=issue_retire`` at 99464ff, input to output
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - -329
+     - ``w_i[1894]``
+     - ``flush_seq_o[10]``
+   * - -325
+     - ``w_i[1891]``
+     - ``trap_req_o[137]``
+   * - -324
+     - ``w_i[1784]``
+     - ``redirect_o[10]``
+   * - -299
+     - ``w_i[1894]``
+     - ``flush_o``
+   * - -283
+     - ``w_i[1894]``
+     - ``rd_write_o[1]``
+   * - -280
+     - ``w_i[1894]``
+     - ``start_o[43]``
+   * - -274
+     - ``w_i[1891]``
+     - ``trap_o[135]``
+   * - -251
+     - ``w_i[1891]``
+     - ``trap_seq_o[0]``
+   * - -241
+     - ``w_i[1894]``
+     - ``sq_retire_o[0]``
+   * - -232
+     - ``w_i[1894]``
+     - ``take_include_o[0]``
+
 Synthesis of the whole core
 ---------------------------
 

@@ -76,7 +76,19 @@ Targets not met
        the LSU (-46 ps), and input-to-output paths that miss the 500 ps the
        two port budgets leave in ``issue_retire`` (-574 ps), ``exu_top``
        (-388 ps), ``issue_top`` (-215 ps), ``priv`` (-166 ps) and
-       ``lsu_pipe`` (-77 ps).
+       ``lsu_pipe`` (-77 ps). Since then the DQ offers its replay entry
+       from a head register and keeps its empty flags in flops (revision
+       ded839f), so the scout fail, the poison fail and the replay valid
+       that W reads, and the replay operands that reach the FMA front,
+       start at flops, and ``issue_retire`` forms its per-slot sums ahead
+       of the slot selects (revision 99464ff). ``make synth-unit`` then
+       gives ``spec`` 982 ps flop to flop (325 ps before) and -14 ps input
+       to output on a path the change did not touch (26 ps before), and
+       ``issue_retire`` -329 ps input to output (-574 ps before).
+       ``issue_fp`` keeps -99 ps. A ``make synth`` of revision 99464ff was
+       started and had not finished when this was written, so the
+       whole-core figure above is still that of revision 69ea1f5 (see the
+       implementation document, "Head register and flag flops").
    * - CI time of about ten minutes on the 8-core machine
      - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
        3,022 s and 229 minutes of CPU (217 user, 12 system) on the 8-core
@@ -466,8 +478,10 @@ Floating point
    * - Multiply-add input slack
      - ``make synth-unit`` now gives the front half of the multiply-add
        347 ps on its input path against the SDC budget. In the whole-core
-       run the front's partial products are reached through the issue
-       take from the W decision and fail with the rest of that cone (see
+       run of revision 69ea1f5 the worst path reached the front's partial
+       products from the RAM output of DQ 0 through the issue stage's
+       operand select. The replay entry now comes from a head register in
+       the DQ, and the whole core has not been synthesized again since (see
        "Timing at 400 MHz for the whole core").
    * - FP performance events are untimed in the core
      - FP events 32, 33 and 35 are registered in the privilege unit only, and
