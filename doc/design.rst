@@ -606,7 +606,7 @@ Replay and thread select
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The behind thread replays the DQ of the oldest epoch one entry per cycle once
-the head is in the RAM output and the MSHR it waits on, if any, has its data.
+the head is in the head register and the MSHR it waits on, if any, has its data.
 The replay goes into issue slot 0 alone. Operands that were ready when the
 instruction deferred come from the entry, and NA ones from the BRF or from an
 older replay still in flight, because the bypass matches producers of the

@@ -1797,7 +1797,8 @@ the last whole-core synthesis ran from the DQ tail pointer through the W
 decision into the replay read of the DQ. The registered flush takes the W
 decision off every RAM address of the unit:
 
-* the head of each DQ is read ahead into a two-entry buffer, and the read
+* the head of each DQ is read ahead into a buffer (two places in this
+  revision, three since the head register described below), and the read
   address and enable come from flops only,
 * the fail acts from flops in the shadow cycle, which clear the failed DQs,
   rewind the others and drive the restores and ``spec_ctl.fail``,
