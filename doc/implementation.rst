@@ -1961,6 +1961,26 @@ about -325 ps) is the W decision itself, about 20 gates from the slot
 valids to the last select. Closing it against the port budgets needs the W
 register, or a copy of the fields that the decision reads, inside the unit.
 
+The change was run through ``make unit-spec`` (both builds),
+``make unit-pipe`` and ``make target-mlp target-redirect target-ipc``, and
+through 30 suite runs of the speculation, replay and FP programs on the large
+build: ``spec_snoop_replay`` (three runs), ``spec_scout_load_fault`` (two),
+``spec_branch_second_checkpoint`` (two), ``spec_late_marks_three``,
+``spec_r13_two_hits``, ``spec_irq_reexecute``, ``spec_ecall_ahead``,
+``defer_1`` to ``defer_4``, ``review_t3_take_replay``,
+``review_t4_snoop_young``, ``review_s10_late_fail``, ``flush_double_fail``,
+``flush_commit_fail``, ``flush_shadow_defer_pair``, ``fp_load_miss_fma``
+(two), ``fp_divide_miss``, ``fp_divsqrt_fail``, ``fp_epoch_flags``,
+``fp_commit_inflight``, ``fp_fma_chain``, ``fp_hpm_events`` and ``fp_2``.
+Every run passed except ``review_t4_snoop_young`` under the exclusive
+policy, which misses its cover point as listed in the known issues. The
+targets give a cycle ratio of 0.302 (140,978 cycles against 466,969) with
+7.14 MSHRs busy on average, an IPC of 1.947 and 5.00 cycles from a deferred
+mispredict to its redirect in both builds. The rest of the suite and the
+small build apart from ``kernel_mispredict`` were not run on this change.
+``make formal-spec_na-prove`` was started and had not finished when this was
+written, and the other formal proofs were not run.
+
 The ten worst paths of each section after the change follow, with the
 flops named as in the report (Yosys names a flop after the output it
 drives, so ``tail_o`` is the tail pointer).
