@@ -182,7 +182,7 @@ module mln_core #(
   logic exu_pipe_hold;
   logic exu_flush;
   mln_pipe_pkg::pipe_entry_t exu_issue_entry[NumSlots];
-  xlen_t exu_w_result[NumSlots];
+  xlen_t exu_w_result_next[NumSlots];
   logic exu_w_na[NumSlots];
   xlen_t exu_e1_operand_a[NumSlots];
   xlen_t exu_e1_operand_b[NumSlots];
@@ -191,10 +191,6 @@ module mln_core #(
   pc_t exu_e1_next_pc[NumSlots];
   redirect_t exu_e1_redirect;
   logic exu_e1_redirect_slot;
-  alu_op_e exu_late_op;
-  logic exu_late_word;
-  xlen_t exu_late_operand_a;
-  xlen_t exu_late_operand_b;
   xlen_t exu_late_result;
   logic exu_mul_valid;
   xlen_t exu_mul_result;
@@ -228,6 +224,8 @@ module mln_core #(
   // Privilege
   csr_ctx_t csr_ctx;
   trigger_cfg_t trigger_cfg;
+  logic csr_next_valid;
+  logic [11:0] csr_next_addr;
   csr_req_t csr_req;
   xlen_t csr_rdata;
   logic csr_illegal;
@@ -453,7 +451,7 @@ module mln_core #(
       .exu_pipe_hold_o     (exu_pipe_hold),
       .exu_flush_o         (exu_flush),
       .exu_issue_entry_o   (exu_issue_entry),
-      .exu_w_result_o      (exu_w_result),
+      .exu_w_result_next_o (exu_w_result_next),
       .exu_w_na_o          (exu_w_na),
       .exu_e1_operand_a_i  (exu_e1_operand_a),
       .exu_e1_operand_b_i  (exu_e1_operand_b),
@@ -462,10 +460,6 @@ module mln_core #(
       .exu_e1_next_pc_i    (exu_e1_next_pc),
       .exu_e1_redirect_valid_i(exu_e1_redirect.valid),
       .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
-      .exu_late_op_o       (exu_late_op),
-      .exu_late_word_o     (exu_late_word),
-      .exu_late_operand_a_o(exu_late_operand_a),
-      .exu_late_operand_b_o(exu_late_operand_b),
       .exu_late_result_i   (exu_late_result),
       .exu_mul_valid_i     (exu_mul_valid),
       .exu_mul_result_i    (exu_mul_result),
@@ -489,6 +483,8 @@ module mln_core #(
       .park_i              (lsu_park),
       .park_release_o      (park_release),
       .csr_ctx_i           (csr_ctx),
+      .csr_next_valid_o    (csr_next_valid),
+      .csr_next_addr_o     (csr_next_addr),
       .csr_req_o           (csr_req),
       .csr_rdata_i         (csr_rdata),
       .csr_illegal_i       (csr_illegal),
@@ -695,7 +691,7 @@ module mln_core #(
       .pipe_hold_i     (exu_pipe_hold),
       .flush_i         (exu_flush),
       .issue_entry_i   (exu_issue_entry),
-      .w_result_i      (exu_w_result),
+      .w_result_next_i (exu_w_result_next),
       .w_na_i          (exu_w_na),
       .e1_operand_a_o  (exu_e1_operand_a),
       .e1_operand_b_o  (exu_e1_operand_b),
@@ -705,10 +701,6 @@ module mln_core #(
       .e1_redirect_o   (exu_e1_redirect),
       .e1_redirect_slot_o(exu_e1_redirect_slot),
       .bp_update_o     (bp_update),
-      .late_op_i       (exu_late_op),
-      .late_word_i     (exu_late_word),
-      .late_operand_a_i(exu_late_operand_a),
-      .late_operand_b_i(exu_late_operand_b),
       .late_result_o   (exu_late_result),
       .mul_valid_o     (exu_mul_valid),
       .mul_result_o    (exu_mul_result),
@@ -876,6 +868,8 @@ module mln_core #(
       .dm_halt_addr_i (dm_halt_addr_i),
       .dm_exception_addr_i(dm_exception_addr_i),
       .csr_ctx_o      (csr_ctx),
+      .csr_next_valid_i(csr_next_valid),
+      .csr_next_addr_i (csr_next_addr),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
       .csr_illegal_o  (csr_illegal),

@@ -3,11 +3,12 @@
 `include "mln_assert.svh"
 
 // Holds the E1 stage register with its operands, the two early ALUs and the
-// branch unit of E1, the late ALU of E2, the three-stage multiplier and the
-// iterative divider. The E1 register is loaded in the issue cycle from the
-// operand select of mln_issue, so a mispredicted branch redirects fetch from
-// our own flops through the compare alone. A non-branch that fetch predicted
-// taken counts as a mispredict to its fall-through PC.
+// branch unit of E1, the late ALU of E2 with its own operand register, the
+// three-stage multiplier and the iterative divider. The E1 register is loaded
+// in the issue cycle from the operand select of mln_issue, and we keep copies
+// of the W results, so every ALU and the branch compare start from our own
+// flops. A non-branch that fetch predicted taken counts as a mispredict to its
+// fall-through PC.
 module mln_exu (
     input logic clk_i,
     input logic rst_ni,
@@ -18,10 +19,11 @@ module mln_exu (
     input logic pipe_hold_i,
     input logic flush_i,
 
-    // Entries entering E1, and the W results an E1 operand may pick up
-    input mln_pipe_pkg::pipe_entry_t issue_entry_i[mln_pipe_pkg::NumSlots],
-    input mln_pkg::xlen_t            w_result_i   [mln_pipe_pkg::NumSlots],
-    input logic                      w_na_i       [mln_pipe_pkg::NumSlots],
+    // Entries entering E1, the W results of the next cycle, which an E1 or E2
+    // operand may pick up, and the NA flags of the W results of this cycle
+    input mln_pipe_pkg::pipe_entry_t issue_entry_i   [mln_pipe_pkg::NumSlots],
+    input mln_pkg::xlen_t            w_result_next_i [mln_pipe_pkg::NumSlots],
+    input logic                      w_na_i          [mln_pipe_pkg::NumSlots],
 
     // E1 early ALUs and branch unit
     output mln_pkg::xlen_t      e1_operand_a_o    [mln_pipe_pkg::NumSlots],
@@ -34,11 +36,7 @@ module mln_exu (
     output mln_pkg::bp_update_t bp_update_o,
 
     // E2 late ALU
-    input  mln_pkg::alu_op_e late_op_i,
-    input  logic             late_word_i,
-    input  mln_pkg::xlen_t   late_operand_a_i,
-    input  mln_pkg::xlen_t   late_operand_b_i,
-    output mln_pkg::xlen_t   late_result_o,
+    output mln_pkg::xlen_t late_result_o,
 
     // E3 multiplier result
     output logic           mul_valid_o,
@@ -74,6 +72,13 @@ module mln_exu (
 
   assign advance = !lsu_stall_i && !pipe_hold_i;
 
+  // Copies of the W results of mln_issue, loaded from the same next state
+  mln_pkg::xlen_t w_result_q[NumSlots];
+
+  always_ff @(posedge clk_i) begin
+    w_result_q <= w_result_next_i;
+  end
+
   // In the cycle after a flush every slot is dead, and in the cycle after a
   // mispredict every ahead-thread slot is, because both were issued behind it.
   // Only the valids of what leaves the unit are masked, so that the copies of
@@ -90,10 +95,10 @@ module mln_exu (
 
     // Operand pickup from W
     assign e1_operand_a_o[slot] = mln_pipe_pkg::pick_in_e1(
-        e1_entry[slot].src_a, e1_entry[slot].operand_a, w_result_i[0], w_result_i[1]
+        e1_entry[slot].src_a, e1_entry[slot].operand_a, w_result_q[0], w_result_q[1]
     );
     assign e1_operand_b_o[slot] = mln_pipe_pkg::pick_in_e1(
-        e1_entry[slot].src_b, e1_entry[slot].operand_b, w_result_i[0], w_result_i[1]
+        e1_entry[slot].src_b, e1_entry[slot].operand_b, w_result_q[0], w_result_q[1]
     );
     assign e1_na_a[slot] = mln_pipe_pkg::pick_na_in_e1(
         e1_entry[slot].src_a, e1_entry[slot].na_a, w_na_i[0], w_na_i[1]
@@ -290,12 +295,84 @@ module mln_exu (
     bp_update_o.pred = e1_entry[branch_slot].uop.pred;
   end
 
-  // Late ALU
+  // ---------------------------------------------------------------------------
+  // E2 late ALU
+  // ---------------------------------------------------------------------------
+
+  // The operands of the late op in E2 are kept here, equal in every cycle to
+  // what the E2 pickup of mln_issue selects for that slot. They are picked
+  // from the values that the cascade, E3 and W registers of mln_issue take at
+  // the same edge: the E1 results and operands, the late result leaving E2
+  // (an E3 source is always a late producer) and the next W results. A
+  // consumer held in E2 keeps its value, except that under the registered
+  // hold it follows a W source, because W may still take load data then.
+  logic late_slot_d;
+  mln_pkg::alu_op_e late_op_q;
+  logic late_word_q;
+  mln_pipe_pkg::operand_src_e late_src_d[2];
+  mln_pipe_pkg::operand_src_e late_src_q[2];
+  mln_pkg::xlen_t late_operand_d[2];
+  mln_pkg::xlen_t late_operand_q[2];
+
+  assign late_slot_d = e1_live[1] && e1_entry[1].late;
+
+  function automatic mln_pkg::xlen_t pick_late(mln_pipe_pkg::operand_src_e source,
+                                               mln_pkg::xlen_t operand, mln_pkg::xlen_t cascade,
+                                               mln_pkg::xlen_t late_result,
+                                               mln_pkg::xlen_t w_slot0, mln_pkg::xlen_t w_slot1);
+    mln_pkg::xlen_t value;
+    unique case (source)
+      mln_pipe_pkg::OperandE2Cascade: value = cascade;
+      mln_pipe_pkg::OperandE2FromE3Slot0, mln_pipe_pkg::OperandE2FromE3Slot1: value = late_result;
+      mln_pipe_pkg::OperandE2FromW0: value = w_slot0;
+      mln_pipe_pkg::OperandE2FromW1: value = w_slot1;
+      default: value = operand;
+    endcase
+    return value;
+  endfunction
+
+  always_comb begin
+    for (int unsigned operand = 0; operand < 2; operand++) begin
+      late_src_d[operand] = late_src_q[operand];
+      late_operand_d[operand] = late_operand_q[operand];
+      if (advance) begin
+        late_src_d[operand] = (operand == 0) ? e1_entry[late_slot_d].src_a :
+            e1_entry[late_slot_d].src_b;
+        if (mln_pipe_pkg::operand_in_e1(late_src_d[operand])) begin
+          late_src_d[operand] = mln_pipe_pkg::OperandReady;
+        end
+        late_operand_d[operand] = pick_late(
+            late_src_d[operand],
+            (operand == 0) ? e1_operand_a_o[late_slot_d] : e1_operand_b_o[late_slot_d],
+            e1_result_o[0],
+            late_result_o,
+            w_result_next_i[0],
+            w_result_next_i[1]
+        );
+      end else if (!pipe_hold_i) begin
+        late_src_d[operand] = mln_pipe_pkg::OperandReady;
+      end else if (late_src_q[operand] == mln_pipe_pkg::OperandE2FromW0) begin
+        late_operand_d[operand] = w_result_next_i[0];
+      end else if (late_src_q[operand] == mln_pipe_pkg::OperandE2FromW1) begin
+        late_operand_d[operand] = w_result_next_i[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      late_op_q   <= e1_entry[late_slot_d].uop.alu_op;
+      late_word_q <= e1_entry[late_slot_d].uop.word;
+    end
+    late_src_q     <= late_src_d;
+    late_operand_q <= late_operand_d;
+  end
+
   mln_alu u_late_alu (
-      .op_i    (late_op_i),
-      .word_i  (late_word_i),
-      .a_i     (late_operand_a_i),
-      .b_i     (late_operand_b_i),
+      .op_i    (late_op_q),
+      .word_i  (late_word_q),
+      .a_i     (late_operand_q[0]),
+      .b_i     (late_operand_q[1]),
       .result_o(late_result_o)
   );
 

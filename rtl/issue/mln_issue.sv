@@ -83,7 +83,7 @@ module mln_issue (
     output logic                      exu_pipe_hold_o,
     output logic                      exu_flush_o,
     output mln_pipe_pkg::pipe_entry_t exu_issue_entry_o   [mln_pipe_pkg::NumSlots],
-    output mln_pkg::xlen_t            exu_w_result_o      [mln_pipe_pkg::NumSlots],
+    output mln_pkg::xlen_t            exu_w_result_next_o [mln_pipe_pkg::NumSlots],
     output logic                      exu_w_na_o          [mln_pipe_pkg::NumSlots],
     input  mln_pkg::xlen_t            exu_e1_operand_a_i  [mln_pipe_pkg::NumSlots],
     input  mln_pkg::xlen_t            exu_e1_operand_b_i  [mln_pipe_pkg::NumSlots],
@@ -92,10 +92,6 @@ module mln_issue (
     input  mln_pkg::pc_t              exu_e1_next_pc_i    [mln_pipe_pkg::NumSlots],
     input  logic                      exu_e1_redirect_valid_i,
     input  logic                      exu_e1_redirect_slot_i,
-    output mln_pkg::alu_op_e          exu_late_op_o,
-    output logic                      exu_late_word_o,
-    output mln_pkg::xlen_t            exu_late_operand_a_o,
-    output mln_pkg::xlen_t            exu_late_operand_b_o,
     input  mln_pkg::xlen_t            exu_late_result_i,
     input  logic                      exu_mul_valid_i,
     input  mln_pkg::xlen_t            exu_mul_result_i,
@@ -123,6 +119,8 @@ module mln_issue (
 
     // Privilege unit
     input  mln_pkg::csr_ctx_t        csr_ctx_i,
+    output logic                     csr_next_valid_o,
+    output logic               [11:0] csr_next_addr_o,
     output mln_pkg::csr_req_t        csr_req_o,
     input  mln_pkg::xlen_t           csr_rdata_i,
     input  logic                     csr_illegal_i,
@@ -233,8 +231,6 @@ module mln_issue (
   end
 
   // Stage registers
-  mln_pkg::xlen_t e2_operand_a[NumSlots];
-  mln_pkg::xlen_t e2_operand_b[NumSlots];
   logic e1_na[NumSlots];
   logic e2_na[NumSlots];
   logic e3_na[NumSlots];
@@ -276,8 +272,7 @@ module mln_issue (
       .e1_killed_o         (e1_killed),
       .e2_killed_o         (e2_killed),
       .w_dead_o            (w_dead),
-      .e2_operand_a_o      (e2_operand_a),
-      .e2_operand_b_o      (e2_operand_b),
+      .w_result_next_o     (exu_w_result_next_o),
       .e1_na_o             (e1_na),
       .e2_na_o             (e2_na),
       .e3_na_o             (e3_na),
@@ -306,19 +301,16 @@ module mln_issue (
     branch_resolve_o.seq = branch_resolve_seq_q;
   end
 
-  // Execution unit hookup
-  logic late_slot;
+  // The privilege unit registers the address of the CSR op in E3 and reads
+  // from it once the op is in W
+  assign csr_next_valid_o = e3_q[0].valid && e3_q[0].uop.unit == mln_pkg::UnitCsr;
+  assign csr_next_addr_o  = e3_q[0].uop.csr_addr;
 
-  assign late_slot = e2_q[1].valid && e2_q[1].late;
+  // Execution unit hookup
   assign exu_pipe_hold_o = hold_q;
-  assign exu_late_op_o = e2_q[late_slot].uop.alu_op;
-  assign exu_late_word_o = e2_q[late_slot].uop.word;
-  assign exu_late_operand_a_o = e2_operand_a[late_slot];
-  assign exu_late_operand_b_o = e2_operand_b[late_slot];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_exu
     assign exu_issue_entry_o[slot] = issued[slot];
-    assign exu_w_result_o[slot] = w_q[slot].result;
     assign exu_w_na_o[slot] = w_na[slot];
   end
 

@@ -52,9 +52,10 @@ module mln_issue_stages (
     output logic                      e2_killed_o[mln_pipe_pkg::NumSlots],
     output logic [mln_pipe_pkg::NumSlots-1:0] w_dead_o,
 
-    // Picked operands and NA flags
-    output mln_pkg::xlen_t e2_operand_a_o      [mln_pipe_pkg::NumSlots],
-    output mln_pkg::xlen_t e2_operand_b_o      [mln_pipe_pkg::NumSlots],
+    // Next W results, for the copies in the execution unit
+    output mln_pkg::xlen_t w_result_next_o[mln_pipe_pkg::NumSlots],
+
+    // NA flags after the operand pickup
     output logic           e1_na_o             [mln_pipe_pkg::NumSlots],
     output logic           e2_na_o             [mln_pipe_pkg::NumSlots],
     output logic           e3_na_o             [mln_pipe_pkg::NumSlots],
@@ -174,8 +175,6 @@ module mln_issue_stages (
     );
     assign e1_na_o[slot] = e1_na_a[slot] || e1_na_b[slot] || e1_q[slot].na_c;
     assign e2_na_o[slot] = e2_na_a[slot] || e2_na_b[slot] || e2_q[slot].na_c;
-    assign e2_operand_a_o[slot] = e2_operand_a[slot];
-    assign e2_operand_b_o[slot] = e2_operand_b[slot];
     assign e3_na_o[slot] = e3_na[slot];
     assign w_na_o[slot] = w_na[slot];
 
@@ -394,6 +393,7 @@ module mln_issue_stages (
     assign e2_o[slot] = e2_q[slot];
     assign e3_o[slot] = e3_q[slot];
     assign w_o[slot]  = w_q[slot];
+    assign w_result_next_o[slot] = w_d[slot].result;
   end
 
   logic unused_fields;

@@ -7,9 +7,11 @@
 // returns a hit and an old value. Here we merge the read values, apply the
 // generic checks (unknown CSR, privilege in address bits [9:8], write to a
 // read-only CSR) and the block-specific ones, and let a write land at the
-// clock edge only when it is legal and no trap is taken in the same cycle. In
-// the shadow cycle after a W decision, which the registered flush marks, no
-// request from a slot is acted on and no slot event is counted.
+// clock edge only when it is legal and no trap is taken in the same cycle. The
+// address is registered from the CSR op in E3, so the read starts from our own
+// flops in the cycle the op reaches W. In the shadow cycle after a W decision,
+// which the registered flush marks, no request from a slot is acted on and no
+// slot event is counted.
 module mln_priv #(
     parameter mln_pkg::cfg_t Cfg = mln_pkg::CfgLarge,
     parameter bit FpuPresent = 1'b0
@@ -26,6 +28,8 @@ module mln_priv #(
     input  mln_pkg::xlen_t                 dm_halt_addr_i,
     input  mln_pkg::xlen_t                 dm_exception_addr_i,
     output mln_pkg::csr_ctx_t              csr_ctx_o,
+    input  logic                           csr_next_valid_i,
+    input  logic                     [11:0] csr_next_addr_i,
     input  mln_pkg::csr_req_t              csr_req_i,
     output mln_pkg::xlen_t                 csr_rdata_o,
     output logic                           csr_illegal_o,
@@ -115,6 +119,18 @@ module mln_priv #(
   counter_vector_t scounteren;
   pmp_state_t pmp;
 
+  // Address of the CSR op that reaches W next. Only one CSR op is in the
+  // pipeline at a time, so the register holds while E3 has none.
+  logic [11:0] csr_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_addr_q <= '0;
+    end else if (csr_next_valid_i) begin
+      csr_addr_q <= csr_next_addr_i;
+    end
+  end
+
   // Access checks
   logic csr_unknown;
   logic csr_privilege_low;
@@ -124,9 +140,8 @@ module mln_priv #(
 
   assign csr_unknown = !(status_hit || irq_hit || control_hit || counter_hit || pmp_hit || fp_hit ||
                         debug_hit || trigger_hit);
-  assign csr_privilege_low = csr_req_i.addr[CsrPrivField+:2] > priv;
-  assign csr_read_only = csr_req_i.write &&
-      (csr_req_i.addr[CsrAccessField+:2] == CsrAccessReadOnly);
+  assign csr_privilege_low = csr_addr_q[CsrPrivField+:2] > priv;
+  assign csr_read_only = csr_req_i.write && (csr_addr_q[CsrAccessField+:2] == CsrAccessReadOnly);
   assign csr_illegal = csr_unknown || csr_privilege_low || csr_read_only || tvm_trap ||
       counter_blocked || fp_blocked || debug_blocked;
   assign csr_write = csr_valid && csr_req_i.write && !csr_illegal && !trap_w.valid;
@@ -139,7 +154,7 @@ module mln_priv #(
   // compare, which is more than fits between the two port budgets. The
   // retire stage uses the flush only for a CSR write that retires.
   assign csr_tlb_flush_o = csr_valid && csr_req_i.write &&
-      ((csr_req_i.addr == CsrSatp) || pmp_hit);
+      ((csr_addr_q == CsrSatp) || pmp_hit);
 
   // No CSR here has a read side effect, so the read flag is not needed
   logic unused_csr_read;
@@ -155,7 +170,7 @@ module mln_priv #(
   mln_priv_trigger u_trigger (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .csr_addr_i        (csr_req_i.addr),
+      .csr_addr_i        (csr_addr_q),
       .csr_op_i          (csr_req_i.op),
       .csr_wdata_i       (csr_req_i.wdata),
       .csr_write_i       (csr_write),
@@ -203,7 +218,7 @@ module mln_priv #(
   mln_priv_debug u_debug (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .csr_addr_i         (csr_req_i.addr),
+      .csr_addr_i         (csr_addr_q),
       .csr_op_i           (csr_req_i.op),
       .csr_wdata_i        (csr_req_i.wdata),
       .csr_write_i        (csr_write),
@@ -252,7 +267,7 @@ module mln_priv #(
   mln_priv_status u_status (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .csr_addr_i  (csr_req_i.addr),
+      .csr_addr_i  (csr_addr_q),
       .csr_op_i    (csr_req_i.op),
       .csr_wdata_i (csr_req_i.wdata),
       .csr_write_i (csr_write),
@@ -281,7 +296,7 @@ module mln_priv #(
   mln_priv_irq u_irq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .csr_addr_i   (csr_req_i.addr),
+      .csr_addr_i   (csr_addr_q),
       .csr_op_i     (csr_req_i.op),
       .csr_wdata_i  (csr_req_i.wdata),
       .csr_write_i  (csr_write),
@@ -306,7 +321,7 @@ module mln_priv #(
   ) u_control (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .csr_addr_i    (csr_req_i.addr),
+      .csr_addr_i    (csr_addr_q),
       .csr_op_i      (csr_req_i.op),
       .csr_wdata_i   (csr_req_i.wdata),
       .csr_write_i   (csr_write),
@@ -325,7 +340,7 @@ module mln_priv #(
   mln_priv_counters u_counters (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .csr_addr_i    (csr_req_i.addr),
+      .csr_addr_i    (csr_addr_q),
       .csr_op_i      (csr_req_i.op),
       .csr_wdata_i   (csr_req_i.wdata),
       .csr_write_i   (csr_write),
@@ -343,7 +358,7 @@ module mln_priv #(
   mln_priv_pmp u_pmp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .csr_addr_i  (csr_req_i.addr),
+      .csr_addr_i  (csr_addr_q),
       .csr_op_i    (csr_req_i.op),
       .csr_wdata_i (csr_req_i.wdata),
       .csr_write_i (csr_write),
@@ -360,7 +375,7 @@ module mln_priv #(
   ) u_fp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .csr_addr_i   (csr_req_i.addr),
+      .csr_addr_i   (csr_addr_q),
       .csr_op_i     (csr_req_i.op),
       .csr_wdata_i  (csr_req_i.wdata),
       .csr_write_i  (csr_write),
@@ -410,6 +425,7 @@ module mln_priv #(
               clk_i, rst_ni)
   `MLN_ASSERT(flush_needs_write, csr_tlb_flush_o |-> csr_req_i.valid && csr_req_i.write, clk_i,
               rst_ni)
+  `MLN_ASSERT(csr_address_ahead, csr_req_i.valid |-> csr_req_i.addr == csr_addr_q, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(csr_illegal_known, csr_illegal_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(ctx_known, csr_ctx_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(trap_valid_known, trap_req_i.valid, clk_i, rst_ni)

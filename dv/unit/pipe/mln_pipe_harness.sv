@@ -2,6 +2,8 @@
 // state. Speculation control is held non-speculative and the LSU never parks a
 // load, so the harness runs the pipeline with speculation off.
 
+`include "mln_assert.svh"
+
 module mln_pipe_harness (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +30,8 @@ module mln_pipe_harness (
     input  logic              lsu_irrevocable_i,
 
     input  mln_pkg::csr_ctx_t        csr_ctx_i,
+    output logic                     csr_next_valid_o,
+    output logic               [11:0] csr_next_addr_o,
     output mln_pkg::csr_req_t        csr_req_o,
     input  mln_pkg::xlen_t           csr_rdata_i,
     input  logic                     csr_illegal_i,
@@ -77,7 +81,7 @@ module mln_pipe_harness (
   logic exu_pipe_hold;
   logic exu_flush;
   mln_pipe_pkg::pipe_entry_t exu_issue_entry[NumSlots];
-  mln_pkg::xlen_t exu_w_result[NumSlots];
+  mln_pkg::xlen_t exu_w_result_next[NumSlots];
   logic exu_w_na[NumSlots];
   mln_pkg::xlen_t exu_e1_operand_a[NumSlots];
   mln_pkg::xlen_t exu_e1_operand_b[NumSlots];
@@ -90,10 +94,6 @@ module mln_pipe_harness (
   mln_pkg::xlen_t exu_e1_result[NumSlots];
   logic exu_e1_mispredict[NumSlots];
   mln_pkg::pc_t exu_e1_next_pc[NumSlots];
-  mln_pkg::alu_op_e exu_late_op;
-  logic exu_late_word;
-  mln_pkg::xlen_t exu_late_operand_a;
-  mln_pkg::xlen_t exu_late_operand_b;
   mln_pkg::xlen_t exu_late_result;
   logic exu_mul_valid;
   mln_pkg::xlen_t exu_mul_result;
@@ -169,7 +169,7 @@ module mln_pipe_harness (
       .exu_pipe_hold_o     (exu_pipe_hold),
       .exu_flush_o         (exu_flush),
       .exu_issue_entry_o   (exu_issue_entry),
-      .exu_w_result_o      (exu_w_result),
+      .exu_w_result_next_o (exu_w_result_next),
       .exu_w_na_o          (exu_w_na),
       .exu_e1_operand_a_i  (exu_e1_operand_a),
       .exu_e1_operand_b_i  (exu_e1_operand_b),
@@ -178,10 +178,6 @@ module mln_pipe_harness (
       .exu_e1_next_pc_i    (exu_e1_next_pc),
       .exu_e1_redirect_valid_i(exu_e1_redirect.valid),
       .exu_e1_redirect_slot_i(exu_e1_redirect_slot),
-      .exu_late_op_o       (exu_late_op),
-      .exu_late_word_o     (exu_late_word),
-      .exu_late_operand_a_o(exu_late_operand_a),
-      .exu_late_operand_b_o(exu_late_operand_b),
       .exu_late_result_i   (exu_late_result),
       .exu_mul_valid_i     (exu_mul_valid),
       .exu_mul_result_i    (exu_mul_result),
@@ -205,6 +201,8 @@ module mln_pipe_harness (
       .park_i              ('0),
       .park_release_o      (),
       .csr_ctx_i           (csr_ctx_i),
+      .csr_next_valid_o    (csr_next_valid_o),
+      .csr_next_addr_o     (csr_next_addr_o),
       .csr_req_o           (csr_req_o),
       .csr_rdata_i         (csr_rdata_i),
       .csr_illegal_i       (csr_illegal_i),
@@ -271,7 +269,7 @@ module mln_pipe_harness (
       .pipe_hold_i     (exu_pipe_hold),
       .flush_i         (exu_flush),
       .issue_entry_i   (exu_issue_entry),
-      .w_result_i      (exu_w_result),
+      .w_result_next_i (exu_w_result_next),
       .w_na_i          (exu_w_na),
       .e1_operand_a_o  (exu_e1_operand_a),
       .e1_operand_b_o  (exu_e1_operand_b),
@@ -281,10 +279,6 @@ module mln_pipe_harness (
       .bp_update_o     (bp_update_o),
       .e1_redirect_o   (exu_e1_redirect),
       .e1_redirect_slot_o(exu_e1_redirect_slot),
-      .late_op_i       (exu_late_op),
-      .late_word_i     (exu_late_word),
-      .late_operand_a_i(exu_late_operand_a),
-      .late_operand_b_i(exu_late_operand_b),
       .late_result_o   (exu_late_result),
       .mul_valid_o     (exu_mul_valid),
       .mul_result_o    (exu_mul_result),
@@ -324,5 +318,22 @@ module mln_pipe_harness (
       .cpf_na_o      (),
       .cpf_tag_o     ()
   );
+
+  // The late ALU's operand register in mln_exu must hold what the E2 pickup
+  // of mln_issue selects for the late slot, and the W copies the W results
+  logic late_slot;
+  logic late_in_e2;
+
+  assign late_slot  = u_issue.e2_q[1].valid && u_issue.e2_q[1].late;
+  assign late_in_e2 = u_issue.e2_q[late_slot].valid && u_issue.e2_q[late_slot].late;
+
+  `MLN_ASSERT(late_operand_a_mirrored, late_in_e2 |->
+              u_exu.late_operand_q[0] == u_issue.u_stages.e2_operand_a[late_slot], clk_i, rst_ni)
+  `MLN_ASSERT(late_operand_b_mirrored, late_in_e2 |->
+              u_exu.late_operand_q[1] == u_issue.u_stages.e2_operand_b[late_slot], clk_i, rst_ni)
+  `MLN_ASSERT(late_op_mirrored, late_in_e2 |->
+              u_exu.late_op_q == u_issue.e2_q[late_slot].uop.alu_op, clk_i, rst_ni)
+  `MLN_ASSERT(w_results_mirrored, u_exu.w_result_q[0] == u_issue.w_q[0].result &&
+              u_exu.w_result_q[1] == u_issue.w_q[1].result, clk_i, rst_ni)
 
 endmodule

@@ -973,6 +973,8 @@ module mln_pipe_tb;
   logic lsu_flush;
   logic lsu_irrevocable;
   csr_ctx_t csr_ctx;
+  logic csr_next_valid;
+  logic [11:0] csr_next_addr;
   csr_req_t csr_req;
   xlen_t csr_rdata;
   logic csr_illegal;
@@ -1029,6 +1031,8 @@ module mln_pipe_tb;
       .lsu_flush_o      (lsu_flush),
       .lsu_irrevocable_i(lsu_irrevocable),
       .csr_ctx_i        (csr_ctx),
+      .csr_next_valid_o (csr_next_valid),
+      .csr_next_addr_o  (csr_next_addr),
       .csr_req_o        (csr_req),
       .csr_rdata_i      (csr_rdata),
       .csr_illegal_i    (csr_illegal),
@@ -1064,6 +1068,8 @@ module mln_pipe_tb;
       .dm_halt_addr_i ('0),
       .dm_exception_addr_i('0),
       .csr_ctx_o      (csr_ctx),
+      .csr_next_valid_i(csr_next_valid),
+      .csr_next_addr_i (csr_next_addr),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
       .csr_illegal_o  (csr_illegal),

@@ -96,6 +96,8 @@ module mln_priv_tb;
   logic irq_msoft;
   logic irq_mext;
   logic irq_sext;
+  logic csr_next_valid;
+  logic [11:0] csr_next_addr;
   csr_req_t csr_req;
   trap_req_t trap_req;
   logic mret;
@@ -139,6 +141,8 @@ module mln_priv_tb;
       .dm_halt_addr_i (DmHaltAddress),
       .dm_exception_addr_i(DmExceptionAddress),
       .csr_ctx_o      (ctx),
+      .csr_next_valid_i(csr_next_valid),
+      .csr_next_addr_i (csr_next_addr),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (csr_rdata),
       .csr_illegal_o  (csr_illegal),
@@ -180,6 +184,8 @@ module mln_priv_tb;
       .dm_halt_addr_i (DmHaltAddress),
       .dm_exception_addr_i(DmExceptionAddress),
       .csr_ctx_o      (small_ctx),
+      .csr_next_valid_i(csr_next_valid),
+      .csr_next_addr_i (csr_next_addr),
       .csr_req_i      (csr_req),
       .csr_rdata_o    (small_csr_rdata),
       .csr_illegal_o  (small_csr_illegal),
@@ -232,6 +238,8 @@ module mln_priv_tb;
   // ---------------------------------------------------------------------------
 
   task automatic quiet();
+    csr_next_valid = 1'b0;
+    csr_next_addr  = '0;
     csr_req      = '0;
     trap_req     = '0;
     mret         = 1'b0;
@@ -268,9 +276,19 @@ module mln_priv_tb;
     @(negedge clk);
   endtask
 
+  // The CSR op passes E3 the cycle before its request, where the unit
+  // registers its address
+  task automatic csr_ahead(input logic [11:0] addr);
+    csr_next_valid = 1'b1;
+    csr_next_addr  = addr;
+    @(negedge clk);
+    csr_next_valid = 1'b0;
+  endtask
+
   task automatic csr_access(input csr_op_e op, input logic [11:0] addr, input xlen_t wdata,
                             input logic write, output xlen_t rdata, output logic illegal,
                             output logic flush);
+    csr_ahead(addr);
     csr_req = '{valid: 1'b1, op: op, addr: addr, wdata: wdata, read: 1'b1, write: write};
     #1;
     rdata   = csr_rdata;
@@ -667,6 +685,7 @@ module mln_priv_tb;
 
     // A trap in the same cycle wins over a CSR write
     csr_write(Mscratch, 64'h55);
+    csr_ahead(Mscratch);
     csr_req  = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: 64'hAA, read: 1'b1, write: 1'b1};
     trap_req = '{
         valid: 1'b1,
@@ -898,15 +917,16 @@ module mln_priv_tb;
     logic  illegal;
     logic  flush;
 
-    // mcycle counts every cycle, a write wins over the increment
+    // mcycle counts every cycle, a write wins over the increment. Each access
+    // takes two cycles, its E3 cycle and its W cycle.
     csr_read(Mcycle, first);
     csr_read(Mcycle, second);
-    check("mcycle step", second - first, 64'd1);
+    check("mcycle step", second - first, 64'd2);
     csr_read(Cycle, second);
-    check("cycle mirror", second - first, 64'd2);
+    check("cycle mirror", second - first, 64'd4);
     csr_write(Mcycle, 64'h1000);
-    // The shadow cycle after the write counts one
-    expect_csr("mcycle written", Mcycle, 64'h1001);
+    // The shadow cycle after the write and the next access's E3 cycle count
+    expect_csr("mcycle written", Mcycle, 64'h1002);
     csr_write(Mcountinhibit, '1);
     expect_csr("mcountinhibit writable", Mcountinhibit, 64'h7FD);
     csr_read(Mcycle, first);
@@ -1016,6 +1036,7 @@ module mln_priv_tb;
 
   task automatic test_mlnspec();
     csr_write(Mlnspec, 64'd2);
+    csr_ahead(Mlnspec);
     csr_req = '{valid: 1'b1, op: CsrSet, addr: Mlnspec, wdata: '0, read: 1'b1, write: 1'b0};
     #1;
     check("large simultaneous", csr_rdata, 64'd2);
@@ -1234,6 +1255,7 @@ module mln_priv_tb;
   // that arrive then stay pending and are taken once, and slot events do not
   // count while the others do
   task automatic write_into_shadow(input xlen_t value);
+    csr_ahead(Mscratch);
     csr_req = '{valid: 1'b1, op: CsrWrite, addr: Mscratch, wdata: value, read: 1'b1, write: 1'b1};
     @(negedge clk);
     csr_req = '0;
@@ -1311,6 +1333,7 @@ module mln_priv_tb;
   task automatic test_reset_mid_traffic();
     csr_write(Mscratch, 64'h77);
     csr_write(Mtvec, 64'h0000_0000_8000_0100);
+    csr_ahead(Mscratch);
     csr_req = '{
         valid: 1'b1,
         op: CsrWrite,
