@@ -107,12 +107,13 @@ module mln_issue_entry (
     end
   end
 
-  // LSU request for the memory op entering E1
+  // LSU request for the memory op entering E1. A pair never holds two memory
+  // ops, so the slot is chosen from the uops alone and the take only sets the
+  // valid.
   logic lsu_slot;
 
-  assign lsu_slot = take_i[1] && mln_pipe_pkg::is_memory(
-      uop_i[1].unit, uop_i[1].exception.valid
-  );
+  assign lsu_slot = mln_pipe_pkg::is_memory(uop_i[1].unit, uop_i[1].exception.valid) &&
+      !mln_pipe_pkg::is_memory(uop_i[0].unit, uop_i[0].exception.valid);
 
   always_comb begin
     lsu_req_o = '0;

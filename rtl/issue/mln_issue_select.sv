@@ -2,11 +2,12 @@
 
 `include "mln_assert.svh"
 
-// Picks the thread that issues: the behind thread whenever its DQ head is
-// ready, else the ahead thread unless it is stopped. The two uops it offers
-// carry their sequence numbers, and the stop says when nothing may issue: the
-// pipeline holds, a flush or kill is in its register, a barrier is in flight,
-// or a single step has issued its instruction.
+// Picks the thread that issues: the behind thread whenever its DQ head was
+// ready in the cycle before, else the ahead thread unless it is stopped. The
+// two uops it offers carry their sequence numbers, and the stop says when
+// nothing may issue: the pipeline holds, a flush or kill is in its register, a
+// barrier is in flight, the behind thread's head is no longer ready, or a
+// single step has issued its instruction.
 module mln_issue_select (
     input logic clk_i,
     input logic rst_ni,
@@ -67,8 +68,21 @@ module mln_issue_select (
       (e3_i[1].valid && e3_i[1].behind && e3_i[1].uop.unit == mln_pkg::UnitLsu &&
        e3_i[1].uop.lsu_op == mln_pkg::LsuStore);
 
-  // The behind thread goes first whenever its head is ready
-  assign issue_behind = replay_valid_i;
+  // The behind thread goes first whenever its head is ready. The choice is
+  // made from a flop, because the head's ready comes late from speculation
+  // control and would otherwise steer every operand and request of the pair.
+  // A head that is no longer ready costs one empty issue cycle.
+  logic behind_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      behind_q <= 1'b0;
+    end else begin
+      behind_q <= replay_valid_i;
+    end
+  end
+
+  assign issue_behind = behind_q;
   assign ahead_blocked = issue_behind || ahead_stop_i || fault_halt_q;
 
   mln_pkg::uop_t issue_uop[NumSlots];
@@ -100,7 +114,8 @@ module mln_issue_select (
   logic step_issued_q;
 
   assign stop = !advance_i || shadow_i || kill_i || barrier_i ||
-      (issue_behind && replay_is_load && replay_store_in_e3) || (debug_step_i && step_issued_q);
+      (issue_behind && (!replay_valid_i || (replay_is_load && replay_store_in_e3))) ||
+      (debug_step_i && step_issued_q);
 
   // Sequence numbers, given in program order before issue
   mln_pkg::seq_t seq_q;
@@ -170,5 +185,7 @@ module mln_issue_select (
 
   `MLN_ASSERT(fault_halts_ahead, fault_halt_q |-> !(|issue_take_o), clk_i, rst_ni)
   `MLN_ASSERT(replay_alone, replay_take_o |-> !take_i[1], clk_i, rst_ni)
+  `MLN_ASSERT(replay_take_ready, replay_take_o |-> replay_valid_i, clk_i, rst_ni)
+  `MLN_COVER(cover_head_lost, behind_q && !replay_valid_i && !shadow_i, clk_i, rst_ni)
 
 endmodule
