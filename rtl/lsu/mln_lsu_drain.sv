@@ -172,11 +172,14 @@ module mln_lsu_drain #(
         end
       end
 
+      // We keep asking for the locked arrays whether the lookup hits or not,
+      // so the grant does not wait for the tag compare. A miss leaves the
+      // arrays idle for this cycle.
       DrainLookup: begin
         guard_clear = 1'b1;
         state_d = DrainIdle;
+        req_o = 1'b1;
         if (lookup_i.hit) begin
-          req_o = 1'b1;
           access_o.write = 1'b1;
           pop_o = 1'b1;
           drain_o.valid = 1'b1;

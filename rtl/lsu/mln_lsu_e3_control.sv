@@ -260,10 +260,12 @@ module mln_lsu_e3_control (
               state_o = E3Uncached;
             end
           end else if (e3_i.op == LsuStore) begin
+            // A replayed store owns its entry and is never blocked, so its
+            // update does not wait for the queue's room
+            store_update_o = e3_i.behind;
             if (!store_blocked_i) begin
               finish_o = 1'b1;
               store_accept_o = new_entry_i;
-              store_update_o = e3_i.behind;
               mem_write = !e3_i.scout;
             end else if (speculative_i) begin
               done_o = 1'b1;

@@ -9,6 +9,7 @@
 // whose loads may have read past it.
 module mln_lsu_e3_queue (
     // E3 op and what the pipeline decided about it
+    input logic                      e3_live_i,
     input logic                      e3_move_i,
     input logic                      e3_leave_i,
     input logic                      e3_store_leave_i,
@@ -136,7 +137,10 @@ module mln_lsu_e3_queue (
 
   // A replayed store that resolves its address checks the alias bits of its
   // epoch and the younger one, and every ahead-thread load that has searched
-  // the queue but not yet set its bit (E2 and the parked load's lookup)
+  // the queue but not yet set its bit (E2 and the parked load's lookup). The
+  // check runs in every cycle the store waits in E3, not only when it leaves,
+  // so the stall stays off the fail. A load that aliases while the store
+  // waits has read stale data all the same.
   epoch_mask_t store_epochs;
   logic        e2_ahead_load_match;
   logic        alias_fail;
@@ -151,10 +155,13 @@ module mln_lsu_e3_queue (
 
   assign alias_probe_set_o = e3_set_i;
   assign alias_probe_epochs_o = store_epochs;
+  // The E2 load is compared by the line's offset within the page, which its
+  // virtual address gives from a flop, so the DTLB's answer stays off the
+  // fail. Like the bits, this can fail too often but never too rarely.
   assign e2_ahead_load_match = e2_valid_i && (e2_i.op == LsuLoad) && !e2_i.behind &&
-      !e2_i.base_na && e2_tlb_i.hit &&
-      (e2_tlb_i.paddr[PaWidth-1:LineOffsetWidth] == e3_line_i);
-  assign alias_fail = sq_update_o && !sq_update_addr_known_i &&
+      !e2_i.base_na && (e2_vaddr_i[PageOffsetWidth-1:LineOffsetWidth] ==
+      e3_line_i[PageOffsetWidth-LineOffsetWidth-1:0]);
+  assign alias_fail = e3_live_i && e3_update_leave_i && !sq_update_addr_known_i &&
       (alias_probe_i || e2_ahead_load_match ||
        (park_probe_valid_i && (park_probe_line_i == e3_line_i)));
 

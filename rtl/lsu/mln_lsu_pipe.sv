@@ -455,6 +455,7 @@ module mln_lsu_pipe #(
   assign e3_search = e3_req_o && e3_access_o.read;
 
   mln_lsu_e3_queue u_e3_queue (
+      .e3_live_i             (e3_valid_q && !flush_i),
       .e3_move_i             (e3_move),
       .e3_leave_i            (e3_leave),
       .e3_store_leave_i      (e3_store_leave),

@@ -119,12 +119,15 @@ module mln_lsu_ptw #(
         end
       end
 
+      // An update keeps the arrays locked through its lookup whether it hits
+      // or not, so the grant does not wait for the tag and word compares. A
+      // miss or a changed entry leaves the arrays idle for one cycle.
       PtwLookup: begin
         guard_clear = 1'b1;
+        req_o = req_q.compare_swap;
+        lock_o = req_q.compare_swap;
         if (lookup_i.hit) begin
           if (req_q.compare_swap && (lookup_i.word == req_q.expected)) begin
-            req_o   = 1'b1;
-            lock_o  = 1'b1;
             capture = 1'b1;
             state_d = PtwWrite;
           end else begin
