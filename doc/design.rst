@@ -152,6 +152,13 @@ feeding a simple operation issues its consumer one cycle later on the late
 ALU, so a load costs one bubble; an early-ALU consumer issues two cycles
 later. Results are forwarded from E1, E2, E3 and W.
 
+The late ALU computes from an operand register of its own inside
+``mln_exu``. Its operands are picked one cycle ahead, from the values that the
+cascade, E3 and W registers of the issue stage take at the same edge, so a
+late result leaves ``mln_exu`` through the ALU alone. ``mln_exu`` also keeps a
+copy of both W results, loaded from the issue stage's next W state, from
+which an E1 operand is picked up.
+
 Branches resolve in E1. The branch unit's operands are flops inside
 ``mln_exu``, so a mispredicted branch redirects fetch in its E1 cycle through
 compare and fetch's next-PC mux alone, which costs five cycles. Nothing else
@@ -171,6 +178,11 @@ I/O accesses) perform them only as the oldest instruction in the pipeline.
 After every CSR write, ``xret``, ``fence.i``, ``sfence.vma`` and ``wfi`` the
 core refetches the next instruction, so the instructions behind see the new
 state.
+
+A CSR instruction reads and writes its CSR at W, as the only instruction in
+the pipeline. The privilege unit registers the CSR address while the
+instruction is in E3, so the read multiplexer starts from its own flop and
+the value still reflects every earlier write.
 
 Traps and interrupts are taken at W. A pending interrupt is taken at the oldest
 instruction that has not retired, which does not execute. If that instruction
@@ -613,12 +625,18 @@ same thread only. The behind thread does not issue a load while a replayed
 store is in E3. A replayed load that misses again waits at W for its fill and
 is never deferred again.
 
+The issue stage chooses the thread from a flop: the behind thread issues in
+a cycle when its head was ready in the cycle before, and the replay is taken
+if the head is still ready. The first replay of a run therefore issues one
+cycle after the head becomes ready, and a head that stops being ready leaves
+one cycle in which neither thread issues.
+
 Under the exclusive policy the ahead thread stops issuing from the cycle a
 replay can start until thread sync or a fail. Under the simultaneous policy
-the issue stage takes the behind thread whenever its head is ready and the
-ahead thread otherwise. A load of the ahead thread that waits at W for an MSHR
-when the DQ head becomes ready is squashed and fetched again, so replay is
-never stuck behind it.
+the issue stage takes the behind thread in the cycle after its head is ready
+and the ahead thread otherwise. A load of the ahead thread that waits at W
+for an MSHR when the DQ head becomes ready is squashed and fetched again, so
+replay is never stuck behind it.
 
 Commit and fail
 ~~~~~~~~~~~~~~~
@@ -1100,7 +1118,10 @@ When a replayed store fills in an address that was unknown, it checks the
 alias bits of its epoch and the younger one in both candidate sets of its line,
 the ahead-thread load in E2 and the parked load's own lookup. Any hit fails the
 store's epoch and the younger one. The check covers a whole set rather than a
-line, so it can fail too often but never too rarely. The behind thread does
+line, and the load in E2 is matched by its line's offset within the page,
+from its virtual address, so the check can fail too often but never too
+rarely. It is made in every cycle the store spends in E3, so a store held
+there can ask for the fail before it leaves. The behind thread does
 not issue a load while a replayed store is in E3, so a replayed load never
 searches past an address about to be filled in.
 

@@ -1049,7 +1049,102 @@ gets the 500 ps that the two port budgets leave.
 The TLB flush used to be raised only for a write that changes ``satp`` or a
 PMP register, which put the read, the CSR operation and a compare on the path
 (-253 ps). It is now raised for every such write (design document, "MMU and
-privilege"). The other three misses remain (known issues).
+privilege").
+
+Registered CSR address and precomputed interrupt handlers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CSR instruction is the only instruction in the pipeline, so the issue stage
+tells the unit its address while it is in E3 (``csr_next_valid_i``,
+``csr_next_addr_i``) and the unit registers it in ``csr_addr_q``. The address
+decode of the eight blocks, the read multiplexer and the access checks then
+start from that flop in the cycle the instruction reaches W. The W request
+still carries the address, and the assertion ``csr_address_ahead`` checks
+that the two agree.
+
+The trap vector is still formed from the W request. Two versions that
+shortened it were synthesized and dropped, since both missed by more than the
+original (-132 ps). The first added the request's cause to the low base bits
+only and let the carry select the upper bits or their increment (-181 ps),
+and the carry then drove the select of 57 bits. The second worked out the
+vectored handlers and the delegation of an interrupt from the cause that the
+unit offers in the same cycle, which comes from its own flops (-156 ps). In
+both the remaining path runs through the delegation of an exception's cause
+and the selects of the 64-bit handler, so the trap vector needs a registered
+design of its own (known issues).
+
+``make synth-unit PNR_UNIT=priv`` gives these figures before (revision
+b0c8179) and after the registered address (revision 6c99020):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Contents after
+   * - ``csr_req_i`` to ``csr_rdata_o``
+     - -166
+     - 761
+     - from ``csr_addr_q`` through the decode and the read multiplexer
+   * - ``trap_req_i`` to ``trap_pc_o``
+     - -132
+     - -134
+     - unchanged
+   * - ``trap_req_i`` to ``debug_entry_o``
+     - -18
+     - 53
+     - unchanged logic, less load on the request
+   * - ``csr_req_i`` to ``csr_illegal_o``
+     - 80
+     - 261
+     - write flag and the access checks
+   * - Flop to flop
+     - 1,647
+     - 1,635
+     -
+
+The unit has 28,873 cells and 3,250 flops after the change (28,545 and
+3,238 before).
+
+.. list-table:: Ten worst paths of ``priv`` after the changes
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -134
+     - ``trap_req_i[133]``
+     - ``trap_pc_o[44]``
+   * - 53
+     - ``trap_req_i[133]``
+     - ``debug_entry_o``
+   * - 125
+     - ``trap_req_i[133]``
+     - ``debug_cause_o[2]``
+   * - 196
+     - ``flush_i``
+     - ``xret_pc_o[1]``
+   * - 234
+     - ``dret_i``
+     - ``xret_pc_o[45]``
+   * - 261
+     - ``csr_req_i[0]``
+     - ``csr_illegal_o``
+   * - 317
+     - ``flush_i``
+     - ``csr_tlb_flush_o``
+   * - 761
+     - ``csr_addr_q[1]/QN``
+     - ``csr_rdata_o[5]``
+   * - 820
+     - ``trap_req_i[133]``
+     - ``u_status.scause_q[23]/D``
+   * - 820
+     - ``trap_req_i[133]``
+     - ``u_status.stval_q[22]/D``
 
 Synthesis of the FPU sub-units
 ------------------------------
@@ -1439,6 +1534,116 @@ ends at a flop of the fail merge or in the issue stage. The other LSU
 sub-units were not synthesized again, and the whole core's figures below
 predate the change.
 
+Alias check and read-modify-write requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three changes take the stall, the DTLB's answer and the tag compare off the
+paths that missed (design document, "Speculative-read and alias bits"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Path that missed
+     - Change
+   * - ``sq_full_i`` through the E3 stall and the store-queue update to
+       ``fail_o`` in ``lsu_pipe``
+     - The alias check of a replayed store runs in every cycle the store is
+       in E3 (``e3_live_i``) rather than only when it leaves. A replayed
+       store owns its entry, so its update no longer waits for the queue's
+       room.
+   * - ``dtlb_rsp_i`` through the E2 load's line compare to ``fail_o`` in
+       ``lsu_pipe``
+     - The E2 load is matched by the line's offset within the page, taken
+       from its virtual address, like the per-set alias bits a superset of
+       the loads that alias.
+   * - The tag RAM through the hit of a drain or walker read-modify-write
+       and the arbiter to the data RAM requests in ``lsu``
+     - The drain asks for the locked arrays in its lookup cycle whether it
+       hits or not, and the walker keeps an update's arrays locked through
+       its lookup. The grant no longer waits for the tag and word compares,
+       and a miss leaves the arrays idle for one cycle.
+
+``make synth-unit PNR_UNIT=lsu_pipe`` gives these figures before (revision
+b0c8179), after the first change alone and after all three (revision
+3381bcc):
+
+.. list-table:: Worst setup slack (ps) of ``make synth-unit PNR_UNIT=lsu_pipe``
+   :header-rows: 1
+   :widths: 16 12 10 14 48
+
+   * - RTL
+     - Cells
+     - Flops
+     - Flop to flop
+     - Worst from an input to an output
+   * - before
+     - 14,352
+     - 1,356
+     - 1,341
+     - -66, ``sq_full_i`` to ``fail_o``
+   * - alias check in every E3 cycle
+     - 14,177
+     - 1,356
+     - 1,364
+     - -64, ``dtlb_rsp_i`` to ``fail_o``
+   * - after
+     - 13,939
+     - 1,356
+     - 1,350
+     - -66, ``sq_full_i`` to ``dtlb_req_valid_o``
+
+``fail_o`` now has 33 ps of slack (``park_probe_line_i``). The paths that
+miss now run from ``sq_full_i`` through the E3 stall to the DTLB request
+(-66 ps) and to the store-queue bypass (-41 ps), and from the forwarded store
+data to ``lsu_rsp_o`` (-11 ps). The first two sat at -3 ps and +37 ps before,
+so part of the change is the synthesis placing the stall differently. They
+were not worked on.
+
+.. list-table:: Ten worst paths of ``lsu_pipe`` after the changes
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -66
+     - ``sq_full_i``
+     - ``dtlb_req_valid_o``
+   * - -41
+     - ``sq_full_i``
+     - ``sq_bypass_valid_o``
+   * - -11
+     - ``sq_forward_data_i[63]``
+     - ``lsu_rsp_o[302]``
+   * - 33
+     - ``park_probe_line_i[2]``
+     - ``fail_o[0]``
+   * - 43
+     - ``lookup_i[68]``
+     - ``park_enter_o[130]``
+   * - 77
+     - ``spec_ctl_i[7]``
+     - ``park_enter_o[135]``
+   * - 91
+     - ``lookup_i[68]``
+     - ``sq_search_word_o[23]``
+   * - 108
+     - ``sq_full_i``
+     - ``park_enter_o[136]``
+   * - 110
+     - ``spec_ctl_i[7]``
+     - ``lsu_rsp_o[18]``
+   * - 111
+     - ``lookup_i[68]``
+     - ``sq_search_mask_o[0]``
+
+``make synth-unit PNR_UNIT=lsu`` was started on the drain and walker change
+with the first version of the alias check, and it had not finished when
+these figures were taken, so the whole LSU's flop-to-flop slack after the
+change, and the slack of the drain's ahead read and of the late queue's
+spill, are not known yet.
+
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1
    :widths: 22 14 12 10 16 26
@@ -1691,6 +1896,172 @@ speculation control, so its worst path (``w_i`` to ``redirect_o``) misses by
 the divider, the FPU or the register files in its own cycle. ``issue_top``
 keeps the path from ``replay_valid_i`` through thread select to
 ``lsu_req_o`` (-215 ps), and its flop-to-flop slack is 1,733 ps.
+
+Late ALU operands, W copies and the thread select
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three changes take the remaining input-to-output paths of ``exu_top`` and
+``issue_top`` off the port budgets (design document, "Pipeline"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Path that missed
+     - Change
+   * - ``late_op_i`` and the late operands to ``late_result_o`` in
+       ``exu_top``
+     - The late ALU's op and operands are flops inside ``mln_exu``. They are
+       picked one cycle ahead from the values that the cascade, E3 and W
+       registers of the issue stage take at the same edge: the E1 results
+       and operands of ``mln_exu`` itself, the late result leaving E2 and the
+       next W results. The issue stage no longer sends the late op.
+   * - ``w_result_i`` through an E1 operand pickup and an early ALU to
+       ``e1_result_o`` in ``exu_top``
+     - ``mln_exu`` keeps copies of both W results, loaded from the issue
+       stage's next W state (``w_result_next_i``), and picks E1 operands up
+       from them.
+   * - ``replay_valid_i`` through thread select to ``lsu_req_o`` and
+       ``exu_issue_entry_o`` in ``issue_top``
+     - The thread is chosen from a flop that holds the head's ready of the
+       cycle before. ``replay_valid_i`` now only stops the issue when the
+       head is no longer ready.
+
+The pipeline testbench checks the copies against the issue stage in every
+cycle (``late_operand_a_mirrored``, ``late_operand_b_mirrored``,
+``late_op_mirrored`` and ``w_results_mirrored`` in ``mln_pipe_harness``).
+
+``make synth-unit`` on both units and on ``issue_operands`` gives these
+figures before the changes (revision b0c8179) and after them (``exu_top`` at
+revision 6c99020, ``issue_top`` at revision daae9c5). ``issue_operands`` has
+not changed.
+
+.. list-table:: Worst setup slack (ps) of ``make synth-unit``
+   :header-rows: 1
+   :widths: 22 14 14 16 16 16
+
+   * - Unit
+     - Cells
+     - Flops
+     - Flop to flop
+     - From an input
+     - To an output
+   * - ``exu_top`` before
+     - 19,807
+     - 831
+     - 1,282
+     - -330
+     - -330
+   * - ``exu_top`` after
+     - 22,177
+     - 1,099
+     - 1,239
+     - 227
+     - 227
+   * - ``issue_top`` before
+     - 33,886
+     - 6,404
+     - 1,761
+     - -170
+     - -170
+   * - ``issue_top`` after
+     - 33,959
+     - 6,405
+     - 1,749
+     - -5
+     - -5
+   * - ``issue_operands``
+     - 7,409
+     - 0
+     - no flop
+     - -214
+     - -214
+
+The first ``issue_top`` run after the thread select left -117 ps from
+``replay_entry_i`` to ``lsu_req_o``: the LSU request took its fields from the
+slot that the take chose. It now takes them from the slot that holds the
+memory op, which the uops alone decide, and the take sets only the valid.
+The -5 ps that remain run from the replay entry through the operand override
+to ``exu_issue_entry_o``, after two rounds on the path. ``issue_operands``
+misses by 214 ps from the register addresses of ``uop_i`` through the bypass
+select to its outputs. It has no flop, so the whole select lies between the
+two port budgets, and no change was made to it.
+
+.. list-table:: Ten worst paths of ``exu_top`` after the changes
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - 227
+     - ``lsu_stall_i``
+     - ``bp_update_o[223]``
+   * - 273
+     - ``e1_payload_q[0][1684]/Q``
+     - ``e1_redirect_o[23]``
+   * - 285
+     - ``e1_entry[996]/QN``
+     - ``e1_redirect_o[84]``
+   * - 288
+     - ``lsu_stall_i``
+     - ``e1_redirect_o[84]``
+   * - 328
+     - ``e1_entry[996]/QN``
+     - ``e1_redirect_slot_o``
+   * - 365
+     - ``e1_payload_q[0][1684]/Q``
+     - ``e1_mispredict_o[0]``
+   * - 376
+     - ``e1_payload_q[0][1684]/Q``
+     - ``bp_update_o[88]``
+   * - 429
+     - ``e1_entry[996]/QN``
+     - ``e1_next_pc_o[122]``
+   * - 486
+     - ``e1_payload_q[0][1605]/Q``
+     - ``e1_result_o[32]``
+   * - 522
+     - ``e1_entry[996]/QN``
+     - ``bp_update_o[153]``
+
+.. list-table:: Ten worst paths of ``issue_top`` after the changes
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -5
+     - ``replay_entry_i[510]``
+     - ``exu_issue_entry_o[1546]``
+   * - 2
+     - ``replay_entry_i[513]``
+     - ``lsu_req_o[210]``
+   * - 62
+     - ``spec_ctl_i[0]``
+     - ``rf_merge_tag_o[4]``
+   * - 90
+     - ``spec_ctl_i[0]``
+     - ``rf_merge_addr_o[0]``
+   * - 90
+     - ``spec_ctl_i[0]``
+     - ``rf_merge_data_o[0]``
+   * - 91
+     - ``replay_entry_i[513]``
+     - ``hpm_o[112]``
+   * - 91
+     - ``spec_ctl_i[0]``
+     - ``rf_write_data_o[100]``
+   * - 96
+     - ``replay_entry_i[513]``
+     - ``issue_take_o[1]``
+   * - 111
+     - ``lsu_stall_i``
+     - ``exu_w_result_next_o[0]``
+   * - 111
+     - ``spec_ctl_i[0]``
+     - ``rf_merge_valid_o[0]``
 
 Synthesis of the register state
 -------------------------------

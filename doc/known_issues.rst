@@ -26,17 +26,15 @@ Features not yet built
        has been laid out, and neither ``make abstract`` nor the layout of
        a top level with its sub-units as macros has been run.
    * - Port budgets of split units
-     - ``exu_top``, ``issue_retire``, ``issue_operands``, ``issue_fp`` and
-       ``issue_top`` have paths from an input to an output that miss the
-       500 ps the shared SDC leaves them. After the registered flush
-       (``make synth-unit``) ``exu_top`` misses by 388 ps on the late ALU
-       and by 284 ps on an early ALU operand picked up from W, where the
-       branch redirect now has 113 ps to spare, ``issue_retire`` by 574 ps
-       from the W register to the redirect, and ``issue_top`` by 215 ps from
-       ``replay_valid_i`` to ``lsu_req_o``. ``issue_operands`` (141 ps) and
-       ``issue_fp`` (61 ps) were not run again. Their layouts will fail setup
-       on those paths until the result registers move into the units or the
-       ports get budgets that match the flops on both sides.
+     - ``exu_top`` now meets its port budgets (worst +227 ps, ``make
+       synth-unit``) with the late ALU's operands and the W copies in the
+       unit. ``issue_top`` misses by 5 ps, from ``replay_entry_i`` through
+       the replay's operand override to ``exu_issue_entry_o`` (-170 ps
+       before the thread select moved to a flop). ``issue_operands`` misses
+       by 214 ps from ``uop_i`` through the bypass select, which has no flop
+       and lies wholly between the two port budgets. ``issue_retire`` missed
+       by 574 ps and ``issue_fp`` by 61 ps when last run. Their layouts will
+       fail setup on those paths.
    * - Layout of every unit
      - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
        corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``) and
@@ -325,16 +323,14 @@ Weaknesses and open points
        entries, writeback and restart (see the row on the size of
        ``mln_issue.sv``).
    * - LSU timing alone
-     - ``make synth-unit PNR_UNIT=lsu`` now meets every port budget (worst
-       +89 ps, from the mode to ``lsu_rsp_o``) but misses flop to flop by
-       46 ps, from the tag RAM through the drain and walker
-       read-modify-write to the read request of the data RAMs, where one
-       AO21 drives 17 loads for 540 ps before placement buffers it. That path
-       had +114 ps before the registered flush and +121 ps to +172 ps in the
-       earlier runs of the change. ``lsu_pipe`` alone misses its port
-       budgets by 77 ps, from ``dtlb_rsp_i`` through the E2 alias check to
-       ``fail_o`` (-157 ps before); the other sub-units were not synthesized
-       again.
+     - ``make synth-unit PNR_UNIT=lsu_pipe`` now misses by 66 ps from
+       ``sq_full_i`` through the E3 stall to ``dtlb_req_valid_o`` and by
+       41 ps to ``sq_bypass_valid_o``. The alias fail, which missed by
+       77 ps, has 33 ps to spare. The drain and the walker no longer make
+       the data RAM requests wait for the tag compare.
+       ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since,
+       so the -46 ps from the tag RAM to the data RAM requests is the last
+       measured figure.
    * - LSU behaviour changes for timing rest on reasoning
      - The LSU drops no op on a fail alone, because the registered fail always
        comes with the registered flush; the assertion ``fail_comes_with_flush``
@@ -359,9 +355,9 @@ Weaknesses and open points
        late-mark port out.
    * - Store-drain fills ahead and the late queue are not timed
      - The drain's second store-queue read (the entry behind the head) and
-       the late queue's spill were added after the last ``make synth-unit
-       PNR_UNIT=lsu``. The ahead read has the shape of the head read
-       (pointer flop, entry multiplexer, array address), but no report
+       the late queue's spill were added after the last completed ``make
+       synth-unit PNR_UNIT=lsu``. The ahead read has the shape of the head
+       read (pointer flop, entry multiplexer, array address), but no report
        shows its slack.
    * - The late-mark spill fails more than it must
      - A load pushed out of the full late queue fails the current epoch
@@ -606,13 +602,10 @@ Front end, MMU and privilege unit under the registered flush
        register must leave that list, or its count from the decision cycle
        is lost.
    * - Privilege unit paths from W back to the issue stage
-     - ``trap_pc_o``, ``csr_rdata_o``, ``csr_illegal_o`` and
-       ``debug_entry_o`` are worked out from the W request of the same cycle
-       (cause and delegation to the trap vector, the CSR read multiplexer)
-       and go back to registers in the issue stage. ``make synth-unit
-       PNR_UNIT=priv`` gives these paths -132 ps (``trap_req_i`` to
-       ``trap_pc_o``), -166 ps (``csr_req_i`` to ``csr_rdata_o``), -18 ps
-       (``trap_req_i`` to ``debug_entry_o``) and +80 ps (``csr_req_i`` to
-       ``csr_illegal_o``) against the 500 ps that the two port budgets
-       leave. Their layout will fail setup on them until the trap vector and
-       the CSR read come from registers.
+     - The CSR read now starts from the registered address (+761 ps), and
+       ``debug_entry_o`` has 53 ps to spare. ``trap_pc_o`` is still worked
+       out from the W request and misses by 134 ps (``make synth-unit
+       PNR_UNIT=priv``). Two versions that precomputed parts of it (the
+       vectored offset, and the handlers of the interrupt the unit offers)
+       missed by more and were dropped. The path runs through the
+       delegation of an exception's cause and the 64-bit handler select.
