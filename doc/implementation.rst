@@ -2063,6 +2063,54 @@ two port budgets, and no change was made to it.
      - ``spec_ctl_i[0]``
      - ``rf_merge_valid_o[0]``
 
+Tests of the port-budget changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes of this section, of the privilege unit and of the LSU were run
+on the large build. ``make unit-pipe`` passes, with the mirror assertions,
+and ``make unit-priv`` passes its 2,620 checks. ``make unit-lsu`` passes on
+the RTL before the E2 load's match by page offset, and ``make unit-pipe`` ran
+before the LSU request slot change. The top-level runs below used the
+testbench of the final RTL, except that its privilege unit still had the
+second trap vector version, which was dropped afterwards and leaves the
+unit's trap logic as it was before. Each is one ``build/tb/suite`` run with
+its recipe from ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Runs, all passing
+   * - Interrupts
+     - ``irq_latency`` (exclusive, fixed, seed 1, and simultaneous, random,
+       seed 2), ``irq_clint`` (exclusive), worst latency 5 cycles against
+       the specification's 512
+   * - Debug
+     - ``debug_ebreak``, ``debug_step``
+   * - CSR
+     - ``csr_access`` (exclusive)
+   * - Branches and pipeline
+     - ``branches``, ``pipe_alu_pairs``, ``pipe_bypass`` (simultaneous,
+       snoops)
+   * - Memory and speculation
+     - ``ldst_forward`` (simultaneous, snoops), ``mem_ad_update``,
+       ``review_o3_alias_spacing`` (simultaneous), ``spec_snoop_replay``
+       (forced snoops on replays), ``review_t3_take_replay``
+   * - Targets
+     - ``kernel_dep_add`` for ``make target-ipc``: IPC 1.947, as before.
+       ``kernel_dram_loads`` under the exclusive policy for ``make
+       target-mlp``: 140,978 cycles (141,488 before) and 7.14 MSHRs busy on
+       average. ``kernel_mispredict`` of the large build for ``make
+       target-redirect``: 5.00 cycles at the checkpoint and at the
+       committed PC (4.00 before), against the limit of 10.
+
+The policy-off run of ``kernel_dram_loads``, which gives the cycle ratio of
+``make target-mlp``, found no verdict within the 600 s wall-clock limit on the
+loaded machine and was started again with a longer limit, so the ratio
+after the changes is not given here (0.303 before).
+The small build and the other suite programs were not run on these changes.
+
 Synthesis of the register state
 -------------------------------
 
