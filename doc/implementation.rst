@@ -2091,8 +2091,8 @@ its recipe from ``make test``.
    * - CSR
      - ``csr_access`` (exclusive)
    * - Branches and pipeline
-     - ``branches``, ``pipe_alu_pairs``, ``pipe_bypass`` (simultaneous,
-       snoops)
+     - ``branches``, ``pipe_alu_pairs``, ``pipe_load_use``, ``pipe_bypass``
+       (simultaneous, snoops)
    * - Memory and speculation
      - ``ldst_forward`` (simultaneous, snoops), ``mem_ad_update``,
        ``review_o3_alias_spacing`` (simultaneous), ``spec_snoop_replay``
@@ -2109,7 +2109,10 @@ The policy-off run of ``kernel_dram_loads``, which gives the cycle ratio of
 ``make target-mlp``, found no verdict within the 600 s wall-clock limit on the
 loaded machine and was started again with a longer limit, so the ratio
 after the changes is not given here (0.303 before).
-The small build and the other suite programs were not run on these changes.
+``flush_shadow_csr`` (exclusive) fails on its cover point
+``cover_shadow_csr_write_w``, as listed in ``dv/tb/known_failures.txt``
+before these changes. The small build and the other suite programs were not
+run on these changes.
 
 Synthesis of the register state
 -------------------------------
