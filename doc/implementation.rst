@@ -2105,10 +2105,11 @@ its recipe from ``make test``.
        target-redirect``: 5.00 cycles at the checkpoint and at the
        committed PC (4.00 before), against the limit of 10.
 
-The policy-off run of ``kernel_dram_loads``, which gives the cycle ratio of
-``make target-mlp``, found no verdict within the 600 s wall-clock limit on the
-loaded machine and was started again with a longer limit, so the ratio
-after the changes is not given here (0.303 before).
+The policy-off run of ``kernel_dram_loads`` found no verdict within the
+600 s wall-clock limit on the loaded machine and passed when run again with a
+limit of 1,800 s. It took 466,969 cycles, so the cycle ratio of ``make
+target-mlp`` is 0.302 (0.303 before). ``kernel_store_stream`` (exclusive) also
+passes.
 ``flush_shadow_csr`` (exclusive) fails on its cover point
 ``cover_shadow_csr_write_w``, as listed in ``dv/tb/known_failures.txt``
 before these changes. The small build and the other suite programs were not
