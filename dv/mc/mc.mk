@@ -26,7 +26,7 @@ MC_RTL_DEPS     := $(MC_RTL_FILELIST) $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p'
 MC_SOURCES      := $(MC_TB_DIR)/mln_tb_core_if.sv $(MC_TB_DIR)/mln_tb_pkg.sv $(MC_TB_DIR)/mln_tb_axi_assert.sv \
                    $(MC_DIR)/mln_mc_pkg.sv $(MC_DIR)/mln_mc_top.sv
 MC_HEADERS      := $(wildcard $(MC_TB_DIR)/*.svh $(MC_DIR)/*.svh)
-MC_FLAGS        := --binary --assert --timing -O2 -j $(MC_JOBS) --x-initial unique --x-assign unique \
+MC_FLAGS        := --binary --assert --timing -O2 -j $(MC_JOBS) $(VERILATOR_CXX) --x-initial unique --x-assign unique \
                    --timescale 1ns/10ps -I$(MC_TB_DIR) -I$(MC_DIR) -Irtl/common
 MC_KNOWN_FAILURES := dv/tb/known_failures.txt
 

@@ -7,29 +7,43 @@ MUTANT_RESULTS := $(MUTANT_DIR)/results
 # load average of about 30, the core build of a top-level row took more than
 # 900 s, so the limit leaves room for a loaded CI machine.
 MUTANT_TIMEOUT ?= 1800
-# The compiler cache that the rows share (empty for none), and a C++
-# optimization level for the mutant models (empty for Verilator's own)
-MUTANT_CCACHE ?= $(MUTANT_DIR)/ccache
-MUTANT_OPT ?=
 MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
-              --timeout $(MUTANT_TIMEOUT) $(if $(MUTANT_OPT),--opt=$(MUTANT_OPT)) \
-              $(if $(MUTANT_CCACHE),--ccache $(MUTANT_CCACHE))
+              --timeout $(MUTANT_TIMEOUT)
 
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
-# One make target per row, in the order that run.py lists them (the first row
-# of each model, then the second, and so on), so that make -j runs the rows
-# alongside the other CI targets in its own job slots. A row must not wait on
-# another target, or make puts it behind every target listed after it, so the
-# first row to start makes the shared inputs under a lock and the others wait
-# for the lock.
-MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
+# One make target per row, in the order that run.py lists them (longest test
+# first), so that make -j runs the rows alongside the other CI targets in its
+# own job slots. Each row waits for the tree's own build of its test's models,
+# which fills the compiler cache, so the copy recompiles only what its
+# mutation changes. The programs and vectors that the copies share are made by
+# the first row to start, under a lock, and not as a prerequisite, because the
+# suite makes the same files from a sub-make of its own.
+MUTANT_ROWS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list --tests)
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+
+# Models that the test of a row builds
+mutant_models_mutant-spec := $(TB_BUILD)/large/Vmln_tb_top
+mutant_models_mutant-mlp := $(TB_BUILD)/large/Vmln_tb_top
+mutant_models_mutant-top := $(TB_BUILD)/large/Vmln_tb_top
+mutant_models_mutant-debug := $(TB_BUILD)/large/Vmln_tb_top
+mutant_models_mutant-fpu := $(FPU_BUILD)/rtl/mln_fpu_tb
+mutant_models_unit-decode := $(DECODE_BUILD)/mln_decode_tb
+mutant_models_unit-fetch := $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
+mutant_models_unit-lsu := $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb $(LSU_BUILD)/late/mln_lsu_late_tb
+mutant_models_unit-mmu := $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
+mutant_models_unit-pipe := $(PIPE_BUILD)/tb/mln_pipe_tb
+mutant_models_unit-priv := $(PRIV_BUILD)/tb/mln_priv_tb
+mutant_models_unit-spec := $(SPEC_BUILD)/large/mln_spec_tb $(SPEC_BUILD)/small/mln_spec_tb
 
 mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
 	@$(MUTANT_RUN) --summary
+
+$(foreach row,$(MUTANT_ROWS),$(eval \
+  $(MUTANT_RESULTS)/$(firstword $(subst :, ,$(row))).result: $(mutant_models_$(lastword $(subst :, ,$(row))))))
 
 $(MUTANT_RESULTS)/%.result: FORCE
 	@mkdir -p $(MUTANT_RESULTS)

@@ -8,8 +8,6 @@ Exits non-zero when any mutant survives that the waiver list does not name.
 import argparse
 import concurrent.futures
 import csv
-import fcntl
-import hashlib
 import os
 import shutil
 import subprocess
@@ -25,10 +23,8 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 # Tests from the longest row to the shortest, so that a parallel run does not
 # end on a long one; a test missing here goes last
-TEST_ORDER = ["mutant-spec", "mutant-top", "mutant-debug", "mutant-mlp", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
+TEST_ORDER = ["mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
               "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
-# The top-level tests all build the same testbench model
-MODEL = {"mutant-spec": "core", "mutant-top": "core", "mutant-debug": "core", "mutant-mlp": "core"}
 FIELDS = ["id", "unit", "test", "verdict", "build_seconds", "test_seconds", "detail"]
 
 
@@ -38,16 +34,7 @@ def load_rows(table, units):
         wanted = set(units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]
     rank = {test: index for index, test in enumerate(TEST_ORDER)}
-    rows = sorted(rows, key=lambda row: rank.get(row["test"], len(TEST_ORDER)))
-
-    # One row of each model first, then the second of each, and so on, so that
-    # the first build of every model starts at once and the rows after it find
-    # the compiler cache filled
-    turn = {}
-    for row in rows:
-        model = MODEL.get(row["test"], row["test"])
-        row["turn"] = turn[model] = turn.get(model, -1) + 1
-    return sorted(rows, key=lambda row: row["turn"])
+    return sorted(rows, key=lambda row: rank.get(row["test"], len(TEST_ORDER)))
 
 
 def copy_tree(work, seeds):
@@ -83,52 +70,7 @@ def find_line(lines, text, recorded):
     return min(matches, key=lambda i: abs(i - recorded))
 
 
-def tree_fingerprint():
-    """Hash of the sources that a copy is made from, before any mutation. The
-    mutant table and scripts build nothing and are left out."""
-    digest = hashlib.sha256()
-    for item in COPY:
-        source = Path(item)
-        files = [source] if source.is_file() else sorted(
-            path for path in source.rglob("*") if path.is_file() and "build" not in path.parts
-            and not path.is_relative_to("dv/mutants"))
-        for path in files:
-            digest.update(str(path).encode() + b"\0" + path.read_bytes())
-    return digest.hexdigest()[:16]
-
-
-def warm_cache(root, row, model, seeds, make_vars, fingerprint, timeout):
-    """Build the model of a row once without any mutation, before the rows.
-
-    Its objects fill the compiler cache, and then each row recompiles only the
-    files that its mutation changes. A mutation that adds or removes a signal
-    changes the model's header and so every file, and that row builds in full.
-    The first row of a model builds it while the other rows of the model wait."""
-    folder = root / "warm"
-    folder.mkdir(parents=True, exist_ok=True)
-    done = folder / f"{model}.{fingerprint}"
-    if done.exists():
-        return
-    with open(folder / f"{model}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        try:
-            if done.exists():
-                return
-            work = root / f"base-{model}"
-            copy_tree(work, seeds)
-            try:
-                result = subprocess.run(["make", "-s", f"{row['test']}-build"] + make_vars, cwd=work,
-                                        env=BUILD_ENV, capture_output=True, text=True, timeout=timeout)
-            except subprocess.TimeoutExpired:
-                return
-            shutil.rmtree(work, ignore_errors=True)
-            if result.returncode == 0:
-                done.touch()
-        finally:
-            fcntl.flock(lock, fcntl.LOCK_UN)
-
-
-def run_one(row, root, timeout, seeds, make_vars, fingerprint):
+def run_one(row, root, timeout, seeds):
     work = root / row["id"]
     copy_tree(work, seeds)
 
@@ -143,12 +85,9 @@ def run_one(row, root, timeout, seeds, make_vars, fingerprint):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    if fingerprint:
-        warm_cache(root, row, MODEL.get(row["test"], row["test"]), seeds, make_vars, fingerprint, timeout)
-
     start = time.monotonic()
     try:
-        result = subprocess.run(["make", "-s", f"{row['test']}-build"] + make_vars, cwd=work,
+        result = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=work,
                                 env=BUILD_ENV, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "timeout", f"build not done within {timeout} s", time.monotonic() - start, 0
@@ -156,7 +95,7 @@ def run_one(row, root, timeout, seeds, make_vars, fingerprint):
     if result.returncode != 0:
         return "build-error", (result.stdout + result.stderr)[-400:], built - start, 0
     try:
-        test = subprocess.run(["make", "-s", row["test"]] + make_vars, cwd=work, env=BUILD_ENV,
+        test = subprocess.run(["make", "-s", row["test"]], cwd=work, env=BUILD_ENV,
                               capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return "timeout", f"no result within {timeout} s", built - start, time.monotonic() - built
@@ -213,17 +152,16 @@ def main():
     parser.add_argument("--seed", action="append", default=[],
                         help="SOURCE=PATH: copy a built file or folder into each copy at PATH")
     parser.add_argument("--list", action="store_true", help="print the row IDs, longest test first")
+    parser.add_argument("--tests", action="store_true", help="with --list, print each row as ID:TEST")
     parser.add_argument("--ids", help="comma-separated rows to run, each writing RESULTS/ID.result")
     parser.add_argument("--results", help="folder of the result files")
     parser.add_argument("--summary", action="store_true", help="report the result files of the rows")
-    parser.add_argument("--opt", default="",
-                        help="C++ optimization of the models that the rows build (default: Verilator's)")
-    parser.add_argument("--ccache", help="compiler cache folder shared by the rows (default: none)")
+    parser.add_argument("--ccache", help="compiler cache folder for the copies (default: the one in the environment)")
     args = parser.parse_args()
 
     rows = load_rows(args.table, args.units)
     if args.list:
-        print(" ".join(row["id"] for row in rows))
+        print(" ".join(f"{row['id']}:{row['test']}" if args.tests else row["id"] for row in rows))
         return 0
 
     waived = set()
@@ -251,40 +189,20 @@ def main():
             return 1
         rows = [row for row in rows if row["id"] in wanted]
 
-    # Verilator's makefile sets these variables itself, so they must be given
-    # on the command line of make and not in the environment
-    make_vars = []
-    if args.opt:
-        make_vars = [f"{name}={args.opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
-    fingerprint = None
+    # The copies share the compiler cache of the tree, whose own builds of the
+    # same models fill it. Paths are hashed relative to the tree, so a copy
+    # recompiles only the files that its mutation changes.
     if args.ccache:
-        verilator = shutil.which("verilator")
-        if shutil.which("ccache") is None or verilator is None:
-            print("ccache or verilator not found; install them or run without a compiler cache (MUTANT_CCACHE=)")
+        if shutil.which("ccache") is None:
+            print("ccache not found; install it or run without a compiler cache")
             return 1
-        make_vars.append("OBJCACHE=ccache")
-
-        # With --build -j N, Verilator compiles the model as N large groups of
-        # files, so any mutation recompiles about half of it. The copies run
-        # Verilator through a wrapper that turns the grouping off, and then a
-        # mutation changes only the few files that hold its module's logic.
-        wrapper = root / "bin" / "verilator"
-        wrapper.parent.mkdir(parents=True, exist_ok=True)
-        wrapper.write_text(f'#!/bin/sh\nexec {verilator} --output-groups 0 "$@"\n')
-        wrapper.chmod(0o755)
-        BUILD_ENV["PATH"] = f"{wrapper.parent}{os.pathsep}{BUILD_ENV.get('PATH', '')}"
-
-        # Paths under the copies are hashed relative to the build folder, so the
-        # same file compiled in two copies is one cache entry
-        BUILD_ENV.update(CCACHE_DIR=str(Path(args.ccache).resolve()), CCACHE_BASEDIR=str(root),
-                         CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G")
-        fingerprint = tree_fingerprint()
+        BUILD_ENV.update(CCACHE_DIR=str(Path(args.ccache).resolve()), CCACHE_BASEDIR=str(Path.cwd()),
+                         CCACHE_NOHASHDIR="1", OBJCACHE="ccache")
 
     def one(row):
         result = results_dir / f"{row['id']}.result"
         result.unlink(missing_ok=True)
-        verdict, detail, build_seconds, test_seconds = run_one(row, root, args.timeout, args.seed,
-                                                               make_vars, fingerprint)
+        verdict, detail, build_seconds, test_seconds = run_one(row, root, args.timeout, args.seed)
         line = result_line(row, verdict, detail, build_seconds, test_seconds)
         result.write_text(line + "\n")
         if verdict == "killed":

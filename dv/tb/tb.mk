@@ -22,11 +22,15 @@ TB_CLASSES      := $(TB_DIR)/mln_tb_core_if.sv $(TB_DIR)/mln_tb_pkg.sv $(TB_DIR)
 TB_HEADERS      := $(wildcard $(TB_DIR)/*.svh)
 TB_FLAGS        := --binary --assert --timing -O2 -j $(TB_JOBS) --x-initial unique --x-assign unique \
                    --timescale 1ns/10ps -I$(TB_DIR) -Irtl/common
+TB_FLAGS        += $(VERILATOR_CXX)
 TB_SELFTEST     := $(TB_BUILD)/selftest/Vmln_tb_axi_selftest
 TB_COVER        := $(TB_DIR)/mln_tb_cover.py
 
 tb_build_index_large := 0
 tb_build_index_small := 1
+
+# The mutant rows rebuild the large model
+tb_output_large := $(VERILATOR_UNGROUPED)
 
 # Speculation policies of each build; the small build has no simultaneous policy
 TB_POLICIES_large := off exclusive simultaneous
@@ -48,7 +52,7 @@ tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
 $(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS)
 	mkdir -p $(TB_BUILD)/$*
-	$(TB_VERILATOR) $(TB_FLAGS) --coverage-user -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
+	$(TB_VERILATOR) $(TB_FLAGS) $(tb_output_$*) --coverage-user -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
 	  $(TB_DIR)/mln_tb_top.sv --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
 $(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv

@@ -1,7 +1,7 @@
 # Integer functional unit tests, run from the repository root
 
 FU_BUILD := build/decode/fu
-FU_VERILATOR := verilator --binary --assert --timing -j 4 -Irtl/common rtl/lint/verilator.vlt
+FU_VERILATOR := verilator --binary --assert --timing -j 4 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt
 FU_SEED ?= 1
 
 FU_RTL := \

@@ -1,7 +1,7 @@
 # RAM wrappers mapped to macro models against their behavioural models, run from the repository root
 
 RAM_BUILD := build/ram
-RAM_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common -I$(RAM_BUILD) rtl/lint/verilator.vlt \
+RAM_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common -I$(RAM_BUILD) rtl/lint/verilator.vlt \
   -Wno-lint -Wno-style +define+MLN_ASAP7_MACROS
 RAM_SEEDS ?= 1 2
 
