@@ -54,25 +54,22 @@ and the FPU vectors do not depend on the RTL, so the first row to start makes
 them in ``build/mutants`` while the others wait, and every copy gets them from
 there. Each row removes its old result first.
 
-The rows share a compiler cache (ccache, in ``build/mutants/ccache``). Before
-the first row of a model builds, ``run.py`` builds that model once from an
-unmutated copy to fill the cache, while the other rows of the model wait.
-The top-level tests share one model. A row then recompiles only the C++
-files that its mutation changes (M17, for example, changes 2 of the 17 files
-of the fetch model). A mutation that adds or removes a signal changes the
+The rows share one compiler cache (ccache, in ``build/ccache``) with the
+tree's own Verilator builds. Each row waits for the tree's build of its
+test's models, which fills the cache, so a row recompiles only the C++ files
+that its mutation changes (M17, for example, changes 2 of the 17 files of
+the fetch model). A mutation that adds or removes a signal changes the
 model's header, which every file includes, so that row compiles in full.
 Verilator would group the files into as many large units as it has build
-jobs, and any change would then recompile half the model, so the copies run
-Verilator through a wrapper that adds ``--output-groups 0``. The models keep
-Verilator's own C++ optimization. With ``-O0`` a build took about a quarter
-less time, but the tests ran seven to more than nine times longer (test
-plan, "CI time"). ``MUTANT_CCACHE=`` turns the cache off.
+jobs, and any change would then recompile half the model, so the models that
+rows rebuild are built with ``--output-groups 0`` in the tree and in the
+copies alike. Every model is compiled at ``-O1``. With ``-O0`` a build took
+about a quarter less time, but the tests ran seven to more than nine times
+longer (test plan, "CI time"). ``VERILATOR_CCACHE=`` turns the cache off.
 
-The first row of every model is listed first, longest test first
-(``mutant-spec``, ``unit-lsu``, ``unit-spec``, ``mutant-fpu``, ``unit-fetch``,
-``unit-pipe``, then the short unit tests), then the second row of every model,
-and so on. The warm-up builds of all models thus start together, and the
-later rows find the cache filled.
+The rows are listed longest test first (``mutant-spec``, ``mutant-mlp``,
+``mutant-top``, ``mutant-debug``, ``unit-lsu``, ``unit-spec``,
+``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short unit tests).
 
 A test that fails kills the mutant. A mutant that does not build, or whose
 build or test does not finish within ``MUTANT_TIMEOUT`` seconds of wall-clock
