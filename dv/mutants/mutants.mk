@@ -25,7 +25,8 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 MUTANT_ROWS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list --tests)
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-# Models that the test of a row builds
+# Models that the test of a row builds. A row whose test is not listed here
+# still runs, but it builds its model without the tree's objects.
 mutant_models_mutant-spec := $(TB_BUILD)/large/Vmln_tb_top
 mutant_models_mutant-mlp := $(TB_BUILD)/large/Vmln_tb_top
 mutant_models_mutant-top := $(TB_BUILD)/large/Vmln_tb_top
