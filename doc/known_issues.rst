@@ -77,16 +77,20 @@ Targets not met
        two port budgets leave in ``issue_retire`` (-574 ps), ``exu_top``
        (-388 ps), ``issue_top`` (-215 ps), ``priv`` (-166 ps) and
        ``lsu_pipe`` (-77 ps).
-   * - CI time of about ten minutes on the 8-core machine
-     - Not met after two rounds. The last ``.ci/run`` on a fresh clone took
-       3,022 s and 229 minutes of CPU (217 user, 12 system) on the 8-core
-       development machine while a whole-core synthesis and a layout ran
-       beside it, with 621 suite runs (587 passed, 34 listed known failures),
-       ``mc-suite`` 23 passed, and 49 mutant rows (48 killed, M39 survived
-       and waived). The run before took 1,734 s with 430 suite runs (1,598 s
-       before that, 1,921 s before the mutant builds shared a compiler
-       cache). Most of the time still goes to Verilator builds of the mutant
-       rows (test plan, "CI time").
+   * - CI time of about half an hour on the 8-core machine, within 100
+       minutes of CPU with coverage and formal
+     - Not met, and not yet measured to the end after the last changes. The
+       last ``.ci/run`` before them took 3,022 s and 229 minutes of CPU (217
+       user, 12 system) on the shared 8-core development machine, with 621
+       suite runs (587 passed, 34 listed known failures), ``mc-suite`` 23
+       passed, and 49 mutant rows (48 killed, M39 survived and waived). The
+       mutant rows now reuse the tree's own builds through one compiler cache
+       and every model is compiled at ``-O1``, which removes the nine warm-up
+       builds and about a quarter of every compile, but the parts measured
+       still add up to more than the 84 minutes that the budget leaves for
+       the current targets. The three-core models, the suite and the
+       per-row Verilator front end are the largest parts (test plan, "CI
+       time"). Nothing was moved out of CI.
 
 The performance targets were met with the registered flush merged
 (``make target-mlp target-ipc target-redirect``, in the last ``make test``

@@ -405,134 +405,180 @@ Every make target that runs tests, with its number of runs:
 CI time
 ~~~~~~~
 
-``make ci`` runs with ``make -j8`` on the 8-core CI machine and aims at about
-ten minutes. The models that the most runs wait for start first, then the
-mutant rows, and the short top-level runs fill the slots at the end. Before
-the suite was cut to its CI set, ``make -j8 ci`` took 1,887 s. The last
-``.ci/run`` on a fresh clone with an empty HOME before the mutant builds were
-changed took 1,921 s of wall time and 232 minutes of user CPU, so the run is
-bound by CPU and not by the number of slots. Most of that CPU went to
-Verilator builds, one full model per mutant row.
+CI gives ``.ci/run`` two hours, and a later CI machine may have only two
+cores, so we budget ``make ci`` by its CPU time rather than by wall time.
+The budget is 100 minutes of CPU with coverage and formal included (about 8
+minutes each when they join), which leaves about 84 minutes for what CI runs
+now. On the 8-core machine the wall time is then about an eighth of the CPU
+time plus the tail, and on two cores about half.
 
-Mutant builds
-^^^^^^^^^^^^^
+Almost all of the CPU goes to three things: compiling the Verilator models,
+simulating the top-level and multi-core programs, and the mutant rows, each
+of which rebuilds one model and runs its test.
 
-We measured single rows on a fresh clone with
-``make build/mutants/results/ID.result``, one or two rows at a time and two
-compile jobs per build. The machine was shared, with a load average of 25 to 39 from
-other work (the core model alone took 870 s of wall time for 319 s of CPU),
-so the wall times are far above those of an idle machine, and only the rows
-of the table can be compared with each other.
+How the builds are shared
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-.. list-table::
+Every Verilator model of the tree and of the mutant copies compiles through
+one ccache in ``build/ccache`` (``VERILATOR_CCACHE``, empty for none). The
+cache's base folder is the repository root and the copies sit below it in
+``build/mutants``, so a copy that compiles an unchanged file gets the object
+of the tree's own build. Each mutant row depends on the tree's build of the
+models its test uses (``mutant_models_<test>`` in the mutants makefile). The
+tree builds those models anyway, for the unit tests and the suite, so the
+cache is full of the unmutated model by the time a row builds, and there is
+no separate warm-up build. The copy's Verilator front end always runs again.
+
+With ``--build -j 2`` Verilator concatenates its output into two large C++
+units for the fast code and two for the slow code, and then any one-line
+change recompiles half the model. The models that the rows rebuild (the large
+testbench model, the unit testbenches that have rows and the FPU testbench)
+are therefore built with ``--output-groups 0``, one unit per output file, and
+a row recompiles only the files that its mutation changes (M53, for example,
+4 of the 98 compiles of the core model). The small testbench model and the
+multi-core models keep the grouping, which is cheaper for a single build.
+
+Every model is compiled with ``OPT_FAST=-O1`` (``VERILATOR_CXX``) instead of
+Verilator's ``-Os``. The slow code stays at Verilator's ``-O0``.
+
+Measurements of the levers
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These were taken on the shared 8-core development machine with a load
+average of 35 to 50 from other work, so CPU times are inflated against an
+idle machine, and only figures taken side by side are compared. The large
+testbench model was built by hand with the flags of its make rule, and its
+front end (Verilator alone) and C++ build were timed apart.
+
+.. list-table:: Full C++ build of the large testbench model, CPU time (user plus system)
    :header-rows: 1
-   :widths: 55 15 15 15
+   :widths: 70 30
 
-   * - Row and setup
-     - Build (s)
-     - Test (s)
-     - CPU (s)
-   * - M51 (``mutant-spec``, core model), as before
+   * - ``OPT_FAST`` and grouping
+     - C++ build (s)
+   * - ``-Os`` (Verilator's), two groups, as before
+     - 325
+   * - ``-Os``, one unit per file, empty cache
      - 436
-     - 105
-     - not taken
-   * - M51 with ``-O0`` in effect
-     - 312
-     - more than 960
-     - not taken
-   * - M51 after an unmutated build of the core model (477 s) filled the
-       cache
-     - 77
-     - 44
-     - 467 with the warm-up
-   * - M52 (``mutant-spec``) with the cache filled
-     - 153
-     - 3
-     - 105
-   * - M01 (``unit-fetch``), as before
-     - 410
-     - 9
-     - not taken
-   * - M01 with ``-O0`` in effect, files not grouped, cache empty
-     - 313
-     - 66
-     - 125
-   * - M05 (``unit-fetch``), files not grouped, cache empty
-     - 420
-     - 9
-     - 155
-   * - M53, M55, M56, M57 and M58 (``mutant-debug``) with the core model
-       in the cache, two rows at a time
-     - 57 to 219
-     - 1 to 25
-     - 61 to 112
-   * - M54 (``mutant-debug``) with the core model in the cache
-     - 605
-     - 2
-     - 405
-   * - M32 (``mutant-mlp``) with the core model in the cache
-     - 141
-     - 254
-     - 169
+   * - ``-O1``, one unit per file, no cache
+     - 330
+   * - ``-O2``, one unit per file, empty cache
+     - 612
 
-The old runner set ``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` to ``-O0``
-in the environment, but Verilator's makefile assigns them itself, so the
-mutant models were built with Verilator's default optimization all along.
-With ``-O0`` in effect a build was about a quarter shorter, but the tests ran
-seven times longer (``unit-fetch``) and more than nine times longer (the
-first program of ``mutant-spec`` alone took 72 s of CPU), so the models keep
-the default. A row now takes its objects from the compiler cache that an
-unmutated build of its model filled (mutants document). Verilating the core
-model took 28 s to 88 s of wall time in these runs, and the cache cannot
-save that part. We did not try fewer Verilator threads per build, because
-the run is bound by CPU.
+The simulation figures come from pairs of runs started together on the two
+models being compared. ``c_checksum`` (exclusive policy, fixed latency, 182,087
+cycles) took 28.6 s with two groups and 29.0 s with one unit per file, both at
+``-Os``, and 27.2 s at ``-Os`` against 25.8 s at ``-O1``. ``mem_forward``
+(simultaneous policy, random latency with snoops) took 8.33 s at ``-Os``
+against 7.37 s at ``-O1``, and 6.65 s at ``-O1`` against 6.41 s at ``-O2``.
+
+The Verilator front end took 30 s of CPU for the large model, about a tenth
+of the C++ build, and 62 s for the three-core model, whose C++ (68 MB against
+27 MB) took most of the 30 minutes that ``mc-suite-inputs`` used. At
+``-O1`` the model compiles in three quarters of the CPU of ``-Os`` and runs 5 to 10 percent
+faster, and ``-O2`` gains another 4 percent in simulation for almost twice the
+compile time, so ``-O1`` is the cheaper choice for every model. An earlier
+trial of ``-O0`` made the tests run seven to nine times longer. One unit per
+file costs about a third more for a full build of the large model (436 s
+against 325 s at ``-Os``), against about half the model that every
+core-model row would recompile with two groups.
+
+A core-model row now costs about a minute of CPU before its test (M53: 58 s
+in all, with 94 of its 98 compiles taken from the cache), and the front end
+is about half of that. Before, every row of a model except the first found
+the cache filled too, but the first row of each of the nine models built an
+unmutated copy first, and every unit testbench with rows was built once for
+its unit test and again for that warm-up. The first LSU row, for example,
+took 371 s of CPU and the second 189 s.
+
+A ``perf`` profile of ``c_checksum`` on the large model puts nearly all of
+the time in the design's evaluation functions and 6 percent in Verilator's
+assertion-control queries. Random X assignments (``--x-assign unique``) do
+not show up, and ``--timing`` and ``--coverage-user`` are needed by the
+testbench and its cover points, so they were not timed apart. The large
+model simulates about 6,500 cycles per second of CPU. A sample of 127 of the
+large-build suite runs (every fourth) took 413 s of CPU at ``-O1``: 3.3 s
+on average, with ``kernel_dram_loads`` under speculation off (63 s, a run of
+``target-mlp``), ``mem_writeback_256k`` (25 s) and ``mem_1`` (12 s) the
+longest. The suite's runs are listed longest first, so that ``make -j`` does
+not end on one of them.
+
+We looked for duplicated runs in the suite by comparing every run's model
+and plusargs, seeds left out, and found none, so no run was cut. Nothing
+moved out of CI.
 
 Parts of ``make ci``
 ^^^^^^^^^^^^^^^^^^^^
 
-Each part was measured alone on a fresh clone with two jobs under the same
-load, except where the table says otherwise.
-
-.. list-table::
+.. list-table:: CPU time of the parts of ``make ci`` (user plus system, minutes)
    :header-rows: 1
-   :widths: 45 25 15 15
+   :widths: 40 30 15 15
 
    * - Part
      - Make target
-     - Wall (s)
-     - CPU (s)
-   * - Testbench model of the large build
+     - Before
+     - After
+   * - Large testbench model, empty cache
      - ``make build/tb/large/Vmln_tb_top``
-     - 870
-     - 319
-   * - Debug mutant test on the unmutated core
-     - ``make mutant-debug``
-     - 69
-     - 29
-   * - Four-loads mutant test on the unmutated core
-     - ``make mutant-mlp``
-     - 194
-     - 71
+     - 4.8
+     - 6.3
+   * - Small testbench model
+     - ``make build/tb/small/Vmln_tb_top``
+     - 4.0
+     - not measured alone
+   * - Three-core models, both builds, and their programs
+     - ``make mc-suite-inputs``
+     - 30.4
+     - not measured alone
+   * - Suite programs and their QEMU references
+     - ``make tb-suite-inputs``
+     - 5.1
+     - unchanged
+   * - Every fourth large-build suite run (127 runs)
+     - ``make build/tb/suite/RUN.result``
+     - not measured apart
+     - 6.9
+   * - LSU testbenches (large, small and late-mark queue)
+     - ``make unit-lsu-build``
+     - not measured apart
+     - 2.5
+   * - LSU row M33 after the LSU models were in the cache
+     - ``make build/mutants/results/M33.result``
+     - 3.2
+     - 2.4
+   * - First LSU row M20, with the warm-up build it started with
+     - ``make build/mutants/results/M20.result``
+     - 6.2
+     - no warm-up
+   * - Core-model rows of ``mutant-debug`` after the model was in the cache
+     - ``make build/mutants/results/M53.result``
+     - 1.0 to 1.9
+     - 1.0 (M53)
+   * - Whole run on a fresh clone
+     - ``.ci/run`` and ``make -j8 ci``
+     - 229
+     - not measured to the end
 
-A whole ``make -j4 mutants`` on a fresh clone with an empty cache took 2,564 s
-of wall time and 6,804 s of CPU (user plus system), while the load average
-from other work fell from about 25 to 8. All 52 rows were run: 51 were
-killed, and M39 survived and is waived, so the target passed. The rows spent
-11,140 s building and 1,350 s testing in all, counted per row in wall time,
-and the warm-up builds of the nine models came on top. No whole run of the
-old ``make mutants`` was timed, so there is no figure to set against this
-one. An earlier attempt at the same run was stopped after 22 minutes, under
-a load average near 40, when the warm-up build of the core model had
-compiled only 13 of its 65 files. The CI time of the whole ``.ci/run`` after
-the change, on a fresh clone with an empty HOME and an empty cache, took
-1,598 s of wall time and 189 minutes of user CPU (``.ci/run``), with all 52
-rows run (51 killed, M39 survived and waived), ``tb-suite`` 430 passed and
-``mc-suite`` 23 passed. The next run, after the BIU's fill buffers became one
-module, took 1,734 s and 204 minutes of user CPU with the same results.
+The figures before come from a profiling run of the unchanged ``make -j4 ci``
+on a fresh clone, which recorded the CPU time of each recipe line, and from
+the earlier rows of this section; the whole run before is the last
+``.ci/run`` (3,022 s of wall time, 217 minutes user and 12 system). The
+figures after were taken on the changed tree on a fresh clone with an empty
+cache, under the same load. A full ``make -j8 ci`` of the changed tree was
+started on a fresh clone with an empty HOME and an empty cache, but on the
+shared machine (load average 32 to 38 from other work) it had used only part
+of its CPU after 25 minutes, so its totals are not given yet.
 
-The suite was not timed again. A run of ``make -j2 tb-suite`` was started and
-stopped while it still built its models, to leave the machine to the mutant
-run, and the suite itself is unchanged.
+From the parts measured, the run is expected to stay above the 84 minutes
+that the budget leaves for it: the three-core models (about 23 minutes at
+``-O1``), the suite (about 32 minutes), the 49 mutant rows (about a minute
+each before their tests, more where a mutation changes more of the model, as
+M33 does) and the unit testbenches remain. The three-core model is large
+because Verilator does not inline a core that is instantiated three times
+(68 MB of C++ against 27 MB for the testbench model), and each core-model row
+still runs the whole Verilator front end. Hierarchical verilation of the
+untouched units would shorten the rows but was not tried.
+
 
 Performance targets
 -------------------
