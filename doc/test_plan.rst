@@ -525,7 +525,7 @@ Parts of ``make ci``
    * - Small testbench model
      - ``make build/tb/small/Vmln_tb_top``
      - 4.0
-     - not measured alone
+     - 3.9
    * - Three-core models, both builds, and their programs
      - ``make mc-suite-inputs``
      - 30.4
@@ -564,7 +564,7 @@ on a fresh clone, which recorded the CPU time of each recipe line, and from
 the earlier rows of this section; the whole run before is the last
 ``.ci/run`` (3,022 s of wall time, 217 minutes user and 12 system). The
 figures after were taken on the changed tree on a fresh clone with an empty
-cache, under the same load. A full ``make -j8 ci`` of the changed tree was
+cache, under the same load, the small model's in the full run below. A full ``make -j8 ci`` of the changed tree was
 started on a fresh clone with an empty HOME and an empty cache, but on the
 shared machine (load average 32 to 38 from other work) it had used only part
 of its CPU after 25 minutes, so its totals are not given yet.
