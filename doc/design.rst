@@ -609,9 +609,33 @@ the head is in the RAM output and the MSHR it waits on, if any, has its data.
 The replay goes into issue slot 0 alone. Operands that were ready when the
 instruction deferred come from the entry, and NA ones from the BRF or from an
 older replay still in flight, because the bypass matches producers of the
-same thread only. The behind thread does not issue a load while a replayed
-store is in E3. A replayed load that misses again waits at W for its fill and
+same thread only. A replayed load that misses again waits at W for its fill and
 is never deferred again.
+
+A replayed load must see every older store of its epoch with its address and
+data filled in. Unlike an ahead load, it sets no alias bit, and the store that
+resolves its address checks only ahead loads, so nothing would fail a
+replayed load that read past a store still unknown. Two rules keep it from
+doing so:
+
+* The behind thread does not issue a load while a replayed store is in E1.
+  The load searches the store queue in E2, and a load issued right behind the
+  store would search in the store's E3 cycle, before the store has filled in
+  its entry. A store and a load next to each other in the DQ therefore replay
+  with one cycle between them.
+* A replayed load whose search still finds an older entry with its address or
+  data unknown neither forwards nor reads the L1D. It parks and looks the line
+  up again. This holds even when an older store to the same word would cover
+  it, because that store's value may be the stale one.
+
+For example, take ``sd a1,0(s6)`` done by the ahead thread, then the deferred
+``sd a2,0(t1)`` (``t1`` equals ``s6`` once the missing load returns) and
+``ld a3,0(s6)`` right behind it. A load issued one cycle after the replayed
+store finds the entry of ``sd a2`` still unknown and the entry of ``sd a1``
+covering the word. Forwarding from ``sd a1`` would give ``a3`` the old value,
+and no check would catch it. The assertion ``replay_load_waits_for_store``
+(``mln_lsu_e3_control`` and ``mln_lsu_park``) checks that a replayed load
+never takes data while such an entry is older than it.
 
 Under the exclusive policy the ahead thread stops issuing from the cycle a
 replay can start until thread sync or a fail. Under the simultaneous policy
@@ -1100,9 +1124,9 @@ When a replayed store fills in an address that was unknown, it checks the
 alias bits of its epoch and the younger one in both candidate sets of its line,
 the ahead-thread load in E2 and the parked load's own lookup. Any hit fails the
 store's epoch and the younger one. The check covers a whole set rather than a
-line, so it can fail too often but never too rarely. The behind thread does
-not issue a load while a replayed store is in E3, so a replayed load never
-searches past an address about to be filled in.
+line, so it can fail too often but never too rarely. Replayed loads are kept
+from reading past a store still unknown by the two rules under "Replay and
+thread select", so this check leaves them out.
 
 Parked load and MSHRs
 ~~~~~~~~~~~~~~~~~~~~~

@@ -78,6 +78,28 @@ Ordinary operation
        ``make test`` runs ``ldst_forward``, ``dcache_set_conflict`` and
        ``lrsc_amo`` with snoops aimed at lines whose stores are draining
        (``snoop_stores`` runs), checked by the bus-side store check.
+   * - O6
+     - The ahead thread stores ``a1`` to word X, a deferred ``sd a2`` waits
+       for its address, and the ahead ``ld`` of X defers behind it. At
+       replay the load issues one cycle after the store, searches the store
+       queue in the store's E3 cycle, finds its entry still unknown and the
+       older store covering X, and forwards ``a1``. Replayed loads set no
+       alias bit and the resolving store checks only ahead loads, so the
+       stale value commits. The issue stage waited for a store in E3, which
+       never meets a load right behind it, and the LSU let the forward win
+       over its own wait for an unknown entry. Found as a wrong ``ld`` in
+       ``review_o3_alias_spacing`` (large build, simultaneous policy with the
+       split of a replayed epoch, random latency, snoops, seed 3).
+     - high
+     - The behind thread does not issue a load while a replayed store is in
+       E1. A replayed load that still finds an older entry with its address
+       or data unknown neither forwards nor reads the L1D, and looks up again
+       (assertion ``replay_load_waits_for_store``).
+     - ``review_o6_replay_store_load`` in ``make test`` under both
+       speculating policies of the large build and the exclusive policy of
+       the small build, and in ``make tb-sweep`` under every policy of both
+       builds. ``review_o3_alias_spacing`` at random latency with snoops on
+       seeds 1 to 20 under both speculating policies.
 
 Limits, errors and mode changes
 -------------------------------

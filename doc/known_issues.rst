@@ -152,10 +152,11 @@ aimed at a steady loop of CSR writes (``flush_shadow_irq``,
 takes aimed interrupts. The same run of ``make test`` first failed 18 FP runs
 on the assertion ``fp_na_only_speculative``, which did not yet allow the
 shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
-random latency, snoops, seed 3) on a stale load, which came from the second
-checkpoint of a replayed epoch and was fixed by taking that rule out (see
-"Simultaneous policy on a streaming write-back program" below). The FP runs
-and ``review_o3_alias_spacing`` were run again alone after the fixes.
+random latency, snoops, seed 3) on a stale load. The stale load came from a
+replayed load issued right behind the replayed store to its word, which
+forwarded from an older store (design review, row O6), and is fixed in the
+issue stage and the LSU. The FP runs and ``review_o3_alias_spacing`` were run
+again alone after the fixes.
 
 .. list-table::
    :header-rows: 1
@@ -271,15 +272,10 @@ Weaknesses and open points
        drains and it never commits, and its read bits pile up over about 700
        lines until a fill finds every way of a set marked and fails the
        whole window. Taking the second checkpoint as soon as replay of the
-       only open epoch starts brought it to 203,051 cycles with 3 fails, but
-       together with the registered flush that rule gave a stale load in
-       ``review_o3_alias_spacing`` (simultaneous policy, random latency,
-       snoops, seed 3): a replayed ``ld`` right behind the replayed ``sd``
-       to the same word returned the value of an older store. The rule was
-       taken out again and the cause of the stale load has not been found.
-       It points at a second-checkpoint take with refetch during replay,
-       which can still happen at three-quarters full, so it is a possible
-       data corruption and stands in the way of a release.
+       only open epoch starts brought it to 203,051 cycles with 3 fails. That
+       rule was taken out after a stale load in ``review_o3_alias_spacing``,
+       whose cause is the replay order of a store and a load of one word
+       (design review, row O6) and not the rule.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page

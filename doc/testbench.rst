@@ -1773,6 +1773,11 @@ snoops.
    * - ``review_o3_alias_spacing``
      - O3: a deferred store and an ahead load of the same word, with the load
        swept across the cycles around the store's replay.
+   * - ``review_o6_replay_store_load``
+     - O6: a deferred store and a load of its word next to each other in the
+       DQ, with an older speculative store to that word in the store queue.
+       The word's line is pushed out of the L1D first, so the ahead load
+       defers on its L2 fill and the replayed load hits.
    * - ``review_o4_divide_pair``
      - O4: a missing load paired with a younger ``divu``, and one behind an
        older ``divu`` still running.

@@ -231,8 +231,11 @@ $(foreach profile,$(GEN_PROFILES),\
   $(call tb_add,suite,small,$(GEN_BUILD),$(profile)_1,3,random,20,exclusive,snoop))
 
 # Speculation programs at fixed latency under the simultaneous policy, where the spacing they sweep matters
-$(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing,\
+$(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing review_o6_replay_store_load,\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,fixed))
+
+# A replayed store and load of one word, which meet the same way with one epoch
+$(call tb_add,suite,small,$(SW_BUILD),review_o6_replay_store_load,1,fixed,0,exclusive,fixed)
 
 # Forced fails: snoops aimed at the line each epoch reads, on its speculative records or on replays
 TB_FORCED_FAIL_CASES := review_o2_pair_take review_o2_jalr_link review_o2_cpf_merge review_o4_divide_pair \

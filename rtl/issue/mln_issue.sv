@@ -395,7 +395,6 @@ module mln_issue (
       .mispredict_i     (mispredict),
       .mispredict_slot_i(mispredict_slot),
       .e1_i             (e1_q),
-      .e3_i             (e3_q),
       .take_i           (take),
       .issue_uop_o      (issue_uop),
       .slot_seq_o       (slot_seq),

@@ -33,7 +33,6 @@ module mln_issue_select (
     input logic                      mispredict_i,
     input logic                      mispredict_slot_i,
     input mln_pipe_pkg::pipe_entry_t e1_i[mln_pipe_pkg::NumSlots],
-    input mln_pipe_pkg::pipe_entry_t e3_i[mln_pipe_pkg::NumSlots],
 
     // Issue decision
     input  logic          [mln_pipe_pkg::NumSlots-1:0] take_i,
@@ -50,10 +49,11 @@ module mln_issue_select (
 
   logic stop;
 
-  // A replayed load waits while a replayed store is in E3, because the store's
-  // address is only in the store queue once it leaves E3.
+  // A replayed load waits while a replayed store is in E1. The load searches
+  // the store queue in E2, and right behind the store that search would come
+  // in the store's E3 cycle, before the store has filled in its entry.
   logic replay_is_load;
-  logic replay_store_in_e3;
+  logic replay_store_in_e1;
   logic issue_behind;
   logic ahead_blocked;
   logic fault_issue;
@@ -61,11 +61,11 @@ module mln_issue_select (
 
   assign replay_is_load = replay_uop_i.unit == mln_pkg::UnitLsu &&
       replay_uop_i.lsu_op == mln_pkg::LsuLoad;
-  assign replay_store_in_e3 = (e3_i[0].valid && e3_i[0].behind &&
-                               e3_i[0].uop.unit == mln_pkg::UnitLsu &&
-                               e3_i[0].uop.lsu_op == mln_pkg::LsuStore) ||
-      (e3_i[1].valid && e3_i[1].behind && e3_i[1].uop.unit == mln_pkg::UnitLsu &&
-       e3_i[1].uop.lsu_op == mln_pkg::LsuStore);
+  assign replay_store_in_e1 = (e1_i[0].valid && e1_i[0].behind &&
+                               e1_i[0].uop.unit == mln_pkg::UnitLsu &&
+                               e1_i[0].uop.lsu_op == mln_pkg::LsuStore) ||
+      (e1_i[1].valid && e1_i[1].behind && e1_i[1].uop.unit == mln_pkg::UnitLsu &&
+       e1_i[1].uop.lsu_op == mln_pkg::LsuStore);
 
   // The behind thread goes first whenever its head is ready
   assign issue_behind = replay_valid_i;
@@ -100,7 +100,7 @@ module mln_issue_select (
   logic step_issued_q;
 
   assign stop = !advance_i || shadow_i || kill_i || barrier_i ||
-      (issue_behind && replay_is_load && replay_store_in_e3) || (debug_step_i && step_issued_q);
+      (issue_behind && replay_is_load && replay_store_in_e1) || (debug_step_i && step_issued_q);
 
   // Sequence numbers, given in program order before issue
   mln_pkg::seq_t seq_q;

@@ -127,11 +127,12 @@ module mln_lsu_e3_control (
   // A forward past a store whose address is unknown needs the line, where the
   // alias bit goes; without it the load is treated as a miss. Such a store
   // exists only while speculating, so only a scout load, which sets no bit,
-  // is let past it.
+  // is let past it. A replayed load sets no alias bit and nothing fails it,
+  // so it never forwards past such a store and looks up again instead.
   assign forward_candidate = e3_forward_i.overlap && e3_forward_i.covered &&
       e3_forward_i.data_known;
   assign forward_ready = forward_candidate &&
-      !(e3_forward_i.unknown_older && !e3_i.scout && !lookup_i.hit);
+      !(e3_forward_i.unknown_older && !e3_i.scout && (e3_i.behind || !lookup_i.hit));
 
   // E3 repeats its DTLB lookup. A miss answered in E2 may be stale, because
   // walks of older ops can end (and their retry be used up) before this op
@@ -594,6 +595,10 @@ module mln_lsu_e3_control (
   `MLN_ASSERT(killed_response_flushed,
               (e3_valid_i && ((e3_state_i == E3Done) || finish_o) && e3_kill_i) |-> flush_i, clk_i,
               rst_ni)
+  `MLN_ASSERT(
+      replay_load_waits_for_store,
+      (e3_valid_i && e3_i.behind && (e3_i.op == LsuLoad) && deliver) |-> !e3_forward_i.unknown_older,
+      clk_i, rst_ni)
   `MLN_ASSERT(uncached_result_for_e3,
               uncached_done_i |-> (e3_valid_i && (e3_state_i == E3Uncached)), clk_i, rst_ni)
 

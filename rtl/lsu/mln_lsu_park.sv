@@ -92,7 +92,7 @@ module mln_lsu_park (
   // comes with the flush.
   assign killed = (spec_ctl_i.mode == ModeScout) && !entry_q.behind && (state_q != ParkIdle);
   assign forward_ready = forward_q.overlap && forward_q.covered && forward_q.data_known &&
-      !(forward_q.unknown_older && entry_q.speculative && !lookup_i.hit);
+      !(forward_q.unknown_older && entry_q.speculative && (entry_q.behind || !lookup_i.hit));
 
   // Array read and store queue search
   always_comb begin
@@ -299,6 +299,10 @@ module mln_lsu_park (
   `MLN_ASSERT(result_follows_grant, (state_q == ParkResult) |-> lookup_mine, clk_i, rst_ni)
   `MLN_ASSERT(guard_only_before_lookup, guard_q |-> ((state_q == ParkLookup) ||
               (state_q == ParkResult)), clk_i, rst_ni)
+  `MLN_ASSERT(
+      replay_load_waits_for_store,
+      ((state_q == ParkResult) && entry_q.behind && (state_d == ParkDone) && !flush_i) |-> !forward_q.unknown_older,
+      clk_i, rst_ni)
   `MLN_ASSERT(held_only_speculative, (state_q == ParkHeld) |-> entry_q.speculative, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(park_known, {park_o.mshr_held, park_o.done}, clk_i, rst_ni)
 
