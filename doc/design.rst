@@ -410,6 +410,12 @@ E1 mispredict.
      - ``mln_spec``
      - A second checkpoint take with refetch registered while a replay of a
        surviving DQ is in E1 to W (T3).
+   * - ``cover_take_replay_store_e1``, ``cover_take_replay_store_e2``,
+       ``cover_take_replay_store_e3``, ``cover_take_replay_store_w``
+     - ``mln_issue_stages``
+     - The shadow cycle of a second checkpoint take with a replayed store in
+       E1, E2, E3 or W. In W the store has filled in its store-queue entry in
+       the deciding cycle and replays again after the rewind (O6).
    * - ``cover_kill_and_flush``
      - ``mln_issue``
      - The registered kill and the registered flush in one cycle.

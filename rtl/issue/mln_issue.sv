@@ -254,6 +254,7 @@ module mln_issue (
       .shadow_i            (shadow),
       .kill_i              (kill),
       .kill_slot_i         (kill_slot),
+      .take_cpf_i          (take_cpf_o),
       .advance_o           (advance),
       .hold_o              (hold_q),
       .issued_i            (issued),

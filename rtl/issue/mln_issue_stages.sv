@@ -19,6 +19,7 @@ module mln_issue_stages (
     input  logic shadow_i,
     input  logic kill_i,
     input  logic kill_slot_i,
+    input  logic take_cpf_i,
     output logic advance_o,
     output logic hold_o,
 
@@ -420,5 +421,46 @@ module mln_issue_stages (
              e1_payload_q[1].uop.unit == mln_pkg::UnitBranch)), clk_i, rst_ni)
   `MLN_COVER(cover_kill_stalled, kill_i && !shadow_i && !advance && (e1_killed_o[0] ||
              e2_killed_o[1]), clk_i, rst_ni)
+
+  // Shadow cycle of a second checkpoint take with a replayed store in flight.
+  // In W the store has filled in its store-queue entry in the deciding cycle
+  // and is replayed again after the rewind.
+  logic take_shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_shadow_q <= 1'b0;
+    end else begin
+      take_shadow_q <= take_cpf_i;
+    end
+  end
+
+  logic [NumSlots-1:0] store_e1;
+  logic [NumSlots-1:0] store_e2;
+  logic [NumSlots-1:0] store_e3;
+  logic [NumSlots-1:0] store_w;
+  logic                take_lands;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_replayed_store
+    assign store_e1[slot] = e1_valid_q[slot] && e1_payload_q[slot].behind &&
+        e1_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
+        e1_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
+    assign store_e2[slot] = e2_valid_q[slot] && e2_payload_q[slot].behind &&
+        e2_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
+        e2_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
+    assign store_e3[slot] = e3_valid_q[slot] && e3_payload_q[slot].behind &&
+        e3_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
+        e3_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
+    assign store_w[slot] = w_valid_q[slot] && w_payload_q[slot].behind &&
+        w_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
+        w_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
+  end
+
+  assign take_lands = shadow_i && take_shadow_q;
+
+  `MLN_COVER(cover_take_replay_store_e1, take_lands && (|store_e1), clk_i, rst_ni)
+  `MLN_COVER(cover_take_replay_store_e2, take_lands && (|store_e2), clk_i, rst_ni)
+  `MLN_COVER(cover_take_replay_store_e3, take_lands && (|store_e3), clk_i, rst_ni)
+  `MLN_COVER(cover_take_replay_store_w, take_lands && (|store_w), clk_i, rst_ni)
 
 endmodule
