@@ -600,8 +600,14 @@ The second checkpoint, when the CPF is free, is taken just after a deferred
 branch or indirect jump whose prediction was of low confidence (weak counter
 or no BTB hit). Once the current DQ is half full a deferred branch of high
 confidence takes it too, and at three-quarters full it is taken in front of
-the W pair whatever it holds. The CPF is free again once the older epoch has
-committed. When it is taken, everything younger than the checkpoint is
+the W pair whatever it holds. Under the simultaneous policy it is also taken
+in front of the W pair as soon as the behind thread has started to replay
+the only open epoch, unless that epoch's DQ is already empty and its commit
+may come first. Otherwise the ahead thread would keep deferring into the
+epoch being replayed, whose DQ would then never drain, so the epoch would
+never commit. Its read bits would pile up over hundreds of lines until a fill
+found every way of a set marked and failed the whole window by eviction. The
+CPF is free again once the older epoch has committed. When it is taken, everything younger than the checkpoint is
 flushed and fetched again from the new epoch's first instruction. Memory ops
 in flight were sent with the older epoch's number, and the speculative-read
 and alias marks they set would otherwise be cleared by the older epoch's

@@ -256,26 +256,18 @@ Weaknesses and open points
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
-       per take).
+       per take). Under the simultaneous policy every epoch whose replay
+       starts while it is the only one open is split this way. In
+       ``mem_writeback_256k`` that policy takes 298 checkpoints in all
+       (event 5) and the run takes 200,379 cycles against 254,445 with
+       speculation off, a ratio of 0.79 (``make tb-run
+       NAME=mem_writeback_256k``, large build, seed 1, fixed latency). The
+       splits are not counted apart.
    * - Fills ahead of the store drain can hold every MSHR
      - The drain starts fills for committed stores as long as an MSHR is
        free, so a demand miss behind a long store stream can wait for one
        of them to complete (one fill latency). No MSHR is kept back for
        loads.
-   * - Simultaneous policy on a streaming write-back program
-     - ``mem_writeback_256k`` under the simultaneous policy took 4,704,784
-       cycles with 2,572 fails and 10 commits before the registered flush
-       (``make tb-run NAME=mem_writeback_256k``, large build, seed 1, fixed
-       latency), far above speculation off. The hpm events counted 2,570
-       fails by eviction. With one epoch open, the ahead thread keeps
-       deferring into the epoch that is being replayed, so its DQ never
-       drains and it never commits, and its read bits pile up over about 700
-       lines until a fill finds every way of a set marked and fails the
-       whole window. Taking the second checkpoint as soon as replay of the
-       only open epoch starts brought it to 203,051 cycles with 3 fails. That
-       rule was taken out after a stale load in ``review_o3_alias_spacing``,
-       whose cause is the replay order of a store and a load of one word
-       (design review, row O6) and not the rule.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page
@@ -388,6 +380,12 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
+   * - The split request of a replayed epoch is not modelled
+     - The unit test's model still expects ``dq_three_quarter_o`` from the
+       occupancy alone and accepts it high in re-execute or scout mode under
+       the simultaneous policy, so it would not see the request come too
+       early or too late. ``mem_writeback_256k`` and the simultaneous runs
+       of the directed programs are what check it.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA

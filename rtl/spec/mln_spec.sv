@@ -238,11 +238,13 @@ module mln_spec #(
     end
   end
 
+  logic split_replayed;
+
   // Room in the queue the ahead thread appends to. In the shadow cycle the
   // flags still show a queue that the flush is clearing, but W is idle then.
   assign dq_room_o = dq_room[current_q];
   assign dq_half_o = dq_half[current_q];
-  assign dq_three_quarter_o = dq_three_quarter[current_q];
+  assign dq_three_quarter_o = dq_three_quarter[current_q] || split_replayed;
 
   // ---------------------------------------------------------------------------
   // Replay of the oldest queue
@@ -325,6 +327,15 @@ module mln_spec #(
       !behind_div_pending_i && !(oldest_q == current_q && inflight_na_i);
   assign thread_sync = commit && !two_open;
   assign commit_copy_o = commit && two_open;
+
+  // Simultaneous policy: an epoch that the ahead thread keeps appending to
+  // while it is replayed never drains, so it never commits, and its read bits
+  // pile up until a fill has to evict one of its lines. Once replay has
+  // started we ask W for the second checkpoint, as at three-quarters full.
+  // An epoch whose queue is already empty is about to commit and is left
+  // alone, because a take may not meet the commit.
+  assign split_replayed = Cfg.has_simultaneous && (policy_i == PolicySimultaneous) &&
+      replaying_q && !dq_empty[oldest_q] && !commit_pending_q;
 
   // ---------------------------------------------------------------------------
   // Fail

@@ -1265,9 +1265,14 @@ package mln_spec_tb_pkg;
         if (s.dq_half != (occupancy * 2 >= entries)) begin
           error(cycle, $sformatf("dq_half %0d with %0d of %0d entries", s.dq_half, occupancy, entries));
         end
-        if (s.dq_three_quarter != (occupancy * 4 >= entries * 3)) begin
-          error(cycle, $sformatf("dq_three_quarter %0d with %0d of %0d entries", s.dq_three_quarter,
-                                 occupancy, entries));
+        // Under the simultaneous policy a replayed epoch also asks for the
+        // second checkpoint
+        if (s.dq_three_quarter != (occupancy * 4 >= entries * 3) &&
+            !(s.dq_three_quarter && s.policy == PolicySimultaneous &&
+              s.spec_ctl.mode inside {ModeReexecute, ModeScout})) begin
+          error(cycle, $sformatf("dq_three_quarter %0d with %0d of %0d entries (mode %s, policy %s)",
+                                 s.dq_three_quarter, occupancy, entries, s.spec_ctl.mode.name(),
+                                 s.policy.name()));
         end
         // Bit k: room for k + 1 appends
         if (s.dq_room != {room >= 2, room >= 1}) begin
