@@ -607,11 +607,12 @@ may come first. Otherwise the ahead thread would keep deferring into the
 epoch being replayed, whose DQ would then never drain, so the epoch would
 never commit. Its read bits would pile up over hundreds of lines until a fill
 found every way of a set marked and failed the whole window by eviction. The
-CPF is free again once the older epoch has committed. When it is taken, everything younger than the checkpoint is
-flushed and fetched again from the new epoch's first instruction. Memory ops
-in flight were sent with the older epoch's number, and the speculative-read
-and alias marks they set would otherwise be cleared by the older epoch's
-commit while the younger epoch still relies on them.
+CPF is free again once the older epoch has committed. When it is taken,
+everything younger than the checkpoint is flushed and fetched again from the
+new epoch's first instruction. Memory ops in flight were sent with the older
+epoch's number, and the speculative-read and alias marks they set would
+otherwise be cleared by the older epoch's commit while the younger epoch
+still relies on them.
 
 Replay and thread select
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,8 +625,8 @@ older replay still in flight, because the bypass matches producers of the
 same thread only. A replayed load that misses again waits at W for its fill and
 is never deferred again.
 
-A replayed load must see every older store of its epoch with its address and
-data filled in. Unlike an ahead load, it sets no alias bit, and the store that
+A replayed load must see every older store with its address and data filled
+in. Unlike an ahead load, it sets no alias bit, and the store that
 resolves its address checks only ahead loads, so nothing would fail a
 replayed load that read past a store still unknown. Two rules keep it from
 doing so:
@@ -642,10 +643,10 @@ doing so:
 
 For example, take ``sd a1,0(s6)`` done by the ahead thread, then the deferred
 ``sd a2,0(t1)`` (``t1`` equals ``s6`` once the missing load returns) and
-``ld a3,0(s6)`` right behind it. A load issued one cycle after the replayed
-store finds the entry of ``sd a2`` still unknown and the entry of ``sd a1``
-covering the word. Forwarding from ``sd a1`` would give ``a3`` the old value,
-and no check would catch it. The assertion ``replay_load_waits_for_store``
+``ld a3,0(s6)`` right behind it. Issued in the cycle after the replayed
+store, the load would find the entry of ``sd a2`` still unknown and the entry
+of ``sd a1`` covering the word. Forwarding from ``sd a1`` would give ``a3``
+the old value, and no check would catch it. The assertion ``replay_load_waits_for_store``
 (``mln_lsu_e3_control`` and ``mln_lsu_park``) checks that a replayed load
 never takes data while such an entry is older than it.
 
