@@ -155,8 +155,11 @@ shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
 random latency, snoops, seed 3) on a stale load. The stale load came from a
 replayed load issued right behind the replayed store to its word, which
 forwarded from an older store (design review, row O6), and is fixed in the
-issue stage and the LSU. The FP runs and ``review_o3_alias_spacing`` were run
-again alone after the fixes.
+issue stage and the LSU. The FP runs were run again alone after their fix.
+``review_o3_alias_spacing`` and ``review_o6_replay_store_load`` pass seeds 1
+to 20 under both speculating policies of the large build at random latency
+with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
+(``make tb-run`` with ``LATENCY=random SNOOP_RATE=20``).
 
 .. list-table::
    :header-rows: 1
