@@ -227,6 +227,17 @@ Weaknesses and open points
        delay across the cycles where the two events of their review row can
        meet. No cover point yet shows that the exact coincidence was reached
        in a run.
+   * - A second checkpoint take has not been seen to land on a replayed store in E3 or W
+     - ``cover_take_replay_store_e3`` and ``cover_take_replay_store_w`` had
+       no hit in the speculation and memory runs of ``make tb-suite`` (155
+       runs of the large and small builds) nor in the 40 random-latency runs
+       each of ``review_o3_alias_spacing`` and
+       ``review_o6_replay_store_load``. ``cover_take_replay_store_e1`` was
+       hit by ``review_o3_alias_spacing``, ``defer_5`` and ``serial_4``, and
+       ``cover_take_replay_store_e2`` by ``spec_page_fault_ahead``. A take
+       that finds a replayed store in E3 or W needs an ahead instruction at
+       W issued one or two cycles before that store, which the split at the
+       start of replay rarely gives.
    * - Interrupts during re-execution are not observed as such
      - ``spec_irq_reexecute`` raises interrupts at a sweep of delays behind
        misses. Whether one arrived in re-execute mode is not checked, because
