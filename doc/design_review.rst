@@ -97,9 +97,11 @@ Ordinary operation
        (assertion ``replay_load_waits_for_store``).
      - ``review_o6_replay_store_load`` in ``make test`` under both
        speculating policies of the large build and the exclusive policy of
-       the small build, and in ``make tb-sweep`` under every policy of both
-       builds. ``review_o3_alias_spacing`` at random latency with snoops on
-       seeds 1 to 20 under both speculating policies.
+       the small build. Without the fix it fails its first round under the
+       exclusive policy, with no second checkpoint involved. It is also in
+       ``make tb-sweep``, which was not run. ``review_o3_alias_spacing`` and
+       ``review_o6_replay_store_load`` at random latency with snoops on seeds
+       1 to 20 under both speculating policies.
 
 Limits, errors and mode changes
 -------------------------------
