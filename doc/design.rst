@@ -422,6 +422,12 @@ E1 mispredict.
      - ``mln_spec``
      - A second checkpoint take with refetch registered while a replay of a
        surviving DQ is in E1 to W (T3).
+   * - ``cover_take_replay_store_e1``, ``cover_take_replay_store_e2``,
+       ``cover_take_replay_store_e3``, ``cover_take_replay_store_w``
+     - ``mln_issue_stages``
+     - The shadow cycle of a second checkpoint take with a replayed store in
+       E1, E2, E3 or W. In W the store has filled in its store-queue entry in
+       the deciding cycle and replays again after the rewind (O6).
    * - ``cover_kill_and_flush``
      - ``mln_issue``
      - The registered kill and the registered flush in one cycle.
@@ -607,12 +613,19 @@ The second checkpoint, when the CPF is free, is taken just after a deferred
 branch or indirect jump whose prediction was of low confidence (weak counter
 or no BTB hit). Once the current DQ is half full a deferred branch of high
 confidence takes it too, and at three-quarters full it is taken in front of
-the W pair whatever it holds. The CPF is free again once the older epoch has
-committed. When it is taken, everything younger than the checkpoint is
-flushed and fetched again from the new epoch's first instruction. Memory ops
-in flight were sent with the older epoch's number, and the speculative-read
-and alias marks they set would otherwise be cleared by the older epoch's
-commit while the younger epoch still relies on them.
+the W pair whatever it holds. Under the simultaneous policy it is also taken
+in front of the W pair as soon as the behind thread has started to replay
+the only open epoch, unless that epoch's DQ is already empty and its commit
+may come first. Otherwise the ahead thread would keep deferring into the
+epoch being replayed, whose DQ would then never drain, so the epoch would
+never commit. Its read bits would pile up over hundreds of lines until a fill
+found every way of a set marked and failed the whole window by eviction. The
+CPF is free again once the older epoch has committed. When it is taken,
+everything younger than the checkpoint is flushed and fetched again from the
+new epoch's first instruction. Memory ops in flight were sent with the older
+epoch's number, and the speculative-read and alias marks they set would
+otherwise be cleared by the older epoch's commit while the younger epoch
+still relies on them.
 
 Replay and thread select
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -622,8 +635,7 @@ the head is in the head register and the MSHR it waits on, if any, has its data.
 The replay goes into issue slot 0 alone. Operands that were ready when the
 instruction deferred come from the entry, and NA ones from the BRF or from an
 older replay still in flight, because the bypass matches producers of the
-same thread only. The behind thread does not issue a load while a replayed
-store is in E3. A replayed load that misses again waits at W for its fill and
+same thread only. A replayed load that misses again waits at W for its fill and
 is never deferred again.
 
 The issue stage chooses the thread from a flop: the behind thread issues in
@@ -631,6 +643,31 @@ a cycle when its head was ready in the cycle before, and the replay is taken
 if the head is still ready. The first replay of a run therefore issues one
 cycle after the head becomes ready, and a head that stops being ready leaves
 one cycle in which neither thread issues.
+
+A replayed load must see every older store with its address and data filled
+in. Unlike an ahead load, it sets no alias bit, and the store that
+resolves its address checks only ahead loads, so nothing would fail a
+replayed load that read past a store still unknown. Two rules keep it from
+doing so:
+
+* The behind thread does not issue a load while a replayed store is in E1.
+  The load searches the store queue in E2, and a load issued right behind the
+  store would search in the store's E3 cycle, before the store has filled in
+  its entry. A store and a load next to each other in the DQ therefore replay
+  with one cycle between them.
+* A replayed load whose search still finds an older entry with its address or
+  data unknown neither forwards nor reads the L1D. It parks and looks the line
+  up again. This holds even when an older store to the same word would cover
+  it, because that store's value may be the stale one.
+
+For example, take ``sd a1,0(s6)`` done by the ahead thread, then the deferred
+``sd a2,0(t1)`` (``t1`` equals ``s6`` once the missing load returns) and
+``ld a3,0(s6)`` right behind it. Issued in the cycle after the replayed
+store, the load would find the entry of ``sd a2`` still unknown and the entry
+of ``sd a1`` covering the word. Forwarding from ``sd a1`` would give ``a3``
+the old value, and no check would catch it. The assertion ``replay_load_waits_for_store``
+(``mln_lsu_e3_control`` and ``mln_lsu_park``) checks that a replayed load
+never takes data while such an entry is older than it.
 
 Under the exclusive policy the ahead thread stops issuing from the cycle a
 replay can start until thread sync or a fail. Under the simultaneous policy
@@ -1144,9 +1181,9 @@ store's epoch and the younger one. The check covers a whole set rather than a
 line, and the load in E2 is matched by its line's offset within the page,
 from its virtual address, so the check can fail too often but never too
 rarely. It is made in every cycle the store spends in E3, so a store held
-there can ask for the fail before it leaves. The behind thread does
-not issue a load while a replayed store is in E3, so a replayed load never
-searches past an address about to be filled in.
+there can ask for the fail before it leaves. Replayed loads are kept from
+reading past a store still unknown by the two rules under "Replay and
+thread select", so this check leaves them out.
 
 Parked load and MSHRs
 ~~~~~~~~~~~~~~~~~~~~~

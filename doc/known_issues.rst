@@ -165,10 +165,14 @@ aimed at a steady loop of CSR writes (``flush_shadow_irq``,
 takes aimed interrupts. The same run of ``make test`` first failed 18 FP runs
 on the assertion ``fp_na_only_speculative``, which did not yet allow the
 shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
-random latency, snoops, seed 3) on a stale load, which came from the second
-checkpoint of a replayed epoch and was fixed by taking that rule out (see
-"Simultaneous policy on a streaming write-back program" below). The FP runs
-and ``review_o3_alias_spacing`` were run again alone after the fixes.
+random latency, snoops, seed 3) on a stale load. The stale load came from a
+replayed load issued right behind the replayed store to its word, which
+forwarded from an older store (design review, row O6), and is fixed in the
+issue stage and the LSU. The FP runs were run again alone after their fix.
+``review_o3_alias_spacing`` and ``review_o6_replay_store_load`` pass seeds 1
+to 20 under both speculating policies of the large build at random latency
+with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
+(``make tb-run`` with ``LATENCY=random SNOOP_RATE=20``).
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +240,17 @@ Weaknesses and open points
        delay across the cycles where the two events of their review row can
        meet. No cover point yet shows that the exact coincidence was reached
        in a run.
+   * - A second checkpoint take has not been seen to land on a replayed store in E3 or W
+     - ``cover_take_replay_store_e3`` and ``cover_take_replay_store_w`` had
+       no hit in the speculation and memory runs of ``make tb-suite`` (155
+       runs of the large and small builds) nor in the 40 random-latency runs
+       each of ``review_o3_alias_spacing`` and
+       ``review_o6_replay_store_load``. ``cover_take_replay_store_e1`` was
+       hit by ``review_o3_alias_spacing``, ``defer_5`` and ``serial_4``, and
+       ``cover_take_replay_store_e2`` by ``spec_page_fault_ahead``. A take
+       that finds a replayed store in E3 or W needs an ahead instruction at
+       W issued one or two cycles before that store, which the split at the
+       start of replay rarely gives.
    * - Interrupts during re-execution are not observed as such
      - ``spec_irq_reexecute`` raises interrupts at a sweep of delays behind
        misses. Whether one arrived in re-execute mode is not checked, because
@@ -268,31 +283,18 @@ Weaknesses and open points
    * - A second checkpoint costs a refetch
      - Everything younger than the second checkpoint is flushed and fetched
        again so that its memory ops carry the new epoch (about eight cycles
-       per take).
+       per take). Under the simultaneous policy every epoch whose replay
+       starts while it is the only one open is split this way. In
+       ``mem_writeback_256k`` that policy takes 298 checkpoints in all
+       (event 5) and the run takes 200,379 cycles against 254,445 with
+       speculation off, a ratio of 0.79 (``make tb-run
+       NAME=mem_writeback_256k``, large build, seed 1, fixed latency). The
+       splits are not counted apart.
    * - Fills ahead of the store drain can hold every MSHR
      - The drain starts fills for committed stores as long as an MSHR is
        free, so a demand miss behind a long store stream can wait for one
        of them to complete (one fill latency). No MSHR is kept back for
        loads.
-   * - Simultaneous policy on a streaming write-back program
-     - ``mem_writeback_256k`` under the simultaneous policy took 4,704,784
-       cycles with 2,572 fails and 10 commits before the registered flush
-       (``make tb-run NAME=mem_writeback_256k``, large build, seed 1, fixed
-       latency), far above speculation off. The hpm events counted 2,570
-       fails by eviction. With one epoch open, the ahead thread keeps
-       deferring into the epoch that is being replayed, so its DQ never
-       drains and it never commits, and its read bits pile up over about 700
-       lines until a fill finds every way of a set marked and fails the
-       whole window. Taking the second checkpoint as soon as replay of the
-       only open epoch starts brought it to 203,051 cycles with 3 fails, but
-       together with the registered flush that rule gave a stale load in
-       ``review_o3_alias_spacing`` (simultaneous policy, random latency,
-       snoops, seed 3): a replayed ``ld`` right behind the replayed ``sd``
-       to the same word returned the value of an older store. The rule was
-       taken out again and the cause of the stale load has not been found.
-       It points at a second-checkpoint take with refetch during replay,
-       which can still happen at three-quarters full, so it is a possible
-       data corruption and stands in the way of a release.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page
@@ -403,6 +405,12 @@ Speculation control unit test and proofs
 
    * - Item
      - Reason
+   * - The split request of a replayed epoch is not modelled
+     - The unit test's model still expects ``dq_three_quarter_o`` from the
+       occupancy alone and accepts it high in re-execute or scout mode under
+       the simultaneous policy, so it would not see the request come too
+       early or too late. ``mem_writeback_256k`` and the simultaneous runs
+       of the directed programs are what check it.
    * - The unit test does not drive the NA state inputs of ``mln_spec``
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
