@@ -1149,6 +1149,65 @@ number and both records::
      core: I 00000000800002b0 00100513 M x10=0000000000000001  (seq 62)
      ref:  I 00000000800002b0 00200513 M x10=0000000000000002
 
+Store shadow
+~~~~~~~~~~~~
+
+The scoreboard compares a speculative load only at the commit of its epoch,
+often thousands of cycles after the load read its data, and never compares a
+load whose epoch fails later. ``mln_tb_store_shadow`` checks every load in the
+cycle its retire record appears. It keeps what the store queue must hold as
+far as the trace shows it: every retired store that has not drained, in
+program order, with its physical word, byte mask and data. A store of an open
+epoch carries the epoch, and the rest are committed. Memory is the program
+image with every drain record applied, the walker's A and D updates included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Trace event
+     - Shadow
+   * - store record
+     - Added, tagged with its epoch when speculative and committed otherwise.
+       An AMO or SC whose drain came first is not added.
+   * - load record
+     - Checked at once, or held to its commit (see below).
+   * - commit of an epoch
+     - Its stores become committed, and its held loads are checked.
+   * - fail
+     - The stores and held loads of the failed epochs are dropped.
+   * - drain record
+     - Memory takes the bytes, and the oldest committed store to that word
+       leaves the shadow if it has the same mask and data.
+
+A load is expected to return, byte by byte, the data of the youngest store
+older than it in program order, or memory where no such store waits. Program
+order comes from the sequence numbers, counted on from the last committed
+record so that they do not wrap. The loads checked are the integer, FP and
+compressed loads and LR, to RAM. AMOs are left out because their drain can
+come before their record, when memory already holds the new value.
+
+A load can be checked at once when every older instruction has given its
+record. This holds for a non-speculative record and, in practice, for a
+replay, because the oldest epoch replays its queue in order and its ahead
+records older than the replay came before it. An ahead-thread load may still
+have an older instruction waiting in a deferred queue. If that is a store
+whose address was unknown, the load may return older data legally, since the
+alias check fails the epoch when the store replays. So when the shadow finds
+such a load wrong and records older than it are missing, the load is held and
+checked again at the commit of its epoch, and dropped if the epoch fails. A
+load whose epoch fails in the cycle of its own record is dropped as well,
+because the event of a cycle acts after its records.
+
+A mismatch fails the run with the program, seed, cycle, the load and the
+store it should have read::
+
+   ERROR store shadow: first stale load in review_o6_replay_store_load, seed 1, cycle 2688: replayed load at pc 00000000800001fe (seq 92, epoch 0) read 0000000000000064 at 0080400000 where the youngest older store gives 0000000000000065, from the store at pc 00000000800001fa (seq 91, epoch 0) to 0080400000 (mask 11111111, data 0000000000000065)
+
+The end of each run prints how many loads were checked, how many of them
+took bytes from a store that had not drained, how many were held to their
+commit, and the most stores the shadow held at once.
+
 End of a run
 ~~~~~~~~~~~~
 

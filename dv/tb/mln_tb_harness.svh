@@ -20,6 +20,7 @@ class mln_tb_harness;
   mln_tb_bus_checker bus;
   mln_tb_commit_log log;
   mln_tb_scoreboard scoreboard;
+  mln_tb_store_shadow store_shadow;
 
   longint unsigned cycle;
   longint unsigned run_start_cycle;
@@ -58,6 +59,7 @@ class mln_tb_harness;
     log = new();
     scoreboard = new(options, log, bus);
     bus.scoreboard = scoreboard;
+    store_shadow = new(options);
   endfunction
 
   // The core boots into a stub that writes mlnspec, reads it back and jumps to the program, because QEMU
@@ -121,6 +123,7 @@ class mln_tb_harness;
     snoop.reset();
     bus.reset(image);
     if (scoreboard != null) scoreboard.restart();
+    if (store_shadow != null) store_shadow.reset(image);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -263,6 +266,7 @@ class mln_tb_harness;
     sample = capture();
     if (!in_reset && sample.rst_n) begin
       if (scoreboard != null && sample.snoop_valid && sample.snoop_ready) scoreboard.snoop_accepted();
+      if (store_shadow != null) store_shadow.observe(sample.trace);
       if (scoreboard != null) scoreboard.observe(sample.trace);
       watch_trace(sample.trace);
       aim_at_flush(sample.trace);
@@ -403,6 +407,7 @@ class mln_tb_harness;
           "commit log not finished %0d cycles after the finisher write: %0d of %0d lines matched, %0d late writes due",
           LogWaitCycles, scoreboard.next_entry, log.entries.size(), scoreboard.lates.size()));
     scoreboard.report();
+    if (store_shadow != null) store_shadow.report();
     if (options.policy != "off" && scoreboard.fails < longint'(options.min_fails))
       mln_tb_report::error("scoreboard", $sformatf("%0d fails where the run forces at least %0d", scoreboard.fails,
                                                    options.min_fails));

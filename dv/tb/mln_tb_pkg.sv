@@ -30,6 +30,7 @@ package mln_tb_pkg;
   `include "mln_tb_bus_checker.svh"
   `include "mln_tb_commit_log.svh"
   `include "mln_tb_scoreboard.svh"
+  `include "mln_tb_store_shadow.svh"
   `include "mln_tb_harness.svh"
   `include "mln_tb_axi_traffic.svh"
   `include "mln_tb_selftest_harness.svh"

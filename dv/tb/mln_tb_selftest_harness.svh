@@ -10,6 +10,7 @@ class mln_tb_selftest_harness extends mln_tb_harness;
   virtual function void build();
     super.build();
     scoreboard = null;
+    store_shadow = null;
     traffic = new(options, bus);
   endfunction
 
