@@ -1193,11 +1193,12 @@ replay, because the oldest epoch replays its queue in order and its ahead
 records older than the replay came before it. An ahead-thread load may still
 have an older instruction waiting in a deferred queue. If that is a store
 whose address was unknown, the load may return older data legally, since the
-alias check fails the epoch when the store replays. So when the shadow finds
-such a load wrong and records older than it are missing, the load is held and
-checked again at the commit of its epoch, and dropped if the epoch fails. A
-load whose epoch fails in the cycle of its own record is dropped as well,
-because the event of a cycle acts after its records.
+alias check fails the epoch when the store replays, and data that matches the
+shadow may turn out wrong once the store is known. Such a load is therefore
+held, whatever it read, and checked at the commit of its epoch, when every
+older record is known. It is dropped if the epoch fails. A load whose epoch
+fails in the cycle of its own record is dropped as well, because the event of
+a cycle acts after its records.
 
 A mismatch fails the run with the program, seed, cycle, the load and the
 store it should have read::
@@ -1205,8 +1206,8 @@ store it should have read::
    ERROR store shadow: first stale load in review_o6_replay_store_load, seed 1, cycle 2688: replayed load at pc 00000000800001fe (seq 92, epoch 0) read 0000000000000064 at 0080400000 where the youngest older store gives 0000000000000065, from the store at pc 00000000800001fa (seq 91, epoch 0) to 0080400000 (mask 11111111, data 0000000000000065)
 
 The end of each run prints how many loads were checked, how many of them
-took bytes from a store that had not drained, how many were held to their
-commit, and the most stores the shadow held at once.
+took bytes from a store that had not drained, how many of them were held to
+their commit, and the most stores the shadow held at once.
 
 End of a run
 ~~~~~~~~~~~~

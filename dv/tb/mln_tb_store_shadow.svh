@@ -43,8 +43,8 @@ class mln_tb_store_shadow;
   seq_t committed_seq;
   longint unsigned committed_order;
 
-  // Loads that differ from the shadow: those of this cycle wait for its epoch event, those with older
-  // records still missing wait for the commit of their epoch
+  // Loads that differ from the shadow wait for the epoch event of their cycle. Ahead loads with older
+  // records still missing are checked again at the commit of their epoch, whatever they read.
   load_t suspects[$];
   load_t pending[$];
 
@@ -214,19 +214,24 @@ class mln_tb_store_shadow;
                                                    options.seed, load.cycle, when, what));
   endfunction
 
+  // A load that read past a store still waiting to replay may be wrong until the alias check fails its
+  // epoch, and one that matched may turn out wrong once that store is known
   local function void check_load(trace_retire_t record, longint unsigned order);
     load_t load;
     int source;
     load.record = record;
     load.order = order;
     load.cycle = mln_tb_report::cycle;
-    if (expected_value(record, order, source) == record.rd_wdata) begin
-      loads_checked++;
-      if (source >= 0) loads_forwarded++;
+    if (record.speculative && !complete(order)) begin
+      pending.push_back(load);
       return;
     end
-    if (record.speculative && !complete(order)) pending.push_back(load);
-    else suspects.push_back(load);
+    if (expected_value(record, order, source) != record.rd_wdata) begin
+      suspects.push_back(load);
+      return;
+    end
+    loads_checked++;
+    if (source >= 0) loads_forwarded++;
   endfunction
 
   // -------------------------------------------------------------------------
@@ -317,14 +322,16 @@ class mln_tb_store_shadow;
     end
     loads.sort() with (item.order);
     foreach (loads[i]) begin
-      string what = difference(loads[i]);
+      int source;
+      bit [63:0] expected = expected_value(loads[i].record, loads[i].order, source);
       loads_at_commit++;
-      if (what != "") begin
-        stale(loads[i], what, $sformatf(" (record held to the commit of epoch %0d at cycle %0d)", epoch,
-                                        mln_tb_report::cycle));
+      if (expected != loads[i].record.rd_wdata) begin
+        stale(loads[i], difference(loads[i]), $sformatf(" (record held to the commit of epoch %0d at cycle %0d)",
+                                                        epoch, mln_tb_report::cycle));
         return;
       end
       loads_checked++;
+      if (source >= 0) loads_forwarded++;
     end
   endfunction
 
