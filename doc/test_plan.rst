@@ -81,7 +81,9 @@ Programs and checks
    * - Speculation
      - the ``defer`` and ``serial`` generator profiles; the ``spec_`` programs
        for the corner cases of the requirements; the ``review_`` programs for
-       the speculation rows of the design review, with forced fails
+       the speculation rows of the design review, with forced fails;
+       ``spec_take_replay_store`` for second-checkpoint takes during the
+       replay of a store and the loads of its word
      - each mode; each fail cause; checkpoint take in each slot; scout entry;
        a snoop during replay; an interrupt during re-execution
    * - Registered fail and DQ head buffer
@@ -94,7 +96,10 @@ Programs and checks
        build of the large unit test, seeds 1 to 3, outside CI)
    * - Committed state only
      - scoreboard holding records per epoch; bus checker matching every
-       drain and write-back with committed stores under every policy
+       drain and write-back with committed stores under every policy; the
+       store shadow checking every retired load against the youngest older
+       store in the cycle of its record (testbench document, section "Store
+       shadow")
      - drain of a held store (must never happen); early drain at a fail
        (must never happen)
    * - FPU
@@ -249,9 +254,9 @@ sweep runs of the flush programs have not been run.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 75 directed programs
-     - 166
-     - 975
+   * - 76 directed programs
+     - 168
+     - 988
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
@@ -297,11 +302,16 @@ sweep runs of the flush programs have not been run.
        required cover points, and the simultaneous policy with snoops; in the
        sweep the 12 as directed programs and ``flush_shadow_halt`` as a debug
        program
+   * - ``spec_take_replay_store`` beyond its directed runs
+     - 7
+     - 0
+     - the simultaneous policy at fixed latency, both speculating policies
+       at random latency with snoops on seeds 21 to 23
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)
-     - 621
-     - 2,555
+     - 630
+     - 2,568
      -
 
 Every make target that runs tests, with its number of runs:
@@ -361,7 +371,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 621
+     - 630
      - the CI set above, with the target and measurement results
    * - ``mc-suite``
      - yes

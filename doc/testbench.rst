@@ -1856,6 +1856,17 @@ snoops.
      - L5: two misses and a branch on the first with the second checkpoint
        behind it, so that the second load's replay merge meets the fail of the
        younger epoch.
+   * - ``spec_take_replay_store``
+     - A second checkpoint taken with refetch while epoch 0 replays a deferred
+       store and the loads of its word and of the next word, with older
+       speculative stores to both words in the store queue. The take comes
+       from a deferred branch without a BTB entry (every round calls a stub
+       of its own) or from the DQ reaching three-quarters full. Eleven
+       sections of 64 rounds combine three kinds of deferred store (data
+       unknown, address unknown, and address unknown with the load's line
+       missing), two layouts (the loads right behind the store, or behind a
+       second miss on which replay stops) and the two triggers, and each
+       sweeps the delay before the take.
 
 Review rows B1 and B2 are the ``target-redirect`` and ``target-mlp``
 measurements (section "Targets").
@@ -1987,6 +1998,10 @@ the suite does not end on one of them. The suite is made of these runs:
    * - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
        ``review_o3_alias_spacing``, ``review_o4_fp_pair``
      - simultaneous policy at fixed latency, where the swept spacing is exact
+   * - ``spec_take_replay_store``
+     - simultaneous policy at fixed latency (seed 1), and both speculating
+       policies at random latency with 20 snoops per 1000 cycles (seeds 21
+       to 23)
    * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
        ``review_l1_csr``, ``review_l1_clean_page``
      - forced fails (``+snoop_speculative=200`` at the program's line):

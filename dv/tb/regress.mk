@@ -234,6 +234,15 @@ $(foreach profile,$(GEN_PROFILES),\
 $(foreach name,review_o1_commit_inflight review_o2_cpf_merge review_o3_alias_spacing,\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,simultaneous,fixed))
 
+# Second-checkpoint takes while epoch 0 replays a store and loads of its word: at fixed latency, where the
+# swept delay is exact, and at random latency with snoops on more seeds, under both speculating policies.
+# Each run must see the take land on the replayed store in every stage.
+TB_TAKE_REPLAY_COVER := +require_cover=cover_take_replay_store_e1,cover_take_replay_store_e2,$\
+                        cover_take_replay_store_e3,cover_take_replay_store_w
+$(call tb_add,suite,large,$(SW_BUILD),spec_take_replay_store,1,fixed,0,simultaneous,take_replay,$(TB_TAKE_REPLAY_COVER))
+$(foreach policy,exclusive simultaneous,$(foreach seed,21 22 23,\
+  $(call tb_add,suite,large,$(SW_BUILD),spec_take_replay_store,$(seed),random,20,$(policy),take_replay,$(TB_TAKE_REPLAY_COVER))))
+
 # Forced fails: snoops aimed at the line each epoch reads, on its speculative records or on replays
 TB_FORCED_FAIL_CASES := review_o2_pair_take review_o2_jalr_link review_o2_cpf_merge review_o4_divide_pair \
                         review_l1_amo review_l1_csr review_l1_clean_page
