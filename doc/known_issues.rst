@@ -101,9 +101,10 @@ was wired in (891,929 then), so the baseline of the ratio has moved.
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 34 runs that fail in ``make test`` on the
-registered flush (``make -j8 test`` on the merged RTL, where nothing else
-failed once the two faults below were fixed). Thirty-one are runs of the
+``dv/tb/known_failures.txt`` lists 43 runs that fail in ``make test``: 34 on
+the registered flush (``make -j8 test`` on the merged RTL, where nothing else
+failed once the two faults below were fixed) and the nine runs of
+``spec_take_replay_store``, which were run alone. Thirty-one are runs of the
 flush programs (testbench document, section "Flush programs") that did not
 reach a required cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
@@ -172,6 +173,22 @@ and ``review_o3_alias_spacing`` were run again alone after the fixes.
        waits for the second fill (an L2 hit of about 35 cycles here), past
        the 10-cycle requirement, and the round reads a clamped latency of
        15 from events 19 and 20.
+   * - ``spec_take_replay_store``: the exclusive policy at fixed latency
+       (seed 1), the simultaneous policy at fixed latency (seed 1) and with
+       snoops (seed 3), and both speculating policies at random latency with
+       snoops (seeds 21 to 23)
+     - Review row O6, a stale load. In the sections whose load of the word
+       waits for its line, the replayed ``ld`` right behind the replayed
+       ``sd`` returns the value of the older store to that word, and the
+       store shadow stops the run at the load's record, in the third section
+       between cycles 18,000 and 33,000. The seven ``take_replay`` runs
+       also require the cover points ``cover_take_replay_store_e1`` to
+       ``_w``. With the issue-stage and LSU change of row O6 and its cover
+       points, the runs at fixed latency and at random latency with snoops
+       (seeds 1, 2 and 21 to 23) match the reference, but only
+       ``cover_take_replay_store_e2`` is reached, ten times, in the run at
+       fixed latency under the simultaneous policy (see "The takes of
+       spec_take_replay_store" below).
 
 Weaknesses and open points
 --------------------------
@@ -280,6 +297,40 @@ Weaknesses and open points
        It points at a second-checkpoint take with refetch during replay,
        which can still happen at three-quarters full, so it is a possible
        data corruption and stands in the way of a release.
+   * - Stale replayed loads of ``review_o3_alias_spacing``
+     - With the store shadow, the program fails on 9 of 40 runs at random
+       latency with 20 snoops per 1000 cycles, seeds 1 to 20 under both
+       speculating policies (exclusive 3, 7, 16, 17 and 20, simultaneous 2,
+       6, 10 and 16, as ``make tb-run NAME=review_o3_alias_spacing
+       LATENCY=random SNOOP_RATE=20`` would run them). In each, the replayed
+       load of the word returns the value the previous round stored, which is
+       review row O6. Without the shadow the scoreboard compares such a load
+       only at the commit of its epoch. None of these runs is in the suite,
+       whose runs of the program pass.
+   * - The takes of ``spec_take_replay_store``
+     - A take lands on a replayed store only when an ahead op that takes it
+       issued at most three cycles before the store's replay. The store
+       replays at least four cycles after the load it depends on, and the
+       behind thread has the issue slot whenever its head is ready, so only
+       the split rounds under the simultaneous policy, where the store does
+       not depend on the second miss and replays right behind it, can get
+       there, and then in E1 to E3 at most. The exclusive policy stops the
+       ahead thread when replay can start, and at random latency the swept
+       delay no longer lines up with the fill. On the design with the row
+       O6 change, the program reached ``cover_take_replay_store_e2`` ten
+       times at fixed latency under the simultaneous policy and none of the
+       four cover points in any other run. A take on a store in E3 or W
+       needs a store whose replay comes right after an ahead op, which the
+       program does not yet make.
+   * - The three-quarters take waits for an op that retires
+     - The design takes the second checkpoint in front of the W pair once
+       the current DQ is three-quarters full, whatever the pair holds. A
+       probe outside the repository (one miss and 54 deferring ``addi``
+       behind it, large build, fixed latency, both speculating policies) saw
+       the take in front of the first instruction after the chain that did
+       not defer, eight entries after the queue had reached 48. This costs
+       no correctness, but ``spec_take_replay_store`` pairs every deferring
+       op of its chain with one that retires so that the take comes at 48.
    * - The recovery assertion bound is loose
      - The design's bound of 2 *L* + 12 cycles from a fail to the retire of
        the instruction that caused it holds only with a free MSHR, no page

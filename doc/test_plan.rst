@@ -230,6 +230,12 @@ the aimed snoops run under the speculating policies.
 
 S8 asks for a coverage run, which is not built.
 
+Row O6 of the design review, a replayed load right behind the replayed store
+to its word that forwards from an older store, is also made by
+``spec_take_replay_store``. It runs the store and the loads of its word under
+second-checkpoint takes, and the store shadow stops such a run at the record
+of the stale load (testbench document, section "Store shadow").
+
 Runs
 ----
 

@@ -2001,7 +2001,8 @@ the suite does not end on one of them. The suite is made of these runs:
    * - ``spec_take_replay_store``
      - simultaneous policy at fixed latency (seed 1), and both speculating
        policies at random latency with 20 snoops per 1000 cycles (seeds 21
-       to 23)
+       to 23), each requiring the cover points ``cover_take_replay_store_e1``,
+       ``_e2``, ``_e3`` and ``_w``
    * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
        ``review_l1_csr``, ``review_l1_clean_page``
      - forced fails (``+snoop_speculative=200`` at the program's line):

@@ -2,8 +2,7 @@
 // of the next word of its line, with older speculative stores to both words still in the store queue. The
 // take comes from a deferred branch with no BTB entry (each round calls a stub of its own) or from the
 // deferred queue reaching three-quarters full. The delay before the take is swept round by round, so that
-// the take meets the store's replay in each stage and after it retired (large build, both speculating
-// policies).
+// the take lands before, during and after the store's replay (large build, both speculating policies).
 #include "mln_test.h"
 
 #define ROUNDS 64
