@@ -1149,6 +1149,66 @@ number and both records::
      core: I 00000000800002b0 00100513 M x10=0000000000000001  (seq 62)
      ref:  I 00000000800002b0 00200513 M x10=0000000000000002
 
+Store shadow
+~~~~~~~~~~~~
+
+The scoreboard compares a speculative load only at the commit of its epoch,
+often thousands of cycles after the load read its data, and never compares a
+load whose epoch fails later. ``mln_tb_store_shadow`` checks every load in the
+cycle its retire record appears. It keeps what the store queue must hold as
+far as the trace shows it: every retired store that has not drained, in
+program order, with its physical word, byte mask and data. A store of an open
+epoch carries the epoch, and the rest are committed. Memory is the program
+image with every drain record applied, the walker's A and D updates included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Trace event
+     - Shadow
+   * - store record
+     - Added, tagged with its epoch when speculative and committed otherwise.
+       An AMO or SC whose drain came first is not added.
+   * - load record
+     - Checked at once, or held to its commit (see below).
+   * - commit of an epoch
+     - Its stores become committed, and its held loads are checked.
+   * - fail
+     - The stores and held loads of the failed epochs are dropped.
+   * - drain record
+     - Memory takes the bytes, and the oldest committed store to that word
+       leaves the shadow if it has the same mask and data.
+
+A load is expected to return, byte by byte, the data of the youngest store
+older than it in program order, or memory where no such store waits. Program
+order comes from the sequence numbers, counted on from the last committed
+record so that they do not wrap. The loads checked are the integer, FP and
+compressed loads and LR, to RAM. AMOs are left out because their drain can
+come before their record, when memory already holds the new value.
+
+A load can be checked at once when every older instruction has given its
+record. This holds for a non-speculative record and, in practice, for a
+replay, because the oldest epoch replays its queue in order and its ahead
+records older than the replay came before it. An ahead-thread load may still
+have an older instruction waiting in a deferred queue. If that is a store
+whose address was unknown, the load may return older data legally, since the
+alias check fails the epoch when the store replays, and data that matches the
+shadow may turn out wrong once the store is known. Such a load is therefore
+held, whatever it read, and checked at the commit of its epoch, when every
+older record is known. It is dropped if the epoch fails. A load whose epoch
+fails in the cycle of its own record is dropped as well, because the event of
+a cycle acts after its records.
+
+A mismatch fails the run with the program, seed, cycle, the load and the
+store it should have read::
+
+   ERROR store shadow: first stale load in review_o6_replay_store_load, seed 1, cycle 2688: replayed load at pc 00000000800001fe (seq 92, epoch 0) read 0000000000000064 at 0080400000 where the youngest older store gives 0000000000000065, from the store at pc 00000000800001fa (seq 91, epoch 0) to 0080400000 (mask 11111111, data 0000000000000065)
+
+The end of each run prints how many loads were checked, how many of them
+took bytes from a store that had not drained, how many of them were held to
+their commit, and the most stores the shadow held at once.
+
 End of a run
 ~~~~~~~~~~~~
 
@@ -1801,6 +1861,17 @@ snoops.
      - L5: two misses and a branch on the first with the second checkpoint
        behind it, so that the second load's replay merge meets the fail of the
        younger epoch.
+   * - ``spec_take_replay_store``
+     - A second checkpoint taken with refetch while epoch 0 replays a deferred
+       store and the loads of its word and of the next word, with older
+       speculative stores to both words in the store queue. The take comes
+       from a deferred branch without a BTB entry (every round calls a stub
+       of its own) or from the DQ reaching three-quarters full. Eleven
+       sections of 64 rounds combine three kinds of deferred store (data
+       unknown, address unknown, and address unknown with the load's line
+       missing), two layouts (the loads right behind the store, or behind a
+       second miss on which replay stops) and the two triggers, and each
+       sweeps the delay before the take.
 
 Review rows B1 and B2 are the ``target-redirect`` and ``target-mlp``
 measurements (section "Targets").
@@ -1932,6 +2003,11 @@ the suite does not end on one of them. The suite is made of these runs:
    * - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
        ``review_o3_alias_spacing``, ``review_o4_fp_pair``
      - simultaneous policy at fixed latency, where the swept spacing is exact
+   * - ``spec_take_replay_store``
+     - simultaneous policy at fixed latency (seed 1), and both speculating
+       policies at random latency with 20 snoops per 1000 cycles (seeds 21
+       to 23), each requiring the cover points ``cover_take_replay_store_e1``,
+       ``_e2``, ``_e3`` and ``_w``
    * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
        ``review_l1_csr``, ``review_l1_clean_page``
      - forced fails (``+snoop_speculative=200`` at the program's line):
