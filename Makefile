@@ -61,6 +61,7 @@ include rtl/fpu/fpu.mk
 # ---------------------------------------------------------------------------
 
 UNIT_TESTS :=
+include dv/cov/cov.mk
 include $(wildcard dv/unit/*/unit.mk)
 include dv/sw/sw.mk
 include dv/gen/gen.mk
