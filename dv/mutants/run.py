@@ -251,11 +251,12 @@ def main():
             return 1
         rows = [row for row in rows if row["id"] in wanted]
 
+    # Mutant models are built without line coverage, which only make coverage reads
+    make_vars = ["COVERAGE=0"]
     # Verilator's makefile sets these variables itself, so they must be given
     # on the command line of make and not in the environment
-    make_vars = []
     if args.opt:
-        make_vars = [f"{name}={args.opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
+        make_vars += [f"{name}={args.opt}" for name in ("OPT_FAST", "OPT_SLOW", "OPT_GLOBAL")]
     fingerprint = None
     if args.ccache:
         verilator = shutil.which("verilator")

@@ -24,6 +24,9 @@ TB_FLAGS        := --binary --assert --timing -O2 -j $(TB_JOBS) --x-initial uniq
                    --timescale 1ns/10ps -I$(TB_DIR) -Irtl/common
 TB_SELFTEST     := $(TB_BUILD)/selftest/Vmln_tb_axi_selftest
 TB_COVER        := $(TB_DIR)/mln_tb_cover.py
+# Coverage build of the core models: line coverage of rtl/ and the cover points bound in from the testbench
+TB_COVER_BINDS  := $(wildcard $(TB_DIR)/mln_tb_cover_*.sv)
+TB_COVERAGE     := --coverage-user $(if $(filter 0,$(COVERAGE)),,--coverage-line dv/cov/coverage.vlt)
 
 tb_build_index_large := 0
 tb_build_index_small := 1
@@ -46,10 +49,10 @@ UNIT_TESTS += tb-selftest
 
 tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
-$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS)
+$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt
 	mkdir -p $(TB_BUILD)/$*
-	$(TB_VERILATOR) $(TB_FLAGS) --coverage-user -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
-	  $(TB_DIR)/mln_tb_top.sv --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
+	$(TB_VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
+	  $(TB_DIR)/mln_tb_top.sv $(TB_COVER_BINDS) --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
 $(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv
 	mkdir -p $(TB_BUILD)/selftest

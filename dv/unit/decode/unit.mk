@@ -1,7 +1,7 @@
 # Decode unit test, run from the repository root
 
 DECODE_BUILD := $(BUILD)/decode/decode
-DECODE_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt
+DECODE_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
 DECODE_SEED ?= 1
 
 DECODE_RTL := \
@@ -16,7 +16,7 @@ DECODE_RTL := \
 UNIT_TESTS += unit-decode
 
 unit-decode: $(DECODE_BUILD)/mln_decode_tb
-	$(DECODE_BUILD)/mln_decode_tb +verilator+seed+$(DECODE_SEED)
+	$(DECODE_BUILD)/mln_decode_tb +verilator+seed+$(DECODE_SEED) $(call cov_unit,decode)
 
 $(DECODE_BUILD)/mln_decode_tb: $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv
 	@mkdir -p $(@D)

@@ -3,7 +3,7 @@
 FETCH_BUILD := build/fetch
 # The testbench mixes widths freely; the RTL is linted on its own with -Wall
 FETCH_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt \
-  -Wno-lint -Wno-style
+  -Wno-lint -Wno-style $(COV_FLAGS)
 FETCH_SEEDS ?= 1 2 3
 
 FETCH_RTL := \
@@ -31,9 +31,9 @@ UNIT_TESTS += unit-fetch
 
 unit-fetch: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
 	@for seed in $(FETCH_SEEDS); do \
-	  $(FETCH_BUILD)/large/mln_fetch_tb +seed=$$seed || exit 1; \
+	  $(FETCH_BUILD)/large/mln_fetch_tb +seed=$$seed $(call cov_unit,fetch_large_$$seed) || exit 1; \
 	done
-	$(FETCH_BUILD)/small/mln_fetch_tb +seed=1
+	$(FETCH_BUILD)/small/mln_fetch_tb +seed=1 $(call cov_unit,fetch_small)
 
 $(FETCH_BUILD)/large/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv
 	@mkdir -p $(@D)

@@ -90,7 +90,7 @@ define fpu_rtl_run
 $(1): $(FPU_BUILD)/rtl/mln_fpu_tb fpu-reference
 	@log=$(FPU_BUILD)/$(1).log; \
 	$(FPU_BUILD)/rtl/mln_fpu_tb +name=$(1) +vectors=$(FPU_VECTORS) +report=$(FPU_BUILD)/$(1).errors \
-	  $(FPU_RUN_ARGS) $(2) > $$$$log 2>&1 || true; \
+	  $(FPU_RUN_ARGS) $(2) $(call cov_unit,$(3)) > $$$$log 2>&1 || true; \
 	grep -E '^mln_fpu_tb: ' $$$$log | tail -70; \
 	known=$$$$(grep -m1 '^$(1) ' $(FPU_KNOWN_FAILURES) || true); \
 	if grep -q '^mln_fpu_tb: PASS' $$$$log; then \
@@ -99,12 +99,12 @@ $(1): $(FPU_BUILD)/rtl/mln_fpu_tb fpu-reference
 	else echo "FAIL $(1), see $$$$log"; exit 1; fi
 endef
 
-$(eval $(call fpu_rtl_run,fpu-rtl-vectors,+resets=0))
-$(eval $(call fpu_rtl_run,fpu-rtl-reset,+resets=8 +limit=30000))
+$(eval $(call fpu_rtl_run,fpu-rtl-vectors,+resets=0,fpu_vectors))
+$(eval $(call fpu_rtl_run,fpu-rtl-reset,+resets=8 +limit=30000,fpu_reset))
 
 $(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
 	@mkdir -p $(@D)
-	$(FPU_VERILATOR) -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb \
+	$(FPU_VERILATOR) $(COV_FLAGS) -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb \
 	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
 
 # Outside CI: FPU_LONG_RANDOM random vectors per operation and format on a second seed

@@ -1,7 +1,7 @@
 # Integer functional unit tests, run from the repository root
 
 FU_BUILD := build/decode/fu
-FU_VERILATOR := verilator --binary --assert --timing -j 4 -Irtl/common rtl/lint/verilator.vlt
+FU_VERILATOR := verilator --binary --assert --timing -j 4 -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
 FU_SEED ?= 1
 
 FU_RTL := \
@@ -16,7 +16,7 @@ FU_RTL := \
 UNIT_TESTS += unit-fu
 
 unit-fu: $(FU_BUILD)/mln_fu_tb
-	$(FU_BUILD)/mln_fu_tb +verilator+seed+$(FU_SEED)
+	$(FU_BUILD)/mln_fu_tb +verilator+seed+$(FU_SEED) $(call cov_unit,fu)
 
 $(FU_BUILD)/mln_fu_tb: $(FU_RTL) dv/unit/fu/mln_fu_tb.sv
 	@mkdir -p $(@D)

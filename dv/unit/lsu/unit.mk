@@ -3,7 +3,7 @@
 LSU_BUILD ?= build/lsu
 LSU_JOBS ?= 2
 LSU_VERILATOR := verilator --binary --assert --timing -j $(LSU_JOBS) -Irtl/common rtl/lint/verilator.vlt \
-  dv/unit/lsu/mln_lsu_tb.vlt
+  dv/unit/lsu/mln_lsu_tb.vlt $(COV_FLAGS)
 LSU_SEED ?= 1
 
 LSU_RTL := \
@@ -20,10 +20,10 @@ UNIT_TESTS += unit-lsu
 unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late
 
 unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
-	$< +verilator+seed+$(LSU_SEED)
+	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_large)
 
 unit-lsu-small: $(LSU_BUILD)/small/mln_lsu_tb
-	$< +verilator+seed+$(LSU_SEED)
+	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_small)
 
 $(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
 	@mkdir -p $(@D)
@@ -37,7 +37,7 @@ $(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_
 
 # Directed cases of the late-mark queue alone
 unit-lsu-late: $(LSU_BUILD)/late/mln_lsu_late_tb
-	$<
+	$< $(call cov_unit,lsu_late)
 
 $(LSU_BUILD)/late/mln_lsu_late_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_pkg.sv rtl/lsu/mln_lsu_late.sv \
                                    dv/unit/lsu/mln_lsu_late_tb.sv

@@ -1,7 +1,7 @@
 # MMU and PMP unit tests, run from the repository root
 
 MMU_BUILD := build/mmu
-MMU_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt
+MMU_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
 MMU_SEED ?= 1
 
 MMU_RTL := \
@@ -24,10 +24,10 @@ UNIT_TESTS += unit-mmu
 unit-mmu: unit-mmu-pmp unit-mmu-mmu
 
 unit-mmu-pmp: $(MMU_BUILD)/pmp/mln_pmp_tb
-	$(MMU_BUILD)/pmp/mln_pmp_tb +verilator+seed+$(MMU_SEED)
+	$(MMU_BUILD)/pmp/mln_pmp_tb +verilator+seed+$(MMU_SEED) $(call cov_unit,mmu_pmp)
 
 unit-mmu-mmu: $(MMU_BUILD)/mmu/mln_mmu_tb
-	$(MMU_BUILD)/mmu/mln_mmu_tb +verilator+seed+$(MMU_SEED)
+	$(MMU_BUILD)/mmu/mln_mmu_tb +verilator+seed+$(MMU_SEED) $(call cov_unit,mmu_mmu)
 
 $(MMU_BUILD)/pmp/mln_pmp_tb: $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_pmp_tb.sv
 	@mkdir -p $(@D)

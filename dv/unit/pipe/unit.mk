@@ -23,14 +23,14 @@ PIPE_RTL := \
 PIPE_TB := dv/unit/pipe/mln_pipe_harness.sv dv/unit/pipe/mln_pipe_tb.sv
 
 PIPE_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common rtl/lint/verilator.vlt \
-  dv/unit/pipe/mln_pipe_tb.vlt
+  dv/unit/pipe/mln_pipe_tb.vlt $(COV_FLAGS)
 
 .PHONY: unit-pipe lint-pipe
 
 UNIT_TESTS += unit-pipe
 
 unit-pipe: $(PIPE_BUILD)/tb/mln_pipe_tb
-	$(PIPE_BUILD)/tb/mln_pipe_tb +verilator+seed+$(PIPE_SEED) +seeds=$(PIPE_SEEDS)
+	$(PIPE_BUILD)/tb/mln_pipe_tb +verilator+seed+$(PIPE_SEED) +seeds=$(PIPE_SEEDS) $(call cov_unit,pipe)
 
 $(PIPE_BUILD)/tb/mln_pipe_tb: $(PIPE_RTL) $(PIPE_TB)
 	mkdir -p $(PIPE_BUILD)/tb

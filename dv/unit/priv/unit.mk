@@ -5,14 +5,14 @@ PRIV_SEED ?= 1
 PRIV_RTL := rtl/pkg/mln_pkg.sv $(shell cat rtl/priv/mln_priv.f)
 # The testbench compares narrow fields through one 64-bit check task
 PRIV_VERILATOR := verilator --binary --assert --timing -j 2 -Wno-WIDTHEXPAND -Irtl/common \
-  rtl/lint/verilator.vlt
+  rtl/lint/verilator.vlt $(COV_FLAGS)
 
 .PHONY: unit-priv lint-priv
 
 UNIT_TESTS += unit-priv
 
 unit-priv: $(PRIV_BUILD)/tb/mln_priv_tb
-	$(PRIV_BUILD)/tb/mln_priv_tb +verilator+seed+$(PRIV_SEED)
+	$(PRIV_BUILD)/tb/mln_priv_tb +verilator+seed+$(PRIV_SEED) $(call cov_unit,priv)
 
 $(PRIV_BUILD)/tb/mln_priv_tb: $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv
 	mkdir -p $(PRIV_BUILD)/tb

@@ -2,7 +2,7 @@
 
 RAM_BUILD := build/ram
 RAM_VERILATOR := verilator --binary --assert --timing -j 2 -Irtl/common -I$(RAM_BUILD) rtl/lint/verilator.vlt \
-  -Wno-lint -Wno-style +define+MLN_ASAP7_MACROS
+  -Wno-lint -Wno-style +define+MLN_ASAP7_MACROS $(COV_FLAGS)
 RAM_SEEDS ?= 1 2
 
 RAM_TB := \
@@ -24,7 +24,7 @@ UNIT_TESTS += unit-ram
 
 unit-ram: $(RAM_BUILD)/mln_ram_tb
 	@for seed in $(RAM_SEEDS); do \
-	  $(RAM_BUILD)/mln_ram_tb +seed=$$seed || exit 1; \
+	  $(RAM_BUILD)/mln_ram_tb +seed=$$seed $(call cov_unit,ram_$$seed) || exit 1; \
 	done
 
 $(RAM_BUILD)/mln_ram_%_reference.sv: rtl/common/mln_ram_%.sv

@@ -10,7 +10,7 @@ SPEC_FULL_SEEDS := 1 2 4
 # Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
 SPEC_DEEP := +fill_max=200 +defer_rate=60
 SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) -Irtl/common rtl/lint/verilator.vlt \
-  dv/unit/spec/mln_spec_tb.vlt
+  dv/unit/spec/mln_spec_tb.vlt $(COV_FLAGS)
 
 SPEC_RTL := \
   rtl/pkg/mln_pkg.sv \
@@ -33,8 +33,8 @@ unit-spec: unit-spec-large unit-spec-small
 # pass; the full runs of each build are then judged against the known-failures list
 define spec_unit
 unit-spec-$(1): $$(SPEC_BUILD)/$(1)/mln_spec_tb
-	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed $$(SPEC_WAIVERS) || exit 1; done
-	$$< +seed=1 $$(SPEC_WAIVERS) $$(SPEC_DEEP)
+	for seed in $$(SPEC_SEEDS); do $$< +seed=$$$$seed $$(SPEC_WAIVERS) $$(call cov_unit,spec_$(1)_$$$$seed) || exit 1; done
+	$$< +seed=1 $$(SPEC_WAIVERS) $$(SPEC_DEEP) $$(call cov_unit,spec_$(1)_deep)
 	@listed() { grep -v '^#' $$(SPEC_KNOWN_FAILURES) | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
 	if (status=0; for seed in $$(SPEC_FULL_SEEDS); do $$< +seed=$$$$seed || status=1; done; exit $$$$status) \
 	  > $$(SPEC_BUILD)/$(1)/full.log 2>&1; then \
