@@ -13,11 +13,17 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Coverage and formal in CI
+   * - Formal in CI
      - Not built. ``make formal`` runs three full proofs and their
        simulation (formal document) outside CI; the NA proof through
-       speculation control alone took 1,542 s on a loaded machine. Both stay
+       speculation control alone took 1,542 s on a loaded machine. It stays
        out of ``make ci`` until its time is within the aim (see CI time).
+   * - Coverage in CI
+     - ``make coverage`` is built and reads the databases that the runs of
+       ``make test`` write (test plan, section "Coverage"), but ``make ci``
+       does not run it yet. Line coverage in the models of ``make test``
+       costs more CPU than the 8 minutes that the CI time leaves for
+       coverage (test plan, section "Cost").
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
        the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,880). The whole-unit targets
@@ -97,6 +103,15 @@ MSHRs busy on average over 128,176 cycles with a miss outstanding;
 fail was registered; ``target-ipc`` 1.947. Note that with speculation
 off the kernel took about half the cycles it took before speculation control
 was wired in (891,929 then), so the baseline of the ratio has moved.
+
+``make coverage`` fails. Line and branch coverage of ``rtl/`` were 97.5% and
+96.2% over the databases of 310 of the 613 suite runs and 6 of the 25
+unit-test runs (test plan, section "Coverage"), so the whole of ``make test``
+has not yet been measured. Six cover points were not reached:
+``cover_overflow_scout_load_fault``, ``cover_alias_inflight_load``,
+``cover_kill_poisoned_e1``, ``cover_commit_then_lsu_fail`` and, with the
+known failures of ``flush_double_fail``, ``cover_fail_older_after_younger``
+and ``cover_fail_younger_after_older`` (see "Weaknesses and open points").
 
 Failing top-level runs
 ----------------------
@@ -217,16 +232,36 @@ Weaknesses and open points
    * - ``time`` CSR
      - Not implemented; an access is an illegal instruction. QEMU implements
        it, so programs do not read it.
-   * - Spacing of the timing cases is swept, not aimed
-     - ``review_o1_commit_inflight``, ``review_o2_cpf_merge``,
-       ``review_o3_alias_spacing`` and ``review_l5_merge_restore`` sweep a
-       delay across the cycles where the two events of their review row can
-       meet. No cover point yet shows that the exact coincidence was reached
-       in a run.
-   * - Interrupts during re-execution are not observed as such
-     - ``spec_irq_reexecute`` raises interrupts at a sweep of delays behind
-       misses. Whether one arrived in re-execute mode is not checked, because
-       a self-checking program cannot see the mode.
+   * - Timing cases of the review are reached by other programs
+     - The coincidence of each timing row is now a cover point that
+       ``make coverage`` reads (test plan, section "Coverage"). In the runs
+       made, the commit held by an in-flight NA reader (O1) was reached in
+       the flush programs, ``review_l5_merge_restore`` and the O4 and S
+       programs, but not in ``review_o1_commit_inflight``. The restore from
+       the CPF right after a replay merge (L5) was reached in
+       ``review_o2_jalr_link`` and ``review_s5_commit_snoop``, but not in
+       ``review_l5_merge_restore``. The ARF copy with an older write of its
+       pair and the second checkpoint after a deferred ``jalr`` link (O2)
+       were reached. The O3 coincidence (``cover_alias_inflight_load``, a
+       resolving store whose alias only a load between E2 and W shows) was
+       not reached, also not by ``review_o3_alias_spacing`` under the
+       simultaneous policy, so that program is not shown to reach its case.
+   * - The CPF take of O2 cannot meet a replay merge
+     - A take is decided on an ahead pair at W and a merge comes from a
+       replayed pair, and W holds the pair of one thread
+       (``one_thread_per_stage``), so ``cover_take_cpf_merge`` is listed
+       with a minimum of 0. It was not reached.
+   * - The load fault in scout after a DQ overflow is not observed at W
+     - ``cover_overflow_scout_load_fault`` (a load that faults at W and is
+       dropped in a scout entered on a full DQ) was not reached. In
+       ``spec_scout_load_fault`` the scout load to the erroring line misses,
+       is dropped as deferred and asks for a prefetch, whose fill then ends
+       in SLVERR, so the fault never reaches W. The run shows that nothing
+       traps, but no cover point shows the erring prefetch fill in scout.
+   * - Shadow-cycle rows without a hit
+     - ``cover_kill_poisoned_e1`` (S3) and ``cover_commit_then_lsu_fail``
+       (S5) were not reached in the runs made, also not by
+       ``review_s3_poison_kill`` and ``review_s5_commit_snoop``.
    * - The bus checker takes a store's physical address from the core
      - The reference gives virtual addresses only, so a committed store is
        expected at the ``mem_paddr`` of its own retire record, checked only

@@ -223,7 +223,8 @@ the aimed snoops run under the speculating policies.
      - ``review_s10_late_fail``
      - forced fails
 
-S8 asks for a coverage run, which is not built.
+S8 asks for a coverage run. ``make coverage`` reads the cover points of
+these rows from the databases of the suite (section "Coverage").
 
 Runs
 ----
@@ -373,6 +374,11 @@ Every make target that runs tests, with its number of runs:
      - yes
      - 49
      - every row of the mutant table
+   * - ``coverage``
+     - no
+     - none
+     - merges the databases that ``make test`` wrote and checks them
+       (section "Coverage")
    * - ``tb-sweep``
      - no
      - 2,262
@@ -533,6 +539,400 @@ module, took 1,734 s and 204 minutes of user CPU with the same results.
 The suite was not timed again. A run of ``make -j2 tb-suite`` was started and
 stopped while it still built its models, to leave the machine to the mutant
 run, and the suite itself is unchanged.
+
+Coverage
+--------
+
+``make coverage`` reads the coverage databases that the runs of ``make test``
+write and checks them against the requirement: 90% of the lines and 90% of
+the branches of ``rtl/``, and every cover point of the table below reached
+its minimum. It builds and runs nothing itself, so it must follow
+``make test`` in the same tree.
+
+Every model that ``make test`` builds from ``rtl/`` carries
+``--coverage-line --coverage-user`` and ``dv/cov/coverage.vlt``: the core
+models of the suite (large and small build) and the unit testbenches of
+decode, the integer units, fetch, the FPU, the LSU, the MMU and PMP, the
+pipeline, the privilege unit, the RAM wrappers and speculation control. The
+configuration file turns coverage off for ``dv/``, so that only the RTL is
+counted, and waives ``UNOPTFLAT`` in ``rtl/``, because a coverage counter in
+an ``always_comb`` block stops Verilator from splitting it, and blocks that
+feed each other are then reported as loops (the plain build has no such
+warning). A suite run writes ``RUN.cover`` next to its log, as before, and a
+unit-test run writes ``build/coverage/unit/NAME.dat``. ``COVERAGE=0`` builds
+the same models without line coverage, which the mutant rows use.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 places these points with ``--coverage-line``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Kind in the database
+     - Type
+     - Placed on
+   * - ``block``
+     - ``line``
+     - the statements of a process or continuous assignment that run
+       whenever it is evaluated
+   * - ``if``, ``elsif``, ``else``
+     - ``line``
+     - each arm of an ``if`` that has an ``else``, with the lines of its
+       statements
+   * - ``case``
+     - ``line``
+     - each case item, ``default`` included
+   * - ``if``, ``else``
+     - ``branch``
+     - both outcomes of an ``if`` without an ``else``; the ``else`` point has
+       no statement lines
+   * - ``cond_then``, ``cond_else``
+     - ``branch``
+     - both sides of a ``?:``
+
+Points are kept per module and set of parameters. The instances of one such
+module share their points (the hierarchy in the key names them with
+``[*]``), and a module placed with other parameters, in another model or in
+a unit testbench has points of its own. ``verilator_coverage --write-info`` turns the points into lcov records:
+one ``DA`` record per source line that a point's statements cover, with the
+highest count of those points, and ``BRDA`` records only for source lines on
+which two or more points start. An ``if`` whose arms start on different lines
+and every case item therefore have no ``BRDA`` record, so the lcov branch
+records are not a list of the branches, and we do not use them.
+
+We measure as follows, after dropping every point outside ``rtl/`` and every
+excluded point:
+
+* A line is a source line of ``rtl/`` with a ``DA`` record in the lcov file
+  of the merged databases. It is covered when its count is above zero.
+* A branch is one arm of a decision: a point of kind ``if``, ``elsif``,
+  ``else``, ``case``, ``cond_then`` or ``cond_else``, of either type. Arms of
+  the same source position are added over every copy, both builds and the
+  unit tests. A branch is covered when the sum is above zero. ``block`` points count only
+  towards lines.
+
+``verilator_coverage --write`` merges the databases of both builds and of the
+unit tests into ``build/coverage/report/merged.dat``, and ``dv/cov/coverage.py``
+filters it, writes ``build/coverage/report/rtl.info`` with the tool and
+counts. ``build/coverage/report/files.txt`` lists the files by the number of
+lines not hit. A database that is missing, unreadable, or older than the newest
+RTL source, the configuration file or a cover module fails the target. A
+suite run listed in ``dv/tb/known_failures.txt`` that wrote no database is
+reported and left out.
+
+The databases come from every suite run and these unit-test runs: seed 1 of
+``unit-decode``, ``unit-fu``, ``unit-priv``, ``unit-pipe`` and both parts of
+``unit-mmu``, both seeds of ``unit-ram``, the three parts of ``unit-lsu``,
+the four runs of ``unit-fetch``, the two runs of ``fpu-rtl``, and the seed
+and deep runs of ``unit-spec`` on both builds. The full runs of ``unit-spec``,
+which are judged against the known failures, ``tb-selftest`` (no RTL),
+``mc-suite`` and the mutant rows are not counted.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.tsv`` holds every exclusion, one a row: the file, the
+text of the first source line of the point (or ``*``), the kind of point (or
+``*``) and the reason. Rows are matched by text rather than line number, so
+that they survive edits above them, and a row that matches no point fails the
+target. Only three reasons are accepted: unreachable by construction, a
+parameter value that neither build uses, and code that only feeds
+assertions.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points below are ``cover property`` statements, counted by
+``--coverage-user`` in the databases of the suite. Those that the RTL already
+states are used as they are. The others sit in bind modules of the testbench
+(``dv/tb/mln_tb_cover_*.sv``), which the core models include and the RTL does
+not: speculation control (``mln_spec``), the W decision
+(``mln_issue_retire``), the issue select (``mln_issue_select``), the integer
+register state (``mln_regstate_int``) and the LSU pipeline
+(``mln_lsu_pipe``). ``dv/cov/cover_points.tsv`` gives each point its minimum
+and the runs whose databases count, by a pattern on the run name, so that a
+case is reached in the build and policy it names. Hits of every instance are
+added up. A point that no counted database holds, or that stays below its
+minimum, fails ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 18 28
+
+   * - Cover point
+     - Case
+     - Runs counted
+     - Hits (minimum)
+   * - ``cover_deferred_mispredict_two_epochs``
+     - Deferred branch mispredicts after the second checkpoint is taken
+     - ``*.large.*.cover``
+     - 509 (1)
+   * - ``cover_overflow_scout_load_fault``
+     - DQ overflow into scout, where a load faults and does not trap
+     - ``*.cover``
+     - 0 (1)
+   * - ``cover_snoop_fail_reexecute``
+     - Snoop hits a speculatively read line during replay
+     - ``*.cover``
+     - 2157 (1)
+   * - ``cover_irq_arrives_reexecute``
+     - Interrupt arrives in re-execute mode
+     - ``*.cover``
+     - 29 (1)
+   * - ``cover_irq_fail_reexecute``
+     - Interrupt arrives in re-execute mode, and fails every epoch
+     - ``*.cover``
+     - 27 (1)
+   * - ``cover_ahead_page_fault_deferred``
+     - Sv39 page fault found by the ahead thread
+     - ``*.cover``
+     - 36 (1)
+   * - ``cover_poisoned_page_fault_fails``
+     - Sv39 page fault found by the ahead thread, poisoned entry at the DQ head
+     - ``*.cover``
+     - 29 (1)
+   * - ``cover_commit_held_inflight_na``
+     - Review O1
+     - ``*.simultaneous.*.cover``
+     - 80 (1)
+   * - ``cover_take_arf_older_write``
+     - Review O2, pair take
+     - ``*.cover``
+     - 1944 (1)
+   * - ``cover_take_after_jalr_link``
+     - Review O2, deferred jalr link
+     - ``*.large.*.cover``
+     - 35 (1)
+   * - ``cover_take_cpf_merge``
+     - Review O2, replay merge at the CPF take
+     - ``*.large.simultaneous.*.cover``
+     - 0 (0)
+   * - ``cover_alias_inflight_load``
+     - Review O3
+     - ``*.simultaneous.*.cover``
+     - 0 (1)
+   * - ``cover_restore_cpf_after_merge``
+     - Review L5
+     - ``*.large.*.cover``
+     - 33 (1)
+   * - ``cover_kill_younger_store``
+     - Review T1
+     - ``*.cover``
+     - 866 (1)
+   * - ``cover_kill_branch_e1``
+     - Review T1
+     - ``*.cover``
+     - 3512 (1)
+   * - ``cover_kill_stalled``
+     - Review T1
+     - ``*.off.*.cover``
+     - 46 (1)
+   * - ``cover_shadow_io_w``
+     - Review T2
+     - ``*.cover``
+     - 96 (1)
+   * - ``cover_take_rewinds_replay``
+     - Review T3
+     - ``*.large.simultaneous.*.cover``
+     - 12 (1)
+   * - ``cover_young_fail_head_buffered``
+     - Review T4
+     - ``*.large.*.cover``
+     - 24 (1)
+   * - ``cover_take_after_fma``
+     - Review S1
+     - ``*.cover``
+     - 237 (1)
+   * - ``cover_kill_divide_younger``
+     - Review S2
+     - ``*.cover``
+     - 48 (1)
+   * - ``cover_kill_poisoned_e1``
+     - Review S3
+     - ``*.cover``
+     - 0 (1)
+   * - ``cover_commit_w_store``
+     - Review S4
+     - ``*.cover``
+     - 5 (1)
+   * - ``cover_commit_then_lsu_fail``
+     - Review S5
+     - ``*.cover``
+     - 0 (1)
+   * - ``cover_commit_meets_request``
+     - Review S5 and S8
+     - ``*.cover``
+     - 224 (1)
+   * - ``cover_kill_and_flush``
+     - Review S9
+     - ``*.cover``
+     - 114 (1)
+   * - ``cover_shadow_late_failed_epoch``
+     - Review S10
+     - ``*.cover``
+     - 4 (1)
+   * - ``cover_shadow_store_e3``
+     - Flush program flush_shadow_store
+     - ``*.cover``
+     - 123 (1)
+   * - ``cover_shadow_load_mark_e2``
+     - Flush program flush_shadow_load
+     - ``*.cover``
+     - 2 (1)
+   * - ``cover_shadow_branch_e1``
+     - Flush program flush_shadow_branch
+     - ``*.cover``
+     - 84 (1)
+   * - ``cover_shadow_csr_write_w``
+     - Flush program flush_shadow_csr
+     - ``*.cover``
+     - 37 (1)
+   * - ``cover_shadow_defer_pair_w``
+     - Flush program flush_shadow_defer_pair
+     - ``*.cover``
+     - 203 (1)
+   * - ``cover_commit_meets_fail``
+     - Flush program flush_commit_fail
+     - ``*.cover``
+     - 339 (1)
+   * - ``cover_shadow_lsu_fail``
+     - Flush program flush_double_fail
+     - ``*.cover``
+     - 72 (1)
+   * - ``cover_fail_older_after_younger``
+     - Flush program flush_double_fail
+     - ``*.large.*.cover``
+     - 0 (1)
+   * - ``cover_fail_younger_after_older``
+     - Flush program flush_double_fail
+     - ``*.large.*.cover``
+     - 0 (1)
+   * - ``cover_shadow_snoop``
+     - Flush program flush_shadow_bus
+     - ``*.cover``
+     - 100 (1)
+   * - ``cover_shadow_fill``
+     - Flush program flush_shadow_bus
+     - ``*.cover``
+     - 593 (1)
+   * - ``cover_shadow_interrupt``
+     - Flush program flush_shadow_irq
+     - ``*.cover``
+     - 400 (1)
+   * - ``cover_shadow_halt_request``
+     - Flush program flush_shadow_halt
+     - ``*.cover``
+     - 22 (1)
+
+The points not reached are the load fault at W in a scout after a DQ
+overflow, the O3 alias found only against a load in flight, S3's kill of a
+poisoned op in E1, S5's LSU fail that names an epoch committed the cycle
+before, and the two orders of a double fail in ``flush_double_fail`` (known
+issues). ``cover_take_cpf_merge`` has a minimum of 0, because the case
+cannot arise in this pipeline (known issues).
+
+Results
+~~~~~~~
+
+``make coverage`` was run on the databases of 310 of the 613 suite runs (216
+of the 508 on the large build and 94 of the 105 on the small one, every
+``spec_``, ``review_`` and flush program among them, stopped for lack of
+time on a shared machine) and of six unit-test runs (``unit-decode``,
+``unit-priv``, both parts of ``unit-mmu`` and both runs of ``fpu-rtl``). It
+fails, because the other runs of ``make test`` wrote no database and six
+cover points stay below their minimum. On the databases that exist,
+``dv/cov/coverage.py`` gives these figures, with the three exclusions of
+``dv/cov/exclusions.tsv``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Figure
+     - Result
+     - Requirement
+     - Make target
+   * - Lines of ``rtl/``
+     - 97.5% (6,898 of 7,074)
+     - at least 90%
+     - ``make coverage``
+   * - Branches of ``rtl/``
+     - 96.2% (2,582 of 2,683)
+     - at least 90%
+     - ``make coverage``
+   * - Cover points at their minimum
+     - 35 of 41
+     - all
+     - ``make coverage``
+
+The files with the most lines not hit are ``mln_priv_trigger`` (34 of 177),
+``mln_icache_lookup`` (20 of 146), ``mln_lsu_e3_control`` (19 of 273),
+``mln_lsu_park`` (19 of 134), ``mln_itlb`` (13 of 114) and
+``mln_issue_retire`` (12 of 226). The trigger and debug programs and most
+generated and FP programs were among the runs not made, and the unit tests
+of fetch, the LSU, speculation control, the pipeline, the RAM wrappers and
+the integer units were not run with coverage.
+
+
+Cost
+~~~~
+
+Line coverage is built into the models that CI already builds and runs, so
+``make coverage`` only merges. We measured the cost on the large build, with
+the machine shared with other work (load average 35 to 45), so only CPU time
+is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Step
+     - Without line coverage (CPU s)
+     - With line coverage (CPU s)
+     - Ratio
+   * - Testbench model of the large build (``make build/tb/large/Vmln_tb_top``)
+     - 349
+     - 764
+     - 2.19
+   * - Testbench model of the small build
+     - not measured
+     - 674
+     -
+   * - ``mem_writeback_256k``, exclusive policy, fixed latency
+     - 30.4
+     - 39.5
+     - 1.30
+   * - ``kernel_dram_loads``, exclusive policy, fixed latency
+     - 24.7
+     - 33.6
+     - 1.36
+   * - ``c_checksum``, exclusive policy, fixed latency
+     - 26.5
+     - 36.2
+     - 1.37
+
+The runs gave the same cycle counts and results with and without line
+coverage. A core model thus costs about 415 CPU seconds more to build, and a
+suite run about a third more CPU. For the two core models alone this is
+about 13 CPU minutes, more than the 8 minutes that the CI time leaves for
+coverage, before the suite's runs and the unit testbenches (whose plain
+builds were not measured) are counted. ``make coverage`` itself took 15.6 CPU seconds
+over 316 databases.
+
+The cheapest alternative that still reads CI's own runs is to build only the
+large core model with line coverage and to leave the small one plain. The
+figures would then count the small build's own code only through the unit
+testbenches that run its configuration (``unit-fetch``, ``unit-lsu`` and
+``unit-spec`` on the small build), which must be written down with them.
+This saves one coverage build (about 7 CPU minutes) and a third of the CPU of
+the 105 small-build runs. For comparison, line coverage in CI's large model
+costs about 415 CPU seconds plus a third of the CPU of its runs, while a
+separate coverage model for a stated subset of the runs would cost 764 CPU
+seconds plus 1.34 times the CPU of the runs made on it. The CPU of the whole
+suite was not measured here, so we cannot yet say which is cheaper.
 
 Performance targets
 -------------------

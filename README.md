@@ -98,6 +98,7 @@ alone:
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
+| `make coverage` | after `make test`: merges the coverage databases of its unit and top-level runs, and checks line and branch coverage of `rtl/` over both builds and the cover points of the test plan |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, the builds sharing one compiler cache |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
@@ -152,6 +153,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -888 ps (DQ replay entry into the FMA front; -1,594 ps before the registered flush), fetch, I-cache, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | `.ci/run` on a fresh clone, 8 cores | 3,022 s (229 min of CPU, with a whole-core synthesis and a layout sharing the machine; 1,734 s in the run before) | about 600 s | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
