@@ -101,7 +101,7 @@ test: mc-suite
 CI_FIRST := $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top mc-suite-inputs \
             $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
 
-ci: $(CI_FIRST) lint test elab mutants
+ci: $(CI_FIRST) formal lint test elab mutants
 
 # ---------------------------------------------------------------------------
 # model: Murphi protocol models, outside CI

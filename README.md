@@ -90,7 +90,7 @@ not met yet; `doc/known_issues.rst` lists that and every other open point.
 ## Running
 
 The test command is `.ci/run`, which installs the packages the tests need and
-runs `make ci` (lint, test, elab and mutants). The targets can also be run
+runs `make ci` (formal, lint, test, elab and mutants). The targets can also be run
 alone:
 
 | Target | What it does |
@@ -101,7 +101,7 @@ alone:
 | `make coverage` | after `make test COVERAGE=1` (outside CI): merges the coverage databases of its unit and top-level runs, and checks line and branch coverage of `rtl/` over both builds and the cover points of the test plan |
 | `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, each copy recompiling only what its mutation changes through the compiler cache that the tree's own builds fill |
 | `make model` | runs the Murphi models (outside CI) |
-| `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` (outside CI) |
+| `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
