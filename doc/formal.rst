@@ -36,6 +36,11 @@ harnesses use the destination register and the sequence number. Flops stay
 multi-bit otherwise, so the unused bits of the queue RAM stay in the model.
 Without the mapping the NA model keeps about 7,600 state bits, with it
 about 360.
+The start flag of the harness (``started_q``, which holds reset in the first
+cycle) is left out of the mapping. It is the only flop with an initial value,
+and ``yosys-smtbmc`` declares such a flop as a Boolean once it is a single
+bit and then stops with a solver error while it writes the witness of an
+induction counterexample.
 
 Running
 -------

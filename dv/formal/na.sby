@@ -21,7 +21,9 @@ async2sync
 flatten
 memory_map
 opt -full
-techmap
+# The start flag stays a word-level flop, because yosys-smtbmc declares an
+# initialized bit-level flop as a Boolean and then fails writing its witness
+techmap * w:started_q %ci1:+[Q] %d
 opt -fast
 
 [files]
