@@ -254,9 +254,10 @@ have left for W since the last rewind, and how long the next one has waited.
        taken.
      - proved
    * - ``p_dq_offer_in_time``
-     - An entry due for replay is offered after at most one cycle without an
-       offer. Cycles with a rewind or clear, which hold the RAM read, do not
-       count.
+     - An entry due for replay is offered after at most two cycles without
+       an offer, one for the RAM read and one for the load into the head
+       register. Cycles with a rewind or clear, which hold the RAM read, do
+       not count.
      - proved
 
 The four DQ properties together say that nothing is lost or duplicated: an
@@ -281,12 +282,16 @@ The induction rests on these invariants:
      - Statement
    * - ``i_dq``
      - For each DQ, the head, replay, read and tail pointers are ordered,
-       the head buffer holds exactly the entries between the replay and read
-       pointers, the room flags match the free count, and the reference's
-       oldest entry, count and taken count match the pointers. Every live
-       RAM entry and every buffered entry holds the serial number and
-       destination that the reference appended there. A closed epoch has an
-       empty DQ, and only the replay in flight has been taken.
+       and the head buffer holds exactly the entries between the replay and
+       read pointers, filled in age order from the head register through
+       the skid register to the RAM output. The room, empty and replay-empty
+       flags match the pointers, and the reference's oldest entry, count and
+       taken count match them too. Every live RAM entry and every buffered
+       entry holds the serial number and destination that the reference
+       appended there. A closed epoch has an empty DQ, only the replay in
+       flight has been taken, and an entry that has waited one cycle is in
+       the RAM output or the head register and after two cycles in the head
+       register.
    * - ``i_replay``
      - The oldest epoch is open while speculating, and the replay in flight
        is the oldest entry of the oldest DQ.

@@ -431,7 +431,7 @@ module mln_formal_na (
   // Per queue, first_q is the oldest entry not yet retired at W, count_q the
   // entries appended and not retired or cleared, and taken_q how many of them,
   // from the oldest, have left for W since the last rewind
-  localparam int unsigned OfferBound = 1;
+  localparam int unsigned OfferBound = 2;
 
   typedef logic [PointerWidth-1:0] count_t;
 
@@ -597,30 +597,36 @@ module mln_formal_na (
 
   // They reach into the DQs and the register slices, so that the properties
   // close by induction rather than only up to a depth
-  localparam int unsigned Checks = 8;
+  localparam int unsigned Checks = 9;
 
   logic [1:0][Checks-1:0] dq_invariant;
 
   for (genvar dq = 0; dq < 2; dq++) begin : gen_dq_invariant
     pointer_t              read_position;
     pointer_t              used;
+    logic                  head_register_valid;
     logic                  skid_valid;
     logic                  landing_valid;
     pointer_t              skid_position;
     pointer_t              landing_position;
+    dq_entry_t             head_register_entry;
     dq_entry_t             skid_entry;
     dq_entry_t             landing_entry;
     dq_entry_t [Entries-1:0] stored;
     logic      [Entries-1:0] stored_exact;
 
     assign read_position = gen_dq[dq].u_dq.read_q;
+    assign head_register_valid = gen_dq[dq].u_dq.head_valid_q;
     assign skid_valid = gen_dq[dq].u_dq.skid_valid_q;
     assign landing_valid = gen_dq[dq].u_dq.landing_q;
-    assign skid_position = gen_dq[dq].u_dq.skid_position_q;
-    assign landing_position = gen_dq[dq].u_dq.landing_position_q;
+    assign head_register_entry = gen_dq[dq].u_dq.head_entry_q;
     assign skid_entry = gen_dq[dq].u_dq.skid_entry_q;
     assign landing_entry = gen_dq[dq].u_dq.landing_entry;
     assign used = tail[dq] - head_pointer[dq];
+
+    // Buffer places in age order from the replay pointer
+    assign skid_position = replay_pointer[dq] + 1'b1;
+    assign landing_position = read_position - 1'b1;
 
     // Entry p sits in bank p[0], row p[1]
     for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
@@ -642,24 +648,35 @@ module mln_formal_na (
         pointer_t'(replay_pointer[dq] - head_pointer[dq]) <= used &&
         pointer_t'(read_position - replay_pointer[dq]) <=
         pointer_t'(tail[dq] - replay_pointer[dq]) &&
-        32'(pointer_t'(read_position - replay_pointer[dq])) == 32'(skid_valid) + 32'(landing_valid);
+        32'(pointer_t'(read_position - replay_pointer[dq])) ==
+        32'(head_register_valid) + 32'(skid_valid) + 32'(landing_valid) &&
+        (!skid_valid || head_register_valid);
     assign dq_invariant[dq][1] = 32'(gen_dq[dq].u_dq.free_q) == Entries - 32'(used) &&
-        room[dq] == {32'(used) + 2 <= Entries, 32'(used) + 1 <= Entries};
+        room[dq] == {32'(used) + 2 <= Entries, 32'(used) + 1 <= Entries} &&
+        empty[dq] == (tail[dq] == head_pointer[dq]) &&
+        replay_empty[dq] == (tail[dq] == replay_pointer[dq]);
     assign dq_invariant[dq][2] = first_q[dq] == position_t'(head_pointer[dq]) &&
         taken_q[dq] == pointer_t'(replay_pointer[dq] - head_pointer[dq]);
-    assign dq_invariant[dq][3] = !landing_valid || (landing_position == read_position - 1'b1 &&
+    assign dq_invariant[dq][3] = !landing_valid || (
         gen_dq[dq].u_dq.landing_bank_q == landing_position[0] &&
         serial_t'(landing_entry.seq) == serial_q[dq][position_t'(landing_position)] &&
         2'(landing_entry.uop.rd) == rd_q[dq][position_t'(landing_position)]);
-    assign dq_invariant[dq][4] = !skid_valid || (skid_position == replay_pointer[dq] &&
+    assign dq_invariant[dq][4] = !skid_valid || (
         serial_t'(skid_entry.seq) == serial_q[dq][position_t'(skid_position)] &&
         2'(skid_entry.uop.rd) == rd_q[dq][position_t'(skid_position)]);
     assign dq_invariant[dq][5] = &stored_exact;
+
+    // An entry due for replay lands in the RAM output after one cycle of
+    // waiting and reaches the head register after the second
     assign dq_invariant[dq][6] = (open_q[dq] || count_q[dq] == '0) &&
-        (offer_wait_q[dq] == '0 || landing_valid);
+        (offer_wait_q[dq] == '0 || head_register_valid || landing_valid) &&
+        (offer_wait_q[dq] < 2'd2 || head_register_valid);
     // The one replay in flight is the head of the oldest DQ
     assign dq_invariant[dq][7] =
         taken_q[dq] == pointer_t'(replay_valid_q && replay_tag_q.dq == 1'(dq));
+    assign dq_invariant[dq][8] = !head_register_valid || (
+        serial_t'(head_register_entry.seq) == serial_q[dq][position_t'(replay_pointer[dq])] &&
+        2'(head_register_entry.uop.rd) == rd_q[dq][position_t'(replay_pointer[dq])]);
   end
 
   logic                 replay_invariant;
