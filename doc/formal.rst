@@ -83,7 +83,7 @@ target.
      - NA bookkeeping through speculation control, recovery after a fail
    * - ``formal-spec_na-cover``
      - ``smtbmc yices``
-     - cover, 8 steps
+     - cover, 9 steps
      - commits, thread sync, fails with a merge, recovery and a whole
        sequence
    * - ``formal-sim``
@@ -96,8 +96,8 @@ checks every trace of N steps, step 0 being the reset step, so the
 properties hold in every state reachable within N - 1 cycles of reset. Its
 cover task shows that this depth contains a whole epoch: a checkpoint with a
 deferral, its replay, the retire at W and the commit that follows are
-reached at step 6 (the commit is decided a cycle ahead), and a fail after a
-replay at step 5. A full proof of this harness would need invariants over
+reached at step 7 (the commit is decided a cycle ahead), and a fail after a
+replay at step 6. A full proof of this harness would need invariants over
 the internal state of ``mln_spec`` (epochs, the registered fail, the pending
 commit, the memory-system request and the branch resolution) and of its
 two DQs, which are not written. ``abc pdr`` gave no result on it in a run
@@ -267,10 +267,10 @@ entries in flight are offered again, which is the replay of killed work and
 not a duplicate, because only the merge at W retires an entry. The covers
 reach an ARF take with an older write of the same cycle and a deferral behind
 it (step 1), a CPF take in the cycle a replay merges into an NA register
-(step 4), a fail of the younger epoch in the cycle a merge matches a CPF tag
-(step 4), a thread sync after a replay (step 5), and a whole epoch in which a
+(step 5), a fail of the younger epoch in the cycle a merge matches a CPF tag
+(step 5), a thread sync after a replay (step 6), and a whole epoch in which a
 checkpoint with a deferral, its replay and merge are followed by the commit
-(step 5) or by a fail (step 5).
+(step 6) or by a fail (step 6).
 
 The induction rests on these invariants:
 
@@ -364,9 +364,11 @@ and has neither merged nor been cleared by a fail.
 The recovery bound is the earliest retire, in the cycle after the shadow
 cycle, plus the two cycles that W may wait. ``mln_spec`` checks the same
 event in simulation against its own, much looser bound of 2,048 cycles,
-which allows for a refetch. The covers reach a thread sync (step 6), a fail
-of the younger epoch in the cycle a replay merges (step 6), a commit that
-copies the CPF (step 7), a recovery (step 5) and the whole sequences above.
+which allows for a refetch. The covers reach a thread sync (step 7), a fail
+of the younger epoch in the cycle a replay merges (step 7), a commit that
+copies the CPF (step 8), a recovery (step 5) and the whole sequences above.
+The commit that copies the CPF needs the ninth step because the DQ offers
+its replay entry from the head register, a cycle after the RAM read.
 
 Random simulation
 -----------------

@@ -6,7 +6,7 @@ cover
 prove: mode bmc
 prove: depth 10
 cover: mode cover
-cover: depth 8
+cover: depth 9
 timeout 900
 
 [engines]
