@@ -397,7 +397,7 @@ Measured with ``/usr/bin/time make -j2 formal`` from an empty build folder
 on the shared 8-core machine while layout runs were going on. The CPU time
 is user plus system time of all processes of the task, including the Yosys
 runs that build its model, as ``sby`` reports it. For ``formal-sim`` it is
-the rest of the total. The whole run took 370 s of wall-clock time.
+the rest of the total. The whole run took 128 s of wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +410,7 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-sq-prove``
      - full proof, k = 2
      - PASS
-     - 14 s
+     - 11 s
    * - ``formal-sq-cover``
      - cover, 8 steps
      - PASS, 5 of 5 reached
@@ -418,7 +418,7 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-na-prove``
      - full proof, k = 2
      - PASS
-     - 48 s
+     - 49 s
    * - ``formal-na-cover``
      - cover, 8 steps
      - PASS, 6 of 6 reached
@@ -426,19 +426,19 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-spec_na-prove``
      - bounded, depth 10
      - PASS
-     - 70 s
+     - 21 s
    * - ``formal-spec_na-cover``
-     - cover, 8 steps
+     - cover, 9 steps
      - PASS, 6 of 6 reached
      - 18 s
    * - ``formal-sim``
      - random simulation
      - PASS, seeds 1 to 3
-     - about 98 s, with the build
+     - about 86 s, with the build
    * - ``make formal``
      -
      - PASS
-     - 286 s (276 s user, 11 s system)
+     - 223 s (210 s user, 13 s system)
 
 The whole of ``make formal`` must stay within about 8 minutes of CPU time,
 because it is to run in CI. The depth of the bounded proof is set by that

@@ -2401,8 +2401,10 @@ targets give a cycle ratio of 0.302 (140,978 cycles against 466,969) with
 7.14 MSHRs busy on average, an IPC of 1.947 and 5.00 cycles from a deferred
 mispredict to its redirect in both builds. The rest of the suite and the
 small build apart from ``kernel_mispredict`` were not run on this change.
-``make formal-spec_na-prove`` was started and had not finished when this was
-written, and the other formal proofs were not run.
+``make formal`` passes on the change once the invariants of the NA harness
+follow the three-place head buffer, with the offer bound of
+``p_dq_offer_in_time`` at two cycles and the speculation-control cover run to
+nine steps (formal document, "Results").
 
 The ten worst paths of each section after the change follow, with the
 flops named as in the report (Yosys names a flop after the output it
