@@ -36,6 +36,11 @@ harnesses use the destination register and the sequence number. Flops stay
 multi-bit otherwise, so the unused bits of the queue RAM stay in the model.
 Without the mapping the NA model keeps about 7,600 state bits, with it
 about 360.
+The start flag of the harness (``started_q``, which holds reset in the first
+cycle) is left out of the mapping. It is the only flop with an initial value,
+and ``yosys-smtbmc`` declares such a flop as a Boolean once it is a single
+bit and then stops with a solver error while it writes the witness of an
+induction counterexample.
 
 Running
 -------
@@ -78,7 +83,7 @@ target.
      - NA bookkeeping through speculation control, recovery after a fail
    * - ``formal-spec_na-cover``
      - ``smtbmc yices``
-     - cover, 8 steps
+     - cover, 9 steps
      - commits, thread sync, fails with a merge, recovery and a whole
        sequence
    * - ``formal-sim``
@@ -91,8 +96,8 @@ checks every trace of N steps, step 0 being the reset step, so the
 properties hold in every state reachable within N - 1 cycles of reset. Its
 cover task shows that this depth contains a whole epoch: a checkpoint with a
 deferral, its replay, the retire at W and the commit that follows are
-reached at step 6 (the commit is decided a cycle ahead), and a fail after a
-replay at step 5. A full proof of this harness would need invariants over
+reached at step 7 (the commit is decided a cycle ahead), and a fail after a
+replay at step 6. A full proof of this harness would need invariants over
 the internal state of ``mln_spec`` (epochs, the registered fail, the pending
 commit, the memory-system request and the branch resolution) and of its
 two DQs, which are not written. ``abc pdr`` gave no result on it in a run
@@ -249,9 +254,10 @@ have left for W since the last rewind, and how long the next one has waited.
        taken.
      - proved
    * - ``p_dq_offer_in_time``
-     - An entry due for replay is offered after at most one cycle without an
-       offer. Cycles with a rewind or clear, which hold the RAM read, do not
-       count.
+     - An entry due for replay is offered after at most two cycles without
+       an offer, one for the RAM read and one for the load into the head
+       register. Cycles with a rewind or clear, which hold the RAM read, do
+       not count.
      - proved
 
 The four DQ properties together say that nothing is lost or duplicated: an
@@ -261,10 +267,10 @@ entries in flight are offered again, which is the replay of killed work and
 not a duplicate, because only the merge at W retires an entry. The covers
 reach an ARF take with an older write of the same cycle and a deferral behind
 it (step 1), a CPF take in the cycle a replay merges into an NA register
-(step 4), a fail of the younger epoch in the cycle a merge matches a CPF tag
-(step 4), a thread sync after a replay (step 5), and a whole epoch in which a
+(step 5), a fail of the younger epoch in the cycle a merge matches a CPF tag
+(step 5), a thread sync after a replay (step 6), and a whole epoch in which a
 checkpoint with a deferral, its replay and merge are followed by the commit
-(step 5) or by a fail (step 5).
+(step 6) or by a fail (step 6).
 
 The induction rests on these invariants:
 
@@ -276,12 +282,16 @@ The induction rests on these invariants:
      - Statement
    * - ``i_dq``
      - For each DQ, the head, replay, read and tail pointers are ordered,
-       the head buffer holds exactly the entries between the replay and read
-       pointers, the room flags match the free count, and the reference's
-       oldest entry, count and taken count match the pointers. Every live
-       RAM entry and every buffered entry holds the serial number and
-       destination that the reference appended there. A closed epoch has an
-       empty DQ, and only the replay in flight has been taken.
+       and the head buffer holds exactly the entries between the replay and
+       read pointers, filled in age order from the head register through
+       the skid register to the RAM output. The room, empty and replay-empty
+       flags match the pointers, and the reference's oldest entry, count and
+       taken count match them too. Every live RAM entry and every buffered
+       entry holds the serial number and destination that the reference
+       appended there. A closed epoch has an empty DQ, only the replay in
+       flight has been taken, and an entry that has waited one cycle is in
+       the RAM output or the head register and after two cycles in the head
+       register.
    * - ``i_replay``
      - The oldest epoch is open while speculating, and the replay in flight
        is the oldest entry of the oldest DQ.
@@ -354,9 +364,11 @@ and has neither merged nor been cleared by a fail.
 The recovery bound is the earliest retire, in the cycle after the shadow
 cycle, plus the two cycles that W may wait. ``mln_spec`` checks the same
 event in simulation against its own, much looser bound of 2,048 cycles,
-which allows for a refetch. The covers reach a thread sync (step 6), a fail
-of the younger epoch in the cycle a replay merges (step 6), a commit that
-copies the CPF (step 7), a recovery (step 5) and the whole sequences above.
+which allows for a refetch. The covers reach a thread sync (step 7), a fail
+of the younger epoch in the cycle a replay merges (step 7), a commit that
+copies the CPF (step 8), a recovery (step 5) and the whole sequences above.
+The commit that copies the CPF needs the ninth step because the DQ offers
+its replay entry from the head register, a cycle after the RAM read.
 
 Random simulation
 -----------------
@@ -385,7 +397,7 @@ Measured with ``/usr/bin/time make -j2 formal`` from an empty build folder
 on the shared 8-core machine while layout runs were going on. The CPU time
 is user plus system time of all processes of the task, including the Yosys
 runs that build its model, as ``sby`` reports it. For ``formal-sim`` it is
-the rest of the total. The whole run took 370 s of wall-clock time.
+the rest of the total. The whole run took 128 s of wall-clock time.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +410,7 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-sq-prove``
      - full proof, k = 2
      - PASS
-     - 14 s
+     - 11 s
    * - ``formal-sq-cover``
      - cover, 8 steps
      - PASS, 5 of 5 reached
@@ -406,7 +418,7 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-na-prove``
      - full proof, k = 2
      - PASS
-     - 48 s
+     - 49 s
    * - ``formal-na-cover``
      - cover, 8 steps
      - PASS, 6 of 6 reached
@@ -414,19 +426,19 @@ the rest of the total. The whole run took 370 s of wall-clock time.
    * - ``formal-spec_na-prove``
      - bounded, depth 10
      - PASS
-     - 70 s
+     - 21 s
    * - ``formal-spec_na-cover``
-     - cover, 8 steps
+     - cover, 9 steps
      - PASS, 6 of 6 reached
      - 18 s
    * - ``formal-sim``
      - random simulation
      - PASS, seeds 1 to 3
-     - about 98 s, with the build
+     - about 86 s, with the build
    * - ``make formal``
      -
      - PASS
-     - 286 s (276 s user, 11 s system)
+     - 223 s (210 s user, 13 s system)
 
 The whole of ``make formal`` must stay within about 8 minutes of CPU time,
 because it is to run in CI. The depth of the bounded proof is set by that

@@ -6,7 +6,7 @@ cover
 prove: mode bmc
 prove: depth 10
 cover: mode cover
-cover: depth 8
+cover: depth 9
 timeout 900
 
 [engines]
@@ -21,7 +21,9 @@ async2sync
 flatten
 memory_map
 opt -full
-techmap
+# The start flag stays a word-level flop, because yosys-smtbmc declares an
+# initialized bit-level flop as a Boolean and then fails writing its witness
+techmap * w:started_q %ci1:+[Q] %d
 opt -fast
 
 [files]
