@@ -3600,14 +3600,16 @@ Paths from the inputs
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr-table PNR_TABLE_UNITS="biu mmu_walk_cache"`` gives one row per
-unit from the flow's own reports (``syn/pnr_table.py`` reads the report that
-``make pnr`` writes, the flow's metrics and the run time and peak memory that
-each step logs). Both units were laid out with ``make pnr PNR_JOBS=2`` from
-the RTL of the main line before the registered flush, which changes neither
-unit, while two other layouts and the builds of seven other jobs shared the
-machine. Every net is routed, the router reports no violation, and setup and
-hold are met at both corners, so both pass. The BIU's worst setup path is still
+``make pnr-table PNR_TABLE_UNITS="biu mmu_walk_cache fpu_to_int fpu_divsqrt"``
+gives one row per unit from the flow's own reports (``syn/pnr_table.py`` reads
+the report that ``make pnr`` writes, the flow's metrics and the run time and
+peak memory that each step logs). Every unit was laid out with ``make pnr
+PNR_JOBS=2``. The BIU and the walk cache come from the RTL of the main line
+before the registered flush, which changes neither unit, and the two FPU
+sub-units from revision b0c8179, whose FPU is the current one. Other layouts
+and builds shared the machine during every run. Every net is routed, the
+router reports no violation, and setup and hold are met at both corners, so
+every unit listed passes. The BIU's worst setup path is still
 ``dc_writeback_i`` to ``dc_writeback_ready_o`` (+43.3 ps), a path from input
 to output through its write-back arbitration. Cells count every instance of
 the routed database, with buffers, tap and fill cells.
@@ -3652,6 +3654,30 @@ the routed database, with buffers, tap and fill cells.
      - 0
      - 24
      - 1.9
+   * - fpu_to_int
+     - 7580
+     - 371
+     - 0.41
+     - 279.5
+     - 37.0
+     - 975.9
+     - 48.9
+     - 0
+     - 0
+     - 25
+     - 1.7
+   * - fpu_divsqrt
+     - 19952
+     - 961
+     - 0.41
+     - 304.0
+     - 25.9
+     - 1279.7
+     - 44.0
+     - 0
+     - 0
+     - 102
+     - 3.4
 
 ``regstate_int_slice`` was started in the same way and stopped in detailed
 routing after 73 minutes, at 6.5 GB, when the machine ran out of memory, so it

@@ -90,18 +90,22 @@ Targets not met
        implementation document, "Head register and flag flops").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
-     - Not met, and not yet measured to the end after the last changes. The
-       last ``.ci/run`` before them took 3,022 s and 229 minutes of CPU (217
-       user, 12 system) on the shared 8-core development machine, with 621
-       suite runs (587 passed, 34 listed known failures), ``mc-suite`` 23
-       passed, and 49 mutant rows (48 killed, M39 survived and waived). The
-       mutant rows now reuse the tree's own builds through one compiler cache
-       and every model is compiled at ``-O1``, which removes the nine warm-up
-       builds and about a quarter of every compile, but the parts measured
-       still add up to more than the 84 minutes that the budget leaves for
-       the current targets. The three-core models, the suite and the
-       per-row Verilator front end are the largest parts (test plan, "CI
-       time"). Nothing was moved out of CI.
+     - Not met. One ``make -j8 -k ci`` on a fresh clone with an empty HOME
+       and an empty compiler cache took 2,936 s and 174.6 minutes of CPU
+       (162.9 user, 11.7 system) while two layouts and a whole-core
+       synthesis shared the machine, against 229 minutes before the mutant
+       rows reused the tree's builds and the models moved to ``-O1``. The
+       formal proofs are now a part of ``make ci`` (about 4 minutes) and
+       coverage is not. On a 2-core machine the run needs at least 87
+       minutes of wall time (its CPU over two cores), which was not measured
+       and leaves little of CI's two hours.
+       The 49 mutant rows take 76 minutes, the Verilator builds of the unit
+       testbenches 30, the suite runs 26 and the three-core models 16. The
+       test plan, section "CI time", gives the parts and the changes that
+       would close the gap. Nothing that CI ran was moved out of it. The six
+       new random-latency runs of ``spec_take_replay_store`` were put into
+       ``make tb-sweep`` rather than CI, because each takes about three
+       minutes of CPU.
 
 The performance targets were met with the registered flush merged
 (``make target-mlp target-ipc target-redirect``, in the last ``make test``

@@ -199,13 +199,22 @@ History of the table
        row was drawn in its place. The lines of M34, M35, M38 and M40 moved
        with the registered flush and the DQ head buffer, and their numbers
        were updated.
+   * - M57
+     - Its line left the design when the replayed-load stop of the issue
+       stage moved from a replayed store in E3 to one in E1 and the stop
+       gained the head-ready term of the registered thread choice. The
+       single-step term now stands on a line of its own, so the row's text is
+       gone and the row left the table. No row was drawn in its place. The
+       lines of M14, M20, M32 and M35 moved and their numbers were updated.
 
 Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. In the last ``.ci/run`` every one of the 46 rows then in the table was
-run: 44 were killed, and M32 and M39 survived and were waived, so the target
+run. In the last ``make -j8 ci`` (test plan, "CI time") the 49 rows then in
+the table were run: 47 were killed, M39 survived and is waived, and M57's line
+was gone, so M57 left the table, which now holds 48 rows. In the
+``.ci/run`` before, every one of the 46 rows then in the table was run: 44 were killed, and M32 and M39 survived and were waived, so the target
 passed. The last ``make -j4 mutants``, on the table as it stood before the
 registered flush and before M37 left, ran all 52 rows: 51 were killed, among
 them M53 to M58 and M32 with ``mutant-mlp``, and M39 survived and is waived,

@@ -240,7 +240,7 @@ of the stale load (testbench document, section "Store shadow").
 Runs
 ----
 
-``make ci`` runs lint, test, elab and mutants. In ``make test`` the top-level
+``make ci`` runs formal, lint, test, elab and mutants. In ``make test`` the top-level
 suite is a fixed-seed CI set: every directed and FP program runs on the large
 build under the exclusive and the simultaneous policy, and the bus modes,
 self-checking programs and target kernels run as listed in the testbench
@@ -576,31 +576,74 @@ Parts of ``make ci``
      - ``make build/mutants/results/M53.result``
      - 1.0 to 1.9
      - 1.0 (M53)
+   * - Mutant rows, 49 rows with their copies' builds and tests
+     - ``make mutants``
+     - not measured apart
+     - 76.4
+   * - Unit testbenches, the FPU testbench and the other Verilator builds
+       of the tree
+     - ``make test``
+     - not measured apart
+     - 30.3
+   * - Suite runs, about 630
+     - ``make tb-suite``
+     - not measured apart
+     - 26.3
+   * - Three-core models, both builds, and their programs
+     - ``make mc-suite-inputs``
+     - 30.4
+     - 15.8
+   * - Multi-core runs
+     - ``make mc-suite``
+     - not measured apart
+     - 3.6
+   * - Suite, generated and mutant programs and their QEMU references
+     - ``make tb-suite-inputs``
+     - 5.1
+     - 11.0
+   * - Elaboration, lint and the formal proofs
+     - ``make elab lint formal``
+     - not measured apart
+     - 2.9, 0.7 and 4.1
    * - Whole run on a fresh clone
      - ``.ci/run`` and ``make -j8 ci``
      - 229
-     - not measured to the end
+     - 174.6
 
 The figures before come from a profiling run of the unchanged ``make -j4 ci``
 on a fresh clone, which recorded the CPU time of each recipe line, and from
 the earlier rows of this section; the whole run before is the last
 ``.ci/run`` (3,022 s of wall time, 217 minutes user and 12 system). The
-figures after were taken on the changed tree on a fresh clone with an empty
-cache, under the same load, the small model's in the full run below. A full ``make -j8 ci`` of the changed tree was
-started on a fresh clone with an empty HOME and an empty cache, but on the
-shared machine (load average 32 to 38 from other work) it had used only part
-of its CPU after 25 minutes, so its totals are not given yet.
+figures after come from one ``make -j8 -k ci`` of revision f504820 on a fresh
+clone with an empty HOME and an empty compiler cache, with the same per-recipe
+record, while two layouts and a whole-core synthesis shared the machine. It
+took 2,936 s of wall time and 174.6 minutes of CPU (162.9 user, 11.7
+system). ``tb-suite`` gave 593 passed, 0 failed and 35 listed known failures,
+``mc-suite`` 23 passed, and the unit tests, lint and elab passed. The formal
+proofs failed in that run on the harness invariants of the DQ head buffer,
+which were fixed next, and ``make -j2 formal`` alone on the fixed revision
+passed in 245 s of CPU, which the table gives. Of the 49 mutant rows, 47 were
+killed, M39 survived and is waived, and M57's line was gone, so the row left
+the table (mutant document).
 
-From the parts measured, the run is expected to stay above the 84 minutes
-that the budget leaves for it: the three-core models (about 23 minutes at
-``-O1``), the suite (about 32 minutes), the 49 mutant rows (about a minute
-each before their tests, more where a mutation changes more of the model, as
-M33 does) and the unit testbenches remain. The three-core model is large
-because Verilator does not inline a core that is instantiated three times
-(68 MB of C++ against 27 MB for the testbench model), and each core-model row
-still runs the whole Verilator front end. Hierarchical verilation of the
-untouched units would shorten the rows but was not tried.
+The run is still 75 minutes over the budget of 100. Nothing that CI ran was moved out of it, and the six new random-latency runs of ``spec_take_replay_store`` went into ``make tb-sweep`` instead of CI, because each takes about three minutes. The mutant rows take
+the most: the seven rows of ``unit-pipe`` cost about 200 s each, because a
+change in the execution unit recompiles much of the pipeline testbench, the
+core-model rows of the BIU, the trigger unit and ``mutant-mlp`` 300 to 420 s,
+and the waived M39, which survives and so runs every program of
+``mutant-spec``, 234 s. The unit testbenches are built whole for the tree and
+their Verilator front end runs again for every row. The changes that would
+bring the total under the budget, none of them built yet:
 
+* One build per model for the mutant rows instead of one per row, with every
+  row's fault applied to one copy of the tree and picked at run time, so that
+  a row costs only its test.
+* An equivalence proof in place of the test run for a row that cannot change
+  an output (M39).
+* Verilator's inlining kept within each unit, so that a one-line fault
+  recompiles only its own unit's files.
+* The three-core models built with the core as a hierarchical block, so
+  that its C++ is compiled once rather than for the whole three-core top.
 
 Coverage
 --------
@@ -609,9 +652,11 @@ Coverage
 write and checks them against the requirement: 90% of the lines and 90% of
 the branches of ``rtl/``, and every cover point of the table below reached
 its minimum. It builds and runs nothing itself, so it must follow
-``make test`` in the same tree.
+``make test COVERAGE=1`` in the same tree. It is not a part of ``make ci``,
+because line coverage doubles the CPU of the model builds and slows the runs
+by about a third (see "Cost" below), which the CI time cannot take yet.
 
-Every model that ``make test`` builds from ``rtl/`` carries
+With ``COVERAGE=1`` every model that ``make test`` builds from ``rtl/`` carries
 ``--coverage-line --coverage-user`` and ``dv/cov/coverage.vlt``: the core
 models of the suite (large and small build) and the unit testbenches of
 decode, the integer units, fetch, the FPU, the LSU, the MMU and PMP, the
@@ -621,8 +666,9 @@ counted, and waives ``UNOPTFLAT`` in ``rtl/``, because a coverage counter in
 an ``always_comb`` block stops Verilator from splitting it, and blocks that
 feed each other are then reported as loops (the plain build has no such
 warning). A suite run writes ``RUN.cover`` next to its log, as before, and a
-unit-test run writes ``build/coverage/unit/NAME.dat``. ``COVERAGE=0`` builds
-the same models without line coverage, which the mutant rows use.
+unit-test run writes ``build/coverage/unit/NAME.dat``. Without
+``COVERAGE=1`` the same models are built without line coverage, as in CI and
+in the mutant rows.
 
 What is counted
 ~~~~~~~~~~~~~~~

@@ -123,9 +123,10 @@ control part and four identical 16-bit slices, laid out as
 `regstate_int_control`, `regstate_int_slice`, `regstate_fp_control` and
 `regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
 abstracts that `make abstract` writes from their layouts. The largest unit is
-`icache_top` at 34,646 cells (`make synth-unit`). The BIU and the MMU's walk
-cache have been laid out and pass (`make pnr-table`); the other units and the
-top levels have not (known issues).
+`icache_top` at 34,646 cells (`make synth-unit`). The BIU, the MMU's walk
+cache and the FPU's conversion and divide units have been laid out and pass
+(`make pnr-table`); the other units and the top levels have not (known
+issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
@@ -148,14 +149,14 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 5.00 cycles (96 redirects; small build 5.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Streaming write-back program `mem_writeback_256k`, cycles with speculation off, exclusive and simultaneous | 254,445, 206,525 and 200,379 (simultaneous: 274 commits, 30 fails) | none | `make tb-run NAME=mem_writeback_256k` |
-| Committed stores to 512 missing lines, speculation off: cycles per line and fills in flight on average | 33.5 cycles, 7.00 fills | none | `make measure-store-stream` |
+| Committed stores to 512 missing lines, speculation off: cycles per line and fills in flight on average | 33.5 cycles, 6.98 fills | none | `make measure-store-stream` |
 | Worst interrupt latency in the latency tests | 5 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
-| Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 199 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
+| Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 195 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -888 ps (DQ replay entry into the FMA front; -1,594 ps before the registered flush), fetch, I-cache, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
-| `.ci/run` on a fresh clone, 8 cores | 3,022 s (229 min of CPU, with a whole-core synthesis and a layout sharing the machine) before the mutant rows reused the tree's builds and the models moved to `-O1`; not yet timed to the end since | about half an hour | `.ci/run` |
+| `make -j8 -k ci` on a fresh clone of revision f504820 with an empty HOME and an empty compiler cache, 8 cores | 2,936 s and 174.6 minutes of CPU (162.9 user, 11.7 system), with two layouts and a whole-core synthesis sharing the machine; 229 minutes in the last `.ci/run` before the mutant rows reused the tree's builds (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
