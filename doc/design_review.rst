@@ -511,7 +511,8 @@ merged in, before the front end's part of the change was merged.
        pipeline holds), ``cover_commit_meets_fail`` became
        ``cover_commit_meets_request`` (an LSU request naming the committing
        epoch in the commit cycle), and the example uses a replayed divide.
-     - A coverage run is not built (known issues). The restated commit
+     - Both restated points are cover points of ``make coverage`` (test
+       plan, section "Coverage"), which runs outside CI. The restated commit
        coincidence is aimed at by ``review_s5_commit_snoop``.
    * - S9
      - W decides a fail of every epoch in the cycle an ahead ``ret``

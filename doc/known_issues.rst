@@ -129,10 +129,10 @@ and ``cover_fail_younger_after_older`` (see "Weaknesses and open points").
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 43 runs that fail in ``make test``: 34 on
-the registered flush (``make -j8 test`` on the merged RTL, where nothing else
-failed once the two faults below were fixed) and the nine runs of
-``spec_take_replay_store``, which were run alone. Thirty-one are runs of the
+``dv/tb/known_failures.txt`` lists 41 runs: the 35 that fail in ``make test``
+(``make -j8 -k ci`` of revision f504820, where every other suite run passed)
+and the six runs of ``spec_take_replay_store`` in ``make tb-sweep``, which
+were run alone. Thirty-one are runs of the
 flush programs (testbench document, section "Flush programs") that did not
 reach a required cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
