@@ -331,10 +331,10 @@ Weaknesses and open points
        per take). Under the simultaneous policy every epoch whose replay
        starts while it is the only one open is split this way. In
        ``mem_writeback_256k`` that policy takes 298 checkpoints in all
-       (event 5) and the run takes 200,379 cycles against 254,445 with
-       speculation off, a ratio of 0.79 (``make tb-run
-       NAME=mem_writeback_256k``, large build, seed 1, fixed latency). The
-       splits are not counted apart.
+       (event 5). The program takes 167,978 cycles from reset to its
+       finisher write under the simultaneous policy and 172,678 under the
+       exclusive one, against 222,009 with speculation off, ratios of 0.757
+       and 0.778 (``make policy-ratio``). The splits are not counted apart.
    * - Fills ahead of the store drain can hold every MSHR
      - The drain starts fills for committed stores as long as an MSHR is
        free, so a demand miss behind a long store stream can wait for one

@@ -1084,15 +1084,17 @@ requirement next to it.
 Speculation against speculation off
 -----------------------------------
 
-``make policy-ratio`` runs every directed program on the large build at fixed
-latency under the three policies and flags a program where a speculating
-policy takes more than 1.25 times the cycles of speculation off (testbench
-document, section "Policy ratio"). It was run once with ``-j3``, on the RTL
-of this branch before the physical address was added to the retire trace, on
-a heavily loaded machine. When the figures below were taken, 75 of the 89
-programs had finished under all three policies. The other runs had not
-finished, so the target had printed no table and given no verdict, and the
-figures were read from the run logs by the target's rules. No finished program was flagged.
+``make policy-ratio`` runs every directed program, integer and FP, on the
+large build at fixed latency under the three policies and flags a program
+where a speculating policy takes more than 1.25 times the cycles of
+speculation off (testbench document, section "Policy ratio"). Its last run,
+``make -j4 policy-ratio`` on revision f504820, finished all 114 programs under
+all three policies, flagged none and left no ratio without a figure. The
+largest ratios are those of ``mem_error_loads`` (1.073 exclusive, 1.100
+simultaneous), whose loads of erroring lines end every epoch they open.
+``mem_writeback_256k`` takes 0.778 of the cycles of speculation off under the
+exclusive policy and 0.757 under the simultaneous one, now that the second
+checkpoint is taken when replay of the only open epoch starts.
 
 .. list-table:: Cycles from reset to the finisher write (``make policy-ratio``)
    :header-rows: 1
@@ -1104,453 +1106,687 @@ figures were read from the run logs by the target's rules. No finished program w
      - Ratio
      - Simultaneous
      - Ratio
-   * - ``access_fault``
-     - 3,753
-     - 3,856
-     - 1.027
-     - 3,816
-     - 1.017
-   * - ``alu_int``
-     - 3,040
-     - 3,040
+   * - ``mem_writeback_256k``
+     - 222,009
+     - 172,678
+     - 0.778
+     - 167,978
+     - 0.757
+   * - ``kernel_dram_loads``
+     - 468,573
+     - 142,582
+     - 0.304
+     - 124,325
+     - 0.265
+   * - ``c_checksum``
+     - 181,767
+     - 181,781
      - 1.000
-     - 3,040
+     - 181,781
+     - 1.000
+   * - ``kernel_mispredict``
+     - 240,657
+     - 48,699
+     - 0.202
+     - 49,102
+     - 0.204
+   * - ``mem_forward``
+     - 52,884
+     - 52,884
+     - 1.000
+     - 52,884
+     - 1.000
+   * - ``review_o3_alias_spacing``
+     - 44,962
+     - 32,850
+     - 0.731
+     - 32,977
+     - 0.733
+   * - ``review_o1_commit_inflight``
+     - 44,153
+     - 31,857
+     - 0.722
+     - 31,550
+     - 0.715
+   * - ``review_o2_cpf_merge``
+     - 28,615
+     - 18,304
+     - 0.640
+     - 18,475
+     - 0.646
+   * - ``spec_branch_second_checkpoint``
+     - 23,501
+     - 5,821
+     - 0.248
+     - 6,004
+     - 0.255
+   * - ``pipe_alu_pairs``
+     - 21,927
+     - 21,927
+     - 1.000
+     - 21,927
+     - 1.000
+   * - ``access_fault``
+     - 3,812
+     - 3,921
+     - 1.029
+     - 3,933
+     - 1.032
+   * - ``alu_int``
+     - 3,043
+     - 3,043
+     - 1.000
+     - 3,043
      - 1.000
    * - ``alu_word``
-     - 2,267
-     - 2,267
+     - 2,269
+     - 2,269
      - 1.000
-     - 2,267
+     - 2,269
      - 1.000
    * - ``branches``
-     - 3,068
-     - 3,069
-     - 1.000
-     - 3,065
-     - 0.999
-   * - ``c_checksum``
-     - 181,794
-     - 181,802
-     - 1.000
-     - 181,802
-     - 1.000
+     - 3,072
+     - 3,074
+     - 1.001
+     - 3,074
+     - 1.001
    * - ``calls_deep``
-     - 3,217
-     - 3,217
+     - 2,943
+     - 2,943
      - 1.000
-     - 3,217
+     - 2,943
      - 1.000
    * - ``csr_access``
-     - 6,399
-     - 6,429
+     - 6,485
+     - 6,515
      - 1.005
-     - 6,429
+     - 6,515
      - 1.005
    * - ``dcache_evict_reread``
-     - 16,962
-     - 8,028
-     - 0.473
-     - 7,061
-     - 0.416
+     - 16,904
+     - 8,627
+     - 0.510
+     - 5,939
+     - 0.351
    * - ``dcache_set_conflict``
-     - 4,738
-     - 4,508
-     - 0.951
-     - 4,508
-     - 0.951
+     - 4,704
+     - 4,898
+     - 1.041
+     - 4,898
+     - 1.041
    * - ``dcache_synonym``
-     - 9,457
-     - 9,459
+     - 9,062
+     - 9,065
      - 1.000
-     - 9,459
+     - 9,065
      - 1.000
    * - ``fe_call_recursion``
-     - 6,284
-     - 6,284
+     - 6,519
+     - 6,519
      - 1.000
-     - 6,284
+     - 6,519
      - 1.000
    * - ``fe_indirect_table``
-     - 6,812
-     - 6,590
-     - 0.967
-     - 6,591
-     - 0.968
+     - 6,991
+     - 6,773
+     - 0.969
+     - 6,774
+     - 0.969
    * - ``fe_page_cross``
-     - 3,712
-     - 3,673
-     - 0.989
-     - 3,673
-     - 0.989
+     - 3,743
+     - 3,719
+     - 0.994
+     - 3,719
+     - 0.994
    * - ``fe_rvc_loops``
-     - 2,621
-     - 2,621
+     - 2,656
+     - 2,656
      - 1.000
-     - 2,621
+     - 2,656
      - 1.000
    * - ``fe_smc_alias``
-     - 5,882
-     - 5,854
-     - 0.995
-     - 5,854
-     - 0.995
+     - 5,984
+     - 5,972
+     - 0.998
+     - 5,972
+     - 0.998
    * - ``fe_straddle_fault``
-     - 4,900
-     - 4,900
+     - 4,933
+     - 4,933
      - 1.000
-     - 4,900
+     - 4,933
      - 1.000
    * - ``fence_i_smc``
-     - 4,131
-     - 4,131
+     - 4,144
+     - 4,144
      - 1.000
-     - 4,131
+     - 4,144
      - 1.000
    * - ``fetch_loop``
-     - 5,809
-     - 5,809
+     - 5,811
+     - 5,811
      - 1.000
-     - 5,809
+     - 5,811
      - 1.000
    * - ``fetch_straight``
-     - 26,156
-     - 26,156
+     - 26,157
+     - 26,157
      - 1.000
-     - 26,156
+     - 26,157
      - 1.000
-   * - ``fp_bypass_chain``
-     - 5,429
-     - 5,442
-     - 1.002
-     - 5,436
+   * - ``flush_commit_fail``
+     - 13,296
+     - 13,344
+     - 1.004
+     - 13,344
+     - 1.004
+   * - ``flush_double_fail``
+     - 22,981
+     - 5,410
+     - 0.235
+     - 5,230
+     - 0.228
+   * - ``flush_shadow_branch``
+     - 27,455
+     - 27,454
+     - 1.000
+     - 27,454
+     - 1.000
+   * - ``flush_shadow_bus``
+     - 58,235
+     - 60,295
+     - 1.035
+     - 60,301
+     - 1.035
+   * - ``flush_shadow_csr``
+     - 13,941
+     - 13,954
      - 1.001
-   * - ``fp_commit_inflight``
-     - 46,879
-     - 29,799
-     - 0.636
-     - 26,853
-     - 0.573
-   * - ``fp_convert``
-     - 5,394
-     - 5,394
+     - 13,954
+     - 1.001
+   * - ``flush_shadow_defer_pair``
+     - 30,871
+     - 8,224
+     - 0.266
+     - 8,039
+     - 0.260
+   * - ``flush_shadow_load``
+     - 25,453
+     - 25,457
      - 1.000
-     - 5,394
+     - 25,457
      - 1.000
+   * - ``flush_shadow_store``
+     - 28,355
+     - 28,790
+     - 1.015
+     - 28,790
+     - 1.015
    * - ``illegal_insn``
-     - 5,109
-     - 5,114
+     - 5,243
+     - 5,249
      - 1.001
-     - 5,114
+     - 5,249
      - 1.001
    * - ``io_uncached``
-     - 2,354
-     - 2,360
-     - 1.003
-     - 2,360
-     - 1.003
+     - 2,357
+     - 2,367
+     - 1.004
+     - 2,367
+     - 1.004
    * - ``irq_clint``
-     - 3,097
-     - 3,096
+     - 3,126
+     - 3,125
      - 1.000
-     - 3,096
+     - 3,125
      - 1.000
    * - ``kernel_dep_add``
-     - 10,289
-     - 10,289
+     - 10,291
+     - 10,291
      - 1.000
-     - 10,289
+     - 10,291
      - 1.000
-   * - ``kernel_dram_loads``
-     - 468,569
-     - 143,088
-     - 0.305
-     - 146,436
-     - 0.313
-   * - ``kernel_mispredict``
-     - 240,585
-     - 48,399
-     - 0.201
-     - 48,380
-     - 0.201
+   * - ``kernel_store_stream``
+     - 18,783
+     - 18,783
+     - 1.000
+     - 18,783
+     - 1.000
    * - ``ldst_forward``
-     - 3,457
-     - 3,457
+     - 3,515
+     - 3,515
      - 1.000
-     - 3,457
+     - 3,515
      - 1.000
    * - ``lrsc_amo``
-     - 3,128
-     - 3,128
+     - 3,153
+     - 3,153
      - 1.000
-     - 3,128
+     - 3,153
      - 1.000
    * - ``lrsc_snooped``
-     - 13,206
-     - 13,206
+     - 13,610
+     - 13,610
      - 1.000
-     - 13,206
+     - 13,610
      - 1.000
    * - ``mem_ad_update``
-     - 5,310
-     - 4,775
-     - 0.899
-     - 4,775
-     - 0.899
+     - 5,331
+     - 4,805
+     - 0.901
+     - 4,805
+     - 0.901
    * - ``mem_amo_store``
-     - 3,929
-     - 3,929
+     - 4,038
+     - 4,038
      - 1.000
-     - 3,929
+     - 4,038
      - 1.000
    * - ``mem_error_loads``
-     - 4,450
-     - 4,762
-     - 1.070
-     - 4,765
-     - 1.071
-   * - ``mem_forward``
-     - 53,246
-     - 53,246
-     - 1.000
-     - 53,246
-     - 1.000
+     - 4,497
+     - 4,826
+     - 1.073
+     - 4,946
+     - 1.100
    * - ``mem_io_sizes``
-     - 2,722
-     - 2,722
+     - 2,730
+     - 2,730
      - 1.000
-     - 2,722
+     - 2,730
      - 1.000
    * - ``mem_sfence_forms``
-     - 5,192
-     - 5,007
-     - 0.964
-     - 5,007
-     - 0.964
+     - 5,245
+     - 5,048
+     - 0.962
+     - 5,048
+     - 0.962
    * - ``misaligned_amo``
-     - 3,171
-     - 3,179
+     - 3,209
+     - 3,218
      - 1.003
-     - 3,179
+     - 3,218
      - 1.003
    * - ``muldiv``
-     - 2,927
-     - 2,927
+     - 2,934
+     - 2,934
      - 1.000
-     - 2,927
-     - 1.000
-   * - ``pipe_alu_pairs``
-     - 21,979
-     - 21,979
-     - 1.000
-     - 21,979
+     - 2,934
      - 1.000
    * - ``pipe_branch_slots``
-     - 5,391
-     - 5,391
+     - 5,313
+     - 5,313
      - 1.000
-     - 5,391
+     - 5,313
      - 1.000
    * - ``pipe_bypass``
-     - 6,874
-     - 6,876
+     - 6,884
+     - 6,886
      - 1.000
-     - 6,870
-     - 0.999
+     - 6,887
+     - 1.000
    * - ``pipe_irq_stalls``
-     - 5,426
-     - 5,429
+     - 5,488
+     - 5,491
      - 1.001
-     - 5,429
+     - 5,491
      - 1.001
    * - ``pipe_load_use``
-     - 12,107
-     - 11,969
-     - 0.989
-     - 11,975
-     - 0.989
+     - 12,114
+     - 12,009
+     - 0.991
+     - 12,028
+     - 0.993
    * - ``pipe_muldiv_use``
-     - 9,369
-     - 9,369
+     - 9,371
+     - 9,371
      - 1.000
-     - 9,369
+     - 9,371
      - 1.000
    * - ``pipe_pmp_modes``
-     - 8,045
-     - 7,856
+     - 8,081
+     - 7,895
      - 0.977
-     - 7,856
+     - 7,895
      - 0.977
    * - ``pipe_priv_modes``
-     - 6,728
-     - 6,733
+     - 6,769
+     - 6,775
      - 1.001
-     - 6,733
+     - 6,775
      - 1.001
    * - ``pmp``
-     - 4,663
-     - 4,669
-     - 1.001
-     - 4,669
-     - 1.001
+     - 4,697
+     - 4,709
+     - 1.003
+     - 4,714
+     - 1.004
    * - ``review_l1_amo``
-     - 7,722
-     - 7,721
+     - 7,725
+     - 7,724
      - 1.000
-     - 7,721
+     - 7,724
      - 1.000
    * - ``review_l1_clean_page``
-     - 11,000
-     - 9,067
-     - 0.824
-     - 9,067
-     - 0.824
+     - 11,025
+     - 9,102
+     - 0.826
+     - 9,102
+     - 0.826
    * - ``review_l1_csr``
-     - 7,979
-     - 7,930
+     - 8,029
+     - 7,980
      - 0.994
-     - 7,930
+     - 7,980
      - 0.994
    * - ``review_l1_io_load``
-     - 7,222
-     - 7,257
-     - 1.005
-     - 7,257
-     - 1.005
+     - 7,223
+     - 7,305
+     - 1.011
+     - 7,305
+     - 1.011
    * - ``review_l2_io_pointer``
-     - 6,858
-     - 2,733
-     - 0.399
-     - 2,733
-     - 0.399
-   * - ``review_l5_merge_restore``
-     - 12,800
-     - 5,216
-     - 0.407
-     - 5,130
+     - 6,860
+     - 2,753
      - 0.401
-   * - ``review_o1_commit_inflight``
-     - 40,764
-     - 28,768
-     - 0.706
-     - 27,656
-     - 0.678
-   * - ``review_o2_cpf_merge``
-     - 28,593
-     - 18,223
-     - 0.637
-     - 18,083
-     - 0.632
+     - 2,746
+     - 0.400
+   * - ``review_l5_merge_restore``
+     - 12,907
+     - 5,213
+     - 0.404
+     - 5,152
+     - 0.399
    * - ``review_o2_jalr_link``
-     - 9,324
-     - 9,490
-     - 1.018
-     - 9,490
-     - 1.018
+     - 9,321
+     - 9,521
+     - 1.021
+     - 9,521
+     - 1.021
    * - ``review_o2_pair_take``
-     - 9,154
-     - 9,147
-     - 0.999
-     - 9,147
-     - 0.999
-   * - ``review_o3_alias_spacing``
-     - 41,568
-     - 29,754
-     - 0.716
-     - 29,448
-     - 0.708
-   * - ``review_o4_divide_pair``
-     - 16,453
-     - 10,118
-     - 0.615
-     - 10,118
-     - 0.615
-   * - ``rvc_all``
-     - 3,355
-     - 3,355
+     - 9,155
+     - 9,152
      - 1.000
-     - 3,355
+     - 9,158
+     - 1.000
+   * - ``review_o4_divide_pair``
+     - 16,454
+     - 10,097
+     - 0.614
+     - 10,098
+     - 0.614
+   * - ``review_o6_replay_store_load``
+     - 19,850
+     - 19,986
+     - 1.007
+     - 19,986
+     - 1.007
+   * - ``review_s10_late_fail``
+     - 20,324
+     - 17,111
+     - 0.842
+     - 17,111
+     - 0.842
+   * - ``review_s2_divide_kill``
+     - 7,599
+     - 7,597
+     - 1.000
+     - 7,597
+     - 1.000
+   * - ``review_s3_poison_kill``
+     - 12,723
+     - 5,843
+     - 0.459
+     - 6,286
+     - 0.494
+   * - ``review_s5_commit_snoop``
+     - 14,331
+     - 13,902
+     - 0.970
+     - 13,902
+     - 0.970
+   * - ``review_s9_kill_flush``
+     - 16,007
+     - 12,768
+     - 0.798
+     - 12,785
+     - 0.799
+   * - ``review_t1_mispredict_slots``
+     - 38,116
+     - 18,312
+     - 0.480
+     - 18,300
+     - 0.480
+   * - ``review_t2_io_behind_trap``
+     - 6,485
+     - 6,501
+     - 1.002
+     - 6,501
+     - 1.002
+   * - ``review_t3_take_replay``
+     - 51,491
+     - 32,165
+     - 0.625
+     - 32,289
+     - 0.627
+   * - ``review_t4_snoop_young``
+     - 16,281
+     - 4,673
+     - 0.287
+     - 4,463
+     - 0.274
+   * - ``rvc_all``
+     - 3,363
+     - 3,363
+     - 1.000
+     - 3,363
      - 1.000
    * - ``smoke``
-     - 1,532
-     - 1,532
+     - 1,534
+     - 1,534
      - 1.000
-     - 1,532
+     - 1,534
      - 1.000
-   * - ``spec_branch_second_checkpoint``
-     - 23,494
-     - 5,753
-     - 0.245
-     - 5,958
-     - 0.254
    * - ``spec_ebreak_ahead``
-     - 3,450
-     - 3,459
-     - 1.003
-     - 3,459
-     - 1.003
+     - 3,474
+     - 3,490
+     - 1.005
+     - 3,490
+     - 1.005
    * - ``spec_ecall_ahead``
-     - 3,495
-     - 3,509
-     - 1.004
-     - 3,509
-     - 1.004
+     - 3,518
+     - 3,539
+     - 1.006
+     - 3,539
+     - 1.006
    * - ``spec_fetch_access_ahead``
-     - 3,597
-     - 3,628
-     - 1.009
-     - 3,628
-     - 1.009
+     - 3,632
+     - 3,668
+     - 1.010
+     - 3,668
+     - 1.010
    * - ``spec_fetch_page_ahead``
-     - 4,251
-     - 4,286
-     - 1.008
-     - 4,286
-     - 1.008
+     - 4,283
+     - 4,334
+     - 1.012
+     - 4,334
+     - 1.012
    * - ``spec_illegal_ahead``
-     - 3,451
-     - 3,462
-     - 1.003
-     - 3,462
-     - 1.003
+     - 3,475
+     - 3,492
+     - 1.005
+     - 3,492
+     - 1.005
    * - ``spec_illegal_ecall_ahead``
-     - 3,842
-     - 3,858
-     - 1.004
-     - 3,858
-     - 1.004
+     - 3,877
+     - 3,902
+     - 1.006
+     - 3,902
+     - 1.006
+   * - ``spec_late_marks_three``
+     - 7,812
+     - 7,361
+     - 0.942
+     - 7,361
+     - 0.942
    * - ``spec_page_fault_ahead``
-     - 4,063
-     - 3,993
-     - 0.983
-     - 3,993
-     - 0.983
+     - 4,083
+     - 4,017
+     - 0.984
+     - 4,029
+     - 0.987
    * - ``spec_r13_two_hits``
-     - 7,770
-     - 7,745
+     - 7,772
+     - 7,747
      - 0.997
-     - 7,745
+     - 7,747
      - 0.997
    * - ``spec_scout_load_fault``
-     - 5,098
-     - 4,553
+     - 5,105
+     - 4,561
      - 0.893
-     - 4,624
-     - 0.907
+     - 5,166
+     - 1.012
    * - ``spec_snoop_replay``
-     - 12,671
-     - 4,004
+     - 12,673
+     - 4,010
      - 0.316
-     - 4,033
-     - 0.318
+     - 4,072
+     - 0.321
+   * - ``spec_take_replay_store``
+     - 672,082
+     - 363,712
+     - 0.541
+     - 352,682
+     - 0.525
    * - ``trap_deleg``
-     - 4,169
-     - 4,186
-     - 1.004
-     - 4,186
-     - 1.004
+     - 4,204
+     - 4,223
+     - 1.005
+     - 4,223
+     - 1.005
    * - ``vm_sv39``
-     - 6,276
-     - 6,062
-     - 0.966
-     - 6,062
-     - 0.966
+     - 6,259
+     - 6,052
+     - 0.967
+     - 6,067
+     - 0.969
+   * - ``fp_bypass_chain``
+     - 5,435
+     - 5,449
+     - 1.003
+     - 5,457
+     - 1.004
+   * - ``fp_commit_inflight``
+     - 48,846
+     - 31,476
+     - 0.644
+     - 29,499
+     - 0.604
+   * - ``fp_convert``
+     - 5,409
+     - 5,409
+     - 1.000
+     - 5,409
+     - 1.000
+   * - ``fp_dependent_latency``
+     - 61,656
+     - 61,656
+     - 1.000
+     - 61,656
+     - 1.000
+   * - ``fp_divide_flags_sweep``
+     - 65,676
+     - 46,130
+     - 0.702
+     - 46,325
+     - 0.705
+   * - ``fp_divide_miss``
+     - 3,605
+     - 2,967
+     - 0.823
+     - 3,357
+     - 0.931
+   * - ``fp_divsqrt``
+     - 4,452
+     - 4,452
+     - 1.000
+     - 4,452
+     - 1.000
+   * - ``fp_divsqrt_fail``
+     - 33,655
+     - 28,104
+     - 0.835
+     - 27,940
+     - 0.830
+   * - ``fp_epoch_dirty``
+     - 12,335
+     - 12,388
+     - 1.004
+     - 12,388
+     - 1.004
+   * - ``fp_epoch_flags``
+     - 31,184
+     - 27,239
+     - 0.873
+     - 27,137
+     - 0.870
+   * - ``fp_flags_frm``
+     - 3,462
+     - 3,478
+     - 1.005
+     - 3,478
+     - 1.005
+   * - ``fp_fma_chain``
+     - 3,016
+     - 3,016
+     - 1.000
+     - 3,013
+     - 0.999
+   * - ``fp_frm_dynamic``
+     - 10,742
+     - 10,765
+     - 1.002
+     - 10,765
+     - 1.002
+   * - ``fp_int_pairs``
+     - 5,225
+     - 5,225
+     - 1.000
+     - 5,225
+     - 1.000
+   * - ``fp_load_miss_fma``
+     - 83,106
+     - 70,495
+     - 0.848
+     - 69,760
+     - 0.839
+   * - ``review_o4_fp_pair``
+     - 24,342
+     - 19,034
+     - 0.782
+     - 19,038
+     - 0.782
+   * - ``review_s1_fma_take``
+     - 16,686
+     - 16,763
+     - 1.005
+     - 16,763
+     - 1.005
+   * - ``review_s1_fma_trap``
+     - 4,922
+     - 5,062
+     - 1.028
+     - 5,116
+     - 1.039
+   * - ``review_s2_fdiv_kill``
+     - 4,144
+     - 4,144
+     - 1.000
+     - 4,144
+     - 1.000
+   * - ``review_s4_commit_store``
+     - 51,100
+     - 33,296
+     - 0.652
+     - 33,396
+     - 0.654
