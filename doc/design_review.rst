@@ -99,9 +99,13 @@ Ordinary operation
        speculating policies of the large build and the exclusive policy of
        the small build. Without the fix it fails its first round under the
        exclusive policy, with no second checkpoint involved. It is also in
-       ``make tb-sweep``, which was not run. ``review_o3_alias_spacing`` and
-       ``review_o6_replay_store_load`` at random latency with snoops on seeds
-       1 to 20 under both speculating policies.
+       ``make tb-sweep``, which was not run. ``review_o3_alias_spacing``,
+       ``review_o6_replay_store_load`` and ``spec_take_replay_store`` (second
+       checkpoint takes during replay, written from the specification) at
+       random latency with snoops on seeds 1 to 20 under both speculating
+       policies, 120 runs on revision f504820, all passing. The testbench's
+       store shadow (testbench document, section "Store shadow") stopped the
+       unfixed design at the stale load in the cycle of its record.
 
 Limits, errors and mode changes
 -------------------------------
