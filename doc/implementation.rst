@@ -3681,8 +3681,9 @@ the routed database, with buffers, tap and fill cells.
 
 ``regstate_int_slice`` was started in the same way and stopped in detailed
 routing after 73 minutes, at 6.5 GB, when the machine ran out of memory, so it
-has no result. ``pmp`` was still in detailed routing when these figures were
-written.
+has no result. A second run from revision b0c8179 had spent more than three
+hours in detailed routing when these figures were written, with no result
+yet. ``pmp`` has not finished a run.
 
 Synthesis after the registered flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

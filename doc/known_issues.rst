@@ -38,11 +38,13 @@ Features not yet built
        fail setup on those paths.
    * - Layout of every unit
      - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
-       corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``) and
-       ``mmu_walk_cache``, and both pass (``make pnr-table``, implementation
-       document, section "Layout results"). ``regstate_int_slice`` ran out of
-       memory in detailed routing beside two other layouts, and ``pmp`` had
-       not finished. The other units and sub-units, the top levels of the
+       corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
+       ``mmu_walk_cache``, ``fpu_to_int`` and ``fpu_divsqrt``, and all four
+       pass (``make pnr-table``, implementation document, section "Layout
+       results"). ``regstate_int_slice`` ran out of memory in detailed
+       routing beside two other layouts once, and a second run had spent
+       more than three hours in detailed routing without a result when these
+       figures were written. ``pmp`` has not finished. The other units and sub-units, the top levels of the
        split units, the small build, the flow's finish stage, DRC and LVS and
        a gate-level simulation have not been run.
 
