@@ -62,11 +62,11 @@ module mln_issue_select (
 
   assign replay_is_load = replay_uop_i.unit == mln_pkg::UnitLsu &&
       replay_uop_i.lsu_op == mln_pkg::LsuLoad;
-  assign replay_store_in_e1 = (e1_i[0].valid && e1_i[0].behind &&
-                               e1_i[0].uop.unit == mln_pkg::UnitLsu &&
-                               e1_i[0].uop.lsu_op == mln_pkg::LsuStore) ||
-      (e1_i[1].valid && e1_i[1].behind && e1_i[1].uop.unit == mln_pkg::UnitLsu &&
-       e1_i[1].uop.lsu_op == mln_pkg::LsuStore);
+  assign replay_store_in_e1 = mln_pipe_pkg::is_replayed_store(
+      e1_i[0].valid, e1_i[0].behind, e1_i[0].uop.unit, e1_i[0].uop.lsu_op
+  ) || mln_pipe_pkg::is_replayed_store(
+      e1_i[1].valid, e1_i[1].behind, e1_i[1].uop.unit, e1_i[1].uop.lsu_op
+  );
 
   // The behind thread goes first whenever its head is ready. The choice is
   // made from a flop, because the head's ready comes late from speculation

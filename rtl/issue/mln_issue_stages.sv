@@ -442,18 +442,22 @@ module mln_issue_stages (
   logic                take_lands;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_replayed_store
-    assign store_e1[slot] = e1_valid_q[slot] && e1_payload_q[slot].behind &&
-        e1_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
-        e1_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
-    assign store_e2[slot] = e2_valid_q[slot] && e2_payload_q[slot].behind &&
-        e2_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
-        e2_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
-    assign store_e3[slot] = e3_valid_q[slot] && e3_payload_q[slot].behind &&
-        e3_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
-        e3_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
-    assign store_w[slot] = w_valid_q[slot] && w_payload_q[slot].behind &&
-        w_payload_q[slot].uop.unit == mln_pkg::UnitLsu &&
-        w_payload_q[slot].uop.lsu_op == mln_pkg::LsuStore;
+    assign store_e1[slot] = mln_pipe_pkg::is_replayed_store(
+        e1_valid_q[slot], e1_payload_q[slot].behind, e1_payload_q[slot].uop.unit,
+        e1_payload_q[slot].uop.lsu_op
+    );
+    assign store_e2[slot] = mln_pipe_pkg::is_replayed_store(
+        e2_valid_q[slot], e2_payload_q[slot].behind, e2_payload_q[slot].uop.unit,
+        e2_payload_q[slot].uop.lsu_op
+    );
+    assign store_e3[slot] = mln_pipe_pkg::is_replayed_store(
+        e3_valid_q[slot], e3_payload_q[slot].behind, e3_payload_q[slot].uop.unit,
+        e3_payload_q[slot].uop.lsu_op
+    );
+    assign store_w[slot] = mln_pipe_pkg::is_replayed_store(
+        w_valid_q[slot], w_payload_q[slot].behind, w_payload_q[slot].uop.unit,
+        w_payload_q[slot].uop.lsu_op
+    );
   end
 
   assign take_lands = shadow_i && take_shadow_q;

@@ -136,6 +136,12 @@ package mln_pipe_pkg;
     return unit == mln_pkg::UnitLsu && !exception;
   endfunction
 
+  // A store of the behind thread, with its stage's own valid
+  function automatic logic is_replayed_store(logic valid, logic behind, mln_pkg::unit_e unit,
+                                              mln_pkg::lsu_op_e lsu_op);
+    return valid && behind && unit == mln_pkg::UnitLsu && lsu_op == mln_pkg::LsuStore;
+  endfunction
+
   function automatic logic is_serializing(mln_pkg::exec_class_e exec_class, logic exception);
     return exec_class == mln_pkg::ClassSerializing || exception;
   endfunction
