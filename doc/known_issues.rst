@@ -211,9 +211,9 @@ with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
        latency (seed 1), and in ``make tb-sweep`` under both speculating
        policies at random latency with snoops (seeds 21 to 23)
      - The runs match the reference and pass the store shadow, but they
-       require the cover points ``cover_take_replay_store_e1`` to ``_w`` and
-       only ``cover_take_replay_store_e2`` is reached, ten times, in the run
-       at fixed latency (see "The takes of spec_take_replay_store" below).
+       require the cover points ``cover_take_replay_store_e1`` to ``_w``,
+       none of which the program reaches on revision f504820 (see "The takes
+       of spec_take_replay_store" below).
        Before the change of design review row O6 every run of the program
        stopped at a stale replayed load.
 
@@ -291,17 +291,17 @@ Weaknesses and open points
      - ``cover_kill_poisoned_e1`` (S3) and ``cover_commit_then_lsu_fail``
        (S5) were not reached in the runs made, also not by
        ``review_s3_poison_kill`` and ``review_s5_commit_snoop``.
-   * - A second checkpoint take has not been seen to land on a replayed store in E3 or W
-     - ``cover_take_replay_store_e3`` and ``cover_take_replay_store_w`` had
-       no hit in the speculation and memory runs of ``make tb-suite`` (155
-       runs of the large and small builds) nor in the 40 random-latency runs
-       each of ``review_o3_alias_spacing`` and
-       ``review_o6_replay_store_load``. ``cover_take_replay_store_e1`` was
-       hit by ``review_o3_alias_spacing``, ``defer_5`` and ``serial_4``, and
-       ``cover_take_replay_store_e2`` by ``spec_page_fault_ahead``. A take
-       that finds a replayed store in E3 or W needs an ahead instruction at
-       W issued one or two cycles before that store, which the split at the
-       start of replay rarely gives.
+   * - A second checkpoint take is seen to land on a replayed store only in E3, once
+     - In the whole suite of ``make -j8 -k ci`` on revision f504820, the four
+       cover points ``cover_take_replay_store_e1`` to ``_w`` had one hit in
+       all: ``_e3`` in ``defer_3`` (simultaneous policy, random latency,
+       snoops, seed 3). Before the DQ head register and the registered thread
+       choice were merged, ``review_o3_alias_spacing``, ``defer_5`` and
+       ``serial_4`` had hit ``_e1`` and ``spec_page_fault_ahead`` ``_e2``,
+       and ``spec_take_replay_store`` ``_e2`` ten times. A take that finds a
+       replayed store in flight needs an ahead instruction at W issued one
+       to three cycles before that store, which the split at the start of
+       replay rarely gives.
    * - The bus checker takes a store's physical address from the core
      - The reference gives virtual addresses only, so a committed store is
        expected at the ``mem_paddr`` of its own retire record, checked only
@@ -351,15 +351,17 @@ Weaknesses and open points
        not depend on the second miss and replays right behind it, can get
        there, and then in E1 to E3 at most. The exclusive policy stops the
        ahead thread when replay can start, and at random latency the swept
-       delay no longer lines up with the fill. On the design with the row
-       O6 change, the program reached ``cover_take_replay_store_e2`` ten
-       times at fixed latency under the simultaneous policy and none of the
-       four cover points in any other run. A take on a store in E3 or W
-       needs a store whose replay comes right after an ahead op, which the
-       program does not yet make. Its fixed-latency run in ``make test`` and
-       its six random-latency runs in ``make tb-sweep`` (seeds 21 to 23 under
-       both speculating policies, moved out of CI because each takes about
-       three minutes) require all four points and are listed known failures.
+       delay no longer lines up with the fill. With the row O6 change alone,
+       the program reached ``cover_take_replay_store_e2`` ten times at fixed
+       latency under the simultaneous policy. On revision f504820, where the
+       DQ offers its head a cycle later and the thread choice is a flop, it
+       reaches none of the four cover points in that run. A take on a
+       replayed store in flight needs a store whose replay comes right after
+       an ahead op, which the program does not yet make. Its fixed-latency
+       run in ``make test`` and its six random-latency runs in ``make
+       tb-sweep`` (seeds 21 to 23 under both speculating policies, kept out
+       of CI because each takes one to three minutes) require all four points
+       and are listed known failures.
    * - The three-quarters take waits for an op that retires
      - The design takes the second checkpoint in front of the W pair once
        the current DQ is three-quarters full, whatever the pair holds. A
