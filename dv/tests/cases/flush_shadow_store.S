@@ -1,7 +1,8 @@
-// Stores zero to seven halfwords behind an ecall, an mret and a deferred branch that takes the second
-// checkpoint, so that one of them is in E3 in the shadow cycle. The store behind the ecall runs again
-// after the handler and the one behind the mret never runs, so a store written in the shadow cycle
-// drains twice or drains without a commit.
+// Stores zero to seven halfwords behind an ecall, an mret, a device load that faults and a deferred branch
+// that takes the second checkpoint, so that one of them is in E3 in the shadow cycle. The stores behind
+// the ecall and the faulting load run again after the handler and the one behind the mret never runs, so
+// a store written in the shadow cycle drains twice or drains without a commit. Only the faulting load and
+// the take have younger work in flight when they flush, because the ecall and the mret issue alone.
 #include "mln_test.h"
 #include "flush_test.h"
 
@@ -9,6 +10,16 @@
 
 .macro behind_ecall pad
     ecall
+    .rept \pad
+    c.nop
+    .endr
+    sd      s2, 0(s3)
+    addi    s2, s2, 1
+    addi    s3, s3, 8
+.endm
+
+.macro behind_fault pad
+    lw      t2, 0(zero)
     .rept \pad
     c.nop
     .endr
@@ -56,6 +67,7 @@ round:
     .irp pad, 0, 1, 2, 3, 4, 5, 6, 7
     behind_ecall \pad
     behind_mret \pad
+    behind_fault \pad
     behind_take \pad
     .endr
     addi    s8, s8, -1
@@ -72,7 +84,7 @@ never:
     .dword 0
     .balign 64
 stores:
-    .skip ROUNDS * 16 * 8
+    .skip ROUNDS * 24 * 8
     .balign 64
 cold:
     mln_cold_lines ROUNDS * 8, 43
