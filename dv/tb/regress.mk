@@ -330,7 +330,7 @@ $(TB_FLUSH_NAMES:%=$(SW_BUILD)/%.elf): $(SW_CASES_DIR)/flush_test.h
 TB_FLUSH_SELFCHECK_NAMES := flush_shadow_irq
 TB_FLUSH_DEBUG_NAMES := flush_shadow_halt
 
-TB_FLUSH_ARGS_review_t2_io_behind_trap := +io_reads=10000005:24
+TB_FLUSH_ARGS_review_t2_io_behind_trap := +io_reads=10000005:32
 TB_FLUSH_ARGS_review_t4_snoop_young := $(TB_SNOOP_LINE) +snoop_replay=1000 +min_fails=1
 TB_FLUSH_ARGS_flush_shadow_load := $(TB_SNOOP_LINE) +snoop_speculative=200
 TB_FLUSH_ARGS_flush_commit_fail := $(TB_SNOOP_LINE) +snoop_replay=1000 +min_fails=1

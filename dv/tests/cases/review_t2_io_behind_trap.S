@@ -1,7 +1,8 @@
 // Design review T2: a UART line-status read right behind an instruction that takes an interrupt, behind an
-// ecall and behind an mret, zero to three instructions back, and an AMO behind an ecall. Each read is made
-// once when its instruction runs, three per round and 24 in all (+io_reads=10000005:24), and the read
-// behind the mret is never made.
+// ecall, behind an mret and behind a device load that faults, zero to three instructions back, and an AMO
+// behind an ecall. Each read is made once when its instruction runs, four per gap and 32 in all
+// (+io_reads=10000005:32), and the read behind the mret is never made. The faulting load waits at W for
+// its bus error with the read behind it in E3, so the read reaches W in the shadow cycle of the trap.
 #include "mln_test.h"
 #include "flush_test.h"
 
@@ -29,6 +30,16 @@
     ecall
     amoadd.w t3, s5, 0(s2)
     add     s3, s3, t3
+.endm
+
+// The handler returns to the instruction after the faulting load
+.macro behind_fault gap
+    lw      t3, 0(zero)
+    .rept \gap
+    addi    s4, s4, 1
+    .endr
+    lbu     t2, 0(s1)
+    add     s3, s3, t2
 .endm
 
 // The mret jumps over the read that follows it
@@ -62,6 +73,7 @@ round:
     behind_interrupt \gap
     behind_ecall \gap
     behind_mret \gap
+    behind_fault \gap
     .endr
     addi    s7, s7, -1
     bnez    s7, round
