@@ -214,12 +214,17 @@ target-ipc target-mlp target-redirect measure-fetch measure-store-stream: %: $(T
 
 # Directed programs: large build under the exclusive policy at fixed latency and under the simultaneous one
 # at random latency with snoops. Speculation off and the small build run them in the sweep. The two
-# DRAM-bound kernels run at fixed latency for their targets already.
+# DRAM-bound kernels run at fixed latency for their targets already. TB_FIXED_ARGS_<name> adds plusargs
+# to the fixed-latency run, such as the cover points it must reach.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
+TB_FIXED_ARGS_spec_scout_load_fault := +require_cover=cover_overflow_scout_load_fault
 $(foreach name,$(filter-out $(TB_FLUSH_NAMES),$(TB_DIRECTED)),\
   $(if $(filter $(name),$(TB_TARGET_KERNELS)),,\
-    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed))\
+    $(call tb_add,suite,large,$(SW_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FIXED_ARGS_$(name))))\
   $(call tb_add,suite,large,$(SW_BUILD),$(name),3,random,20,simultaneous,snoop))
+
+# The scout load fault on the small build, where one queue overflows
+$(call tb_add,suite,small,$(SW_BUILD),spec_scout_load_fault,1,fixed,0,exclusive,fixed,$(TB_FIXED_ARGS_spec_scout_load_fault))
 
 # Generated programs: every seed under the exclusive policy and under the simultaneous one with snoops,
 # seed 1 of each profile also with speculation off and on the small build
