@@ -248,6 +248,9 @@ $(call tb_add,suite,small,$(SW_BUILD),review_o6_replay_store_load,1,fixed,0,excl
 TB_TAKE_REPLAY_COVER := +require_cover=cover_take_replay_store_e1,cover_take_replay_store_e2,$\
                         cover_take_replay_store_e3,cover_take_replay_store_w
 $(call tb_add,suite,large,$(SW_BUILD),spec_take_replay_store,1,fixed,0,simultaneous,take_replay,$(TB_TAKE_REPLAY_COVER))
+# The same takes where the behind thread's head has just become ready, behind an ahead thread that waits
+# for an I-cache fill
+$(call tb_add,suite,large,$(SW_BUILD),spec_take_replay_gap,1,fixed,0,simultaneous,take_replay,$(TB_TAKE_REPLAY_COVER))
 $(foreach policy,exclusive simultaneous,$(foreach seed,21 22 23,\
   $(call tb_add,sweep,large,$(SW_BUILD),spec_take_replay_store,$(seed),random,20,$(policy),take_replay,$(TB_TAKE_REPLAY_COVER))))
 
