@@ -335,7 +335,7 @@ $(foreach name,$(TB_FAULT_AHEAD_CASES),\
 
 $(TB_FLUSH_NAMES:%=$(SW_BUILD)/%.elf): $(SW_CASES_DIR)/flush_test.h
 
-TB_FLUSH_SELFCHECK_NAMES := flush_shadow_irq
+TB_FLUSH_SELFCHECK_NAMES := flush_shadow_irq flush_shadow_csr
 TB_FLUSH_DEBUG_NAMES := flush_shadow_halt
 
 TB_FLUSH_ARGS_review_t2_io_behind_trap := +io_reads=10000005:32
@@ -345,6 +345,7 @@ TB_FLUSH_ARGS_flush_commit_fail := $(TB_SNOOP_LINE) +snoop_replay=1000 +min_fail
 TB_FLUSH_ARGS_flush_double_fail := $(TB_SNOOP_LINE) +snoop_pair=300 +min_fails=1
 TB_FLUSH_ARGS_flush_shadow_bus := $(TB_SNOOP_LINE) +snoop_flush=500 +fill_flush=500
 TB_FLUSH_ARGS_flush_shadow_irq := +irq_flush=1
+TB_FLUSH_ARGS_flush_shadow_csr := +irq_flush=1
 
 # Cover points required in every run, under a speculating policy, and in one build and policy
 TB_FLUSH_COVER_review_t1_mispredict_slots := cover_kill_younger_store cover_kill_branch_e1
