@@ -377,8 +377,12 @@ tb_flush_covers = $(strip $(TB_FLUSH_COVER_$(1)) $(if $(filter-out off,$(3)),$(T
 tb_flush_require = $(if $(call tb_flush_covers,$(1),$(2),$(3)),\
                      +require_cover=$(subst $(tb_space),$(tb_comma),$(call tb_flush_covers,$(1),$(2),$(3))))
 
+# Random snoops per 1000 cycles in the fixed-latency runs. The snoops aimed at predicted shadow cycles of
+# flush_shadow_bus are never accepted in one, and random snoops to lines in use are.
+TB_FLUSH_SNOOPS_flush_shadow_bus := 50
+
 # folder, name, core, policy
-tb_flush_add = $(call tb_add,suite,$(3),$(1),$(2),1,fixed,0,$(4),flush,\
+tb_flush_add = $(call tb_add,suite,$(3),$(1),$(2),1,fixed,$(or $(TB_FLUSH_SNOOPS_$(2)),0),$(4),flush,\
                  $(TB_FLUSH_ARGS_$(2)) $(call tb_flush_require,$(2),$(3),$(4)))
 
 # folder, name: every policy of both builds, and random latency with snoops with no cover point required
