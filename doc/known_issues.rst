@@ -127,14 +127,17 @@ has not yet been measured. Six cover points were not reached:
 ``cover_kill_poisoned_e1``, ``cover_commit_then_lsu_fail`` and, with the
 known failures of ``flush_double_fail``, ``cover_fail_older_after_younger``
 and ``cover_fail_younger_after_older`` (see "Weaknesses and open points").
+Since then ``spec_scout_load_fault`` reaches ``cover_overflow_scout_load_fault``
+once in each of its fixed-latency runs of both builds (``make tb-suite``
+runs of the program), but ``make coverage`` has not been run again.
 
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 41 runs: the 35 that fail in ``make test``
+``dv/tb/known_failures.txt`` lists 18 runs: 12 that fail in ``make test``
 (``make -j8 -k ci`` of revision f504820, where every other suite run passed)
 and the six runs of ``spec_take_replay_store`` in ``make tb-sweep``, which
-were run alone. Thirty-one are runs of the
+were run alone. Eight are runs of the
 flush programs (testbench document, section "Flush programs") that did not
 reach a required cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
@@ -147,24 +150,9 @@ results.
    * - Program
      - Runs
      - Cover point not reached
-   * - ``flush_shadow_branch``
-     - 5
-     - ``cover_shadow_branch_e1``
-   * - ``flush_shadow_bus``
-     - 5
-     - ``cover_shadow_snoop``
-   * - ``flush_shadow_csr``
-     - 5
-     - ``cover_shadow_csr_write_w``
-   * - ``review_t2_io_behind_trap``
-     - 5
-     - ``cover_shadow_io_w``
    * - ``flush_shadow_load``
      - 3
      - ``cover_shadow_load_mark_e2``
-   * - ``flush_shadow_store``
-     - 3
-     - ``cover_shadow_store_e3``
    * - ``flush_double_fail``
      - 3
      - ``cover_fail_older_after_younger`` (2), ``cover_shadow_lsu_fail``
@@ -176,11 +164,20 @@ results.
 A program that flushes with ``ecall`` or ``mret`` puts nothing into the
 shadow cycle, because those instructions issue alone with E1 to W empty
 (design document, section "Pipeline"), and an interrupt taken right after
-``csrsi`` also meets an empty pipeline. The interrupts and halt requests
-aimed at a steady loop of CSR writes (``flush_shadow_irq``,
-``flush_shadow_halt``) do reach ``cover_shadow_csr_write_w`` and
-``cover_shadow_io_w``, so the fix is a program that streams the work and
-takes aimed interrupts. The same run of ``make test`` first failed 18 FP runs
+``csrsi`` also meets an empty pipeline. ``flush_shadow_branch``,
+``flush_shadow_store`` and ``review_t2_io_behind_trap`` now also flush with
+a device load that faults, which waits at W for its bus error with the pairs
+behind it in flight. ``flush_shadow_csr`` is now a self-checking loop of
+``csrrw`` with aimed interrupts, as ``flush_shadow_irq`` is, since the
+interrupt device has no reference. ``flush_shadow_bus`` takes 50 random
+snoops per 1000 cycles, because no snoop aimed at a predicted shadow cycle
+was accepted in one, and sweeps an ``ecall`` against the fills of four cold
+stores. Their 23 runs pass in ``make tb-suite`` with the cover points
+required, and so do their runs at random latency with snoops. The loads of
+``flush_shadow_load`` still meet no flush that leaves them in E2: a
+checkpoint take refetches everything behind it, and nine misses that hold
+every MSHR, so that the last one waits at W and is squashed when replay can
+start, did not reach the point either (tried, not kept). The same run of ``make test`` first failed 18 FP runs
 on the assertion ``fp_na_only_speculative``, which did not yet allow the
 shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
 random latency, snoops, seed 3) on a stale load. The stale load came from a
@@ -213,7 +210,8 @@ with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
      - The runs match the reference and pass the store shadow, but they
        require the cover points ``cover_take_replay_store_e1`` to ``_w``,
        none of which the program reaches on revision f504820 (see "The takes
-       of spec_take_replay_store" below).
+       of spec_take_replay_store" below). ``spec_take_replay_gap`` reaches
+       all four.
        Before the change of design review row O6 every run of the program
        stopped at a stale replayed load.
 
@@ -280,22 +278,32 @@ Weaknesses and open points
        replayed pair, and W holds the pair of one thread
        (``one_thread_per_stage``), so ``cover_take_cpf_merge`` is listed
        with a minimum of 0. It was not reached.
-   * - The load fault in scout after a DQ overflow is not observed at W
-     - ``cover_overflow_scout_load_fault`` (a load that faults at W and is
-       dropped in a scout entered on a full DQ) was not reached. In
-       ``spec_scout_load_fault`` the scout load to the erroring line misses,
-       is dropped as deferred and asks for a prefetch, whose fill then ends
-       in SLVERR, so the fault never reaches W. The run shows that nothing
-       traps, but no cover point shows the erring prefetch fill in scout.
+   * - The erring prefetch fill in scout is not observed
+     - In ``spec_scout_load_fault`` the scout load to the erroring line
+       misses, is dropped as deferred and asks for a prefetch, whose fill
+       then ends in SLVERR, so that fault never reaches W. The run shows
+       that nothing traps, but no cover point shows the erring prefetch
+       fill in scout. The program's misaligned loads on the scout path do
+       reach ``cover_overflow_scout_load_fault`` (one hit in each
+       fixed-latency run of both builds). On the large build its first six
+       rounds never overflowed (no scout fail was counted), because the
+       second checkpoint is taken at three-quarters of DQ 0 and the 72
+       instructions then fit in both queues. The new rounds defer 160.
    * - Shadow-cycle rows without a hit
      - ``cover_kill_poisoned_e1`` (S3) and ``cover_commit_then_lsu_fail``
        (S5) were not reached in the runs made, also not by
        ``review_s3_poison_kill`` and ``review_s5_commit_snoop``.
-   * - A second checkpoint take is seen to land on a replayed store only in E3, once
+   * - A second checkpoint take lands on a replayed store only where the program aims it
      - In the whole suite of ``make -j8 -k ci`` on revision f504820, the four
        cover points ``cover_take_replay_store_e1`` to ``_w`` had one hit in
        all: ``_e3`` in ``defer_3`` (simultaneous policy, random latency,
-       snoops, seed 3). Before the DQ head register and the registered thread
+       snoops, seed 3). ``spec_take_replay_gap`` now reaches ``_e1`` 3
+       times, ``_e2`` 2, ``_e3`` 4 and ``_w`` 1 in its fixed-latency run
+       under the simultaneous policy, and ``_w`` once at random latency with
+       snoops. One hit in W is little margin, so a change of the replay or
+       fetch timing can lose it. Under the exclusive policy the ahead thread
+       stops when replay can start, so no take lands on a replay and its
+       run requires none of the four. Before the DQ head register and the registered thread
        choice were merged, ``review_o3_alias_spacing``, ``defer_5`` and
        ``serial_4`` had hit ``_e1`` and ``spec_page_fault_ahead`` ``_e2``,
        and ``spec_take_replay_store`` ``_e2`` ten times. A take that finds a
@@ -357,7 +365,15 @@ Weaknesses and open points
        DQ offers its head a cycle later and the thread choice is a flop, it
        reaches none of the four cover points in that run. A take on a
        replayed store in flight needs a store whose replay comes right after
-       an ahead op, which the program does not yet make. Its fixed-latency
+       an ahead op, which the program does not make. ``spec_take_replay_gap``
+       makes it in two ways. Behind a second miss B the store replays right
+       after B, and in the runs made the last ahead op issued at least two
+       cycles before B, so these rounds gave E1 and E2 only. As the first
+       entry of epoch 1, with no load in front of it, the store can replay
+       one cycle after an ahead op, and these rounds gave W, E3 and E1.
+       In both, the ahead thread waits for an I-cache fill, so that no ahead
+       op reaches W between the start of replay and the aimed one. The
+       program takes 46,000 cycles and about 8 s of CPU per run. Its fixed-latency
        run in ``make test`` and its six random-latency runs in ``make
        tb-sweep`` (seeds 21 to 23 under both speculating policies, kept out
        of CI because each takes one to three minutes) require all four points

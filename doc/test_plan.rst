@@ -82,8 +82,9 @@ Programs and checks
      - the ``defer`` and ``serial`` generator profiles; the ``spec_`` programs
        for the corner cases of the requirements; the ``review_`` programs for
        the speculation rows of the design review, with forced fails;
-       ``spec_take_replay_store`` for second-checkpoint takes during the
-       replay of a store and the loads of its word
+       ``spec_take_replay_store`` and ``spec_take_replay_gap`` for
+       second-checkpoint takes during the replay of a store and the loads of
+       its word
      - each mode; each fail cause; checkpoint take in each slot; scout entry;
        a snoop during replay; an interrupt during re-execution
    * - Registered fail and DQ head buffer
@@ -250,7 +251,7 @@ bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
 the suite is a sweep run of the same name, so no check was dropped. The last
 ``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
 added since (the new debug, trigger and FP programs) have passed in
-the runs made when they were added, but the whole sweep has not been run again. The 166
+the runs made when they were added, but the whole sweep has not been run again. The 153
 sweep runs of the flush programs have not been run.
 
 .. list-table::
@@ -261,9 +262,9 @@ sweep runs of the flush programs have not been run.
      - ``tb-suite``
      - ``tb-sweep``
      - Configurations in the sweep
-   * - 76 directed programs
-     - 168
-     - 988
+   * - 77 directed programs
+     - 171
+     - 1001
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
      - 108
@@ -301,23 +302,28 @@ sweep runs of the flush programs have not been run.
      - 4
      - 40
      - as for the debug programs
-   * - 14 flush programs (12 compared with QEMU, ``flush_shadow_irq``
-       self-checking, ``flush_shadow_halt`` with the debug module)
+   * - 14 flush programs (11 compared with QEMU, ``flush_shadow_irq`` and
+       ``flush_shadow_csr`` self-checking, ``flush_shadow_halt`` with the
+       debug module)
      - 84
-     - 166
+     - 153
      - in the suite every policy of both builds at fixed latency with the
        required cover points, and the simultaneous policy with snoops; in the
-       sweep the 12 as directed programs and ``flush_shadow_halt`` as a debug
+       sweep the 11 as directed programs and ``flush_shadow_halt`` as a debug
        program
    * - ``spec_take_replay_store`` beyond its directed runs
      - 7
      - 0
      - the simultaneous policy at fixed latency, both speculating policies
        at random latency with snoops on seeds 21 to 23
+   * - ``spec_take_replay_gap`` beyond its directed runs
+     - 1
+     - 0
+     - the simultaneous policy at fixed latency
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)
-     - 630
+     - 634
      - 2,568
      -
 
@@ -939,7 +945,11 @@ The points not reached are the load fault at W in a scout after a DQ
 overflow, the O3 alias found only against a load in flight, S3's kill of a
 poisoned op in E1, S5's LSU fail that names an epoch committed the cycle
 before, and the two orders of a double fail in ``flush_double_fail`` (known
-issues). ``cover_take_cpf_merge`` has a minimum of 0, because the case
+issues). The hits above are those of the last ``make coverage``. Since then
+the reworked ``spec_scout_load_fault`` reaches the load fault in scout in
+its fixed-latency runs of both builds, and ``spec_take_replay_gap`` reaches
+the four takes on a replayed store, which no entry of
+``dv/cov/cover_points.tsv`` counts, in its run under the simultaneous policy. ``cover_take_cpf_merge`` has a minimum of 0, because the case
 cannot arise in this pipeline (known issues).
 
 Results

@@ -1805,8 +1805,13 @@ snoops.
    * - ``spec_scout_load_fault``
      - 72 instructions defer behind a miss, more than a deferred queue holds,
        and the scout then meets a load to 0x8800_0000 on a cold branch path
-       that is not the real one. The scout must not trap. The same load on the
-       real path then traps once.
+       that is not the real one. The scout must not trap. That load misses,
+       so its fault comes with a fill and never reaches W. Four more rounds
+       defer 160 ops from a loop, more than both queues of the large build
+       hold, and put a misaligned load on the cold path, which faults in the
+       pipeline and is dropped at W. The erroring load on the real path then
+       traps once. The fixed-latency runs of both builds require
+       ``cover_overflow_scout_load_fault``.
    * - ``spec_snoop_replay``
      - Loads and stores of the snooped line behind misses, run with
        ``+snoop_replay`` so that snoops land during replay.
@@ -1872,6 +1877,19 @@ snoops.
        missing), two layouts (the loads right behind the store, or behind a
        second miss on which replay stops) and the two triggers, and each
        sweeps the delay before the take.
+   * - ``spec_take_replay_gap``
+     - Takes under the simultaneous policy that land on a replayed store. A
+       take can find a replayed store in flight only where the behind
+       thread's head has just become ready, because only then does an ahead
+       op issue one to four cycles before the store. Each round misses on A
+       and, a few cycles later, on B, and then jumps to code that
+       ``fence.i`` has dropped from the I-cache and the L2 holds, so the
+       first ahead op after that fill takes the checkpoint. In one section
+       the store of A's value replays in epoch 0 right behind B. In the
+       other a deferred branch on B without a BTB entry opens epoch 1, whose
+       first entry is the store of B's value, so it replays as soon as
+       epoch 0 has committed. Two sections of 64 rounds sweep the delay
+       before the jump.
 
 Review rows B1 and B2 are the ``target-redirect`` and ``target-mlp``
 measurements (section "Targets").
@@ -1886,7 +1904,12 @@ rules, and the ``flush_`` programs put each kind of work into the shadow
 cycle. Most place the work zero to seven halfwords behind the flush, so that
 one position meets the exact cycle whatever the final pipeline adds, and the
 rest get their inputs from the aiming of section "Aiming at the shadow
-cycle". A wrong effect shows up in the commit log, in a store that drains
+cycle". An ``ecall``, an ``mret`` and a CSR instruction issue alone, so
+their shadow cycle finds E1 to W empty. Work reaches the shadow cycle of a
+trap behind a device load that faults (address 0, a hole in the I/O range),
+which waits at W for its bus error with the pairs behind it in flight, and
+the shadow cycle of an interrupt aimed with ``+irq_flush``. A wrong effect
+shows up in the commit log, in a store that drains
 twice or without a commit, in the count of device reads, or in the program's
 own check. Each run must also hit the cover points listed, which name the
 exact coincidence (design document, section "Cover points of the flush").
@@ -1909,8 +1932,9 @@ direction, an interrupt taken at a chosen instruction) are in
        speculation off ``cover_kill_stalled``
    * - ``review_t2_io_behind_trap``
      - T2: a UART read zero to three instructions behind an instruction that
-       takes an interrupt, behind an ``ecall`` and behind an ``mret``, and an
-       AMO behind an ``ecall``. ``+io_reads=10000005:24``.
+       takes an interrupt, behind an ``ecall``, behind an ``mret`` and behind
+       a device load that faults, and an AMO behind an ``ecall``.
+       ``+io_reads=10000005:32``.
      - ``cover_shadow_io_w``
    * - ``review_t3_take_replay``
      - T3: a chain behind a missing load, a spin swept in steps of four, then
@@ -1923,19 +1947,21 @@ direction, an interrupt taken at a chosen instruction) are in
        ``+snoop_replay=1000``.
      - ``cover_young_fail_head_buffered`` (large, speculating)
    * - ``flush_shadow_store``
-     - Stores behind an ``ecall``, an ``mret`` and a checkpoint take.
+     - Stores behind an ``ecall``, an ``mret``, a device load that faults and
+       a checkpoint take.
      - ``cover_shadow_store_e3``
    * - ``flush_shadow_load``
      - Loads of warm lines behind a checkpoint take and an ``ecall``, with
        ``+snoop_speculative=200`` at a line each epoch reads.
      - ``cover_shadow_load_mark_e2`` (speculating)
    * - ``flush_shadow_branch``
-     - Branches with a random direction behind an ``ecall`` and an ``mret``.
+     - Branches with a random direction behind an ``ecall``, an ``mret`` and a
+       device load that faults.
      - ``cover_shadow_branch_e1``
-   * - ``flush_shadow_csr``
-     - A ``csrrw`` of ``sscratch`` behind an ``ecall``, an ``mret`` and an
-       instruction that takes an interrupt, and one that takes the interrupt
-       itself. Each reads what the one before wrote.
+   * - ``selfcheck/flush_shadow_csr``
+     - A steady loop of ``csrrw`` to ``sscratch`` with interrupts enabled and
+       ``+irq_flush=1``. Each ``csrrw`` checks that it reads what the one
+       before wrote, and each of 32 interrupts is taken once.
      - ``cover_shadow_csr_write_w``
    * - ``flush_shadow_defer_pair``
      - Pairs on a missing value behind a checkpoint take and behind a
@@ -1953,7 +1979,9 @@ direction, an interrupt taken at a chosen instruction) are in
        ``cover_fail_younger_after_older``
    * - ``flush_shadow_bus``
      - A steady loop of ``ecall`` behind a store to a cold line and a read
-       of the snooped line, with ``+snoop_flush=500 +fill_flush=500``.
+       of the snooped line, with ``+snoop_flush=500 +fill_flush=500`` and 50
+       random snoops per 1000 cycles, then ``ecall`` a swept delay behind
+       stores to four cold lines.
      - ``cover_shadow_snoop``, ``cover_shadow_fill``
    * - ``selfcheck/flush_shadow_irq``
      - A steady loop of CSR writes with interrupts enabled and
@@ -2008,6 +2036,12 @@ the suite does not end on one of them. The suite is made of these runs:
        policies at random latency with 20 snoops per 1000 cycles (seeds 21
        to 23), each requiring the cover points ``cover_take_replay_store_e1``,
        ``_e2``, ``_e3`` and ``_w``
+   * - ``spec_take_replay_gap``
+     - simultaneous policy at fixed latency (seed 1), requiring the same four
+       cover points
+   * - ``spec_scout_load_fault``
+     - small build under the exclusive policy at fixed latency, requiring
+       ``cover_overflow_scout_load_fault`` as its large-build run does
    * - ``review_o2_*``, ``review_o4_divide_pair``, ``review_l1_amo``,
        ``review_l1_csr``, ``review_l1_clean_page``
      - forced fails (``+snoop_speculative=200`` at the program's line):
