@@ -175,9 +175,12 @@ was accepted in one, and sweeps an ``ecall`` against the fills of four cold
 stores. Their 23 runs pass in ``make tb-suite`` with the cover points
 required, and so do their runs at random latency with snoops. The loads of
 ``flush_shadow_load`` still meet no flush that leaves them in E2: a
-checkpoint take refetches everything behind it, and nine misses that hold
-every MSHR, so that the last one waits at W and is squashed when replay can
-start, did not reach the point either (tried, not kept). The same run of ``make test`` first failed 18 FP runs
+checkpoint take refetches everything behind it. Two more layouts were tried
+and not kept, because neither reached the point under the exclusive policy
+of either build: nine misses that hold every MSHR, so that the last one waits
+at W with warm loads behind it and is squashed when replay can start, and an
+epoch that reads the snooped line and then streams loads of 24 warm lines,
+one a cycle, through its 106 snoop fails. The same run of ``make test`` first failed 18 FP runs
 on the assertion ``fp_na_only_speculative``, which did not yet allow the
 shadow cycle of a fail, and ``review_o3_alias_spacing`` (simultaneous policy,
 random latency, snoops, seed 3) on a stale load. The stale load came from a
