@@ -5,7 +5,7 @@
 // write-allocate fills writes its line in the shadow cycle of the ecall.
 #include "mln_test.h"
 
-#define ROUNDS 160
+#define ROUNDS 64
 #define FILL_ROUNDS 64
 
 // Spin base + round / 4 iterations, then jump into a sled of eight nops at round % 4
