@@ -1,10 +1,12 @@
 // Design review T4: DQ 0 holds a missing load and a chain of dependent entries, a deferred branch takes
 // the second checkpoint, and epoch 1 reads the snooped line. With +snoop_replay the snoop lands while
 // DQ 0 replays, so epoch 1 alone fails with replays of DQ 0 in the head buffer and in flight. An entry
-// issued ahead of the rewound one would merge a wrong value into the chain.
+// issued ahead of the rewound one would merge a wrong value into the chain. The chain has 45 entries,
+// because with 12 it had all replayed before the fail of a snoop took effect.
 #include "mln_test.h"
 
 #define ROUNDS 32
+#define CHAIN_BLOCKS 4
 
     .text
     .globl main
@@ -21,7 +23,9 @@ main:
     fence
 1:
     ld      a2, 0(s0)
-    add     a3, a2, s4
+    mv      a3, a2
+    .rept CHAIN_BLOCKS
+    add     a3, a3, s4
     slli    a4, a3, 1
     add     a3, a4, a2
     xor     a4, a3, s4
@@ -32,6 +36,7 @@ main:
     add     a3, a4, a3
     xor     a4, a3, a2
     add     a3, a4, s4
+    .endr
     ld      a6, 0(s1)
     bnez    a6, 2f
     addi    s3, s3, 7
