@@ -134,10 +134,10 @@ runs of the program), but ``make coverage`` has not been run again.
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 18 runs: 12 that fail in ``make test``
+``dv/tb/known_failures.txt`` lists 16 runs: 10 that fail in ``make test``
 (``make -j8 -k ci`` of revision f504820, where every other suite run passed)
 and the six runs of ``spec_take_replay_store`` in ``make tb-sweep``, which
-were run alone. Eight are runs of the
+were run alone. Six are runs of the
 flush programs (testbench document, section "Flush programs") that did not
 reach a required cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
@@ -157,9 +157,6 @@ results.
      - 3
      - ``cover_fail_older_after_younger`` (2), ``cover_shadow_lsu_fail``
        (small build)
-   * - ``review_t4_snoop_young``
-     - 2
-     - ``cover_young_fail_head_buffered``
 
 A program that flushes with ``ecall`` or ``mret`` puts nothing into the
 shadow cycle, because those instructions issue alone with E1 to W empty
@@ -172,7 +169,9 @@ behind it in flight. ``flush_shadow_csr`` is now a self-checking loop of
 interrupt device has no reference. ``flush_shadow_bus`` takes 50 random
 snoops per 1000 cycles, because no snoop aimed at a predicted shadow cycle
 was accepted in one, and sweeps an ``ecall`` against the fills of four cold
-stores. Their 23 runs pass in ``make tb-suite`` with the cover points
+stores. ``review_t4_snoop_young`` has a chain of 45 entries instead of 12,
+which had all replayed before the fail of the snooped young epoch took
+effect. Their 25 runs pass in ``make tb-suite`` with the cover points
 required, and so do their runs at random latency with snoops. The loads of
 ``flush_shadow_load`` still meet no flush that leaves them in E2: a
 checkpoint take refetches everything behind it. Two more layouts were tried

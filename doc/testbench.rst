@@ -1942,7 +1942,7 @@ direction, an interrupt taken at a chosen instruction) are in
        replays.
      - ``cover_take_rewinds_replay`` (large, simultaneous)
    * - ``review_t4_snoop_young``
-     - T4: a chain of twelve behind a missing load in DQ 0, a branch that
+     - T4: a chain of 45 behind a missing load in DQ 0, a branch that
        opens epoch 1, and epoch 1 reading the snooped line, with
        ``+snoop_replay=1000``.
      - ``cover_young_fail_head_buffered`` (large, speculating)
