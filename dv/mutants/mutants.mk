@@ -1,11 +1,11 @@
-# Mutant runs: each row of mutants.tsv applied to a copy of the tree and run against its test
+# Mutant runs: the rows of mutants.tsv planted in one copy of the tree per test and run against it
 
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu,common
 MUTANT_DIR := $(BUILD)/mutants
 MUTANT_RESULTS := $(MUTANT_DIR)/results
-# Wall-clock limit of a row's build and of its test, each. On a machine with a
-# load average of about 30, the core build of a top-level row took more than
-# 900 s, so the limit leaves room for a loaded CI machine.
+# Wall-clock limit of a copy's build and of each run of its test. On a machine
+# with a load average of about 30, a core build took more than 900 s, so the
+# limit leaves room for a loaded CI machine.
 MUTANT_TIMEOUT ?= 1800
 MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
               --timeout $(MUTANT_TIMEOUT)
@@ -15,41 +15,22 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
-# One make target per row, in the order that run.py lists them (longest test
-# first), so that make -j runs the rows alongside the other CI targets in its
-# own job slots. Each row waits for the tree's own build of its test's models,
-# which fills the compiler cache, so the copy recompiles only what its
-# mutation changes. The programs and vectors that the copies share are made by
-# the first row to start, under a lock, and not as a prerequisite, because the
-# suite makes the same files from a sub-make of its own.
-MUTANT_ROWS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list --tests)
-MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
-
-# Models that the test of a row builds. A row whose test is not listed here
-# still runs, but it builds its model without the tree's objects.
-mutant_models_mutant-spec := $(TB_BUILD)/large/Vmln_tb_top
-mutant_models_mutant-mlp := $(TB_BUILD)/large/Vmln_tb_top
-mutant_models_mutant-top := $(TB_BUILD)/large/Vmln_tb_top
-mutant_models_mutant-debug := $(TB_BUILD)/large/Vmln_tb_top
-mutant_models_mutant-fpu := $(FPU_BUILD)/rtl/mln_fpu_tb
-mutant_models_unit-decode := $(DECODE_BUILD)/mln_decode_tb
-mutant_models_unit-fetch := $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
-mutant_models_unit-lsu := $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb $(LSU_BUILD)/late/mln_lsu_late_tb
-mutant_models_unit-mmu := $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
-mutant_models_unit-pipe := $(PIPE_BUILD)/tb/mln_pipe_tb
-mutant_models_unit-priv := $(PRIV_BUILD)/tb/mln_priv_tb
-mutant_models_unit-spec := $(SPEC_BUILD)/large/mln_spec_tb $(SPEC_BUILD)/small/mln_spec_tb
+# One make target per job of run.py, longest first, so that make -j runs them
+# in its own job slots next to the other CI targets: a copy per test (its
+# result file is RESULTS/TEST.result), a row that needs a copy of its own and
+# an equivalence proof (RESULTS/ID.result). The programs and vectors that the
+# copies share are made by the first job to start, under a lock, and not as a
+# prerequisite, because the suite makes the same files from a sub-make of its
+# own.
+MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 
 mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
 	@$(MUTANT_RUN) --summary
 
-$(foreach row,$(MUTANT_ROWS),$(eval \
-  $(MUTANT_RESULTS)/$(firstword $(subst :, ,$(row))).result: $(mutant_models_$(lastword $(subst :, ,$(row))))))
-
 $(MUTANT_RESULTS)/%.result: FORCE
 	@mkdir -p $(MUTANT_RESULTS)
 	@flock $(MUTANT_DIR)/inputs.lock $(MAKE) --no-print-directory -s mutant-inputs
-	@$(MUTANT_RUN) --ids $* $(MUTANT_SEEDS)
+	@$(MUTANT_RUN) --job $* $(MUTANT_SEEDS)
 
 .PHONY: FORCE
 FORCE:

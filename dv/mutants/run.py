@@ -1,15 +1,26 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test.
+"""Run the mutant rows of the table against their tests.
+
+Every test gets one copy of the tree in which each of its rows is planted as
+an alternative of the row's statement, picked at time 0 by the number in
+MLN_MUTANT (M32 is 32, none or empty is the unmutated design). The copy's
+models are built once, the test runs once unmutated, which must pass, and then
+once per row. A row whose statement cannot be rewritten safely gets a copy of
+its own with the line replaced, and a row listed as equivalent is proved by
+equivalence/prove.py instead of simulated.
 
 A mutant is killed when its test fails. A build error or a wall-clock
 time-out is not a kill, and a row whose line is gone is reported, not run.
-Exits non-zero when any mutant survives that the waiver list does not name.
+The summary exits non-zero when any row is neither killed nor proved and the
+waiver list does not name it.
 """
 import argparse
-import concurrent.futures
 import csv
 import os
+import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -20,12 +31,28 @@ COPY = ["Makefile", "rtl", "dv", "sw", "syn"]
 SEARCH_WINDOW = 10
 # The copy's make runs alone, outside the jobserver of the make that called us.
 BUILD_ENV = {key: value for key, value in os.environ.items()
-             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-# Tests from the longest row to the shortest, so that a parallel run does not
-# end on a long one; a test missing here goes last
-TEST_ORDER = ["mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
-              "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
-FIELDS = ["id", "unit", "test", "verdict", "build_seconds", "test_seconds", "detail"]
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT")}
+# A copy builds each model once, so it needs neither the compiler cache nor
+# the ungrouped C++ output that make the rebuilds of the tree cheap.
+COPY_MAKE_VARS = ["VERILATOR_CCACHE=", "VERILATOR_UNGROUPED="]
+# Tests from the longest to the shortest, so that make -j does not end on a
+# long one; a test missing here goes last
+TEST_ORDER = ["mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu",
+              "unit-fetch", "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
+FIELDS = ["id", "unit", "test", "verdict", "route", "build_seconds", "test_seconds", "build_cpu", "test_cpu",
+          "detail"]
+SELECT = "mutant_select"
+
+# Read once at time 0. Anything but a positive decimal number reads as -1,
+# which no row knows, so a mistyped selection stops the run.
+SELECT_READ = ('$c32("[]{ const char* text = std::getenv(\\"MLN_MUTANT\\"); if (!text || !*text) return 0; '
+               'char* end; const unsigned long number = std::strtoul(text, &end, 10); '
+               'return (*end || number == 0) ? -1 : static_cast<int>(number); }()")')
+
+LABEL = re.compile(r"^((?:default|[\w']+(?:::\w+)*)(?:\s*,\s*[\w']+(?:::\w+)*)*)\s*:(?!:)\s*")
+BOUNDARY_WORD = re.compile(r"\b(begin|end|else|endcase|endfunction|endgenerate)(\s*:\s*\w+)?$")
+LABEL_ALONE = re.compile(r"^(default|[\w']+(::\w+)*)\s*:$")
+DECLARATION = re.compile(r"\w\s+\w")
 
 
 def load_rows(table, units):
@@ -33,8 +60,257 @@ def load_rows(table, units):
     if units:
         wanted = set(units.split(","))
         rows = [row for row in rows if row["unit"] in wanted]
-    rank = {test: index for index, test in enumerate(TEST_ORDER)}
-    return sorted(rows, key=lambda row: rank.get(row["test"], len(TEST_ORDER)))
+    return rows
+
+
+def load_waivers(path):
+    if not Path(path).exists():
+        return {}
+    return {row["id"]: row for row in csv.DictReader(open(path), delimiter="\t")}
+
+
+def number(row):
+    return int(row["id"].lstrip("M"))
+
+
+def find_line(lines, text, recorded):
+    """Index of the row's line: its text if it occurs once in the file, else
+    the occurrence nearest to the recorded number within the window."""
+    matches = [i for i, line in enumerate(lines) if line.strip() == text]
+    if len(matches) > 1:
+        matches = [i for i in matches if abs(i - recorded) <= SEARCH_WINDOW]
+    if not matches:
+        return None
+    return min(matches, key=lambda i: abs(i - recorded))
+
+
+def code(line):
+    return line.split("//", 1)[0].strip()
+
+
+def depth_change(text):
+    return sum(text.count(c) for c in "([{") - sum(text.count(c) for c in ")]}")
+
+
+def matching_paren(text, start):
+    """Index of the parenthesis that closes the one at start."""
+    level = 0
+    for i in range(start, len(text)):
+        if text[i] == "(":
+            level += 1
+        elif text[i] == ")":
+            level -= 1
+            if level == 0:
+                return i
+    return None
+
+
+def assignment_split(text):
+    """Position and length of the assignment operator at nesting depth 0."""
+    level = 0
+    for i, c in enumerate(text):
+        if c in "([{":
+            level += 1
+        elif c in ")]}":
+            level -= 1
+        elif level == 0 and c == "=" and text[i + 1:i + 2] != "=" and text[i - 1:i] not in ("=", "!", ">", "<"):
+            return i, 1
+        elif level == 0 and text[i:i + 2] == "<=":
+            return i, 2
+    return None
+
+
+def statement_extent(lines, index):
+    """First and last line of the statement that holds line index, and the
+    statement's code with comments removed, or None when it is not plain."""
+    start = index
+    previous = index - 1
+    while previous >= 0:
+        text = code(lines[previous])
+        if not text:
+            previous -= 1
+            continue
+        if text.endswith(";") or BOUNDARY_WORD.search(text) or LABEL_ALONE.match(text) or "/*" in text:
+            break
+        start = previous
+        previous -= 1
+    if any("/*" in line or "*/" in line or line.lstrip().startswith("`") for line in lines[start:index + 1]):
+        return None
+
+    first = code(lines[start])
+    body = LABEL.sub("", first, count=1)
+    if re.match(r"^(end\s+)?(else\s+)?if\s*\(", body):
+        # An if condition ends at the parenthesis that closes it
+        text = ""
+        for end in range(start, min(start + 40, len(lines))):
+            text += code(lines[end]) + "\n"
+            opening = text.index("(", text.index("if"))
+            if matching_paren(text, opening) is not None:
+                return start, end
+        return None
+    level = 0
+    for end in range(start, min(start + 40, len(lines))):
+        text = code(lines[end])
+        if "/*" in lines[end] or lines[end].lstrip().startswith("`"):
+            return None
+        level += depth_change(text)
+        if level == 0 and text.endswith(";"):
+            return start, end
+    return None
+
+
+def shape(statement):
+    """Split a statement into (kind, label, head, expression, tail), or None."""
+    label_match = LABEL.match(statement)
+    label = label_match.group(0) if label_match else ""
+    body = statement[len(label):]
+    if label and body.startswith(("if", "assign")):
+        return None
+
+    condition = re.match(r"^((?:end\s+)?(?:else\s+)?if\s*)\(", body)
+    if condition:
+        opening = condition.end() - 1
+        closing = matching_paren(body, opening)
+        return "condition", label, body[:opening + 1], body[opening + 1:closing], body[closing:]
+
+    if body.startswith("assign "):
+        split = assignment_split(body[len("assign "):])
+        if split is None or not body.endswith(";"):
+            return None
+        at = len("assign ") + split[0] + split[1]
+        head, expression = body[:at], body[at:-1]
+        if "'{" in expression or DECLARATION.search(re.sub(r"\[.*?\]", "", head[len("assign "):-1])):
+            return None
+        return "continuous", label, head, expression, ";"
+
+    if body.startswith("return ") and body.endswith(";"):
+        return "procedural", label, "", body, ""
+    split = assignment_split(body)
+    if split is None or not body.endswith(";"):
+        return None
+    lvalue = re.sub(r"\[.*?\]", "", body[:split[0]]).strip()
+    if not re.match(r"^[\w.{}, ]+$", lvalue) or DECLARATION.search(lvalue.replace(",", " ,")) and "{" not in lvalue:
+        return None
+    return "procedural", label, "", body, ""
+
+
+def plan_file(path, rows):
+    """Locate every row of one file and shape its statement. Returns the
+    statements to rewrite, keyed by their first line, and the rows that fall
+    back to a copy of their own (or are gone) with the reason."""
+    lines = Path(path).read_text().splitlines()
+    statements = {}
+    fallbacks = {}
+    for row in rows:
+        index = find_line(lines, row["old"], int(row["line"]) - 1)
+        if index is None:
+            fallbacks[row["id"]] = ("gone", "line no longer in the file")
+            continue
+        extent = statement_extent(lines, index)
+        if extent is None:
+            fallbacks[row["id"]] = ("own", "statement not found")
+            continue
+        start, end = extent
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        old = [code(line) for line in lines[start:end + 1]]
+        new = list(old)
+        new[index - start] = code(indent + row["new"])
+        old_shape = shape("\n".join(old))
+        new_shape = shape("\n".join(new))
+        if old_shape is None or new_shape is None:
+            fallbacks[row["id"]] = ("own", "statement shape not handled")
+            continue
+        same = (old_shape[0] == new_shape[0] and old_shape[1] == new_shape[1]
+                and (old_shape[0] == "procedural" or (old_shape[2] == new_shape[2] and old_shape[4] == new_shape[4])))
+        if not same:
+            fallbacks[row["id"]] = ("own", "change outside the expression")
+            continue
+        if old_shape[3] == new_shape[3]:
+            fallbacks[row["id"]] = ("own", "change not seen in the statement")
+            continue
+        overlap = [key for key, item in statements.items() if key != start and key <= end and start <= item["end"]]
+        if overlap or (start in statements and statements[start]["end"] != end):
+            fallbacks[row["id"]] = ("own", "statement overlaps another row's")
+            continue
+        item = statements.setdefault(start, dict(end=end, shape=old_shape, indent=lines[start][: len(lines[start])
+                                                                                           - len(lines[start].lstrip())],
+                                                alternatives=[]))
+        item["alternatives"].append((number(row), new_shape[3]))
+    return statements, fallbacks
+
+
+def rewrite(item):
+    """The statement with every alternative of its rows, as lines."""
+    kind, label, head, expression, tail = item["shape"]
+    indent = item["indent"]
+    if kind == "procedural":
+        text = indent + label
+        for choice, alternative in item["alternatives"]:
+            text += f"if ({SELECT} == {choice}) begin\n{alternative}\nend else "
+        return text + f"begin\n{expression}\nend"
+    choices = "".join(f"({SELECT} == {choice}) ? ({alternative}) : " for choice, alternative in item["alternatives"])
+    return indent + label + head + "(" + choices + "(" + expression + "))" + tail
+
+
+def module_header_end(lines):
+    """Index of the line that closes the port list of the file's module."""
+    start = next((i for i, line in enumerate(lines) if re.match(r"^\s*module\s+\w+", code(line))), None)
+    if start is None:
+        return None
+    level = 0
+    for i in range(start, len(lines)):
+        text = code(lines[i])
+        level += depth_change(text)
+        if level == 0 and text.endswith(";"):
+            return i
+    return None
+
+
+def plan_copy(rows):
+    """The rows of one test that the shared copy carries, per file, and those
+    that fall back."""
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    files = {}
+    fallbacks = {}
+    for path, file_rows in by_file.items():
+        if not Path(path).exists():
+            fallbacks.update({row["id"]: ("gone", "file no longer in the tree") for row in file_rows})
+            continue
+        lines = Path(path).read_text().splitlines()
+        if module_header_end(lines) is None:
+            fallbacks.update({row["id"]: ("own", "no module to hold the selection") for row in file_rows})
+            continue
+        statements, file_fallbacks = plan_file(path, file_rows)
+        fallbacks.update(file_fallbacks)
+        if statements:
+            files[path] = statements
+    return files, fallbacks
+
+
+def plant(work, files, known):
+    """Write the alternatives into the copy at work. Every mutated module
+    reads the selection itself and stops on a number that no row of the copy
+    knows."""
+    for path, statements in files.items():
+        target = work / path
+        lines = target.read_text().splitlines()
+        for start in sorted(statements, reverse=True):
+            item = statements[start]
+            lines[start:item["end"] + 1] = rewrite(item).split("\n")
+        header = module_header_end(lines)
+        choices = ", ".join(str(choice) for choice in sorted(known))
+        lines[header + 1:header + 1] = [
+            f"  int unsigned {SELECT};",
+            "  initial begin",
+            f"    {SELECT} = {SELECT_READ};",
+            f"    if (({SELECT} != 0) && !({SELECT} inside {{{choices}}})) begin",
+            f'      $fatal(1, "mutant %0d is not planted in this copy", {SELECT});',
+            "    end",
+            "  end",
+        ]
+        target.write_text("\n".join(lines) + "\n")
 
 
 def copy_tree(work, seeds):
@@ -59,86 +335,199 @@ def copy_tree(work, seeds):
             shutil.copy2(source, work / target)
 
 
-def find_line(lines, text, recorded):
-    """Index of the row's line: its text if it occurs once in the file, else
-    the occurrence nearest to the recorded number within the window."""
-    matches = [i for i, line in enumerate(lines) if line.strip() == text]
-    if len(matches) > 1:
-        matches = [i for i in matches if abs(i - recorded) <= SEARCH_WINDOW]
-    if not matches:
-        return None
-    return min(matches, key=lambda i: abs(i - recorded))
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
-def run_one(row, root, timeout, seeds):
+def make(work, target, timeout, mutant=0):
+    """Run make in the copy. Returns (status, output, wall, cpu), status None
+    on a time-out."""
+    env = dict(BUILD_ENV)
+    if mutant:
+        env["MLN_MUTANT"] = str(mutant)
+    start, cpu = time.monotonic(), children_cpu()
+    # The make runs in a session of its own, so that a time-out ends the
+    # simulations below it too
+    process = subprocess.Popen(["make", "-s", target] + COPY_MAKE_VARS, cwd=work, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        status = process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        status, output = None, f"no result within {timeout} s"
+    return status, output, time.monotonic() - start, children_cpu() - cpu
+
+
+def result_line(row_id, unit, test, verdict, route, build, test_run, detail):
+    last = detail.strip().splitlines()[-1] if detail.strip() else ""
+    return "\t".join([row_id, unit, test, verdict, route, f"{build[0]:.0f}", f"{test_run[0]:.0f}",
+                      f"{build[1]:.0f}", f"{test_run[1]:.0f}", last.replace("\t", " ")]) + "\n"
+
+
+def test_verdict(status, output):
+    if status is None:
+        return "timeout", output
+    if status != 0:
+        return "killed", ""
+    return "survived", output[-400:]
+
+
+def run_own(row, root, timeout, seeds, results):
+    """Today's route for one row: a copy of its own with the line replaced."""
     work = root / row["id"]
     copy_tree(work, seeds)
-
-    # The line is found by its text, so that edits elsewhere in the file do
-    # not lose it
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = find_line(lines, row["old"], int(row["line"]) - 1)
+    zero = (0, 0)
     if index is None:
-        return "gone", "line no longer in the file", 0, 0
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+        verdict, detail, build, test_run = "gone", "line no longer in the file", zero, zero
+    else:
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        status, output, *build = make(work, f"{row['test']}-build", timeout)
+        test_run = zero
+        if status is None:
+            verdict, detail = "timeout", output
+        elif status != 0:
+            verdict, detail = "build-error", output[-400:]
+        else:
+            status, output, *test_run = make(work, row["test"], timeout)
+            verdict, detail = test_verdict(status, output)
+    (results / f"{row['id']}.result").write_text(
+        result_line(row["id"], row["unit"], row["test"], verdict, "own", build, test_run, detail))
+    if verdict == "killed":
+        shutil.rmtree(work, ignore_errors=True)
 
-    start = time.monotonic()
+
+def run_copy(test, rows, root, timeout, seeds, results):
+    """One copy for the rows of a test: build, run unmutated, then each row."""
+    files, fallbacks = plan_copy(rows)
+    shared = [row for row in rows if row["id"] not in fallbacks]
+    work = root / test
+    zero = (0, 0)
+    summary = results / f"{test}.result"
+    summary.unlink(missing_ok=True)
+    for row in rows:
+        (results / f"{row['id']}.result").unlink(missing_ok=True)
+
+    if shared:
+        copy_tree(work, seeds)
+        plant(work, files, [number(row) for row in shared])
+        status, output, *build = make(work, f"{test}-build", timeout)
+        if status != 0:
+            # A copy that does not build sends all its rows to copies of their own
+            summary.write_text(result_line(test, "-", test, "build-error" if status else "timeout", "copy", build,
+                                           zero, output[-400:]))
+            fallbacks.update({row["id"]: ("own", "the shared copy did not build") for row in shared})
+            shared = []
+        else:
+            status, output, *baseline = make(work, test, timeout)
+            passed = status == 0
+            summary.write_text(result_line(test, "-", test, "passed" if passed else "failed", "copy", build,
+                                           baseline, "" if passed else output[-400:]))
+            for row in shared:
+                if passed:
+                    status, output, *test_run = make(work, test, timeout, number(row))
+                    verdict, detail = test_verdict(status, output)
+                else:
+                    verdict, detail, test_run = "no-baseline", "the unmutated copy failed its test", zero
+                (results / f"{row['id']}.result").write_text(
+                    result_line(row["id"], row["unit"], test, verdict, "shared", zero, test_run, detail))
+
+    for row in rows:
+        if row["id"] in fallbacks:
+            reason, detail = fallbacks[row["id"]]
+            if reason == "gone":
+                (results / f"{row['id']}.result").write_text(
+                    result_line(row["id"], row["unit"], test, "gone", "-", zero, zero, detail))
+            else:
+                run_own(row, root, timeout, seeds, results)
+
+
+def run_proof(row, timeout, results):
+    command = [sys.executable, str(Path(__file__).resolve().parent / "equivalence" / "prove.py"), row["id"],
+               "--work", str(results.parent / "equivalence"), "--timeout", str(timeout)]
+    start, cpu = time.monotonic(), children_cpu()
     try:
-        result = subprocess.run(["make", "-s", f"{row['test']}-build"], cwd=work,
-                                env=BUILD_ENV, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout + 60)
+        verdict = "equivalent" if result.returncode == 0 else "not-proved"
+        detail = "" if result.returncode == 0 else (result.stdout + result.stderr)[-400:]
     except subprocess.TimeoutExpired:
-        return "timeout", f"build not done within {timeout} s", time.monotonic() - start, 0
-    built = time.monotonic()
-    if result.returncode != 0:
-        return "build-error", (result.stdout + result.stderr)[-400:], built - start, 0
-    try:
-        test = subprocess.run(["make", "-s", row["test"]], cwd=work, env=BUILD_ENV,
-                              capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout", f"no result within {timeout} s", built - start, time.monotonic() - built
-    tested = time.monotonic()
-    if test.returncode != 0:
-        return "killed", "", built - start, tested - built
-    return "survived", (test.stdout + test.stderr)[-400:], built - start, tested - built
+        verdict, detail = "not-proved", f"no result within {timeout} s"
+    (results / f"{row['id']}.result").write_text(
+        result_line(row["id"], row["unit"], row["test"], verdict, "proof", (0, 0),
+                    (time.monotonic() - start, children_cpu() - cpu), detail))
 
 
-def result_line(row, verdict, detail, build_seconds, test_seconds):
-    last = detail.strip().splitlines()[-1] if detail.strip() else ""
-    return "\t".join([row["id"], row["unit"], row["test"], verdict, f"{build_seconds:.0f}",
-                      f"{test_seconds:.0f}", last.replace("\t", " ")])
+def jobs(rows, waivers):
+    """Make jobs: one per test with a copy, one per row with a copy of its
+    own, one per proof, longest first."""
+    proofs = [row["id"] for row in rows if waivers.get(row["id"], {}).get("kind") == "equivalent"]
+    tests = {}
+    for row in rows:
+        if row["id"] not in proofs:
+            tests.setdefault(row["test"], []).append(row)
+    rank = {test: index for index, test in enumerate(TEST_ORDER)}
+    return sorted(tests, key=lambda test: rank.get(test, len(TEST_ORDER))) + proofs, tests
 
 
-def report(rows, results, waived):
-    """Print one line per row and the totals; return the exit status."""
+def report(rows, results_dir, waivers, copies):
+    """Print one line per copy and per row and the totals; return the exit
+    status."""
     if not rows:
         print("no mutant rows selected")
         return 1
-    killed = 0
-    bad = []
-    for row in rows:
-        fields = results.get(row["id"])
+
+    def read(name):
+        path = results_dir / f"{name}.result"
+        if not path.exists():
+            return None
+        values = path.read_text().rstrip("\n").split("\t")
+        return dict(zip(FIELDS, values + [""] * (len(FIELDS) - len(values))))
+
+    status = 0
+    for test in copies:
+        fields = read(test)
         if fields is None:
-            fields = dict(id=row["id"], unit=row["unit"], test=row["test"], verdict="no-result",
-                          build_seconds="0", test_seconds="0", detail="the row did not report")
+            continue
+        print(f"copy {test:14} {fields['verdict']:11} build {fields['build_seconds']:>4} s "
+              f"({fields['build_cpu']:>5} s CPU), unmutated test {fields['test_seconds']:>4} s")
+        if fields["verdict"] != "passed":
+            print(f"  the unmutated copy of {test} did not pass: {fields['detail']}")
+            status = 1
+
+    passed = 0
+    bad = []
+    own = []
+    for row in rows:
+        fields = read(row["id"]) or dict(id=row["id"], verdict="no-result", route="-", build_seconds="0",
+                                         test_seconds="0", detail="the row did not report")
         verdict = fields["verdict"]
         note = ""
-        if verdict == "killed":
-            killed += 1
-        elif row["id"] in waived:
+        if verdict in ("killed", "equivalent"):
+            passed += 1
+        elif waivers.get(row["id"], {}).get("kind", "waived") == "waived":
             note = "  waived"
         else:
             bad.append(row["id"])
-        print(f"{row['id']} {row['unit']:8} {row['test']:14} {verdict:11} "
+        if fields["route"] == "own":
+            own.append(row["id"])
+        print(f"{row['id']} {row['unit']:8} {row['test']:14} {verdict:11} {fields['route']:6} "
               f"build {fields['build_seconds']:>4} s test {fields['test_seconds']:>4} s"
-              + (f"  {fields['detail']}" if verdict != "killed" and fields["detail"] else "") + note)
-    print(f"{killed} passed, {len(rows) - killed} failed")
+              + (f"  {fields['detail']}" if verdict not in ("killed", "equivalent") and fields["detail"] else "")
+              + note)
+    print(f"{passed} killed or proved, {len(rows) - passed} not")
+    if own:
+        print("rows run in a copy of their own: " + " ".join(own))
     if bad:
         print("not killed and not waived: " + " ".join(bad))
-        return 1
-    return 0
+        status = 1
+    return status
 
 
 def main():
@@ -146,80 +535,50 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--units", help="comma-separated units to run (default: all)")
-    parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--root", default="build/mutants", help="folder of the copies")
     parser.add_argument("--seed", action="append", default=[],
                         help="SOURCE=PATH: copy a built file or folder into each copy at PATH")
-    parser.add_argument("--list", action="store_true", help="print the row IDs, longest test first")
-    parser.add_argument("--tests", action="store_true", help="with --list, print each row as ID:TEST")
-    parser.add_argument("--ids", help="comma-separated rows to run, each writing RESULTS/ID.result")
+    parser.add_argument("--list", action="store_true", help="print the jobs, longest first")
+    parser.add_argument("--plan", action="store_true", help="print how each row is planted")
+    parser.add_argument("--job", help="run one job of --list")
     parser.add_argument("--results", help="folder of the result files")
     parser.add_argument("--summary", action="store_true", help="report the result files of the rows")
-    parser.add_argument("--ccache", help="compiler cache folder for the copies (default: the one in the environment)")
     args = parser.parse_args()
 
     rows = load_rows(args.table, args.units)
+    waivers = load_waivers(args.waivers)
+    job_names, tests = jobs(rows, waivers)
     if args.list:
-        print(" ".join(f"{row['id']}:{row['test']}" if args.tests else row["id"] for row in rows))
+        print(" ".join(job_names))
+        return 0
+    if args.plan:
+        for test, test_rows in tests.items():
+            files, fallbacks = plan_copy(test_rows)
+            for row in test_rows:
+                how = fallbacks.get(row["id"], ("shared", ""))
+                print(f"{row['id']} {test} {how[0]} {how[1]}")
+            for path, statements in files.items():
+                for start, item in sorted(statements.items()):
+                    print(f"--- {path}:{start + 1}")
+                    print(rewrite(item))
         return 0
 
-    waived = set()
-    if Path(args.waivers).exists():
-        waived = {row["id"] for row in csv.DictReader(open(args.waivers), delimiter="\t")}
     root = Path(args.root).resolve()
-    root.mkdir(parents=True, exist_ok=True)
     results_dir = Path(args.results or root / "results").resolve()
     results_dir.mkdir(parents=True, exist_ok=True)
-
     if args.summary:
-        results = {}
-        for row in rows:
-            path = results_dir / f"{row['id']}.result"
-            if path.exists():
-                values = path.read_text().rstrip("\n").split("\t")
-                results[row["id"]] = dict(zip(FIELDS, values + [""] * (len(FIELDS) - len(values))))
-        return report(rows, results, waived)
+        return report(rows, results_dir, waivers, list(tests))
 
-    if args.ids:
-        wanted = args.ids.split(",")
-        unknown = set(wanted) - {row["id"] for row in rows}
-        if unknown:
-            print("no such row in the units run: " + " ".join(sorted(unknown)))
-            return 1
-        rows = [row for row in rows if row["id"] in wanted]
-
-    # The copies share the compiler cache of the tree, whose own builds of the
-    # same models fill it. Paths are hashed relative to the tree, so a copy
-    # recompiles only the files that its mutation changes.
-    if args.ccache:
-        if shutil.which("ccache") is None:
-            print("ccache not found; install it or run without a compiler cache")
-            return 1
-        BUILD_ENV.update(CCACHE_DIR=str(Path(args.ccache).resolve()), CCACHE_BASEDIR=str(Path.cwd()),
-                         CCACHE_NOHASHDIR="1", OBJCACHE="ccache")
-
-    def one(row):
-        result = results_dir / f"{row['id']}.result"
-        result.unlink(missing_ok=True)
-        verdict, detail, build_seconds, test_seconds = run_one(row, root, args.timeout, args.seed)
-        line = result_line(row, verdict, detail, build_seconds, test_seconds)
-        result.write_text(line + "\n")
-        if verdict == "killed":
-            shutil.rmtree(root / row["id"], ignore_errors=True)
-        return row["id"], dict(zip(FIELDS, line.split("\t")))
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for key, fields in pool.map(one, rows):
-            results[key] = fields
-    if args.ids:
-        for row in rows:
-            fields = results[row["id"]]
-            print(f"{row['id']} {row['unit']} {row['test']} {fields['verdict']}"
-                  f" (build {fields['build_seconds']} s, test {fields['test_seconds']} s)")
+    if args.job in tests:
+        run_copy(args.job, tests[args.job], root, args.timeout, args.seed, results_dir)
         return 0
-    return report(rows, results, waived)
+    row = next((row for row in rows if row["id"] == args.job), None)
+    if row is None:
+        print(f"no such job in the units run: {args.job}")
+        return 1
+    run_proof(row, args.timeout, results_dir)
+    return 0
 
 
 if __name__ == "__main__":
