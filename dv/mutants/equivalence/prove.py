@@ -28,6 +28,19 @@ PROOFS = {
         "sources": ["rtl/common/mln_assert.svh", "rtl/pkg/mln_pkg.sv", "rtl/mmu/mln_mmu_pkg.sv",
                     "rtl/mmu/mln_pmp.sv", "rtl/mmu/mln_mmu_walker.sv"],
     },
+    "M39": {
+        "miter": "mln_regstate_control_miter.sv",
+        "engine": "smtbmc bitwuzla",
+        "depth": 2,
+        "sources": ["rtl/common/mln_assert.svh", "rtl/pkg/mln_pkg.sv", "rtl/regstate/mln_regstate_control.sv"],
+        # The integer and FP files of the large and the small build
+        "configurations": {
+            "int_large": {"NumCheckpoints": 2, "HasZero": 1, "NumReadPorts": 4, "NumWritePorts": 2},
+            "int_small": {"NumCheckpoints": 1, "HasZero": 1, "NumReadPorts": 4, "NumWritePorts": 2},
+            "fp_large": {"NumCheckpoints": 2, "HasZero": 0, "NumReadPorts": 3, "NumWritePorts": 1},
+            "fp_small": {"NumCheckpoints": 1, "HasZero": 0, "NumReadPorts": 3, "NumWritePorts": 1},
+        },
+    },
 }
 
 SBY = """[options]
@@ -39,7 +52,7 @@ timeout {timeout}
 {engine}
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I . {reads} --top {top}
+read_slang -DFORMAL -DSYNTHESIS -I . {reads} --top {top}{parameters}
 prep -top {top}
 async2sync
 
@@ -88,15 +101,20 @@ def main():
     files = [Path(path).resolve() for path in proof["sources"]] + [mutant.resolve(), HERE / proof["miter"]]
     reads = " ".join(path.name for path in files if path.suffix == ".sv")
     top = Path(proof["miter"]).stem
-    (work / "proof.sby").write_text(SBY.format(timeout=args.timeout, depth=proof["depth"], engine=proof["engine"],
-                                               reads=reads, top=top,
-                                               files="\n".join(str(path) for path in files)))
-    result = subprocess.run(["sby", "-f", "proof.sby"], cwd=work, capture_output=True, text=True)
-    status_file = work / "proof" / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    print(result.stdout[-2000:])
-    print(f"prove {args.row}: {status}")
-    return 0 if result.returncode == 0 and status == "PASS" else 1
+    passed = True
+    for name, parameters in proof.get("configurations", {"proof": {}}).items():
+        settings = "".join(f" -G {key}={value}" for key, value in parameters.items())
+        (work / f"{name}.sby").write_text(SBY.format(timeout=args.timeout, depth=proof["depth"],
+                                                     engine=proof["engine"], reads=reads, top=top,
+                                                     parameters=settings,
+                                                     files="\n".join(str(path) for path in files)))
+        result = subprocess.run(["sby", "-f", f"{name}.sby"], cwd=work, capture_output=True, text=True)
+        status_file = work / name / "status"
+        status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+        print(result.stdout[-2000:])
+        print(f"prove {args.row} {name}: {status}")
+        passed = passed and result.returncode == 0 and status == "PASS"
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
