@@ -15,6 +15,7 @@ The summary exits non-zero when any row is neither killed nor proved and the
 waiver list does not name it.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -29,11 +30,13 @@ from pathlib import Path
 COPY = ["Makefile", "rtl", "dv", "sw", "syn"]
 # How far a repeated line may have moved from its recorded number
 SEARCH_WINDOW = 10
-# The copy's make runs alone, outside the jobserver of the make that called us.
+# The copy's make runs alone, outside the jobserver of the make that called
+# us. A copy builds each model once, so it takes neither the compiler cache
+# that the calling make exports nor the ungrouped C++ output that makes the
+# rebuilds of the tree cheap.
 BUILD_ENV = {key: value for key, value in os.environ.items()
-             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT")}
-# A copy builds each model once, so it needs neither the compiler cache nor
-# the ungrouped C++ output that make the rebuilds of the tree cheap.
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT", "OBJCACHE")
+             and not key.startswith("CCACHE_")}
 COPY_MAKE_VARS = ["VERILATOR_CCACHE=", "VERILATOR_UNGROUPED="]
 # Tests from the longest to the shortest, so that make -j does not end on a
 # long one; a test missing here goes last
@@ -52,7 +55,7 @@ SELECT_READ = ('$c32("[]{ const char* text = std::getenv(\\"MLN_MUTANT\\"); if (
 LABEL = re.compile(r"^((?:default|[\w']+(?:::\w+)*)(?:\s*,\s*[\w']+(?:::\w+)*)*)\s*:(?!:)\s*")
 BOUNDARY_WORD = re.compile(r"\b(begin|end|else|endcase|endfunction|endgenerate)(\s*:\s*\w+)?$")
 LABEL_ALONE = re.compile(r"^(default|[\w']+(::\w+)*)\s*:$")
-DECLARATION = re.compile(r"\w\s+\w")
+LVALUE = re.compile(r"^\{?[\w.]+(\s*,\s*[\w.]+)*\}?$")
 
 
 def load_rows(table, units):
@@ -70,7 +73,7 @@ def load_waivers(path):
 
 
 def number(row):
-    return int(row["id"].lstrip("M"))
+    return int(re.sub(r"\D", "", row["id"]))
 
 
 def find_line(lines, text, recorded):
@@ -139,13 +142,14 @@ def statement_extent(lines, index):
 
     first = code(lines[start])
     body = LABEL.sub("", first, count=1)
-    if re.match(r"^(end\s+)?(else\s+)?if\s*\(", body):
+    condition = re.match(r"^(end\s+)?(else\s+)?if\s*\(", body)
+    if condition:
         # An if condition ends at the parenthesis that closes it
-        text = ""
+        text = body[condition.end() - 1:]
         for end in range(start, min(start + 40, len(lines))):
-            text += code(lines[end]) + "\n"
-            opening = text.index("(", text.index("if"))
-            if matching_paren(text, opening) is not None:
+            if end > start:
+                text += "\n" + code(lines[end])
+            if matching_paren(text, 0) is not None:
                 return start, end
         return None
     level = 0
@@ -157,6 +161,12 @@ def statement_extent(lines, index):
         if level == 0 and text.endswith(";"):
             return start, end
     return None
+
+
+def plain_lvalue(text):
+    """A variable, a select of one or a concatenation of them, and not a
+    declaration."""
+    return LVALUE.match(re.sub(r"\[.*?\]", "", text).strip()) is not None
 
 
 def shape(statement):
@@ -179,7 +189,7 @@ def shape(statement):
             return None
         at = len("assign ") + split[0] + split[1]
         head, expression = body[:at], body[at:-1]
-        if "'{" in expression or DECLARATION.search(re.sub(r"\[.*?\]", "", head[len("assign "):-1])):
+        if "'{" in expression or not plain_lvalue(head[len("assign "):-1]):
             return None
         return "continuous", label, head, expression, ";"
 
@@ -188,8 +198,7 @@ def shape(statement):
     split = assignment_split(body)
     if split is None or not body.endswith(";"):
         return None
-    lvalue = re.sub(r"\[.*?\]", "", body[:split[0]]).strip()
-    if not re.match(r"^[\w.{}, ]+$", lvalue) or DECLARATION.search(lvalue.replace(",", " ,")) and "{" not in lvalue:
+    if not plain_lvalue(body[:split[0]]):
         return None
     return "procedural", label, "", body, ""
 
@@ -336,6 +345,8 @@ def copy_tree(work, seeds):
 
 
 def children_cpu():
+    """CPU of the finished children. It is the CPU of one build or run only
+    while a single job runs in this process, as under make."""
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     return usage.ru_utime + usage.ru_stime
 
@@ -541,7 +552,8 @@ def main():
                         help="SOURCE=PATH: copy a built file or folder into each copy at PATH")
     parser.add_argument("--list", action="store_true", help="print the jobs, longest first")
     parser.add_argument("--plan", action="store_true", help="print how each row is planted")
-    parser.add_argument("--job", help="run one job of --list")
+    parser.add_argument("--job", help="run one job of --list (default: every job, then the summary)")
+    parser.add_argument("--jobs", type=int, default=1, help="jobs run at once without --job")
     parser.add_argument("--results", help="folder of the result files")
     parser.add_argument("--summary", action="store_true", help="report the result files of the rows")
     args = parser.parse_args()
@@ -570,16 +582,21 @@ def main():
     if args.summary:
         return report(rows, results_dir, waivers, list(tests))
 
-    if args.job in tests:
-        run_copy(args.job, tests[args.job], root, args.timeout, args.seed, results_dir)
-        return 0
-    row = next((row for row in rows if row["id"] == args.job), None)
-    if row is None:
+    def run_job(name):
+        if name in tests:
+            run_copy(name, tests[name], root, args.timeout, args.seed, results_dir)
+        else:
+            run_proof(next(row for row in rows if row["id"] == name), args.timeout, results_dir)
+
+    if args.job is None:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            list(pool.map(run_job, job_names))
+        return report(rows, results_dir, waivers, list(tests))
+    if args.job not in job_names:
         print(f"no such job in the units run: {args.job}")
         return 1
-    run_proof(row, args.timeout, results_dir)
+    run_job(args.job)
     return 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
