@@ -124,8 +124,8 @@ def assignment_split(text):
 
 
 def statement_extent(lines, index):
-    """First and last line of the statement that holds line index, and the
-    statement's code with comments removed, or None when it is not plain."""
+    """First and last line of the statement that holds line index, or None
+    when it is not plain code."""
     start = index
     previous = index - 1
     while previous >= 0:
