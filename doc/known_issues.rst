@@ -101,8 +101,10 @@ Targets not met
        coverage is not. On a 2-core machine the run needs at least 87
        minutes of wall time (its CPU over two cores), which was not measured
        and leaves little of CI's two hours.
-       The 49 mutant rows take 76 minutes, the Verilator builds of the unit
-       testbenches 30, the suite runs 26 and the three-core models 16. The
+       The 49 mutant rows took 76 minutes, the Verilator builds of the unit
+       testbenches 30, the suite runs 26 and the three-core models 16. With
+       one copy per mutant test and M39 proved, ``make -j4 mutants`` alone
+       has since taken 57 minutes, and the whole run was not repeated. The
        test plan, section "CI time", gives the parts and the changes that
        would close the gap. Nothing that CI ran was moved out of it. The six
        new random-latency runs of ``spec_take_replay_store`` were put into
@@ -226,6 +228,13 @@ Weaknesses and open points
 
    * - Item
      - Reason
+   * - An ITLB flush that misses the last entry is not caught
+     - A probe mutation of the flush loop in ``mln_itlb.sv`` that leaves
+       the last of the 32 entries out of every flush (``index < Entries``
+       to ``index < Entries - 1``) survived ``unit-fetch`` (mutant
+       document, "Results"), so the fetch test does not check that a flush
+       reaches every entry. The probe is not a row of the mutant table, and
+       no test has been added for it.
    * - Size of ``mln_issue.sv``
      - After the split the file has 980 lines, about 700 of them neither
        blank nor comments after the port list. About 400 of those are the

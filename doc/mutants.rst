@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Forty-nine one-line faults are planted in copies of the RTL to check that the
+Forty-eight one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -43,44 +43,130 @@ speculation fail where it should not. The table was committed before any run.
 How a mutant is run
 -------------------
 
-Each row is a make target of its own (``build/mutants/results/ID.result``),
-so ``make -j`` runs the rows in its job slots next to the other CI targets. A
-row runs ``dv/mutants/run.py``, which copies the tree, finds the row's line by
-its text, applies the change, builds the row's test and runs it. A line whose
-text occurs once in the file is found wherever it has moved to. A line whose
-text repeats must be within ten lines of the recorded number, and the nearest
-one is taken. The programs of the top-level rows, the debug programs and ROM
-and the FPU vectors do not depend on the RTL, so the first row to start makes
-them in ``build/mutants`` while the others wait, and every copy gets them from
-there. Each row removes its old result first.
+Every test of the table gets one copy of the tree in ``build/mutants/TEST``,
+and every row of that test is planted in it as an alternative of the
+statement that holds the row's line. The copy picks one alternative at time
+0 from the environment variable ``MLN_MUTANT``, which holds the row's number
+(32 for M32). Its models are therefore built once, with ``make TEST-build``,
+and the test is run once per row. With no number set, the copy runs the
+design unchanged. The design itself carries no alternative and no switch,
+only the copies do.
 
-The rows share one compiler cache (ccache, in ``build/ccache``) with the
-tree's own Verilator builds. Each row waits for the tree's build of its
-test's models, which fills the cache, so a row recompiles only the C++ files
-that its mutation changes (M17, for example, changes 2 of the 17 files of
-the fetch model). A mutation that adds or removes a signal changes the
-model's header, which every file includes, so that row compiles in full.
-Verilator would group the files into as many large units as it has build
-jobs, and any change would then recompile half the model, so the models that
-rows rebuild are built with ``--output-groups 0`` in the tree and in the
-copies alike. Every model is compiled at ``-O1``. With ``-O0`` a build took
-about a quarter less time, but the tests ran seven to more than nine times
-longer (test plan, "CI time"). ``VERILATOR_CCACHE=`` turns the cache off.
+``dv/mutants/run.py`` finds the row's line by its text. A line whose text
+occurs once in the file is found wherever it has moved to. A line whose text
+repeats must be within ten lines of the recorded number, and the nearest one
+is taken. The script then finds the whole statement around the line, back to
+the line after the previous statement's end and forward to the semicolon or
+the closing parenthesis of the condition, so that a row on a continuation
+line (M52, for example) or on a line that continues below (M14, M15) changes
+the statement it belongs to. It rewrites three kinds of statement:
 
-The rows are listed longest test first (``mutant-spec``, ``mutant-mlp``,
-``mutant-top``, ``mutant-debug``, ``unit-lsu``, ``unit-spec``,
-``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short unit tests).
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-A test that fails kills the mutant. A mutant that does not build, or whose
-build or test does not finish within ``MUTANT_TIMEOUT`` seconds of wall-clock
-time (1800 by default), counts as not killed, and so does one that survives. A
-row that writes no result fails too. The summary prints one line per row with
-its verdict and the seconds its build and its test took. Any mutant that is
-not killed and not listed in ``dv/mutants/waivers.tsv`` fails the target.
+   * - Statement
+     - Rewritten as
+   * - Procedural assignment or ``return``, with or without a case label
+     - ``LABEL: if (mutant_select == N) begin NEW end else begin OLD end``
+   * - Continuous assignment
+     - ``assign LHS = (mutant_select == N) ? (NEW) : (OLD);``
+   * - ``if`` or ``else if`` condition
+     - ``if ((mutant_select == N) ? (NEW) : (OLD)) begin``
 
-One mutant is waived. M39 changes a line that only feeds a lint sink with no
-load (``unused_cpf`` in the small build's register state), so it cannot
-change any output.
+For example, M27 becomes ``CsrMedeleg: if (mutant_select == 27) begin
+medeleg_d = csr_new[NumExcCauses-1:0] | MedelegWritable; end else begin
+medeleg_d = csr_new[NumExcCauses-1:0] & MedelegWritable; end``. Rows on the
+same statement are chained, one alternative per row, and each alternative
+is the old statement with only that row's line replaced. ``run.py --plan``
+prints the route of every row and every rewritten statement.
+
+Every mutated module gets a variable ``mutant_select`` that an ``initial``
+block reads from ``MLN_MUTANT`` through Verilator's ``$c32``. The block stops
+the simulation with ``$fatal`` when the number is set but names no row of
+the copy, and a value that is not a positive decimal number reads as -1, so
+a wrong selection can never run the design unmutated. Make passes the
+environment to every simulation it starts, so the selection reaches every
+model of a test without a change to the testbenches or makefiles.
+
+A row that the script cannot rewrite safely gets a copy of its own with the
+line replaced, the route every row took before. That is the case for a
+declaration, a loop or case header, a change outside the condition or the
+right-hand side, a statement that overlaps another row's without being the
+same one, and a file without a module to hold the selection. When a shared
+copy does not build, every row of it falls back in the same way. The summary
+lists the rows that ran in a copy of their own.
+
+A copy first runs its test with no mutant selected, and that run must pass.
+A failure there means the copy no longer behaves as the design, so its rows
+are reported as ``no-baseline`` and fail ``make mutants`` rather than count
+as kills. Then each row runs in turn, one after another, because their logs
+share the copy's build folder. Each copy is a make job of its own
+(``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
+``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
+``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short
+unit tests), so ``make -j`` runs the copies in parallel next to the other CI
+targets. The programs of the top-level rows, the debug programs and ROM and
+the FPU vectors do not depend on the RTL, so the first job to start makes
+them in ``build/mutants`` while the others wait, and every copy gets them
+from there. A copy builds each model once, so it turns off the compiler
+cache and Verilator's one file per unit (``VERILATOR_CCACHE=`` and
+``VERILATOR_UNGROUPED=`` on the copy's make command line).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - ``killed``
+     - The test failed with the row selected.
+   * - ``equivalent``
+     - The row's equivalence proof passed (see below).
+   * - ``survived``
+     - The test passed with the row selected.
+   * - ``build-error``, ``timeout``
+     - The row's own copy did not build, or a build or test did not finish
+       within ``MUTANT_TIMEOUT`` seconds of wall-clock time (1800 by
+       default). Neither is a kill.
+   * - ``no-baseline``
+     - The unmutated run of the shared copy failed.
+   * - ``gone``
+     - The row's line is no longer in its file.
+   * - ``not-proved``
+     - The proof failed, ended without a result or did not run.
+
+Only ``killed`` and ``equivalent`` pass. A row that is neither and is not
+waived in ``dv/mutants/waivers.tsv`` fails the target, and so does a row
+that writes no result and a copy whose unmutated run failed. The summary
+prints one line per copy with its build time, its build CPU and its
+unmutated run, and one line per row with its verdict, its route (``shared``,
+``own`` or ``proof``) and the seconds of its build and its test.
+
+Rows proved equivalent
+~~~~~~~~~~~~~~~~~~~~~~
+
+A row whose line cannot change any output is proved equivalent instead of
+simulated. ``waivers.tsv`` gives it the kind ``equivalent``, and
+``make mutants`` runs ``dv/mutants/equivalence/prove.py ID`` as a job of
+its own. The script applies the row's line to a copy of its file, renames
+the module with a ``_mutant`` suffix, and runs SymbiYosys on a miter that
+drives the original and the mutant from reset with the same inputs and
+asserts that their outputs are equal. The proof passes only when every
+configuration ends with ``PASS``. A failed assertion, an error, an unknown
+result or a time-out fails the row.
+
+M39 changes a line that only feeds ``unused_cpf``, a lint sink of the small
+build with no load. Its miter (``mln_regstate_control_miter.sv``) compares
+every output of ``mln_regstate_control`` for four configurations: the
+integer file (four read ports, two write ports, register 0 hard-wired) and
+the FP file (three read ports, one write port), each with one and with two
+checkpoints. The NA bits and producer tags of the WRF and CPF are outputs,
+so equal outputs also mean equal state, and k-induction with smtbmc and
+bitwuzla proves the miter at depth 2. The large build does not elaborate the
+line, and its two configurations are proved as well. To check that the miter
+can fail, we ran it once on a mutation of the read NA output (``&&`` to
+``||``), and every configuration failed at step 1.
 
 History of the table
 --------------------
@@ -207,16 +293,120 @@ History of the table
        gone and the row left the table. No row was drawn in its place. The
        lines of M14, M20, M32 and M35 moved and their numbers were updated.
 
+   * - M39
+     - Its waiver was replaced by an equivalence proof of the register
+       state control (see "Rows proved equivalent"), so the row no longer
+       runs the programs of ``mutant-spec``.
+
 Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. In the last ``make -j8 ci`` (test plan, "CI time") the 49 rows then in
-the table were run: 47 were killed, M39 survived and is waived, and M57's line
-was gone, so M57 left the table, which now holds 48 rows. In the
-``.ci/run`` before, every one of the 46 rows then in the table was run: 44 were killed, and M32 and M39 survived and were waived, so the target
-passed. The last ``make -j4 mutants``, on the table as it stood before the
-registered flush and before M37 left, ran all 52 rows: 51 were killed, among
-them M53 to M58 and M32 with ``mutant-mlp``, and M39 survived and is waived,
-so the target passed (test plan, "CI time"). After the registered flush, M34,
-M35, M38 and M40 were run alone against ``unit-spec`` and killed.
+run. One ``make -j4 mutants`` of revision ec11325, from an empty
+``build/mutants``, ran all 48 rows of the table: 47 were killed and M39 was
+proved equivalent, no row fell back to a copy of its own, and every copy
+passed its unmutated run, so the target passed. The shared machine had a
+load average of 30 to 38 from other work during the run, which inflates
+wall times more than CPU times.
+
+.. list-table:: Copies of ``make -j4 mutants`` (seconds)
+   :header-rows: 1
+   :widths: 16 10 10 12 52
+
+   * - Copy
+     - Build
+     - Build CPU
+     - Unmutated run
+     - Rows (test seconds), all killed
+   * - ``mutant-spec``
+     - 452
+     - 275
+     - 392
+     - M51 (4), M52 (5)
+   * - ``mutant-mlp``
+     - 441
+     - 269
+     - 151
+     - M32 (185)
+   * - ``mutant-top``
+     - 443
+     - 268
+     - 132
+     - M07 (6), M13 (5), M29 (3)
+   * - ``mutant-debug``
+     - 460
+     - 277
+     - 75
+     - M53 (4), M54 (4), M55 (3), M56 (7), M58 (7)
+   * - ``unit-lsu``
+     - 258
+     - 160
+     - 56
+     - M20 (2), M33 (5)
+   * - ``unit-spec``
+     - 158
+     - 97
+     - 23
+     - M34 (2), M35 (1), M38 (2), M40 (1)
+   * - ``mutant-fpu``
+     - 136
+     - 82
+     - 38
+     - M42 (29), M43 (12), M44 (10), M46 (14), M47 (14), M48 (11)
+   * - ``unit-fetch``
+     - 264
+     - 163
+     - 12
+     - M01 (5), M05 (4), M12 (3), M17 (2), M18 (2), M19 (2), M23 (3),
+       M26 (6), M28 (2), M31 (7)
+   * - ``unit-pipe``
+     - 723
+     - 483
+     - 5
+     - M06 (1), M14 (29), M16 (2), M21 (2), M22 (4), M25 (1), M30 (2)
+   * - ``unit-mmu``
+     - 264
+     - 157
+     - 11
+     - M03 (11), M15 (10)
+   * - ``unit-priv``
+     - 224
+     - 125
+     - 2
+     - M24 (2), M27 (2), M49 (2), M50 (2)
+   * - ``unit-decode``
+     - 219
+     - 130
+     - 12
+     - M09 (8)
+
+The proof of M39 took 106 s of wall time and 57 s of CPU for its four
+configurations.
+
+Before the copies were shared, the last ``make -j8 ci`` (test plan, "CI
+time") ran the 49 rows then in the table: 47 were killed, M39 survived and
+was waived, and M57's line was gone, so M57 left the table. In the
+``.ci/run`` before, 44 of the 46 rows then in the table were killed, and M32
+and M39 survived and were waived. After the registered flush, M34, M35, M38
+and M40 were run alone against ``unit-spec`` and killed.
+
+Two rows on one statement were checked in a trial copy of ``unit-fetch``
+with M12 and M61, a row of a later draw that changes the same ITLB flush
+statement. Both were killed, and the unmutated run passed. A probe row in the
+same trial on the header of the flush loop (``index < Entries`` to
+``index < Entries - 1``), which the script cannot rewrite, ran in a copy of
+its own as intended. It survived ``unit-fetch`` (see the known issues).
+
+Cost
+----
+
+The ``make -j4 mutants`` above took 3,420 s of CPU (3,277 user, 143
+system), or 57.0 minutes, and 1,725 s of wall time. The per-row route took
+76.4 minutes for 49 rows in the last ``make -j8 ci``. Of the 57.0 minutes,
+the twelve copy builds took 41.4, the unmutated runs and the rows 13.1, the
+proof 1.0, and the shared programs, vectors and the copying of the tree the
+rest. The four top-level tests build the same core model, so their four
+copies compile it four times (18.1 minutes). The rows themselves are cheap:
+apart from M32 (185 s), whose test runs the four-loads kernel twice, no row
+took more than 29 s.
+

@@ -388,8 +388,9 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 49
-     - every row of the mutant table
+     - 48
+     - every row of the mutant table, in one copy per test, and the
+       equivalence proof of M39
    * - ``coverage``
      - no
      - none
@@ -435,21 +436,16 @@ now. On the 8-core machine the wall time is then about an eighth of the CPU
 time plus the tail, and on two cores about half.
 
 Almost all of the CPU goes to three things: compiling the Verilator models,
-simulating the top-level and multi-core programs, and the mutant rows, each
-of which rebuilds one model and runs its test.
+simulating the top-level and multi-core programs, and the mutant copies, each
+of which builds the models of one test once and runs the test once per row.
 
 How the builds are shared
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every Verilator model of the tree and of the mutant copies compiles through
-one ccache in ``build/ccache`` (``VERILATOR_CCACHE``, empty for none). The
-cache's base folder is the repository root and the copies sit below it in
-``build/mutants``, so a copy that compiles an unchanged file gets the object
-of the tree's own build. Each mutant row depends on the tree's build of the
-models its test uses (``mutant_models_<test>`` in the mutants makefile). The
-tree builds those models anyway, for the unit tests and the suite, so the
-cache is full of the unmutated model by the time a row builds, and there is
-no separate warm-up build. The copy's Verilator front end always runs again.
+Every Verilator model of the tree compiles through one ccache in
+``build/ccache`` (``VERILATOR_CCACHE``, empty for none). The mutant copies
+do not use it: each copy builds its models once, with every row of its test
+planted, so no object of the tree could be reused (mutant document).
 
 With ``--build -j 2`` Verilator concatenates its output into two large C++
 units for the fast code and two for the slow code, and then any one-line
@@ -626,22 +622,25 @@ passed in 245 s of CPU, which the table gives. Of the 49 mutant rows, 47 were
 killed, M39 survived and is waived, and M57's line was gone, so the row left
 the table (mutant document).
 
-The run is still 75 minutes over the budget of 100. Nothing that CI ran was moved out of it, and the six new random-latency runs of ``spec_take_replay_store`` went into ``make tb-sweep`` instead of CI, because each takes about three minutes. The mutant rows take
+The run is still 75 minutes over the budget of 100. Nothing that CI ran was moved out of it, and the six new random-latency runs of ``spec_take_replay_store`` went into ``make tb-sweep`` instead of CI, because each takes about three minutes. In that run the mutant rows took
 the most: the seven rows of ``unit-pipe`` cost about 200 s each, because a
 change in the execution unit recompiles much of the pipeline testbench, the
 core-model rows of the BIU, the trigger unit and ``mutant-mlp`` 300 to 420 s,
 and the waived M39, which survives and so runs every program of
-``mutant-spec``, 234 s. The unit testbenches are built whole for the tree and
-their Verilator front end runs again for every row. The changes that would
-bring the total under the budget, none of them built yet:
+``mutant-spec``, 234 s.
 
-* One build per model for the mutant rows instead of one per row, with every
-  row's fault applied to one copy of the tree and picked at run time, so that
-  a row costs only its test.
-* An equivalence proof in place of the test run for a row that cannot change
-  an output (M39).
-* Verilator's inlining kept within each unit, so that a one-line fault
-  recompiles only its own unit's files.
+Since then every test of the mutant table has one copy of the tree with all
+its rows planted and picked at run time, and M39 is proved equivalent
+instead of simulated (mutant document, "How a mutant is run"). One
+``make -j4 mutants`` then took 57.0 minutes of CPU against the 76.4 above:
+41.4 for the twelve copy builds, 13.1 for the unmutated runs and the rows and
+1.0 for the proof (mutant document, "Cost"). The whole of ``make ci`` has not
+been run again since. The changes that would bring the total under the
+budget, none of them built yet:
+
+* One copy for the four top-level mutant tests, which build the same core
+  model, so that it is compiled once instead of four times (about 13.5
+  minutes of CPU less in that run).
 * The three-core models built with the core as a hierarchical block, so
   that its C++ is compiled once rather than for the whole three-core top.
 

@@ -99,7 +99,7 @@ alone:
 | `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make coverage` | after `make test COVERAGE=1` (outside CI): merges the coverage databases of its unit and top-level runs, and checks line and branch coverage of `rtl/` over both builds and the cover points of the test plan |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, each copy recompiling only what its mutation changes through the compiler cache that the tree's own builds fill |
+| `make mutants` | plants every row of `dv/mutants/mutants.tsv` in one copy of the tree per test, picked at run time, builds each copy once and runs its test unmutated and then once per row; rows that cannot change an output are proved equivalent with SymbiYosys instead |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
