@@ -101,7 +101,8 @@ A copy first runs its test with no mutant selected, and that run must pass.
 A failure there means the copy no longer behaves as the design, so its rows
 are reported as ``no-baseline`` and fail ``make mutants`` rather than count
 as kills. Then each row runs in turn, one after another, because their logs
-share the copy's build folder. Each copy is a make job of its own
+share the copy's build folder. A copy whose rows were all killed is removed
+afterwards, and any other copy is kept for its logs. Each copy is a make job of its own
 (``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
 ``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
 ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short

@@ -441,14 +441,20 @@ def run_copy(test, rows, root, timeout, seeds, results):
             passed = status == 0
             summary.write_text(result_line(test, "-", test, "passed" if passed else "failed", "copy", build,
                                            baseline, "" if passed else output[-400:]))
+            verdicts = []
             for row in shared:
                 if passed:
                     status, output, *test_run = make(work, test, timeout, number(row))
                     verdict, detail = test_verdict(status, output)
                 else:
                     verdict, detail, test_run = "no-baseline", "the unmutated copy failed its test", zero
+                verdicts.append(verdict)
                 (results / f"{row['id']}.result").write_text(
                     result_line(row["id"], row["unit"], test, verdict, "shared", zero, test_run, detail))
+
+            # A copy is kept for its logs only when a row needs a look
+            if all(verdict == "killed" for verdict in verdicts):
+                shutil.rmtree(work, ignore_errors=True)
 
     for row in rows:
         if row["id"] in fallbacks:
