@@ -528,7 +528,7 @@ def report(rows, results_dir, waivers, copies):
         note = ""
         if verdict in ("killed", "equivalent"):
             passed += 1
-        elif waivers.get(row["id"], {}).get("kind", "waived") == "waived":
+        elif row["id"] in waivers and waivers[row["id"]].get("kind", "waived") == "waived":
             note = "  waived"
         else:
             bad.append(row["id"])
