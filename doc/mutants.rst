@@ -398,6 +398,14 @@ same trial on the header of the flush loop (``index < Entries`` to
 ``index < Entries - 1``), which the script cannot rewrite, ran in a copy of
 its own as intended. It survived ``unit-fetch`` (see the known issues).
 
+The 36 rows of a later draw (M59 to M102) whose tests are unit tests, which
+are not in this table yet, were planted in the same way in trial copies of
+the seven unit tests of this tree, together with the rows above
+(``run.py --table`` on that draw's table). Every copy built and passed its
+unmutated run, and no row fell back. M74's line is not in this tree, 29 rows
+were killed, and M62, M63, M79, M85, M88 and M95 survived. M79 and M88 were
+also run in copies of their own, the earlier route, and survived there too.
+
 Cost
 ----
 
