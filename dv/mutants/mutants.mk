@@ -1,4 +1,4 @@
-# Mutant runs: the rows of mutants.tsv planted in one copy of the tree per test and run against it
+# Mutant runs: the rows of mutants.tsv planted in one copy of the tree per model and run against their tests
 
 MUTANT_UNITS ?= fetch,icache,decode,issue,exu,regstate,spec,lsu,mmu,priv,biu,fpu,common
 MUTANT_DIR := $(BUILD)/mutants
@@ -16,8 +16,9 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
 # One make target per job of run.py, longest first, so that make -j runs them
-# in its own job slots next to the other CI targets: a copy per test (its
-# result file is RESULTS/TEST.result), a row that needs a copy of its own and
+# in its own job slots next to the other CI targets: a copy per model (its
+# result file is RESULTS/COPY.result, where the top-level tests share the copy
+# core), a row that needs a copy of its own and
 # an equivalence proof (RESULTS/ID.result). The programs and vectors that the
 # copies share are made by the first job to start, under a lock, and not as a
 # prerequisite, because the suite makes the same files from a sub-make of its

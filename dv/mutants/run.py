@@ -38,10 +38,13 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT", "OBJCACHE")
              and not key.startswith("CCACHE_")}
 COPY_MAKE_VARS = ["VERILATOR_CCACHE=", "VERILATOR_UNGROUPED="]
-# Tests from the longest to the shortest, so that make -j does not end on a
-# long one; a test missing here goes last
-TEST_ORDER = ["mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu",
-              "unit-fetch", "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
+# The top-level tests all run the large core model, so their rows share one
+# copy and one build of it. Every other test has a copy of its own.
+COPY_OF_TEST = {test: "core" for test in ("mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "mutant-fp")}
+# Copies from the longest to the shortest, so that make -j does not end on a
+# long one; a copy missing here goes last
+TEST_ORDER = ["core", "unit-pipe", "unit-lsu", "unit-fetch", "unit-mmu", "unit-decode", "unit-priv", "unit-spec",
+              "mutant-fpu"]
 FIELDS = ["id", "unit", "test", "verdict", "route", "build_seconds", "test_seconds", "build_cpu", "test_cpu",
           "detail"]
 SELECT = "mutant_select"
@@ -276,7 +279,7 @@ def module_header_end(lines):
 
 
 def plan_copy(rows):
-    """The rows of one test that the shared copy carries, per file, and those
+    """The rows that a shared copy carries, per file, and those
     that fall back."""
     by_file = {}
     for row in rows:
@@ -415,42 +418,56 @@ def run_own(row, root, timeout, seeds, results):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def run_copy(test, rows, root, timeout, seeds, results):
-    """One copy for the rows of a test: build, run unmutated, then each row."""
+def run_copy(name, rows, root, timeout, seeds, results):
+    """One copy for the rows of the tests that share its models: build, run
+    each test unmutated, then each row against its own test."""
     files, fallbacks = plan_copy(rows)
     shared = [row for row in rows if row["id"] not in fallbacks]
-    work = root / test
+    tests = list(dict.fromkeys(row["test"] for row in rows))
+    work = root / name
     zero = (0, 0)
-    summary = results / f"{test}.result"
+    summary = results / f"{name}.result"
     summary.unlink(missing_ok=True)
     for row in rows:
         (results / f"{row['id']}.result").unlink(missing_ok=True)
 
+    def add(first, second):
+        return tuple(a + b for a, b in zip(first, second))
+
     if shared:
         copy_tree(work, seeds)
         plant(work, files, [number(row) for row in shared])
-        status, output, *build = make(work, f"{test}-build", timeout)
+        build, status, output = zero, 0, ""
+        for test in tests:
+            status, output, *step = make(work, f"{test}-build", timeout)
+            build = add(build, step)
+            if status != 0:
+                break
         if status != 0:
             # A copy that does not build sends all its rows to copies of their own
-            summary.write_text(result_line(test, "-", test, "build-error" if status else "timeout", "copy", build,
-                                           zero, output[-400:]))
+            summary.write_text(result_line(name, "-", ",".join(tests), "build-error" if status else "timeout",
+                                           "copy", build, zero, output[-400:]))
             fallbacks.update({row["id"]: ("own", "the shared copy did not build") for row in shared})
             shared = []
         else:
-            status, output, *baseline = make(work, test, timeout)
-            passed = status == 0
-            summary.write_text(result_line(test, "-", test, "passed" if passed else "failed", "copy", build,
-                                           baseline, "" if passed else output[-400:]))
+            baseline, failed = zero, []
+            for test in tests:
+                status, output, *step = make(work, test, timeout)
+                baseline = add(baseline, step)
+                if status != 0:
+                    failed.append(f"{test}: {output[-300:]}")
+            summary.write_text(result_line(name, "-", ",".join(tests), "failed" if failed else "passed", "copy",
+                                           build, baseline, " ".join(failed)))
             verdicts = []
             for row in shared:
-                if passed:
-                    status, output, *test_run = make(work, test, timeout, number(row))
+                if not failed:
+                    status, output, *test_run = make(work, row["test"], timeout, number(row))
                     verdict, detail = test_verdict(status, output)
                 else:
                     verdict, detail, test_run = "no-baseline", "the unmutated copy failed its test", zero
                 verdicts.append(verdict)
                 (results / f"{row['id']}.result").write_text(
-                    result_line(row["id"], row["unit"], test, verdict, "shared", zero, test_run, detail))
+                    result_line(row["id"], row["unit"], row["test"], verdict, "shared", zero, test_run, detail))
 
             # A copy is kept for its logs only when a row needs a look
             if all(verdict == "killed" for verdict in verdicts):
@@ -461,7 +478,7 @@ def run_copy(test, rows, root, timeout, seeds, results):
             reason, detail = fallbacks[row["id"]]
             if reason == "gone":
                 (results / f"{row['id']}.result").write_text(
-                    result_line(row["id"], row["unit"], test, "gone", "-", zero, zero, detail))
+                    result_line(row["id"], row["unit"], row["test"], "gone", "-", zero, zero, detail))
             else:
                 run_own(row, root, timeout, seeds, results)
 
@@ -488,7 +505,7 @@ def jobs(rows, waivers):
     tests = {}
     for row in rows:
         if row["id"] not in proofs:
-            tests.setdefault(row["test"], []).append(row)
+            tests.setdefault(COPY_OF_TEST.get(row["test"], row["test"]), []).append(row)
     rank = {test: index for index, test in enumerate(TEST_ORDER)}
     return sorted(tests, key=lambda test: rank.get(test, len(TEST_ORDER))) + proofs, tests
 
