@@ -87,6 +87,7 @@ class mln_tb_bus_checker;
     invalidated.delete();
     snoops.delete();
     uncached_reads.delete();
+    if (options.bus_match_offset) mln_tb_report::note("bus", "drains are paired with committed stores by page offset");
   endfunction
 
   local function void fail(string message);
@@ -373,6 +374,17 @@ class mln_tb_bus_checker;
     store.after_log = after_log;
     store.before_retire = before_retire || pma_is_io(paddr);
     if (paddr < 40'h00_0000_1000) return;
+    if (options.bus_match_offset) begin
+      foreach (early_drains[i]) begin
+        if (same_word(early_drains[i].paddr, paddr) && (early_drains[i].mask & store.mask) != 0) begin
+          compare_drain(early_drains[i], store);
+          early_drains.delete(i);
+          return;
+        end
+      end
+      stores.push_back(store);
+      return;
+    end
     if (early_drains.size() > 0 && early_drains[0].paddr != word_of(paddr))
       fail($sformatf("drain to %h (mask %b, data %h) came before its store retired, but the next committed store is record %0d at %h%s",
                      early_drains[0].paddr, early_drains[0].mask, early_drains[0].data, record, paddr,
@@ -390,6 +402,12 @@ class mln_tb_bus_checker;
 
   static function paddr_t word_of(paddr_t address);
     return {address[PaWidth-1:3], 3'b0};
+  endfunction
+
+  // The comparison mode sees only the page offset of the word
+  local function bit same_word(paddr_t first, paddr_t second);
+    if (options.bus_match_offset) return first[11:3] == second[11:3];
+    return first[PaWidth-1:3] == second[PaWidth-1:3];
   endfunction
 
   // Names the store of an open or failed epoch that a stray drain matches, if any
@@ -432,7 +450,7 @@ class mln_tb_bus_checker;
       fail($sformatf("store drained into line %h, which the core does not hold", {drained.paddr[PaWidth-1:6], 6'b0}));
 
     foreach (stores[i]) begin
-      if (stores[i].paddr[PaWidth-1:3] == drained.paddr[PaWidth-1:3] && (stores[i].mask & drained.mask) != 0) begin
+      if (same_word(stores[i].paddr, drained.paddr) && (stores[i].mask & drained.mask) != 0) begin
         index = i;
         break;
       end
@@ -441,7 +459,7 @@ class mln_tb_bus_checker;
       compare_drain(drained, stores[index]);
       stores.delete(index);
     end else begin
-      source = (scoreboard != null) ? scoreboard.held_store(drained.paddr, drained.mask) : "";
+      source = (scoreboard != null) ? scoreboard.held_store(drained.paddr, drained.mask, options.bus_match_offset) : "";
       if (source != "")
         fail($sformatf("drain to %h (mask %b, data %h) of %s, whose epoch has not committed", drained.paddr,
                        drained.mask, drained.data, source));

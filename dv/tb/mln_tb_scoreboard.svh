@@ -99,8 +99,10 @@ class mln_tb_scoreboard;
     return insn[6:0] == 7'h2F;
   endfunction
 
-  static function bit stores_to(trace_retire_t record, paddr_t word, bit [7:0] mask);
-    if (!record.mem_write || record.trap || record.mem_paddr[PaWidth-1:3] != word[PaWidth-1:3]) return 0;
+  static function bit stores_to(trace_retire_t record, paddr_t word, bit [7:0] mask, bit offset_only = 0);
+    if (!record.mem_write || record.trap) return 0;
+    if (offset_only ? record.mem_paddr[11:3] != word[11:3] : record.mem_paddr[PaWidth-1:3] != word[PaWidth-1:3])
+      return 0;
     return (mln_tb_bus_checker::byte_mask(64'(record.mem_paddr), record.mem_size) & mask) != 0;
   endfunction
 
@@ -110,8 +112,8 @@ class mln_tb_scoreboard;
   endfunction
 
   // The store of an open epoch to these bytes, or an empty string
-  function string held_store(paddr_t word, bit [7:0] mask);
-    foreach (held[i]) if (stores_to(held[i], word, mask)) return describe_store(held[i]);
+  function string held_store(paddr_t word, bit [7:0] mask, bit offset_only = 0);
+    foreach (held[i]) if (stores_to(held[i], word, mask, offset_only)) return describe_store(held[i]);
     return "";
   endfunction
 

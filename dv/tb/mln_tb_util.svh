@@ -115,6 +115,10 @@ class mln_tb_options;
   int unsigned mtime_period = 40;
   line_key_t bad_lines[$];
 
+  // For comparison with the earlier bus checker, which matched the reference's virtual addresses: drains
+  // and committed stores are paired by page offset and in any order (+bus_match=page_offset)
+  bit bus_match_offset = 0;
+
   // Self-test only
   int unsigned traffic_cycles = 20_000;
   string inject = "";
@@ -123,6 +127,10 @@ class mln_tb_options;
     string text;
     void'($value$plusargs("name=%s", name));
     void'($value$plusargs("image=%s", image));
+    if ($value$plusargs("bus_match=%s", text)) begin
+      if (text == "page_offset") bus_match_offset = 1;
+      else if (text != "physical") $fatal(1, "+bus_match=%s: expected physical or page_offset", text);
+    end
     void'($value$plusargs("commits=%s", commits));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("policy=%s", policy));
