@@ -257,6 +257,11 @@ $(foreach name,$(TB_FORCED_FAIL_CASES),\
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)
+# A deferred store that rewrites a pointer, read ahead, so that the store through it changes page on the
+# alias fail
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(SW_BUILD),spec_alias_pointer_store,1,fixed,0,$(policy),alias_fail,+min_fails=1))
+$(call tb_add,suite,small,$(SW_BUILD),spec_alias_pointer_store,1,fixed,0,exclusive,alias_fail,+min_fails=1)
 # Four hits behind a miss, the first on the snooped line, so that more loads wait for a late mark than the
 # late queue holds
 $(foreach policy,exclusive simultaneous,\
@@ -722,7 +727,8 @@ policy-ratio: $(TB_ratio_RUNS:%=$(TB_RATIO)/%.result)
 # -----------------------------------------------------------------------------
 
 TB_PLANTED_TABLE := $(TB_DIR)/planted.tsv
-TB_PLANTED_CASES := spec_snoop_replay $(TB_FORCED_FAIL_CASES)
+TB_PLANTED_DRAIN := spec_alias_pointer_store
+TB_PLANTED_CASES := spec_snoop_replay $(TB_FORCED_FAIL_CASES) $(TB_PLANTED_DRAIN)
 TB_PLANTED_SEEDS := $(foreach name,$(TB_PLANTED_CASES),$(foreach suffix,hex commits,\
                       --seed $(SW_BUILD)/$(name).$(suffix)=$(SW_BUILD)/$(name).$(suffix)))
 
@@ -744,6 +750,30 @@ planted-failed-store: planted-failed-store-build
 	  $(MAKE) -s tb-run NAME=$$name SEED=13 LATENCY=random POLICY=simultaneous \
 	    TB_ARGS="$(TB_SNOOP_LINE) +snoop_speculative=200" || exit 1; \
 	done
+
+# P02 keeps the entries of a failed epoch as committed stores. It runs on a model with the RTL's
+# assertions compiled out, because the store queue's own checks would stop the run before a drain reaches
+# the bus checker. The program runs first with the earlier page-offset match, whose result is only
+# printed, and then with the physical match, which decides.
+TB_PLANTED_MODEL := $(TB_BUILD)/planted/Vmln_tb_top
+
+.PHONY: planted-failed-drain planted-failed-drain-build
+
+$(TB_PLANTED_MODEL): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS)
+	mkdir -p $(TB_BUILD)/planted
+	$(TB_VERILATOR) $(TB_FLAGS) $(tb_output_large) --coverage-user +define+SYNTHESIS -GBuild=$(tb_build_index_large) \
+	  -f $(TB_RTL_FILELIST) $(TB_CLASSES) $(TB_DIR)/mln_tb_top.sv $(TB_COVER_BINDS) --top-module mln_tb_top \
+	  -Mdir $(TB_BUILD)/planted -o Vmln_tb_top
+
+planted-failed-drain-build: $(TB_PLANTED_MODEL) $(SW_BUILD)/$(TB_PLANTED_DRAIN).hex $(SW_BUILD)/$(TB_PLANTED_DRAIN).commits
+
+planted-failed-drain: planted-failed-drain-build
+	@mkdir -p $(TB_BUILD)/runs
+	@$(TB_RUN_CASE); \
+	if tb_run_case $(TB_PLANTED_DRAIN).planted.page_offset planted $(TB_PLANTED_DRAIN) 1 fixed 0 exclusive \
+	  +min_fails=1 +bus_match=page_offset; then echo "planted-failed-drain: the page-offset match passes"; \
+	else echo "planted-failed-drain: the page-offset match fails"; fi; \
+	tb_run_case $(TB_PLANTED_DRAIN).planted.physical planted $(TB_PLANTED_DRAIN) 1 fixed 0 exclusive +min_fails=1
 
 # -----------------------------------------------------------------------------
 # Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
