@@ -734,6 +734,25 @@ five cycles after the branch resolved (E1, E2, E3, W and the shadow cycle)
 when nothing stalls, inside the specification's limit of 10. The events 19 to
 22 count these cycles.
 
+One case does not wait for W. A replayed load whose line was snooped away
+between its fill and its replay misses again at W and holds W for a whole
+fill. If a younger replayed branch has resolved mispredicted in E1 meanwhile
+and the younger checkpoint does not follow it, its fail will restore every
+open epoch and restart at the committed PC, and nothing the older replays do
+can change that. ``mln_spec`` therefore fails every epoch at once from the
+flag of the resolved branch (see "Branch fail of epoch 1 alone") when the
+oldest W slot was a replayed load waiting for its fill in the cycle before
+(``replay_remiss_i``, registered). The cause is the branch's, no checkpoint
+is taken until the branch has retired again, and events 21 and 22 count the
+redirect. The branch may reach W in the cycle of this fail, and both give
+the same outcome. A branch that the younger checkpoint follows still waits
+for W, because that checkpoint restarts at the branch's target and the
+branch must retire in the older epoch first. When the waiting load is the
+last replay of the older epoch and the branch belongs to the younger one, the
+older epoch would have committed before the fail at W, and the early fail
+takes it too. That costs the older epoch's work but keeps the redirect within
+the limit.
+
 A fail is decided in one cycle and acts in the next, the shadow cycle of its
 flush (see "Fail timing" below). It flushes the pipeline, restores the WRF,
 clears the failed DQs and rewinds every surviving DQ, so replays killed in
@@ -1018,9 +1037,10 @@ The hpm increments leave from flops, so each one shows one cycle after its
 event. The redirect-latency increment is computed in the decision cycle of the
 fail and shows in the shadow cycle, which is the cycle the redirect is sent.
 Appends are counted after the shadow-cycle gate. An increment is four bits
-wide and saturates at 15, and no maximum is kept. A replayed branch held at W
-behind an older replay that misses again (about 200 cycles) therefore counts
-as 15, and the events cannot show by how far it missed the 10-cycle target.
+wide and saturates at 15, and no maximum is kept. A replayed branch that the
+younger checkpoint follows and that is held at W behind an older replay that
+misses again (one fill) therefore counts as 15, and the events cannot show by
+how far it missed the 10-cycle target.
 
 Checks
 ^^^^^^

@@ -486,11 +486,18 @@ merged in, before the front end's part of the change was merged.
        past the 10-cycle redirect requirement. Events 19 to 22 clamp each
        latency at 15.
      - medium
-     - None yet. The case stays open in the known issues.
+     - A branch that the younger checkpoint does not follow fails every
+       epoch and restarts at the committed PC, whatever the older replays
+       do, so ``mln_spec`` fails at once from the resolved-branch flag when
+       the oldest W slot waited for a refill in the cycle before. A branch
+       that the younger checkpoint follows still waits for W, so that case
+       stays open in the known issues.
      - ``selfcheck/review_s6_remiss_redirect``: each round reads events 19 to
        22 and fails if its branch took more than 10 cycles, and a speculating
-       run fails if no load missed again. Wanted in the RTL:
-       ``cover_mispredict_behind_remiss`` and a maximum-latency capture.
+       run fails if no load missed again. Its first rounds put a correctly
+       predicted branch in front, which takes the second checkpoint, and
+       the speculating runs require ``cover_mispredict_behind_remiss``. On
+       the large build the later rounds still fail.
    * - S7
      - ``dcsr.step`` is set and ``dret`` returns to a missing load under a
        speculating policy. The load takes a checkpoint, the step end fails

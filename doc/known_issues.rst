@@ -198,15 +198,22 @@ with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
 
    * - Runs
      - Reason
-   * - ``review_s6_remiss_redirect`` under the speculating policies of both
-       builds
-     - Review row S6, not fixed. A snoop removes the line of a deferred load
-       between its fill and its replay, and the load misses again at W
-       while the deferred branch behind it has already resolved
-       mispredicted in E1. The branch fails only from W, so its redirect
+   * - ``review_s6_remiss_redirect`` under the speculating policies of the
+       large build
+     - Review row S6, fixed only where the branch's fail restarts every
+       epoch. A snoop removes the line of a deferred load between its fill
+       and its replay, and the load misses again at W while the deferred
+       branch behind it has already resolved mispredicted in E1. In the
+       program's plain rounds the branch is new to the predictor, so the
+       second checkpoint is taken just after it, and the fail of that
+       epoch alone must wait for the branch to retire at W. Its redirect
        waits for the second fill (an L2 hit of about 35 cycles here), past
        the 10-cycle requirement, and the round reads a clamped latency of
-       15 from events 19 and 20.
+       15 from events 19 and 20. Failing that epoch from E1 would need the
+       branch's target, history and return-stack pointer at resolution and
+       a replayed branch that does not fail twice, which is not a small
+       change. The testbench prints the longest redirect of each kind at
+       the end of a run.
    * - ``spec_take_replay_store`` under the simultaneous policy at fixed
        latency (seed 1), and in ``make tb-sweep`` under both speculating
        policies at random latency with snoops (seeds 21 to 23)

@@ -167,6 +167,7 @@ module mln_core #(
   logic inflight_na;
   mln_spec_pkg::branch_fail_t branch_fail;
   mln_spec_pkg::branch_resolve_t branch_resolve;
+  logic replay_remiss;
   logic replay_fault;
   seq_t replay_fault_seq;
   logic squash;
@@ -442,6 +443,7 @@ module mln_core #(
       .inflight_na_o       (inflight_na),
       .branch_fail_o       (branch_fail),
       .branch_resolve_o    (branch_resolve),
+      .replay_remiss_o     (replay_remiss),
       .replay_fault_o      (replay_fault),
       .replay_fault_seq_o  (replay_fault_seq),
       .squash_o            (squash),
@@ -662,6 +664,7 @@ module mln_core #(
       .mshr_pending_i    (mshr_pending),
       .branch_fail_i     (branch_fail),
       .branch_resolve_i  (branch_resolve),
+      .replay_remiss_i   (replay_remiss),
       .replay_fault_i    (replay_fault),
       .replay_fault_seq_i(replay_fault_seq),
       .squash_i          (squash),

@@ -141,6 +141,7 @@ module mln_formal_spec_na (
       .mshr_pending_i    ('0),
       .branch_fail_i     (branch_fail),
       .branch_resolve_i  (branch_resolve),
+      .replay_remiss_i   (1'b0),
       .replay_fault_i    (1'b0),
       .replay_fault_seq_i('0),
       .squash_i          (1'b0),

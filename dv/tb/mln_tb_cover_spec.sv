@@ -25,7 +25,10 @@ module mln_tb_cover_spec (
     input mln_pkg::epoch_t               current_q,
     input logic                          inflight_na_i,
     input logic                          head_present,
-    input mln_pkg::dq_entry_t            head
+    input mln_pkg::dq_entry_t            head,
+    input logic                          resolved_q,
+    input logic                          resolved_young_q,
+    input logic                          redirect_done
 );
 
   import mln_pkg::*;
@@ -65,6 +68,40 @@ module mln_tb_cover_spec (
              !irq_q && !behind_div_pending_i && oldest_q == current_q && inflight_na_i,
              clk_i, rst_ni)
 
+  // Longest redirect of a replayed branch, for each restart point, without the
+  // saturation of events 19 to 22. The flag rises two cycles after the
+  // branch resolves and the redirect leaves one cycle after the fail.
+  longint unsigned cycle;
+  longint unsigned rise_cycle;
+  longint unsigned latency_max[2];
+  logic resolved_before;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle <= 0;
+      rise_cycle <= 0;
+      resolved_before <= 1'b0;
+      latency_max[0] <= 0;
+      latency_max[1] <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      resolved_before <= resolved_q;
+      if (resolved_q && !resolved_before) begin
+        rise_cycle <= cycle;
+      end
+      if (redirect_done && (cycle - rise_cycle + 4 > latency_max[resolved_young_q])) begin
+        latency_max[resolved_young_q] <= cycle - rise_cycle + 4;
+      end
+    end
+  end
+
+  final begin
+    if (latency_max[0] > 0 || latency_max[1] > 0) begin
+      $display("mln_tb: longest replayed-branch redirect %0d cycles to the checkpoint, %0d to the committed PC",
+               latency_max[1], latency_max[0]);
+    end
+  end
+
 endmodule
 
 bind mln_spec mln_tb_cover_spec u_tb_cover_spec (
@@ -89,5 +126,8 @@ bind mln_spec mln_tb_cover_spec u_tb_cover_spec (
     .current_q           (current_q),
     .inflight_na_i       (inflight_na_i),
     .head_present        (head_present),
-    .head                (head)
+    .head                (head),
+    .resolved_q          (resolved_q),
+    .resolved_young_q    (resolved_young_q),
+    .redirect_done       (redirect_done)
 );

@@ -651,7 +651,10 @@ $(foreach name,$(TB_REVIEW_S_FP_CASES),\
   $(foreach policy,off simultaneous,$(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,$(policy),fixed))\
   $(foreach policy,$(TB_POLICIES_small),$(call tb_add,suite,small,$(TB_FP_BUILD),$(name),1,fixed,0,$(policy),fixed)))
 $(foreach name,$(TB_REVIEW_S_SELFCHECK),$(call tb_review_s_all,$(TB_SELFCHECK_BUILD),$(name),fixed))
-$(call tb_review_s_all,$(TB_SELFCHECK_BUILD),review_s6_remiss_redirect,snoop_replay,$(TB_REVIEW_S_SYNC_ARGS))
+# S6: the speculating runs must see the branch fail from E1 behind the load that missed again
+$(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
+  $(call tb_add,suite,$(core),$(TB_SELFCHECK_BUILD),review_s6_remiss_redirect,1,fixed,0,$(policy),snoop_replay,$\
+    $(TB_REVIEW_S_SYNC_ARGS) $(if $(filter off,$(policy)),,+require_cover=cover_mispredict_behind_remiss))))
 $(call tb_review_s_all,$(TB_DEBUG_BUILD),review_s7_step_miss,debug,$(TB_DEBUG_ARGS))
 $(call tb_review_s_all,$(TB_DEBUG_REF_BUILD),review_s3_trigger_kill,fixed)
 $(call tb_review_s_all,$(SW_BUILD),review_s5_commit_snoop,snoop_commit,$(TB_REVIEW_S_SYNC_ARGS) +io_reads=10000005:48)

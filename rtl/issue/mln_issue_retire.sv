@@ -70,6 +70,7 @@ module mln_issue_retire (
     output logic                         [1:0] ahead_retire_o,
     output logic                         [1:0] behind_retire_o,
     output mln_spec_pkg::branch_fail_t         branch_fail_o,
+    output logic                               replay_remiss_o,
     output logic                               replay_fault_o,
     output mln_pkg::seq_t                      replay_fault_seq_o,
     output logic                               squash_o,
@@ -624,6 +625,7 @@ module mln_issue_retire (
     branch_fail_o.ras_pointer = w_i[branch_fail_slot].uop.pred.ras_pointer;
   end
 
+  assign replay_remiss_o = valid[first_slot] && behind[first_slot] && parked[first_slot];
   assign replay_fault_o = fault_fail;
   assign replay_fault_seq_o = w_i[!(valid[0] && behind[0])].seq;
   assign squash_o = squash || cpf_refetch;

@@ -54,6 +54,7 @@ module mln_spec #(
     // Fail sources
     input mln_spec_pkg::branch_fail_t    branch_fail_i,
     input mln_spec_pkg::branch_resolve_t branch_resolve_i,
+    input logic                          replay_remiss_i,
     input logic                          replay_fault_i,
     input mln_pkg::seq_t                 replay_fault_seq_i,
     input logic                          squash_i,
@@ -377,6 +378,25 @@ module mln_spec #(
   end
 
   assign branch_young_only = branch_fail_i.valid && two_open && resolved_young_q;
+
+  // A branch that will fail every epoch restarts at the committed PC, so it
+  // does not have to wait at W behind an older replayed load that missed
+  // again. We fail at once from the resolved flag, to keep its redirect
+  // inside the limit. A branch that the younger checkpoint follows must
+  // still retire first, because that checkpoint restarts behind it. The W
+  // state comes through a flop, like every other fail found outside W.
+  logic remiss_q;
+  logic branch_early;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remiss_q <= 1'b0;
+    end else begin
+      remiss_q <= replay_remiss_i;
+    end
+  end
+
+  assign branch_early = resolved_q && !resolved_young_q && remiss_q;
   assign lsu_fail_epoch = lsu_fail_q.epoch;
 
   // Fails found outside W come first, because a fail at W is decided from
@@ -406,6 +426,9 @@ module mln_spec #(
       end else if (scout_oldest && (dq_replay_empty[oldest_q] || scout_head_ready)) begin
         external_all   = 1'b1;
         external_cause = FailScout;
+      end else if (branch_early) begin
+        external_all   = 1'b1;
+        external_cause = FailMispredictAll;
       end
     end
   end
@@ -556,6 +579,8 @@ module mln_spec #(
         block_seq_d = replay_fault_seq_i;
       end else if (external_all && external_cause == FailPoison) begin
         block_seq_d = head.seq;
+      end else if (external_all && external_cause == FailMispredictAll) begin
+        block_seq_d = resolved_seq_q;
       end else if (!external_all && branch_fail_i.valid) begin
         block_seq_d = branch_fail_i.seq;
       end else begin
@@ -730,7 +755,7 @@ module mln_spec #(
   logic redirect_done;
   latency_t redirect_latency;
 
-  assign redirect_done = resolved_q && fail_o && branch_fail_i.valid;
+  assign redirect_done = resolved_q && fail_o && (branch_fail_i.valid || branch_early);
   assign redirect_latency = (redirect_cycles_q >= latency_t'('1) - latency_t'(2)) ? '1 :
       redirect_cycles_q + latency_t'(3);
 
@@ -909,6 +934,10 @@ module mln_spec #(
   `MLN_COVER(cover_commit_meets_fail, commit_pending_q && fail_q && fail_mask_q[oldest_q], clk_i,
              rst_ni)
   `MLN_COVER(cover_fail_older_after_younger, fail_young_q && fail_all, clk_i, rst_ni)
+  `MLN_COVER(cover_mispredict_behind_remiss,
+             fail_all && external_all && (external_cause == FailMispredictAll), clk_i, rst_ni)
+  `MLN_COVER(cover_mispredict_young_behind_remiss, resolved_q && resolved_young_q && remiss_q,
+             clk_i, rst_ni)
   `MLN_COVER(cover_fail_younger_after_older,
              fail_all_q && fail_mask_q == 2'b11 && lsu_fail_i.valid && lsu_fail_i.epoch != oldest_q,
              clk_i, rst_ni)

@@ -161,6 +161,7 @@ module mln_pipe_harness (
       .branch_fail_o       (),
       .spec_flush_o        (),
       .branch_resolve_o    (),
+      .replay_remiss_o     (),
       .replay_fault_o      (),
       .replay_fault_seq_o  (),
       .squash_o            (),

@@ -52,6 +52,7 @@ module mln_spec_tb;
       .mshr_pending_i    (vif.mshr_pending),
       .branch_fail_i     (vif.branch_fail),
       .branch_resolve_i  (vif.branch_resolve),
+      .replay_remiss_i   (1'b0),
       .replay_fault_i    (vif.replay_fault),
       .replay_fault_seq_i(vif.replay_fault_seq),
       .squash_i          (vif.squash),

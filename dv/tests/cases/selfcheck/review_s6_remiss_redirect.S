@@ -4,7 +4,8 @@
 // from 0 to 15. Each round reads the redirect-latency events and fails if its branch took more than the
 // requirement's 10 cycles, and a speculating run fails if no round missed again. A round in which the
 // snoop came after the load's replay fails every epoch and restarts before the branch, so its redirect
-// never reaches the target and its latency is not checked.
+// never reaches the target and its latency is not checked. The first rounds put a correctly predicted
+// branch in front, which takes the second checkpoint, so that the mispredicted one fails every epoch.
 #include "mln_test.h"
 
 #define COLD_FLUSH  0x00200008
@@ -46,6 +47,26 @@
     addi    s5, s5, 100
 1:
     add     s4, s4, a0
+    call    check_round
+.endm
+
+// A correctly predicted branch on the missing load takes the second checkpoint, so none is left for the
+// mispredicted one behind the load that misses again, and its fail restarts every epoch
+.macro busy_round adds
+    cold_caches
+    fence
+    read_events
+    ld      a1, 0(s0)
+    beqz    a1, 2f
+    .rept \adds
+    add     t3, t3, a1
+    .endr
+    ld      a0, 0(s6)
+    bnez    a1, 1f
+    addi    s5, s5, 100
+1:
+    add     s4, s4, a0
+2:
     call    check_round
 .endm
 
@@ -94,6 +115,10 @@ main:
     li      s8, 0
     li      t3, 0
 
+    busy_round 0
+    busy_round 2
+    busy_round 4
+    busy_round 8
     .rept PASSES
     remiss_pass
     .endr
