@@ -1171,6 +1171,16 @@ has left share it, and it keeps a mark only when all of them had the same
 one. A flush empties the queue and the spill, and no late mark is written in
 its cycle.
 
+In the core two entries are always enough. Every memory op leaves E3 once and
+in order, and an entry goes at the second such leave after it came. A load
+that hits in E3 does not park, and a parked load looks its line up again only
+while it waits at W, when E3 cannot move. Between the leaves of two
+consecutive memory ops the queue can therefore hold the older op's entry
+(from its E3 lookup or from its parked lookup) and the entry of the next op,
+held in E3 after its lookup, but never a third. The spill is kept so that
+the queue does not rely on this, and the testbench asserts it
+(``late_core_never_spills``).
+
 A line with a read bit is taken away only with a fail. Victim choice passes
 over ways with read bits; when all four have one, a prefetch fill is dropped,
 and a demand fill evicts one anyway and fails the oldest epoch that read it. A

@@ -459,14 +459,16 @@ Weaknesses and open points
        synth-unit PNR_UNIT=lsu``. The ahead read has the shape of the head
        read (pointer flop, entry multiplexer, array address), but no report
        shows its slack.
-   * - The late-mark spill fails more than it must
+   * - The late-mark spill is reached only by its unit test
      - A load pushed out of the full late queue fails the current epoch
-       whenever it would have needed a late mark, whatever line it read.
-       ``unit-lsu-late`` drives the spill directly. No top-level run is
-       shown to reach it: ``spec_late_marks_three`` drives four hits behind
-       a miss with snoops at the first one's line and passes on the old
-       queue as well, and the cover points ``cover_spill`` and
-       ``cover_spill_fail`` are not collected by any target.
+       whenever it would have needed a late mark, whatever line it read. In
+       the core the queue never holds more than two loads (design document,
+       section "Speculative-read and alias bits"), so no program can reach
+       ``cover_spill`` or ``cover_spill_fail``, and no directed program
+       requires them. ``unit-lsu-late`` drives the spill directly, every
+       top-level run asserts ``late_core_never_spills``, and the runs of
+       ``spec_late_queue_full`` in ``make tb-suite`` require
+       ``cover_late_full``, the queue with both entries taken.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold
@@ -498,6 +500,12 @@ Speculation control unit test and proofs
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
        bookkeeping is checked by the proof instead.
+   * - The unit test and the NA proof never fail a branch from E1
+     - ``replay_remiss_i`` is tied to zero in ``unit-spec`` and in the
+       ``spec_na`` harness, so the fail of every epoch from the
+       resolved-branch flag is checked only at the top level, by
+       ``selfcheck/review_s6_remiss_redirect`` and its cover point
+       ``cover_mispredict_behind_remiss``.
    * - One in-flight NA reader bit serves both epochs
      - ``inflight_na_i`` does not say which epoch the reader belongs to. The
        unit test only requires it to hold the commit of the current epoch

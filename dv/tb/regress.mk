@@ -262,8 +262,12 @@ $(call tb_add,suite,small,$(SW_BUILD),spec_r13_two_hits,12,fixed,0,exclusive,for
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_alias_pointer_store,1,fixed,0,$(policy),alias_fail,+min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_alias_pointer_store,1,fixed,0,exclusive,alias_fail,+min_fails=1)
-# Four hits behind a miss, the first on the snooped line, so that more loads wait for a late mark than the
-# late queue holds
+# The late-mark queue filled as far as the pipeline can, with snoops on the first hit's line under the
+# speculating policies
+$(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
+  $(call tb_add,suite,$(core),$(SW_BUILD),spec_late_queue_full,12,fixed,0,$(policy),late_full,$\
+    +require_cover=cover_late_full $(if $(filter off,$(policy)),,$(TB_SNOOP_LINE) +snoop_speculative=1000))))
+# Four hits behind a miss, the first on the snooped line, so that several loads wait for a late mark
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_late_marks_three,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_late_marks_three,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)

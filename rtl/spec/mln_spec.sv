@@ -396,7 +396,8 @@ module mln_spec #(
     end
   end
 
-  assign branch_early = resolved_q && !resolved_young_q && remiss_q;
+  assign branch_early   = resolved_q && !resolved_young_q && remiss_q;
+
   assign lsu_fail_epoch = lsu_fail_q.epoch;
 
   // Fails found outside W come first, because a fail at W is decided from
