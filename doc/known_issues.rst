@@ -315,14 +315,6 @@ Weaknesses and open points
        for its page offset. A store translated to a wrong page that drains
        there too is caught only when a later load of the right address
        differs from the reference.
-   * - The planted failed-epoch store is caught by older checks
-     - P01 of ``dv/tb/planted.tsv`` keeps the store-queue entries of a failed
-       epoch. The store queue's own assertions stop the runs where that
-       matters, and with them compiled out the store-order check of both the
-       old and the new bus checker catches the wrong data (testbench
-       document, section "Planted bugs"). No planted bug yet shows the
-       physical-address match catching a drain that the page-offset match let
-       through.
    * - The policy stub adds records to every run
      - Five records and one I-cache miss at 0x87FF_FF00 come before the
        program, so cycle counts differ slightly from runs before the stub.

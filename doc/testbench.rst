@@ -1238,6 +1238,18 @@ coverage file that is missing or cannot be read fails the run as well. The
 counts are read from the file because ``get_coverage()`` returns 0 in
 Verilator.
 
+The files ``dv/tb/mln_tb_cover_*.sv`` are bound into the RTL of the top-level
+model only and add cover points and checks that need the design's internal
+state. One of them keeps the longest redirect of a replayed branch, for the
+restart at the checkpoint and at the committed PC, because events 19 to 22
+saturate at 15, and prints it at the end of a run::
+
+   mln_tb: longest replayed-branch redirect 0 cycles to the checkpoint, 8 to the committed PC
+
+Another asserts that the late-mark queue never spills in the core
+(``late_core_never_spills``) and covers it with both entries taken
+(``cover_late_full``).
+
 Reset
 ~~~~~
 
@@ -2191,6 +2203,12 @@ passes when its test fails. The table has the columns of the mutant table.
        so that the entries of a failed epoch are not handed back
      - ``planted-failed-store``
      - see below
+   * - P02
+     - ``mln_lsu_sq.sv``: the release of the entries at a fail,
+       ``entry_q[i].state <= SqFree;``, made ``entry_q[i].state <=
+       SqCommitted;``, so that a failed epoch's stores drain
+     - ``planted-failed-drain``
+     - see below
 
 P01 was run by hand on copies of the tree, on the large build, once with the
 bus checker that matched drains by page offset and once with the one described
@@ -2212,8 +2230,53 @@ of a word with data that the oldest committed store to it does not have::
 
 Both also stopped ``c_checksum`` with snoops on the hang watchdog and
 ``dcache_set_conflict`` with snoops on a committed store that never drained,
-and both passed the other 25 runs. So P01 is caught, but not yet by a check
-that the page-offset match lacked (known issues).
+and both passed the other 25 runs. So P01 is caught, but not by a check that
+the page-offset match lacked.
+
+P02 shows the difference. Every store of a failed epoch that drains is one
+drain more than the committed stores, and the page-offset match reports the
+surplus at the end of a run, unless a committed store that never drains
+absorbs it. P02 makes the fail of an epoch turn its store-queue entries into
+committed ones instead of handing them back, and ``spec_alias_pointer_store``
+arranges the rest. A deferred store writes a new pointer into a word that a
+younger ahead load has already read, so the epoch fails on the alias, and
+the store through the old pointer (page A) and its re-execution through the
+new one (page B) have the same page offset and value. With P02, in the
+first round, the failed copies of both stores drain right after the fail,
+one of them into page A. Their re-executions are written behind the head,
+where they never drain, so the counts agree again. The program never reads
+the old target, so the reference cannot see where its store went. In later
+rounds those stale entries forward the new pointer to the ahead load, and
+the failed store goes to page B like the committed one.
+
+``make planted-failed-drain`` runs the program on a model with the RTL's
+assertions compiled out, once with the earlier match and once with the
+physical one. The runs without P02 were made on the suite's model, with the
+assertions in. The earlier match is kept in the bus checker as the
+testbench-only option ``+bus_match=page_offset``, which pairs drains with
+committed stores and early drains by page offset in any order and checks
+open epochs by page offset, as the checker did when it matched the
+reference's virtual addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Match
+     - Without P02
+     - With P02
+   * - ``+bus_match=page_offset``
+     - passes
+     - passes, with 15 drains, 8 of them failed copies that it pairs with
+       re-executed stores that never drain
+   * - physical (default)
+     - passes
+     - fails at cycle 2001, when the first re-executed store retires after
+       the failed copy of it has drained
+
+The physical match stops with::
+
+   bus: drain to 0080003000 (mask 11111111, data 0000000080002128) came before record 73 retired, which is no AMO, SC or I/O store; it matches the store at pc 00000000800001f4 (seq 72, 0080003000=0000000080002128) of epoch 0, which failed
 
 Bus-side checks
 ---------------

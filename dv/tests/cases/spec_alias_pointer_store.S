@@ -16,10 +16,11 @@ main:
     li      s3, VALUE
     li      s2, ROUNDS
 1:
-    // the slot names the old target again, and every line but the cold one is in
+    // the slot names the old target again, and every line but the cold one is in. The old target
+    // itself is never read, so that only the bus side can tell where its store went.
     la      t0, page_a + OFFSET
     sd      t0, 0(s6)
-    ld      t1, 0(t0)
+    ld      t1, -8(t0)
     la      s4, page_b + OFFSET
     fence
 
