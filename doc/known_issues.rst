@@ -199,15 +199,22 @@ with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
 
    * - Runs
      - Reason
-   * - ``review_s6_remiss_redirect`` under the speculating policies of both
-       builds
-     - Review row S6, not fixed. A snoop removes the line of a deferred load
-       between its fill and its replay, and the load misses again at W
-       while the deferred branch behind it has already resolved
-       mispredicted in E1. The branch fails only from W, so its redirect
+   * - ``review_s6_remiss_redirect`` under the speculating policies of the
+       large build
+     - Review row S6, fixed only where the branch's fail restarts every
+       epoch. A snoop removes the line of a deferred load between its fill
+       and its replay, and the load misses again at W while the deferred
+       branch behind it has already resolved mispredicted in E1. In the
+       program's plain rounds the branch is new to the predictor, so the
+       second checkpoint is taken just after it, and the fail of that
+       epoch alone must wait for the branch to retire at W. Its redirect
        waits for the second fill (an L2 hit of about 35 cycles here), past
        the 10-cycle requirement, and the round reads a clamped latency of
-       15 from events 19 and 20.
+       15 from events 19 and 20. Failing that epoch from E1 would need the
+       branch's target, history and return-stack pointer at resolution and
+       a replayed branch that does not fail twice, which is not a small
+       change. The testbench prints the longest redirect of each kind at
+       the end of a run.
    * - ``spec_take_replay_store`` under the simultaneous policy at fixed
        latency (seed 1), and in ``make tb-sweep`` under both speculating
        policies at random latency with snoops (seeds 21 to 23)
@@ -327,18 +334,14 @@ Weaknesses and open points
        for its page offset. A store translated to a wrong page that drains
        there too is caught only when a later load of the right address
        differs from the reference.
-   * - The planted failed-epoch store is caught by older checks
-     - P01 of ``dv/tb/planted.tsv`` keeps the store-queue entries of a failed
-       epoch. The store queue's own assertions stop the runs where that
-       matters, and with them compiled out the store-order check of both the
-       old and the new bus checker catches the wrong data (testbench
-       document, section "Planted bugs"). No planted bug yet shows the
-       physical-address match catching a drain that the page-offset match let
-       through.
    * - The policy stub adds records to every run
      - Five records and one I-cache miss at 0x87FF_FF00 come before the
        program, so cycle counts differ slightly from runs before the stub.
        The targets measure between counter reads and are not affected.
+   * - Two programs have no policy ratio yet
+     - ``spec_alias_pointer_store`` and ``spec_late_queue_full`` came after
+       the last complete run of ``make policy-ratio``, so the test plan's
+       table of ratios leaves them out.
    * - Forced fails depend on timing
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a
@@ -479,14 +482,16 @@ Weaknesses and open points
        synth-unit PNR_UNIT=lsu``. The ahead read has the shape of the head
        read (pointer flop, entry multiplexer, array address), but no report
        shows its slack.
-   * - The late-mark spill fails more than it must
+   * - The late-mark spill is reached only by its unit test
      - A load pushed out of the full late queue fails the current epoch
-       whenever it would have needed a late mark, whatever line it read.
-       ``unit-lsu-late`` drives the spill directly. No top-level run is
-       shown to reach it: ``spec_late_marks_three`` drives four hits behind
-       a miss with snoops at the first one's line and passes on the old
-       queue as well, and the cover points ``cover_spill`` and
-       ``cover_spill_fail`` are not collected by any target.
+       whenever it would have needed a late mark, whatever line it read. In
+       the core the queue never holds more than two loads (design document,
+       section "Speculative-read and alias bits"), so no program can reach
+       ``cover_spill`` or ``cover_spill_fail``, and no directed program
+       requires them. ``unit-lsu-late`` drives the spill directly, every
+       top-level run asserts ``late_core_never_spills``, and the runs of
+       ``spec_late_queue_full`` in ``make tb-suite`` require
+       ``cover_late_full``, the queue with both entries taken.
    * - The pipeline hold is a guess from E3
      - W only waits on a parked load or a ``wfi``, so the hold of the
        pipeline is set one cycle ahead from E3 whenever the pair W will hold
@@ -518,6 +523,12 @@ Speculation control unit test and proofs
      - ``wrf_na_i``, ``wrf_tag_i``, ``cpf_na_i`` and ``cpf_tag_i`` are tied to
        zero, so the unit's own NA assertions see no NA register. NA
        bookkeeping is checked by the proof instead.
+   * - The unit test and the NA proof never fail a branch from E1
+     - ``replay_remiss_i`` is tied to zero in ``unit-spec`` and in the
+       ``spec_na`` harness, so the fail of every epoch from the
+       resolved-branch flag is checked only at the top level, by
+       ``selfcheck/review_s6_remiss_redirect`` and its cover point
+       ``cover_mispredict_behind_remiss``.
    * - One in-flight NA reader bit serves both epochs
      - ``inflight_na_i`` does not say which epoch the reader belongs to. The
        unit test only requires it to hold the commit of the current epoch
