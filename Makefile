@@ -12,27 +12,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# One compiler cache for every Verilator model of the tree and of the mutant
-# copies (empty for none). Paths are hashed relative to the tree, so a copy
-# finds the objects of the tree's own build of the same model.
-VERILATOR_CCACHE ?= $(BUILD)/ccache
-export VERILATOR_CCACHE := $(abspath $(VERILATOR_CCACHE))
-ifneq ($(and $(VERILATOR_CCACHE),$(shell command -v ccache)),)
-export OBJCACHE := ccache
-export CCACHE_DIR := $(abspath $(VERILATOR_CCACHE))
-export CCACHE_BASEDIR ?= $(ROOT)
-export CCACHE_NOHASHDIR := 1
-export CCACHE_MAXSIZE ?= 8G
-endif
-
-# Every model is compiled at -O1. Verilator's own -Os took about a third more
+# Every model is compiled with OPT_FAST=-O1. Verilator's own -Os took about a third more
 # CPU time to compile the core model, and that model ran about a tenth slower.
 VERILATOR_CXX := -MAKEFLAGS OPT_FAST=-O1
-
-# Verilator compiles a model as one C++ unit per build job, and then a one-line
-# change recompiles half of it. The models that the mutant rows build keep one
-# unit per output file, so that a row recompiles only the files it changes.
-VERILATOR_UNGROUPED := --output-groups 0
 
 BUILDS := large small
 build_index_large := 0

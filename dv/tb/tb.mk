@@ -32,9 +32,6 @@ TB_COVERAGE     := --coverage-user $(if $(filter 1,$(COVERAGE)),--coverage-line 
 tb_build_index_large := 0
 tb_build_index_small := 1
 
-# The mutant rows rebuild the large model
-tb_output_large := $(VERILATOR_UNGROUPED)
-
 # Speculation policies of each build; the small build has no simultaneous policy
 TB_POLICIES_large := off exclusive simultaneous
 TB_POLICIES_small := off exclusive
@@ -55,7 +52,7 @@ tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
 $(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt
 	mkdir -p $(TB_BUILD)/$*
-	$(TB_VERILATOR) $(TB_FLAGS) $(tb_output_$*) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
+	$(TB_VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
 	  $(TB_DIR)/mln_tb_top.sv $(TB_COVER_BINDS) --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
 $(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv

@@ -1,7 +1,7 @@
 # Decode unit test, run from the repository root
 
 DECODE_BUILD := $(BUILD)/decode/decode
-DECODE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
+DECODE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
 DECODE_SEED ?= 1
 
 DECODE_RTL := \

@@ -2,7 +2,7 @@
 
 FETCH_BUILD := build/fetch
 # The testbench mixes widths freely; the RTL is linted on its own with -Wall
-FETCH_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Irtl/common rtl/lint/verilator.vlt \
+FETCH_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt \
   -Wno-lint -Wno-style $(COV_FLAGS)
 FETCH_SEEDS ?= 1 2 3
 

@@ -7,7 +7,7 @@ FPU_RANDOM ?= 2000
 FPU_LONG_RANDOM ?= 100000
 FPU_PYTHON ?= python3
 FPU_DIR := dv/unit/fpu
-FPU_VERILATOR := verilator --binary --assert --timing -j $(FPU_JOBS) $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) --x-assign unique --x-initial unique \
+FPU_VERILATOR := verilator --binary --assert --timing -j $(FPU_JOBS) $(VERILATOR_CXX) --x-assign unique --x-initial unique \
                  -Irtl/common rtl/lint/verilator.vlt
 FPU_RUN_ARGS := +verilator+seed+$(FPU_SEED) +verilator+rand+reset+2
 

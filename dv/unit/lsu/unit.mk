@@ -2,7 +2,7 @@
 
 LSU_BUILD ?= build/lsu
 LSU_JOBS ?= 2
-LSU_VERILATOR := verilator --binary --assert --timing -j $(LSU_JOBS) $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Irtl/common rtl/lint/verilator.vlt \
+LSU_VERILATOR := verilator --binary --assert --timing -j $(LSU_JOBS) $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/lsu/mln_lsu_tb.vlt $(COV_FLAGS)
 LSU_SEED ?= 1
 

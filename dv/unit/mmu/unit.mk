@@ -1,7 +1,7 @@
 # MMU and PMP unit tests, run from the repository root
 
 MMU_BUILD := build/mmu
-MMU_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
+MMU_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt $(COV_FLAGS)
 MMU_SEED ?= 1
 
 MMU_RTL := \

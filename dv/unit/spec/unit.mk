@@ -9,7 +9,7 @@ SPEC_WAIVERS := +no_squash_after_resolve
 SPEC_FULL_SEEDS := 1 2 4
 # Long fills and many deferrals keep the DQs full, for scout entries and CPF takes at three quarters
 SPEC_DEEP := +fill_max=200 +defer_rate=60
-SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Irtl/common rtl/lint/verilator.vlt \
+SPEC_VERILATOR := verilator --binary --assert --timing -j $(SPEC_JOBS) $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/spec/mln_spec_tb.vlt $(COV_FLAGS)
 
 SPEC_RTL := \
