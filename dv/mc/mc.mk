@@ -86,7 +86,7 @@ $(MC_SW_BUILD)/%.bin: $(MC_SW_BUILD)/%.elf
 	$(RISCV_OBJCOPY) -O binary $< $@
 
 $(MC_SW_BUILD)/%.hex: $(MC_SW_BUILD)/%.bin
-	python3 $(SW_REF_DIR)/bin2hex.py $< $@
+	$(MLN_PYTHON) $(SW_REF_DIR)/bin2hex.py $< $@
 
 mc-programs: $(foreach name,$(MC_NAMES),$(foreach policy,$(MC_POLICIES),$(MC_SW_BUILD)/$(name).$(policy).hex))
 

@@ -24,6 +24,14 @@ SW_CFLAGS     := $(SW_ARCH_FLAGS) -O2 -g -Wall -ffreestanding -fno-builtin -I$(S
 SW_LDFLAGS    := -nostdlib -nostartfiles -static -T $(SW_DIR)/link.ld -Wl,--no-warn-rwx-segments
 SW_KIT        := $(SW_DIR)/crt0.S $(SW_DIR)/link.ld $(SW_DIR)/mln_test.h
 
+# The per-run scripts use only the standard library, so they start on the interpreter itself and without
+# the site imports. A version-manager wrapper and the site packages cost about 0.25 s of CPU per start,
+# more than many short top-level runs take to simulate. Sub-makes inherit the path.
+ifndef MLN_PYTHON
+MLN_PYTHON := $(or $(shell python3 -c 'import sys; print(sys.executable)' 2>/dev/null),python3) -S
+endif
+export MLN_PYTHON
+
 SW_NAMES := $(sort $(basename $(notdir $(wildcard $(SW_CASES_DIR)/*.S $(SW_CASES_DIR)/*.c))))
 SW_ELFS    := $(SW_NAMES:%=$(SW_BUILD)/%.elf)
 SW_IMAGES  := $(SW_NAMES:%=$(SW_BUILD)/%.bin) $(SW_NAMES:%=$(SW_BUILD)/%.hex)
@@ -52,7 +60,7 @@ $(SW_BUILD)/%.bin: $(SW_BUILD)/%.elf
 
 # The same image as 64-bit words for $$readmemh, word n at byte offset 8n
 $(SW_BUILD)/%.hex: $(SW_BUILD)/%.bin
-	python3 $(SW_REF_DIR)/bin2hex.py $< $@
+	$(MLN_PYTHON) $(SW_REF_DIR)/bin2hex.py $< $@
 
 $(SW_BUILD)/%.commits: $(SW_BUILD)/%.elf $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
 	$(SW_REF_DIR)/run_qemu.sh $(SW_REF_OPTIONS) $< $@

@@ -80,7 +80,7 @@ $(TB_BUILD)/$(1)/$(2).result: $(TB_BUILD)/$(3)/Vmln_tb_top tb-$(1)-inputs
 	  +commits=$(call tb_run_commits,$(4),$(5)) +seed=$(6) +latency=$(7) +snoop_rate=$(8) +policy=$(9) \
 	  +verilator+seed+$(6) +verilator+rand+reset+2 +verilator+coverage+file+$$$$cover $(10) ) > $$$$log 2>&1 || status=$$$$?; \
 	if grep -q '^mln_tb: PASS' $$$$log; then \
-	  if missed=$$$$(python3 $(TB_COVER) $$$$cover $$$$log $(10)); then echo "PASS $(2)"; else echo "FAIL $(2): $$$$missed"; fi; \
+	  if missed=$$$$($(MLN_PYTHON) $(TB_COVER) $$$$cover $$$$log $(10)); then echo "PASS $(2)"; else echo "FAIL $(2): $$$$missed"; fi; \
 	else reason=$$$$(grep -m1 -E '^mln_tb: first error|%Error' $$$$log | sed 's/^mln_tb: first error: //') || true; \
 	  if [ $$$$status -eq 124 ]; then reason="no verdict within $$(TB_RUN_SECONDS) s"; fi; \
 	  echo "FAIL $(2): $$$${reason:-no verdict, see $$$$log}"; fi | tee $$@
@@ -592,7 +592,7 @@ $(TB_DEBUG_ROM): $(TB_DEBUG_DIR)/debug_rom.S
 	$(RISCV_CC) -march=rv64imac_zicsr_zifencei -mabi=lp64 -nostdlib -nostartfiles -static -Wl,-Ttext=0x800 \
 	  -Wl,--no-warn-rwx-segments -o $(@:.hex=.elf) $<
 	$(RISCV_OBJCOPY) -O binary $(@:.hex=.elf) $(@:.hex=.bin)
-	python3 $(SW_REF_DIR)/bin2hex.py $(@:.hex=.bin) $@
+	$(MLN_PYTHON) $(SW_REF_DIR)/bin2hex.py $(@:.hex=.bin) $@
 
 TB_suite_INPUTS += $(TB_DEBUG_ROM)
 TB_sweep_INPUTS += $(TB_DEBUG_ROM)

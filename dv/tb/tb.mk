@@ -69,7 +69,7 @@ TB_RUN_CASE = tb_run_case() { \
 	    +policy=$$policy +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$cover \
 	    "$$@" ) > $$log 2>&1 || true; \
 	  if grep -q '^mln_tb: PASS' $$log; then \
-	    if missed=$$(python3 $(TB_COVER) $$cover $$log "$$@"); then echo "PASS $$label"; return 0; fi; \
+	    if missed=$$($(MLN_PYTHON) $(TB_COVER) $$cover $$log "$$@"); then echo "PASS $$label"; return 0; fi; \
 	    echo "FAIL $$label: $$missed"; echo "     see $$log"; return 1; fi; \
 	  echo "FAIL $$label: $$(grep -m1 -E '^mln_tb: first error|%Error' $$log | sed 's/^mln_tb: first error: //')"; \
 	  echo "     see $$log"; return 1; }
