@@ -12,9 +12,20 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Every model is compiled with OPT_FAST=-O1. Verilator's own -Os took about a third more
-# CPU time to compile the core model, and that model ran about a tenth slower.
-VERILATOR_CXX := -MAKEFLAGS OPT_FAST=-O1
+# Verilator's run-time library, compiled once and linked into every model. Each model folder would
+# otherwise compile the same six files again, about 20 s of CPU per model.
+VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+VERILATED_DIR := $(BUILD)/verilated
+VERILATED_LIBRARY := $(VERILATED_DIR)/libverilated.a
+VERILATED_UNITS := verilated verilated_threads verilated_timing verilated_random verilated_cov verilated_covergroup
+
+VERILATOR_RUNTIME := -MAKEFLAGS VM_GLOBAL_FAST= -MAKEFLAGS VM_GLOBAL_SLOW= -LDFLAGS $(VERILATED_LIBRARY)
+
+# Models are compiled with OPT_FAST=-O1. Verilator's own -Os took about a third more CPU time to
+# compile the core model, and that model ran about a tenth slower. A testbench whose CI runs take a
+# few seconds is compiled at -O0, which saves more CPU in its build than it costs in its runs.
+VERILATOR_CXX := -MAKEFLAGS OPT_FAST=-O1 $(VERILATOR_RUNTIME)
+VERILATOR_CXX_UNOPTIMIZED := -MAKEFLAGS OPT_FAST=-O0 $(VERILATOR_RUNTIME)
 
 BUILDS := large small
 build_index_large := 0
@@ -28,6 +39,18 @@ RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_FILELIST))
 .PHONY: all ci lint test elab model synth clean
 
 all: ci
+
+# The library is built with the flags of verilated.mk and the defines that every --binary model shares.
+# verilated.mk wants the model's own makefile as a prerequisite, so an empty one stands in.
+$(VERILATED_LIBRARY): $(VERILATOR_ROOT_DIR)/include/verilated.mk
+	mkdir -p $(VERILATED_DIR)
+	touch $(VERILATED_DIR)/Vmln_runtime.mk
+	$(MAKE) --no-print-directory -s -C $(VERILATED_DIR) -f $< VERILATOR_ROOT=$(VERILATOR_ROOT_DIR) \
+	  VM_PREFIX=Vmln_runtime VM_SC=0 VM_TIMING=1 VM_COVERAGE=0 VM_TRACE=0 VM_TRACE_FST=0 VM_TRACE_VCD=0 \
+	  VM_TRACE_SAIF=0 VM_VPI=0 VM_USER_CFLAGS=-DVL_TIME_CONTEXT "VM_GLOBAL_FAST=$(VERILATED_UNITS)" \
+	  $(VERILATED_UNITS:%=%.o)
+	rm -f $@
+	ar rcs $@ $(VERILATED_UNITS:%=$(VERILATED_DIR)/%.o)
 
 # ---------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each build

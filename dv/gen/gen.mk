@@ -24,9 +24,9 @@ GEN_FP_SW_MAKE = $(GEN_SW_MAKE) SW_FP=1
 
 gen-tool: $(GEN_TOOL)
 
-$(GEN_TOOL): $(GEN_SOURCES)
+$(GEN_TOOL): $(GEN_SOURCES) | $(VERILATED_LIBRARY)
 	mkdir -p $(GEN_BUILD)
-	verilator --binary -j 2 --quiet -Wno-WIDTH --top-module mln_gen_top \
+	verilator --binary -j 2 $(VERILATOR_CXX_UNOPTIMIZED) --quiet -Wno-WIDTH --top-module mln_gen_top \
 	  -Mdir $(GEN_BUILD)/obj -o mln_gen_top $(GEN_SOURCES)
 
 # build/gen/PROFILE_SEED.S

@@ -96,7 +96,7 @@ mc-programs: $(foreach name,$(MC_NAMES),$(foreach policy,$(MC_POLICIES),$(MC_SW_
 
 mc-build: $(MC_BUILD)/large/Vmln_mc_top $(MC_BUILD)/small/Vmln_mc_top
 
-$(MC_BUILD)/%/Vmln_mc_top: $(MC_SOURCES) $(MC_HEADERS) $(MC_RTL_DEPS)
+$(MC_BUILD)/%/Vmln_mc_top: $(MC_SOURCES) $(MC_HEADERS) $(MC_RTL_DEPS) | $(VERILATED_LIBRARY)
 	mkdir -p $(MC_BUILD)/$*
 	rm -f $@
 	$(MC_VERILATOR) $(MC_FLAGS) -GBuild=$(mc_build_index_$*) -GNumCores=$(MC_CORES) -f $(MC_RTL_FILELIST) \

@@ -50,12 +50,14 @@ UNIT_TESTS += tb-selftest
 
 tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
-$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt
+$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt \
+                           | $(VERILATED_LIBRARY)
 	mkdir -p $(TB_BUILD)/$*
 	$(TB_VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
 	  $(TB_DIR)/mln_tb_top.sv $(TB_COVER_BINDS) --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
-$(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv
+$(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv \
+                | $(VERILATED_LIBRARY)
 	mkdir -p $(TB_BUILD)/selftest
 	$(TB_VERILATOR) $(TB_FLAGS) rtl/pkg/mln_pkg.sv $(TB_CLASSES) $(TB_DIR)/mln_tb_axi_selftest.sv \
 	  --top-module mln_tb_axi_selftest -Mdir $(TB_BUILD)/selftest -o Vmln_tb_axi_selftest

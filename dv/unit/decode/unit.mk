@@ -18,7 +18,7 @@ UNIT_TESTS += unit-decode
 unit-decode: $(DECODE_BUILD)/mln_decode_tb
 	$(DECODE_BUILD)/mln_decode_tb +verilator+seed+$(DECODE_SEED) $(call cov_unit,decode)
 
-$(DECODE_BUILD)/mln_decode_tb: $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv
+$(DECODE_BUILD)/mln_decode_tb: $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(DECODE_VERILATOR) $(DECODE_RTL) dv/unit/decode/mln_decode_tb.sv --top-module mln_decode_tb \
 	  -Mdir $(DECODE_BUILD) -o mln_decode_tb

@@ -35,12 +35,12 @@ unit-fetch: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
 	done
 	$(FETCH_BUILD)/small/mln_fetch_tb +seed=1 $(call cov_unit,fetch_small)
 
-$(FETCH_BUILD)/large/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv
+$(FETCH_BUILD)/large/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FETCH_VERILATOR) $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv --top-module mln_fetch_tb \
 	  -GBuild=0 -Mdir $(FETCH_BUILD)/large -o mln_fetch_tb
 
-$(FETCH_BUILD)/small/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv
+$(FETCH_BUILD)/small/mln_fetch_tb: $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FETCH_VERILATOR) $(FETCH_RTL) dv/unit/fetch/mln_fetch_tb.sv --top-module mln_fetch_tb \
 	  -GBuild=1 -Mdir $(FETCH_BUILD)/small -o mln_fetch_tb

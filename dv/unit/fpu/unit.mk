@@ -73,7 +73,8 @@ endef
 
 $(foreach fault,$(FPU_FAULTS),$(eval $(call fpu_fault_run,$(fault))))
 
-$(FPU_BUILD)/mock/mln_fpu_tb: rtl/pkg/mln_pkg.sv $(FPU_TB) $(FPU_DIR)/mln_fpu_tb_mock.sv
+$(FPU_BUILD)/mock/mln_fpu_tb: rtl/pkg/mln_pkg.sv $(FPU_TB) $(FPU_DIR)/mln_fpu_tb_mock.sv \
+                              | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FPU_VERILATOR) -DMLN_FPU_TB_MOCK rtl/pkg/mln_pkg.sv $(FPU_TB) $(FPU_DIR)/mln_fpu_tb_mock.sv \
 	  --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
@@ -102,7 +103,7 @@ endef
 $(eval $(call fpu_rtl_run,fpu-rtl-vectors,+resets=0,fpu_vectors))
 $(eval $(call fpu_rtl_run,fpu-rtl-reset,+resets=8 +limit=30000,fpu_reset))
 
-$(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
+$(FPU_BUILD)/rtl/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB) | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FPU_VERILATOR) $(COV_FLAGS) -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) -o mln_fpu_tb \
 	  > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
@@ -126,7 +127,7 @@ fpu-coverage: $(FPU_BUILD)/coverage/mln_fpu_tb fpu-reference
 	    printf "fpu-coverage: rtl/fpu lines %.1f%% of %d, branches %.1f%% of %d\n", 100 * covered / total, total, \
 	      btotal ? 100 * bcovered / btotal : 0, btotal}' $(FPU_BUILD)/coverage/coverage.info
 
-$(FPU_BUILD)/coverage/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB)
+$(FPU_BUILD)/coverage/mln_fpu_tb: $(FPU_TB_RTL) $(FPU_TB_FILELIST) $(FPU_TB) | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FPU_VERILATOR) --coverage-line -f $(FPU_TB_FILELIST) $(FPU_TB) --top-module mln_fpu_tb -Mdir $(@D) \
 	  -o mln_fpu_tb > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }

@@ -18,7 +18,7 @@ UNIT_TESTS += unit-fu
 unit-fu: $(FU_BUILD)/mln_fu_tb
 	$(FU_BUILD)/mln_fu_tb +verilator+seed+$(FU_SEED) $(call cov_unit,fu)
 
-$(FU_BUILD)/mln_fu_tb: $(FU_RTL) dv/unit/fu/mln_fu_tb.sv
+$(FU_BUILD)/mln_fu_tb: $(FU_RTL) dv/unit/fu/mln_fu_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(FU_VERILATOR) $(FU_RTL) dv/unit/fu/mln_fu_tb.sv --top-module mln_fu_tb \
 	  -Mdir $(FU_BUILD) -o mln_fu_tb

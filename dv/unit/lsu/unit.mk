@@ -25,12 +25,14 @@ unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
 unit-lsu-small: $(LSU_BUILD)/small/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_small)
 
-$(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+$(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt \
+                               | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
 	  -GSmall=0 -Mdir $(LSU_BUILD)/large -o mln_lsu_tb
 
-$(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
+$(LSU_BUILD)/small/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt \
+                               | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $(LSU_RTL) dv/unit/lsu/mln_lsu_tb.sv --top-module mln_lsu_tb \
 	  -GSmall=1 -Mdir $(LSU_BUILD)/small -o mln_lsu_tb
@@ -40,6 +42,6 @@ unit-lsu-late: $(LSU_BUILD)/late/mln_lsu_late_tb
 	$< $(call cov_unit,lsu_late)
 
 $(LSU_BUILD)/late/mln_lsu_late_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_pkg.sv rtl/lsu/mln_lsu_late.sv \
-                                   dv/unit/lsu/mln_lsu_late_tb.sv
+                                   dv/unit/lsu/mln_lsu_late_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $^ --top-module mln_lsu_late_tb -Mdir $(LSU_BUILD)/late -o mln_lsu_late_tb

@@ -29,12 +29,12 @@ unit-mmu-pmp: $(MMU_BUILD)/pmp/mln_pmp_tb
 unit-mmu-mmu: $(MMU_BUILD)/mmu/mln_mmu_tb
 	$(MMU_BUILD)/mmu/mln_mmu_tb +verilator+seed+$(MMU_SEED) $(call cov_unit,mmu_mmu)
 
-$(MMU_BUILD)/pmp/mln_pmp_tb: $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_pmp_tb.sv
+$(MMU_BUILD)/pmp/mln_pmp_tb: $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_pmp_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(MMU_VERILATOR) $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_pmp_tb.sv --top-module mln_pmp_tb \
 	  -Mdir $(MMU_BUILD)/pmp -o mln_pmp_tb
 
-$(MMU_BUILD)/mmu/mln_mmu_tb: $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_mmu_tb.sv
+$(MMU_BUILD)/mmu/mln_mmu_tb: $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_mmu_tb.sv | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(MMU_VERILATOR) $(MMU_RTL) $(MMU_TB_PKG) dv/unit/mmu/mln_mmu_tb.sv --top-module mln_mmu_tb \
 	  -Mdir $(MMU_BUILD)/mmu -o mln_mmu_tb

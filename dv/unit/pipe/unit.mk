@@ -22,7 +22,7 @@ PIPE_RTL := \
 
 PIPE_TB := dv/unit/pipe/mln_pipe_harness.sv dv/unit/pipe/mln_pipe_tb.sv
 
-PIPE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt \
+PIPE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX_UNOPTIMIZED) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/pipe/mln_pipe_tb.vlt $(COV_FLAGS)
 
 .PHONY: unit-pipe lint-pipe
@@ -32,7 +32,7 @@ UNIT_TESTS += unit-pipe
 unit-pipe: $(PIPE_BUILD)/tb/mln_pipe_tb
 	$(PIPE_BUILD)/tb/mln_pipe_tb +verilator+seed+$(PIPE_SEED) +seeds=$(PIPE_SEEDS) $(call cov_unit,pipe)
 
-$(PIPE_BUILD)/tb/mln_pipe_tb: $(PIPE_RTL) $(PIPE_TB)
+$(PIPE_BUILD)/tb/mln_pipe_tb: $(PIPE_RTL) $(PIPE_TB) | $(VERILATED_LIBRARY)
 	mkdir -p $(PIPE_BUILD)/tb
 	$(PIPE_VERILATOR) $(PIPE_RTL) $(PIPE_TB) --top-module mln_pipe_tb \
 	  -Mdir $(PIPE_BUILD)/tb -o mln_pipe_tb

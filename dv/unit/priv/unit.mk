@@ -14,7 +14,7 @@ UNIT_TESTS += unit-priv
 unit-priv: $(PRIV_BUILD)/tb/mln_priv_tb
 	$(PRIV_BUILD)/tb/mln_priv_tb +verilator+seed+$(PRIV_SEED) $(call cov_unit,priv)
 
-$(PRIV_BUILD)/tb/mln_priv_tb: $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv
+$(PRIV_BUILD)/tb/mln_priv_tb: $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv | $(VERILATED_LIBRARY)
 	mkdir -p $(PRIV_BUILD)/tb
 	$(PRIV_VERILATOR) $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv --top-module mln_priv_tb \
 	  -Mdir $(PRIV_BUILD)/tb -o mln_priv_tb

@@ -52,6 +52,6 @@ $(RAM_BUILD)/mln_ram_shapes.svh: $(RTL_SOURCES)
 	cat $@
 
 $(RAM_BUILD)/mln_ram_tb: rtl/common/mln_ram_1p.sv rtl/common/mln_ram_1r1w.sv $(RAM_REFERENCES) \
-  $(RAM_BUILD)/mln_ram_shapes.svh $(RAM_TB)
+  $(RAM_BUILD)/mln_ram_shapes.svh $(RAM_TB) | $(VERILATED_LIBRARY)
 	$(RAM_VERILATOR) $(RAM_REFERENCES) rtl/common/mln_ram_1p.sv rtl/common/mln_ram_1r1w.sv $(RAM_TB) \
 	  --top-module mln_ram_tb -Mdir $(RAM_BUILD) -o mln_ram_tb

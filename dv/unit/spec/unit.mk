@@ -49,7 +49,8 @@ endef
 $(eval $(call spec_unit,large))
 $(eval $(call spec_unit,small))
 
-$(SPEC_BUILD)/%/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt
+$(SPEC_BUILD)/%/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt \
+                             | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(SPEC_VERILATOR) $(SPEC_RTL) $(SPEC_TB) --top-module mln_spec_tb \
 	  -GSmall=$(if $(filter small,$*),1,0) -Mdir $(@D) -o mln_spec_tb
@@ -71,7 +72,8 @@ unit-spec-cover: $(SPEC_COVER_BUILD)/mln_spec_tb
 	    if (length(hits) == 0) { print "no cover points found"; exit 1 } \
 	    if (missed) { print missed " cover points not hit"; exit 1 } }'
 
-$(SPEC_COVER_BUILD)/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt
+$(SPEC_COVER_BUILD)/mln_spec_tb: $(SPEC_RTL) rtl/spec/mln_spec.f $(SPEC_TB) dv/unit/spec/mln_spec_tb.vlt \
+                                 | $(VERILATED_LIBRARY)
 	@mkdir -p $(@D)
 	$(SPEC_VERILATOR) --coverage-user $(SPEC_RTL) $(SPEC_TB) --top-module mln_spec_tb -GSmall=0 \
 	  -Mdir $(@D) -o mln_spec_tb
