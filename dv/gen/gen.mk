@@ -53,7 +53,7 @@ $(GEN_BUILD)/%.commits: $(GEN_BUILD)/%.elf
 
 # Every listed program must pass in QEMU and convert without an unparsed line
 # A program runs in QEMU in about a second, so a hang is cut short
-gen-refcheck: export QEMU_TIMEOUT ?= 20
+gen-refcheck: export QEMU_TIMEOUT = 20
 gen-refcheck: $(GEN_TOOL)
 	@passed=0; failed=0; \
 	for name in $(GEN_NAMES) $(GEN_FP_NAMES); do \

@@ -62,6 +62,10 @@ $(SW_BUILD)/%.bin: $(SW_BUILD)/%.elf
 $(SW_BUILD)/%.hex: $(SW_BUILD)/%.bin
 	$(MLN_PYTHON) $(SW_REF_DIR)/bin2hex.py $< $@
 
+# Wall-clock limit of one QEMU reference, which takes a few seconds of CPU. Under a load average of
+# about 35, c_checksum and spec_take_replay_store ran past the script's own limit of 60 s.
+export QEMU_TIMEOUT ?= 300
+
 $(SW_BUILD)/%.commits: $(SW_BUILD)/%.elf $(SW_REF_DIR)/qemu2commits.py $(SW_REF_DIR)/run_qemu.sh
 	$(SW_REF_DIR)/run_qemu.sh $(SW_REF_OPTIONS) $< $@
 
