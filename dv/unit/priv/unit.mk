@@ -4,7 +4,7 @@ PRIV_BUILD := build/priv
 PRIV_SEED ?= 1
 PRIV_RTL := rtl/pkg/mln_pkg.sv $(shell cat rtl/priv/mln_priv.f)
 # The testbench compares narrow fields through one 64-bit check task
-PRIV_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Wno-WIDTHEXPAND -Irtl/common \
+PRIV_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX_UNOPTIMIZED) -Wno-WIDTHEXPAND -Irtl/common \
   rtl/lint/verilator.vlt $(COV_FLAGS)
 
 .PHONY: unit-priv lint-priv
