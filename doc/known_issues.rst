@@ -16,9 +16,10 @@ Features not yet built
    * - Coverage in CI
      - ``make coverage`` is built and reads the databases that the runs of
        ``make test COVERAGE=1`` write (test plan, section "Coverage"), but ``make ci``
-       does not run it yet. Line coverage in the models of ``make test``
-       costs more CPU than the 8 minutes that the CI time leaves for
-       coverage (test plan, section "Cost").
+       does not run it yet. Line coverage built into the models that CI
+       already builds would add about 18 minutes of CPU, most of it in the
+       suite's runs, which the CI time cannot take yet (test plan, section
+       "Cost").
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
        the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,880). The whole-unit targets
@@ -92,22 +93,27 @@ Targets not met
        implementation document, "Head register and flag flops").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
-     - Not met. One ``make -j8 -k ci`` on a fresh clone with an empty HOME
-       and an empty compiler cache took 2,936 s and 174.6 minutes of CPU
-       (162.9 user, 11.7 system) while two layouts and a whole-core
-       synthesis shared the machine, against 229 minutes before the mutant
-       rows reused the tree's builds and the models moved to ``-O1``. The
-       formal proofs are now a part of ``make ci`` (about 4 minutes) and
-       coverage is not. On a 2-core machine the run needs at least 87
-       minutes of wall time (its CPU over two cores), which was not measured
-       and leaves little of CI's two hours.
-       The 49 mutant rows take 76 minutes, the Verilator builds of the unit
-       testbenches 30, the suite runs 26 and the three-core models 16. The
-       test plan, section "CI time", gives the parts and the changes that
-       would close the gap. Nothing that CI ran was moved out of it. The six
-       new random-latency runs of ``spec_take_replay_store`` were put into
-       ``make tb-sweep`` rather than CI, because each takes about three
-       minutes of CPU.
+     - Not met when last measured whole. One ``make -j8 -k ci`` of
+       revision f504820 on a fresh clone with an empty HOME and an empty
+       compiler cache took 2,936 s and 174.6 minutes of CPU (162.9 user,
+       11.7 system) while two layouts and a whole-core synthesis shared the
+       machine. The 49 mutant rows took 76 minutes, the Verilator builds 33,
+       the suite runs 28 and the three-core models 16. Since then the models
+       are built without the compiler cache and the mutant rows' output
+       grouping, link one shared copy of Verilator's run-time library, and
+       the pipeline and privilege-unit testbenches and the program
+       generator compile at ``-O0``,
+       and the per-run scripts no longer start through the Python wrapper.
+       Reckoned from the savings measured after these changes (test plan,
+       section "CI time"), everything but the mutant rows and coverage takes
+       about 82 minutes, and no whole ``make ci`` was run on them. The three-core
+       models cannot yet be built with the core as a hierarchical block,
+       because Verilator 5.052 refuses it while the testbench package holds
+       timed code. On a 2-core machine the run needs at least half its CPU
+       time in wall time, which was not measured. Nothing that CI ran was
+       moved out of it. The six random-latency runs of
+       ``spec_take_replay_store`` are in ``make tb-sweep`` rather than CI,
+       because each takes about three minutes of CPU.
 
 The performance targets were met with the registered flush merged
 (``make target-mlp target-ipc target-redirect``, in the last ``make test``

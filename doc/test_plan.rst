@@ -435,102 +435,202 @@ now. On the 8-core machine the wall time is then about an eighth of the CPU
 time plus the tail, and on two cores about half.
 
 Almost all of the CPU goes to three things: compiling the Verilator models,
-simulating the top-level and multi-core programs, and the mutant rows, each
-of which rebuilds one model and runs its test.
+simulating the top-level and multi-core programs, and the mutant rows.
 
-How the builds are shared
-^^^^^^^^^^^^^^^^^^^^^^^^^
+How the models are built
+^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every Verilator model of the tree and of the mutant copies compiles through
-one ccache in ``build/ccache`` (``VERILATOR_CCACHE``, empty for none). The
-cache's base folder is the repository root and the copies sit below it in
-``build/mutants``, so a copy that compiles an unchanged file gets the object
-of the tree's own build. Each mutant row depends on the tree's build of the
-models its test uses (``mutant_models_<test>`` in the mutants makefile). The
-tree builds those models anyway, for the unit tests and the suite, so the
-cache is full of the unmutated model by the time a row builds, and there is
-no separate warm-up build. The copy's Verilator front end always runs again.
+Every Verilator model is built once, in its own folder, with Verilator's
+default output grouping and without a compiler cache. The grouping and the
+cache (``--output-groups 0`` and ``build/ccache``) were there only so that a
+mutant copy could reuse the objects of the tree's build, and a single build
+gains nothing from either.
 
-With ``--build -j 2`` Verilator concatenates its output into two large C++
-units for the fast code and two for the slow code, and then any one-line
-change recompiles half the model. The models that the rows rebuild (the large
-testbench model, the unit testbenches that have rows and the FPU testbench)
-are therefore built with ``--output-groups 0``, one unit per output file, and
-a row recompiles only the files that its mutation changes (M53, for example,
-4 of the 98 compiles of the core model). The small testbench model and the
-multi-core models keep the grouping, which is cheaper for a single build.
+Verilator's run-time library (``verilated.cpp`` and the threads, timing,
+random, coverage and covergroup files) is compiled once into
+``build/verilated/libverilated.a`` and linked into every model through
+``VERILATOR_CXX``. Before, each model folder compiled its own copy, about
+20 s of CPU per model and 22 models in ``make ci``. The library is built by
+Verilator's own ``verilated.mk`` with the defines that every ``--binary``
+model shares (timing on, tracing off, ``VL_TIME_CONTEXT``). None of the
+library's sources reads the coverage define, so the one library serves the
+coverage models too.
 
-Every model is compiled with ``OPT_FAST=-O1`` (``VERILATOR_CXX``) instead of
-Verilator's ``-Os``. The slow code stays at Verilator's ``-O0``.
+The fast code of a model is compiled at ``OPT_FAST=-O1`` (``VERILATOR_CXX``)
+instead of Verilator's ``-Os``, and the slow code stays at ``-O0``. The
+pipeline testbench, the privilege-unit testbench and the test-program
+generator are compiled at ``-O0`` (``VERILATOR_CXX_UNOPTIMIZED``), because
+their builds save more CPU there than their runs lose. For the LSU late-mark
+queue and the PMP testbench ``-O0`` saved 9 s at most, about what their runs
+then lost, and the other unit testbenches run for several seconds, so they
+stay at ``-O1`` (see the measurements below).
+
+The cover check of each top-level run and the image conversion of each
+program are short Python scripts. They start the interpreter itself
+(``MLN_PYTHON``, from ``sys.executable``) with ``-S``, because on the
+development machine ``python3`` is a version-manager wrapper and the site
+packages load on every start, about 0.25 s of CPU each time. The suite's 620
+runs and about 290 image conversions started it that often.
 
 Measurements of the levers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-These were taken on the shared 8-core development machine with a load
-average of 35 to 50 from other work, so CPU times are inflated against an
-idle machine, and only figures taken side by side are compared. The large
-testbench model was built by hand with the flags of its make rule, and its
-front end (Verilator alone) and C++ build were timed apart.
+The figures were taken on the shared 8-core development machine, with a
+load average of 25 to 37 from other work, and CPU time (user plus system) is
+inflated under that load. The integer-unit testbench, whose flags did not
+change, took 26.7 s in the profiled ``make ci`` and 44.2 s in the later
+build, so figures are compared only where they were taken side by side.
 
-.. list-table:: Full C++ build of the large testbench model, CPU time (user plus system)
+.. list-table:: C++ build levers, CPU seconds of one model build
    :header-rows: 1
-   :widths: 70 30
+   :widths: 46 18 18 18
 
-   * - ``OPT_FAST`` and grouping
-     - C++ build (s)
-   * - ``-Os`` (Verilator's), two groups, as before
-     - 325
-   * - ``-Os``, one unit per file, empty cache
-     - 436
-   * - ``-O1``, one unit per file, no cache
-     - 330
-   * - ``-O2``, one unit per file, empty cache
-     - 612
+   * - Model and lever
+     - Before
+     - After
+     - Side by side
+   * - Pipeline testbench, one unit per output file against default grouping,
+       both without a cache
+     - 476.8
+     - 473.1
+     - yes
+   * - Large testbench model, ``--output-groups 0`` and an empty cache
+       against default grouping and no cache (``make build/tb/large/Vmln_tb_top``)
+     - 318.3
+     - 249.6
+     - no
+   * - Small testbench model, empty cache against no cache
+     - 235.5
+     - 237.8
+     - no
+   * - LSU late-mark testbench, own run-time library against the shared one
+     - 22.2
+     - 4.5
+     - no
+   * - Test-program generator, ``-Os`` and its own library against ``-O0``
+       and the shared one (``make build/gen/obj/mln_gen_top``)
+     - 58.7
+     - 13.6
+     - no
+   * - Run-time library, once (``make build/verilated/libverilated.a``)
+     - about 20 in each model
+     - 35.0
+     - no
 
-The simulation figures come from pairs of runs started together on the two
-models being compared. ``c_checksum`` (exclusive policy, fixed latency, 182,087
-cycles) took 28.6 s with two groups and 29.0 s with one unit per file, both at
-``-Os``, and 27.2 s at ``-Os`` against 25.8 s at ``-O1``. ``mem_forward``
-(simultaneous policy, random latency with snoops) took 8.33 s at ``-Os``
-against 7.37 s at ``-O1``, and 6.65 s at ``-O1`` against 6.41 s at ``-O2``.
+The pipeline testbench is the most expensive unit build, and 180 s of its
+CPU is the Verilator front end alone, which neither grouping nor the C++
+level touches. One C++ compile of each run-time file took 11.6 s for
+``verilated.cpp``, 4.6 s for threads, 3.0 s for timing, 7.5 s for random and
+4.6 s for coverage (``-Os``), so a plain unit testbench saved about 19 s and
+the core models, with coverage, about 24 s.
 
-The Verilator front end took 30 s of CPU for the large model, about a tenth
-of the C++ build, and 62 s for the three-core model, whose C++ (68 MB against
-27 MB) took most of the 30 minutes that ``mc-suite-inputs`` used. At
-``-O1`` the model compiles in three quarters of the CPU of ``-Os`` and runs 5 to 10 percent
-faster, and ``-O2`` gains another 4 percent in simulation for almost twice the
-compile time, so ``-O1`` is the cheaper choice for every model. An earlier
-trial of ``-O0`` made the tests run seven to nine times longer. One unit per
-file costs about a third more for a full build of the large model (436 s
-against 325 s at ``-Os``), against about half the model that every
-core-model row would recompile with two groups.
+.. list-table:: ``-O0`` against ``-O1`` for the fast code, CPU seconds
+   :header-rows: 1
+   :widths: 40 15 15 15 15
 
-A core-model row now costs about a minute of CPU before its test (M53: 58 s
-in all, with 94 of its 98 compiles taken from the cache), and the front end
-is about half of that. Before, every row of a model except the first found
-the cache filled too, but the first row of each of the nine models built an
-unmutated copy first, and every unit testbench with rows was built once for
-its unit test and again for that warm-up. The first LSU row, for example,
-took 371 s of CPU and the second 189 s.
+   * - Model
+     - Build at -O1
+     - Build at -O0
+     - CI runs at -O1
+     - CI runs at -O0
+   * - LSU late-mark queue
+     - 22.2
+     - 23.2
+     - 0.0
+     - 0.0
+   * - PMP
+     - 64.5
+     - 55.4
+     - 0.5
+     - 6.5
+   * - Privilege unit
+     - 112.7
+     - 67.8
+     - 0.2
+     - 0.3
+   * - Pipeline testbench
+     - 451.9
+     - 267.5
+     - 2.9
+     - 24.7
+
+The ``-O0`` builds kept their own run-time library. The generator's 47 runs
+of the suite's inputs took 0.4 s of CPU in all at ``-Os``.
+
+Earlier trials found that ``-O0`` made the core model run seven to nine
+times longer, and ``-O2`` took about twice the compile CPU of ``-O1`` for
+about 4 percent in simulation, so the core models stay at ``-O1``. At ``-O1``
+the large model compiles in three quarters of the CPU of ``-Os`` and runs 5
+to 10 percent faster (``c_checksum``, 182,087 cycles under the exclusive
+policy, took 27.2 s at ``-Os`` against 25.8 s at ``-O1``).
 
 A ``perf`` profile of ``c_checksum`` on the large model puts nearly all of
 the time in the design's evaluation functions and 6 percent in Verilator's
 assertion-control queries. Random X assignments (``--x-assign unique``) do
 not show up, and ``--timing`` and ``--coverage-user`` are needed by the
 testbench and its cover points, so they were not timed apart. The large
-model simulates about 6,500 cycles per second of CPU. A sample of 127 of the
-large-build suite runs (every fourth) took 413 s of CPU at ``-O1``: 3.3 s
-on average, with ``kernel_dram_loads`` under speculation off (63 s, a run of
-``target-mlp``), ``mem_writeback_256k`` (25 s) and ``mem_1`` (12 s) the
-longest. The suite's runs are listed longest first, so that ``make -j`` does
-not end on one of them.
+model simulates about 6,500 cycles per second of CPU.
+
+Three-core models
+^^^^^^^^^^^^^^^^^
+
+The two three-core models take most of the CPU of ``mc-suite-inputs``, and
+their programs (nine small images) almost none. Verilator does not inline
+``mln_core`` into the three-core top, but it still writes the core's
+evaluation code once per instance (64, 56 and 56 functions for cores 0, 1
+and 2), so the core's class is 66.5 MB of C++ against 27 MB for the whole
+single-core testbench model.
+
+Building ``mln_core`` as a hierarchical block (``hier_block`` in a
+configuration file and ``--hierarchical``), so that its C++ is compiled once
+and instantiated three times, fails in Verilator 5.052 with "Unsupported:
+--lib-create with --timing and delays". Verilator gives the block's own
+build every source of the model, the testbench package included, and the
+package's classes wait on delays. A two-module example with one timed
+class in a package fails the same way, and passes without it. The
+hierarchical build needs either a Verilator that accepts this or a
+testbench whose timed code is not in package scope, and neither was done
+here. The two models differ in their build parameter, so neither can stand
+in for the other.
+
+Suite and programs
+^^^^^^^^^^^^^^^^^^
+
+A sample of 127 of the large-build suite runs (every fourth) took 413 s of
+CPU at ``-O1``: 3.3 s on average, with ``kernel_dram_loads`` under
+speculation off (63 s, a run of ``target-mlp``), ``mem_writeback_256k`` (25 s)
+and ``mem_1`` (12 s) the longest. The median run of the profiled ``make ci``
+took 1.47 s and a tenth of the runs took less than 0.63 s, so the 0.25 s of
+each cover check was a sixth of a typical run. The suite's runs are listed
+longest first, so that ``make -j`` does not end on one of them.
 
 We looked for duplicated runs in the suite by comparing every run's model
 and plusargs, seeds left out, and found none, so no run was cut. Nothing
 moved out of CI.
 
+The suite's programs and references (``tb-suite-inputs``) took 386 s
+of CPU in one measured build: QEMU and the conversion of its log 196 s over
+163 references, the Python starts of the image conversions 77 s, the
+generator's build 59 s, and the compiles 11 s. The QEMU reference script
+starts its converter through the wrapper as well (about 40 s of the 196),
+which is outside the files changed here. The mutant rows make the QEMU
+references of their twelve programs again in ``build/mutants/sw``, although
+the suite makes the same files in ``build/sw`` in the same run.
+
 Parts of ``make ci``
 ^^^^^^^^^^^^^^^^^^^^
+
+The figures before come from a profiling run of ``make -j8 -k ci`` of
+revision f504820 on a fresh clone with an empty HOME and an empty compiler
+cache, which recorded the CPU time of each top-level recipe, while two
+layouts and a whole-core synthesis shared the machine. It took 2,936 s of
+wall time and 174.6 minutes of CPU (162.9 user, 11.7 system). ``tb-suite``
+gave 593 passed, 0 failed and 35 listed known failures, ``mc-suite`` 23
+passed, and the unit tests, lint and elab passed. The figures after were
+measured part by part with the same per-recipe record on the changed tree,
+under a heavier load (the integer-unit testbench, unchanged, took 1.66 times
+its earlier CPU), and a whole ``make ci`` was not run, so the total after is
+not given.
 
 .. list-table:: CPU time of the parts of ``make ci`` (user plus system, minutes)
    :header-rows: 1
@@ -540,110 +640,115 @@ Parts of ``make ci``
      - Make target
      - Before
      - After
-   * - Large testbench model, empty cache
+   * - Verilator run-time library, once
+     - ``make build/verilated/libverilated.a``
+     - in every model
+     - 0.6
+   * - Large testbench model
      - ``make build/tb/large/Vmln_tb_top``
-     - 4.8
-     - 6.3
+     - 5.3
+     - 4.2
    * - Small testbench model
      - ``make build/tb/small/Vmln_tb_top``
-     - 4.0
      - 3.9
-   * - Three-core models, both builds, and their programs
-     - ``make mc-suite-inputs``
-     - 30.4
-     - not measured alone
+     - 4.0
+   * - Pipeline testbench
+     - ``make unit-pipe``
+     - 7.1
+     - 4.1
+   * - Decode, fetch, FPU, integer-unit, LSU and MMU testbenches
+       (11 models)
+     - ``make test``
+     - 11.3
+     - 12.9
+   * - Privilege-unit testbench
+     - ``make unit-priv``
+     - 1.4
+     - 0.8
+   * - RAM, speculation-control and bus self-test testbenches, and the RAM
+       shapes
+     - ``make test``
+     - 3.6
+     - not measured
+   * - Test-program generator
+     - ``make build/gen/obj/mln_gen_top``
+     - 1.0
+     - 0.2
    * - Suite programs and their QEMU references
      - ``make tb-suite-inputs``
-     - 5.1
-     - unchanged
-   * - Every fourth large-build suite run (127 runs)
-     - ``make build/tb/suite/RUN.result``
-     - not measured apart
-     - 6.9
-   * - LSU testbenches (large, small and late-mark queue)
-     - ``make unit-lsu-build``
-     - not measured apart
-     - 2.5
-   * - LSU row M33 after the LSU models were in the cache
-     - ``make build/mutants/results/M33.result``
-     - 3.2
-     - 2.4
-   * - First LSU row M20, with the warm-up build it started with
-     - ``make build/mutants/results/M20.result``
-     - 6.2
-     - no warm-up
-   * - Core-model rows of ``mutant-debug`` after the model was in the cache
-     - ``make build/mutants/results/M53.result``
-     - 1.0 to 1.9
-     - 1.0 (M53)
-   * - Mutant rows, 49 rows with their copies' builds and tests
-     - ``make mutants``
-     - not measured apart
-     - 76.4
-   * - Unit testbenches, the FPU testbench and the other Verilator builds
-       of the tree
-     - ``make test``
-     - not measured apart
-     - 30.3
-   * - Suite runs, about 630
+     - 5.7
+     - not run
+   * - Suite runs, 621
      - ``make tb-suite``
-     - not measured apart
-     - 26.3
+     - 28.0
+     - not run
    * - Three-core models, both builds, and their programs
      - ``make mc-suite-inputs``
-     - 30.4
      - 15.8
+     - 16.2
    * - Multi-core runs
      - ``make mc-suite``
-     - not measured apart
-     - 3.6
-   * - Suite, generated and mutant programs and their QEMU references
-     - ``make tb-suite-inputs``
-     - 5.1
-     - 11.0
+     - 3.5
+     - 3.2
+   * - Mutant rows, 49 rows with their copies' builds and tests
+     - ``make mutants``
+     - 76.4
+     - not measured
    * - Elaboration, lint and the formal proofs
      - ``make elab lint formal``
-     - not measured apart
      - 2.9, 0.7 and 4.1
-   * - Whole run on a fresh clone
-     - ``.ci/run`` and ``make -j8 ci``
-     - 229
-     - 174.6
+     - not changed
 
-The figures before come from a profiling run of the unchanged ``make -j4 ci``
-on a fresh clone, which recorded the CPU time of each recipe line, and from
-the earlier rows of this section; the whole run before is the last
-``.ci/run`` (3,022 s of wall time, 217 minutes user and 12 system). The
-figures after come from one ``make -j8 -k ci`` of revision f504820 on a fresh
-clone with an empty HOME and an empty compiler cache, with the same per-recipe
-record, while two layouts and a whole-core synthesis shared the machine. It
-took 2,936 s of wall time and 174.6 minutes of CPU (162.9 user, 11.7
-system). ``tb-suite`` gave 593 passed, 0 failed and 35 listed known failures,
-``mc-suite`` 23 passed, and the unit tests, lint and elab passed. The formal
-proofs failed in that run on the harness invariants of the DQ head buffer,
-which were fixed next, and ``make -j2 formal`` alone on the fixed revision
-passed in 245 s of CPU, which the table gives. Of the 49 mutant rows, 47 were
-killed, M39 survived and is waived, and M57's line was gone, so the row left
-the table (mutant document).
+The large and small models and the unit testbenches after were built with
+their own copy of the run-time library, before it was shared, and the
+pipeline and privilege-unit testbenches and the three-core models with the
+shared one. ``make
+unit-pipe`` passed on its ``-O0`` build, with a run of 27.7 s, and ``make
+unit-priv`` passed with a run of 0.2 s. ``make mc-suite`` gave 23 passed and
+0 failed. The whole suite was not run on the changed tree.
 
-The run is still 75 minutes over the budget of 100. Nothing that CI ran was moved out of it, and the six new random-latency runs of ``spec_take_replay_store`` went into ``make tb-sweep`` instead of CI, because each takes about three minutes. The mutant rows take
-the most: the seven rows of ``unit-pipe`` cost about 200 s each, because a
-change in the execution unit recompiles much of the pipeline testbench, the
-core-model rows of the BIU, the trigger unit and ``mutant-mlp`` 300 to 420 s,
-and the waived M39, which survives and so runs every program of
-``mutant-spec``, 234 s. The unit testbenches are built whole for the tree and
-their Verilator front end runs again for every row. The changes that would
-bring the total under the budget, none of them built yet:
+Because the figures after carry the heavier load, we reckon the effect of
+the changes from the savings measured side by side or per unit of work, and
+take them from the 98.2 minutes that ``make ci`` spent outside the mutant
+rows before:
 
-* One build per model for the mutant rows instead of one per row, with every
-  row's fault applied to one copy of the tree and picked at run time, so that
-  a row costs only its test.
-* An equivalence proof in place of the test run for a row that cannot change
-  an output (M39).
-* Verilator's inlining kept within each unit, so that a one-line fault
-  recompiles only its own unit's files.
-* The three-core models built with the core as a hierarchical block, so
-  that its C++ is compiled once rather than for the whole three-core top.
+.. list-table:: Savings against the profiled run, CPU minutes
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Change
+     - Saving
+   * - One run-time library for 22 models, against about 19 s in each (plus
+       7.5 s in the three with randomization and 7.6 s in the two with
+       coverage), less the 35 s of the library
+     - 7.1
+   * - The pipeline testbench at ``-O0``: 184 s of build against its build
+       at ``-O1``, less 22 s of run
+     - 2.7
+   * - The per-run scripts on the interpreter with ``-S``: 621 cover checks
+       and about 290 image conversions at 0.25 s
+     - 3.8
+   * - The large model without ``--output-groups 0`` and the empty cache
+     - 1.1
+   * - The generator at ``-O0``, apart from its library
+     - 0.3
+   * - The privilege-unit testbench at ``-O0``: 45 s of build, and its run
+       stays under 0.3 s
+     - 0.7
+
+This leaves about 82 minutes for everything but the mutant rows, so
+``make ci`` meets the budget of 100 if the mutant rows take less than 18
+minutes. Coverage in the CI models (about 18 minutes, section "Cost") would
+leave no room for the mutant rows. The changes that would cut more,
+none of them built yet:
+
+* The three-core models built with the core as a hierarchical block, once a
+  Verilator accepts a timed testbench package there (see "Three-core
+  models").
+* The QEMU reference script started on the interpreter itself as well, about
+  40 s.
+* The mutant rows' programs taken from the suite's own ``build/sw`` instead
+  of a second QEMU run.
 
 Coverage
 --------
@@ -653,8 +758,8 @@ write and checks them against the requirement: 90% of the lines and 90% of
 the branches of ``rtl/``, and every cover point of the table below reached
 its minimum. It builds and runs nothing itself, so it must follow
 ``make test COVERAGE=1`` in the same tree. It is not a part of ``make ci``,
-because line coverage doubles the CPU of the model builds and slows the runs
-by about a third (see "Cost" below), which the CI time cannot take yet.
+because line coverage in the CI models would add about 18 minutes of CPU
+(see "Cost" below), which the CI time cannot take yet.
 
 With ``COVERAGE=1`` every model that ``make test`` builds from ``rtl/`` carries
 ``--coverage-line --coverage-user`` and ``dv/cov/coverage.vlt``: the core
@@ -988,59 +1093,58 @@ the integer units were not run with coverage.
 Cost
 ~~~~
 
-Line coverage is built into the models that CI already builds and runs, so
-``make coverage`` only merges. We measured the cost on the large build, with
-the machine shared with other work (load average 35 to 45), so only CPU time
-is given.
+We measured what coverage would add to ``make ci`` if the models that CI
+builds for its tests carried line coverage themselves (``COVERAGE=1``), so
+that no second build is made and ``make coverage`` only merges. Line
+coverage (``--coverage-line``, which places both the line and the branch
+points that ``coverage.py`` reads) is the only addition, because the core
+models carry ``--coverage-user`` for the cover points already. The machine
+was shared with other work (load average 25 to 37), so only CPU time is
+given, and the runs were not made side by side.
 
-.. list-table::
+.. list-table:: Line coverage in the CI models, CPU seconds
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Step
-     - Without line coverage (CPU s)
-     - With line coverage (CPU s)
+     - Without line coverage
+     - With line coverage
      - Ratio
-   * - Testbench model of the large build (``make build/tb/large/Vmln_tb_top``)
-     - 349
-     - 764
-     - 2.19
-   * - Testbench model of the small build
-     - not measured
-     - 674
-     -
+   * - Large testbench model (``make build/tb/large/Vmln_tb_top``), with
+       the run-time library compiled in, against linked from
+       ``build/verilated``
+     - 249.6
+     - 305.1
+     - 1.22
    * - ``mem_writeback_256k``, exclusive policy, fixed latency
+     - 21.9
      - 30.4
-     - 39.5
-     - 1.30
+     - 1.39
    * - ``kernel_dram_loads``, exclusive policy, fixed latency
-     - 24.7
-     - 33.6
-     - 1.36
-   * - ``c_checksum``, exclusive policy, fixed latency
-     - 26.5
-     - 36.2
-     - 1.37
+     - 17.1
+     - 25.6
+     - 1.50
+   * - ``mem_forward``, simultaneous policy, random latency with snoops
+     - 5.8
+     - 8.6
+     - 1.47
+   * - ``ldst_forward``, simultaneous policy, random latency with snoops
+     - 0.4
+     - 0.9
+     - 2.10
 
-The runs gave the same cycle counts and results with and without line
-coverage. A core model thus costs about 415 CPU seconds more to build, and a
-suite run about a third more CPU. For the two core models alone this is
-about 13 CPU minutes, more than the 8 minutes that the CI time leaves for
-coverage, before the suite's runs and the unit testbenches (whose plain
-builds were not measured) are counted. ``make coverage`` itself took 15.6 CPU seconds
-over 316 databases.
+The run-time library is about 24 s of the large model's build without
+coverage, so line coverage adds about 80 s to that build, a third. Earlier,
+with ``--output-groups 0`` and ``-Os``, it had doubled the build (349 s
+against 764 s). The runs gave the same results with and without line
+coverage. ``make coverage`` itself took 15.6 CPU seconds over 316 databases.
 
-The cheapest alternative that still reads CI's own runs is to build only the
-large core model with line coverage and to leave the small one plain. The
-figures would then count the small build's own code only through the unit
-testbenches that run its configuration (``unit-fetch``, ``unit-lsu`` and
-``unit-spec`` on the small build), which must be written down with them.
-This saves one coverage build (about 7 CPU minutes) and a third of the CPU of
-the 105 small-build runs. For comparison, line coverage in CI's large model
-costs about 415 CPU seconds plus a third of the CPU of its runs, while a
-separate coverage model for a stated subset of the runs would cost 764 CPU
-seconds plus 1.34 times the CPU of the runs made on it. The CPU of the whole
-suite was not measured here, so we cannot yet say which is cheaper.
+For all of ``make ci`` this comes to about 18 CPU minutes: a third of
+the two core builds (about 2.7 minutes), two fifths of the suite's runs
+(about 10 minutes of 25), and for the unit testbenches, whose coverage builds
+were not measured here, a third of their builds and runs (about 5 minutes).
+That is more than the CI time leaves (section "CI time"), so ``make ci`` does
+not run ``make coverage`` yet.
 
 Performance targets
 -------------------
