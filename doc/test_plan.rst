@@ -669,7 +669,7 @@ not given.
        shapes
      - ``make test``
      - 3.6
-     - not measured
+     - 3.5
    * - Test-program generator
      - ``make build/gen/obj/mln_gen_top``
      - 1.0
