@@ -24,9 +24,9 @@ GEN_FP_SW_MAKE = $(GEN_SW_MAKE) SW_FP=1
 
 gen-tool: $(GEN_TOOL)
 
-$(GEN_TOOL): $(GEN_SOURCES)
+$(GEN_TOOL): $(GEN_SOURCES) | $(VERILATED_LIBRARY)
 	mkdir -p $(GEN_BUILD)
-	verilator --binary -j 2 --quiet -Wno-WIDTH --top-module mln_gen_top \
+	verilator --binary -j 2 $(VERILATOR_CXX_UNOPTIMIZED) --quiet -Wno-WIDTH --top-module mln_gen_top \
 	  -Mdir $(GEN_BUILD)/obj -o mln_gen_top $(GEN_SOURCES)
 
 # build/gen/PROFILE_SEED.S
@@ -53,7 +53,7 @@ $(GEN_BUILD)/%.commits: $(GEN_BUILD)/%.elf
 
 # Every listed program must pass in QEMU and convert without an unparsed line
 # A program runs in QEMU in about a second, so a hang is cut short
-gen-refcheck: export QEMU_TIMEOUT ?= 20
+gen-refcheck: export QEMU_TIMEOUT = 20
 gen-refcheck: $(GEN_TOOL)
 	@passed=0; failed=0; \
 	for name in $(GEN_NAMES) $(GEN_FP_NAMES); do \

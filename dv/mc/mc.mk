@@ -86,7 +86,7 @@ $(MC_SW_BUILD)/%.bin: $(MC_SW_BUILD)/%.elf
 	$(RISCV_OBJCOPY) -O binary $< $@
 
 $(MC_SW_BUILD)/%.hex: $(MC_SW_BUILD)/%.bin
-	python3 $(SW_REF_DIR)/bin2hex.py $< $@
+	$(MLN_PYTHON) $(SW_REF_DIR)/bin2hex.py $< $@
 
 mc-programs: $(foreach name,$(MC_NAMES),$(foreach policy,$(MC_POLICIES),$(MC_SW_BUILD)/$(name).$(policy).hex))
 
@@ -96,7 +96,7 @@ mc-programs: $(foreach name,$(MC_NAMES),$(foreach policy,$(MC_POLICIES),$(MC_SW_
 
 mc-build: $(MC_BUILD)/large/Vmln_mc_top $(MC_BUILD)/small/Vmln_mc_top
 
-$(MC_BUILD)/%/Vmln_mc_top: $(MC_SOURCES) $(MC_HEADERS) $(MC_RTL_DEPS)
+$(MC_BUILD)/%/Vmln_mc_top: $(MC_SOURCES) $(MC_HEADERS) $(MC_RTL_DEPS) | $(VERILATED_LIBRARY)
 	mkdir -p $(MC_BUILD)/$*
 	rm -f $@
 	$(MC_VERILATOR) $(MC_FLAGS) -GBuild=$(mc_build_index_$*) -GNumCores=$(MC_CORES) -f $(MC_RTL_FILELIST) \

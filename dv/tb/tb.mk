@@ -32,9 +32,6 @@ TB_COVERAGE     := --coverage-user $(if $(filter 1,$(COVERAGE)),--coverage-line 
 tb_build_index_large := 0
 tb_build_index_small := 1
 
-# The mutant rows rebuild the large model
-tb_output_large := $(VERILATOR_UNGROUPED)
-
 # Speculation policies of each build; the small build has no simultaneous policy
 TB_POLICIES_large := off exclusive simultaneous
 TB_POLICIES_small := off exclusive
@@ -53,12 +50,14 @@ UNIT_TESTS += tb-selftest
 
 tb-build: $(TB_BUILD)/large/Vmln_tb_top $(TB_BUILD)/small/Vmln_tb_top
 
-$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt
+$(TB_BUILD)/%/Vmln_tb_top: $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_top.sv $(TB_RTL_DEPS) $(TB_COVER_BINDS) dv/cov/coverage.vlt \
+                           | $(VERILATED_LIBRARY)
 	mkdir -p $(TB_BUILD)/$*
-	$(TB_VERILATOR) $(TB_FLAGS) $(tb_output_$*) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
+	$(TB_VERILATOR) $(TB_FLAGS) $(TB_COVERAGE) -GBuild=$(tb_build_index_$*) -f $(TB_RTL_FILELIST) $(TB_CLASSES) \
 	  $(TB_DIR)/mln_tb_top.sv $(TB_COVER_BINDS) --top-module mln_tb_top -Mdir $(TB_BUILD)/$* -o Vmln_tb_top
 
-$(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv
+$(TB_SELFTEST): $(TB_CLASSES) $(TB_HEADERS) $(TB_DIR)/mln_tb_axi_selftest.sv rtl/pkg/mln_pkg.sv \
+                | $(VERILATED_LIBRARY)
 	mkdir -p $(TB_BUILD)/selftest
 	$(TB_VERILATOR) $(TB_FLAGS) rtl/pkg/mln_pkg.sv $(TB_CLASSES) $(TB_DIR)/mln_tb_axi_selftest.sv \
 	  --top-module mln_tb_axi_selftest -Mdir $(TB_BUILD)/selftest -o Vmln_tb_axi_selftest
@@ -72,7 +71,7 @@ TB_RUN_CASE = tb_run_case() { \
 	    +policy=$$policy +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$cover \
 	    "$$@" ) > $$log 2>&1 || true; \
 	  if grep -q '^mln_tb: PASS' $$log; then \
-	    if missed=$$(python3 $(TB_COVER) $$cover $$log "$$@"); then echo "PASS $$label"; return 0; fi; \
+	    if missed=$$($(MLN_PYTHON) $(TB_COVER) $$cover $$log "$$@"); then echo "PASS $$label"; return 0; fi; \
 	    echo "FAIL $$label: $$missed"; echo "     see $$log"; return 1; fi; \
 	  echo "FAIL $$label: $$(grep -m1 -E '^mln_tb: first error|%Error' $$log | sed 's/^mln_tb: first error: //')"; \
 	  echo "     see $$log"; return 1; }

@@ -4,7 +4,7 @@ PRIV_BUILD := build/priv
 PRIV_SEED ?= 1
 PRIV_RTL := rtl/pkg/mln_pkg.sv $(shell cat rtl/priv/mln_priv.f)
 # The testbench compares narrow fields through one 64-bit check task
-PRIV_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) $(VERILATOR_UNGROUPED) -Wno-WIDTHEXPAND -Irtl/common \
+PRIV_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX_UNOPTIMIZED) -Wno-WIDTHEXPAND -Irtl/common \
   rtl/lint/verilator.vlt $(COV_FLAGS)
 
 .PHONY: unit-priv lint-priv
@@ -14,7 +14,7 @@ UNIT_TESTS += unit-priv
 unit-priv: $(PRIV_BUILD)/tb/mln_priv_tb
 	$(PRIV_BUILD)/tb/mln_priv_tb +verilator+seed+$(PRIV_SEED) $(call cov_unit,priv)
 
-$(PRIV_BUILD)/tb/mln_priv_tb: $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv
+$(PRIV_BUILD)/tb/mln_priv_tb: $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv | $(VERILATED_LIBRARY)
 	mkdir -p $(PRIV_BUILD)/tb
 	$(PRIV_VERILATOR) $(PRIV_RTL) dv/unit/priv/mln_priv_tb.sv --top-module mln_priv_tb \
 	  -Mdir $(PRIV_BUILD)/tb -o mln_priv_tb
