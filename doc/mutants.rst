@@ -110,9 +110,9 @@ unit tests), so ``make -j`` runs the copies in parallel next to the other CI
 targets. The programs of the top-level rows, the debug programs and ROM and
 the FPU vectors do not depend on the RTL, so the first job to start makes
 them in ``build/mutants`` while the others wait, and every copy gets them
-from there. A copy builds each model once, so it turns off the compiler
-cache and Verilator's one file per unit (``VERILATOR_CCACHE=`` and
-``VERILATOR_UNGROUPED=`` on the copy's make command line).
+from there. The copies link the tree's build of Verilator's run-time library
+(``VERILATED_DIR`` on the copy's make command line), so none compiles its
+own.
 
 .. list-table::
    :header-rows: 1

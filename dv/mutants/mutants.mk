@@ -7,8 +7,9 @@ MUTANT_RESULTS := $(MUTANT_DIR)/results
 # with a load average of about 30, a core build took more than 900 s, so the
 # limit leaves room for a loaded CI machine.
 MUTANT_TIMEOUT ?= 1800
+# The copies link the tree's build of Verilator's run-time library
 MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_DIR) --results $(MUTANT_RESULTS) \
-              --timeout $(MUTANT_TIMEOUT)
+              --timeout $(MUTANT_TIMEOUT) --make-var VERILATED_DIR=$(VERILATED_DIR)
 
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
@@ -28,7 +29,7 @@ MUTANT_IDS := $(shell python3 dv/mutants/run.py --units $(MUTANT_UNITS) --list)
 mutants: $(MUTANT_IDS:%=$(MUTANT_RESULTS)/%.result)
 	@$(MUTANT_RUN) --summary
 
-$(MUTANT_RESULTS)/%.result: FORCE
+$(MUTANT_RESULTS)/%.result: $(VERILATED_LIBRARY) FORCE
 	@mkdir -p $(MUTANT_RESULTS)
 	@flock $(MUTANT_DIR)/inputs.lock $(MAKE) --no-print-directory -s mutant-inputs
 	@$(MUTANT_RUN) --job $* $(MUTANT_SEEDS)

@@ -31,13 +31,11 @@ COPY = ["Makefile", "rtl", "dv", "sw", "syn"]
 # How far a repeated line may have moved from its recorded number
 SEARCH_WINDOW = 10
 # The copy's make runs alone, outside the jobserver of the make that called
-# us. A copy builds each model once, so it takes neither the compiler cache
-# that the calling make exports nor the ungrouped C++ output that makes the
-# rebuilds of the tree cheap.
+# us
 BUILD_ENV = {key: value for key, value in os.environ.items()
-             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT", "OBJCACHE")
-             and not key.startswith("CCACHE_")}
-COPY_MAKE_VARS = ["VERILATOR_CCACHE=", "VERILATOR_UNGROUPED="]
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "MLN_MUTANT")}
+# Variables set on every make command line in a copy (--make-var)
+COPY_MAKE_VARS = []
 # The top-level tests all run the large core model, so their rows share one
 # copy and one build of it. Every other test has a copy of its own.
 COPY_OF_TEST = {test: "core" for test in ("mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "mutant-fp")}
@@ -579,7 +577,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=1, help="jobs run at once without --job")
     parser.add_argument("--results", help="folder of the result files")
     parser.add_argument("--summary", action="store_true", help="report the result files of the rows")
+    parser.add_argument("--make-var", action="append", default=[],
+                        help="NAME=VALUE: set on the make command lines in the copies")
     args = parser.parse_args()
+    COPY_MAKE_VARS.extend(args.make_var)
 
     rows = load_rows(args.table, args.units)
     waivers = load_waivers(args.waivers)
