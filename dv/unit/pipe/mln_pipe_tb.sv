@@ -41,15 +41,16 @@ module mln_pipe_tb;
   localparam bit [11:0] CsrMcause = 12'h342;
   localparam bit [11:0] CsrMtval = 12'h343;
 
-  // ---------------------------------------------------------------------------
-  // Program image and assembler
-  // ---------------------------------------------------------------------------
+  // Registers the programs reserve
+  localparam int RegScratch = 27;
+  localparam int RegHandler = 28;
+  localparam int RegLoop = 29;
+  localparam int RegDevice = 30;
+  localparam int RegData = 31;
 
-  byte unsigned code[longint unsigned];
-  byte unsigned initial_data[longint unsigned];
-  longint unsigned emit_pc;
-  longint unsigned end_pc;
-  longint unsigned labels[string];
+  // ---------------------------------------------------------------------------
+  // Program image, assembler and programs
+  // ---------------------------------------------------------------------------
 
   typedef enum int {
     FixBranch,
@@ -65,437 +66,931 @@ module mln_pipe_tb;
     string           name;
   } fixup_t;
 
-  fixup_t fixups[$];
+  // Module functions are inlined by Verilator at every call, which for hundreds of
+  // assembler calls costs minutes of build time. Class methods are compiled
+  // once, so the assembler, the programs and the ISA model are classes.
+  class program_image;
 
-  function automatic void put32(longint unsigned at, bit [31:0] word);
-    for (int i = 0; i < 4; i++) code[at+i] = word[8*i+:8];
-  endfunction
+    byte unsigned code[longint unsigned];
+    byte unsigned initial_data[longint unsigned];
+    longint unsigned emit_pc;
+    longint unsigned end_pc;
+    longint unsigned labels[string];
 
-  function automatic bit [31:0] get32(longint unsigned at);
-    bit [31:0] word;
-    for (int i = 0; i < 4; i++) word[8*i+:8] = code.exists(at + i) ? code[at+i] : 8'h00;
-    return word;
-  endfunction
+    fixup_t fixups[$];
+    int unsigned label_count;
+    int recent[4];
 
-  function automatic void emit(bit [31:0] word);
-    put32(emit_pc, word);
-    emit_pc += 4;
-  endfunction
+    function new();
+      label_count = 0;
+      recent = '{1, 2, 3, 4};
+    endfunction
 
-  function automatic void emit16(bit [15:0] half);
-    code[emit_pc]   = half[7:0];
-    code[emit_pc+1] = half[15:8];
-    emit_pc += 2;
-  endfunction
+    function void put32(longint unsigned at, bit [31:0] word);
+      for (int i = 0; i < 4; i++) code[at+i] = word[8*i+:8];
+    endfunction
 
-  function automatic void label(string name);
-    labels[name] = emit_pc;
-  endfunction
-
-  function automatic bit [31:0] r_type(bit [6:0] funct7, int rs2, int rs1, bit [2:0] funct3, int rd,
-                                       bit [6:0] opcode);
-    return {funct7, 5'(rs2), 5'(rs1), funct3, 5'(rd), opcode};
-  endfunction
-
-  function automatic bit [31:0] i_type(longint imm, int rs1, bit [2:0] funct3, int rd,
-                                       bit [6:0] opcode);
-    bit [11:0] field = 12'(imm);
-    return {field, 5'(rs1), funct3, 5'(rd), opcode};
-  endfunction
-
-  function automatic bit [31:0] s_type(longint imm, int rs2, int rs1, bit [2:0] funct3);
-    bit [11:0] field = 12'(imm);
-    return {field[11:5], 5'(rs2), 5'(rs1), funct3, field[4:0], OpStore};
-  endfunction
-
-  function automatic bit [31:0] b_type(longint offset, int rs2, int rs1, bit [2:0] funct3);
-    bit [12:0] field = 13'(offset);
-    return {field[12], field[10:5], 5'(rs2), 5'(rs1), funct3, field[4:1], field[11], OpBranch};
-  endfunction
-
-  function automatic bit [31:0] j_type(longint offset, int rd);
-    bit [20:0] field = 21'(offset);
-    return {field[20], field[10:1], field[11], field[19:12], 5'(rd), OpJal};
-  endfunction
-
-  // ALU and multiply-divide
-  function automatic void op(string name, int rd, int rs1, int rs2);
-    bit [6:0] f7;
-    bit [2:0] f3;
-    bit [6:0] opcode;
-    opcode = OpOp;
-    f7 = 7'h00;
-    case (name)
-      "add": f3 = 0;
-      "sub": begin
-        f3 = 0;
-        f7 = 7'h20;
-      end
-      "sll": f3 = 1;
-      "slt": f3 = 2;
-      "sltu": f3 = 3;
-      "xor": f3 = 4;
-      "srl": f3 = 5;
-      "sra": begin
-        f3 = 5;
-        f7 = 7'h20;
-      end
-      "or": f3 = 6;
-      "and": f3 = 7;
-      "mul": begin
-        f3 = 0;
-        f7 = 7'h01;
-      end
-      "mulh": begin
-        f3 = 1;
-        f7 = 7'h01;
-      end
-      "mulhsu": begin
-        f3 = 2;
-        f7 = 7'h01;
-      end
-      "mulhu": begin
-        f3 = 3;
-        f7 = 7'h01;
-      end
-      "div": begin
-        f3 = 4;
-        f7 = 7'h01;
-      end
-      "divu": begin
-        f3 = 5;
-        f7 = 7'h01;
-      end
-      "rem": begin
-        f3 = 6;
-        f7 = 7'h01;
-      end
-      "remu": begin
-        f3 = 7;
-        f7 = 7'h01;
-      end
-      "addw": begin
-        f3 = 0;
-        opcode = OpOp32;
-      end
-      "subw": begin
-        f3 = 0;
-        f7 = 7'h20;
-        opcode = OpOp32;
-      end
-      "sllw": begin
-        f3 = 1;
-        opcode = OpOp32;
-      end
-      "srlw": begin
-        f3 = 5;
-        opcode = OpOp32;
-      end
-      "sraw": begin
-        f3 = 5;
-        f7 = 7'h20;
-        opcode = OpOp32;
-      end
-      "mulw": begin
-        f3 = 0;
-        f7 = 7'h01;
-        opcode = OpOp32;
-      end
-      "divw": begin
-        f3 = 4;
-        f7 = 7'h01;
-        opcode = OpOp32;
-      end
-      "divuw": begin
-        f3 = 5;
-        f7 = 7'h01;
-        opcode = OpOp32;
-      end
-      "remw": begin
-        f3 = 6;
-        f7 = 7'h01;
-        opcode = OpOp32;
-      end
-      "remuw": begin
-        f3 = 7;
-        f7 = 7'h01;
-        opcode = OpOp32;
-      end
-      default: $fatal(1, "unknown op %s", name);
-    endcase
-    emit(r_type(f7, rs2, rs1, f3, rd, opcode));
-  endfunction
-
-  function automatic void opi(string name, int rd, int rs1, longint imm);
-    case (name)
-      "addi":  emit(i_type(imm, rs1, 0, rd, OpImm));
-      "slti":  emit(i_type(imm, rs1, 2, rd, OpImm));
-      "sltiu": emit(i_type(imm, rs1, 3, rd, OpImm));
-      "xori":  emit(i_type(imm, rs1, 4, rd, OpImm));
-      "ori":   emit(i_type(imm, rs1, 6, rd, OpImm));
-      "andi":  emit(i_type(imm, rs1, 7, rd, OpImm));
-      "slli":  emit(i_type(imm & 63, rs1, 1, rd, OpImm));
-      "srli":  emit(i_type(imm & 63, rs1, 5, rd, OpImm));
-      "srai":  emit(i_type((imm & 63) | 12'h400, rs1, 5, rd, OpImm));
-      "addiw": emit(i_type(imm, rs1, 0, rd, OpImm32));
-      "slliw": emit(i_type(imm & 31, rs1, 1, rd, OpImm32));
-      "srliw": emit(i_type(imm & 31, rs1, 5, rd, OpImm32));
-      "sraiw": emit(i_type((imm & 31) | 12'h400, rs1, 5, rd, OpImm32));
-      default: $fatal(1, "unknown immediate op %s", name);
-    endcase
-  endfunction
-
-  function automatic void lui(int rd, longint imm20);
-    emit({20'(imm20), 5'(rd), OpLui});
-  endfunction
-
-  function automatic void auipc(int rd, longint imm20);
-    emit({20'(imm20), 5'(rd), OpAuipc});
-  endfunction
-
-  // 32-bit constant, sign-extended
-  function automatic void li(int rd, longint value);
-    longint low = {{52{value[11]}}, value[11:0]};
-    longint high = (value - low) >>> 12;
-    if (value >= -2048 && value < 2048) begin
-      opi("addi", rd, 0, value);
-    end else begin
-      lui(rd, high);
-      opi("addiw", rd, rd, low);
-    end
-  endfunction
-
-  // Zero-extended 32-bit address
-  function automatic void la_abs(int rd, longint unsigned address);
-    li(rd, longint'(address[31:0]));
-    opi("slli", rd, rd, 32);
-    opi("srli", rd, rd, 32);
-  endfunction
-
-  function automatic void la(int rd, string name);
-    fixups.push_back('{at: emit_pc, kind: FixPcrel, name: name});
-    auipc(rd, 0);
-    opi("addi", rd, rd, 0);
-  endfunction
-
-  function automatic void load(string name, int rd, int rs1, longint offset);
-    bit [2:0] f3;
-    case (name)
-      "lb": f3 = 0;
-      "lh": f3 = 1;
-      "lw": f3 = 2;
-      "ld": f3 = 3;
-      "lbu": f3 = 4;
-      "lhu": f3 = 5;
-      "lwu": f3 = 6;
-      default: $fatal(1, "unknown load %s", name);
-    endcase
-    emit(i_type(offset, rs1, f3, rd, OpLoad));
-  endfunction
-
-  function automatic void store(string name, int rs2, int rs1, longint offset);
-    bit [2:0] f3;
-    case (name)
-      "sb": f3 = 0;
-      "sh": f3 = 1;
-      "sw": f3 = 2;
-      "sd": f3 = 3;
-      default: $fatal(1, "unknown store %s", name);
-    endcase
-    emit(s_type(offset, rs2, rs1, f3));
-  endfunction
-
-  function automatic void branch(string name, int rs1, int rs2, string target);
-    bit [2:0] f3;
-    case (name)
-      "beq":   f3 = 0;
-      "bne":   f3 = 1;
-      "blt":   f3 = 4;
-      "bge":   f3 = 5;
-      "bltu":  f3 = 6;
-      "bgeu":  f3 = 7;
-      default: $fatal(1, "unknown branch %s", name);
-    endcase
-    fixups.push_back('{at: emit_pc, kind: FixBranch, name: target});
-    emit(b_type(0, rs2, rs1, f3));
-  endfunction
-
-  function automatic void jal(int rd, string target);
-    fixups.push_back('{at: emit_pc, kind: FixJal, name: target});
-    emit(j_type(0, rd));
-  endfunction
-
-  function automatic void jalr(int rd, int rs1, longint offset);
-    emit(i_type(offset, rs1, 0, rd, OpJalr));
-  endfunction
-
-  function automatic void csr(string name, int rd, bit [11:0] address, int rs1);
-    bit [2:0] f3;
-    case (name)
-      "csrrw":  f3 = 1;
-      "csrrs":  f3 = 2;
-      "csrrc":  f3 = 3;
-      "csrrwi": f3 = 5;
-      "csrrsi": f3 = 6;
-      "csrrci": f3 = 7;
-      default:  $fatal(1, "unknown csr op %s", name);
-    endcase
-    emit({address, 5'(rs1), f3, 5'(rd), OpSystem});
-  endfunction
-
-  function automatic void amo(string name, bit double, int rd, int rs1, int rs2);
-    bit [4:0] funct5;
-    case (name)
-      "lr": funct5 = 5'h02;
-      "sc": funct5 = 5'h03;
-      "amoswap": funct5 = 5'h01;
-      "amoadd": funct5 = 5'h00;
-      "amoxor": funct5 = 5'h04;
-      "amoand": funct5 = 5'h0c;
-      "amoor": funct5 = 5'h08;
-      "amomin": funct5 = 5'h10;
-      "amomax": funct5 = 5'h14;
-      "amominu": funct5 = 5'h18;
-      "amomaxu": funct5 = 5'h1c;
-      default: $fatal(1, "unknown amo %s", name);
-    endcase
-    emit({funct5, 2'b00, 5'(rs2), 5'(rs1), double ? 3'd3 : 3'd2, 5'(rd), OpAmo});
-  endfunction
-
-  function automatic void ecall();
-    emit(32'h0000_0073);
-  endfunction
-
-  function automatic void ebreak();
-    emit(32'h0010_0073);
-  endfunction
-
-  function automatic void mret();
-    emit(32'h3020_0073);
-  endfunction
-
-  function automatic void wfi();
-    emit(32'h1050_0073);
-  endfunction
-
-  function automatic void fence();
-    emit(32'h0ff0_000f);
-  endfunction
-
-  function automatic void fence_i();
-    emit(32'h0000_100f);
-  endfunction
-
-  // Compressed forms; rd' and rs1' are x8 to x15
-  function automatic bit [15:0] ci_type(bit [2:0] funct3, int rd, longint imm, bit [1:0] quadrant);
-    bit [5:0] field = 6'(imm);
-    return {funct3, field[5], 5'(rd), field[4:0], quadrant};
-  endfunction
-
-  function automatic bit [15:0] cj_type(longint offset);
-    bit [11:0] f = 12'(offset);
-    return {3'b101, f[11], f[4], f[9:8], f[10], f[6], f[7], f[3:1], f[5], 2'b01};
-  endfunction
-
-  function automatic bit [15:0] cb_type(bit [2:0] funct3, int rs1, longint offset);
-    bit [8:0] f = 9'(offset);
-    return {funct3, f[8], f[4:3], 3'(rs1 - 8), f[7:6], f[2:1], f[5], 2'b01};
-  endfunction
-
-  function automatic void c_addi(int rd, longint imm);
-    emit16(ci_type(3'b000, rd, imm, 2'b01));
-  endfunction
-
-  function automatic void c_addiw(int rd, longint imm);
-    emit16(ci_type(3'b001, rd, imm, 2'b01));
-  endfunction
-
-  function automatic void c_li(int rd, longint imm);
-    emit16(ci_type(3'b010, rd, imm, 2'b01));
-  endfunction
-
-  function automatic void c_mv(int rd, int rs2);
-    emit16({4'b1000, 5'(rd), 5'(rs2), 2'b10});
-  endfunction
-
-  function automatic void c_add(int rd, int rs2);
-    emit16({4'b1001, 5'(rd), 5'(rs2), 2'b10});
-  endfunction
-
-  function automatic void c_jr(int rs1);
-    emit16({4'b1000, 5'(rs1), 5'b0, 2'b10});
-  endfunction
-
-  function automatic void c_jalr(int rs1);
-    emit16({4'b1001, 5'(rs1), 5'b0, 2'b10});
-  endfunction
-
-  // sub, xor, or, and, subw, addw on x8 to x15
-  function automatic void c_arith(string name, int rd, int rs2);
-    bit [2:0] code;
-    case (name)
-      "sub": code = 3'b000;
-      "xor": code = 3'b001;
-      "or": code = 3'b010;
-      "and": code = 3'b011;
-      "subw": code = 3'b100;
-      default: code = 3'b101;
-    endcase
-    emit16({3'b100, code[2], 2'b11, 3'(rd - 8), code[1:0], 3'(rs2 - 8), 2'b01});
-  endfunction
-
-  function automatic void c_j(string target);
-    fixups.push_back('{at: emit_pc, kind: FixCompressedJump, name: target});
-    emit16(cj_type(0));
-  endfunction
-
-  function automatic void c_branch(bit not_zero, int rs1, string target);
-    fixups.push_back('{at: emit_pc, kind: FixCompressedBranch, name: target});
-    emit16(cb_type(not_zero ? 3'b111 : 3'b110, rs1, 0));
-  endfunction
-
-  function automatic void finish_program();
-    end_pc = emit_pc;
-    emit(j_type(0, 0));
-    foreach (fixups[i]) begin
-      longint offset;
+    function bit [31:0] get32(longint unsigned at);
       bit [31:0] word;
-      if (!labels.exists(fixups[i].name)) $fatal(1, "undefined label %s", fixups[i].name);
-      offset = longint'(labels[fixups[i].name]) - longint'(fixups[i].at);
-      word   = get32(fixups[i].at);
-      case (fixups[i].kind)
-        FixBranch:
-        put32(fixups[i].at, b_type(offset, int'(word[24:20]), int'(word[19:15]), word[14:12]));
-        FixJal: put32(fixups[i].at, j_type(offset, int'(word[11:7])));
-        FixCompressedJump: begin
-          bit [15:0] half = cj_type(offset);
-          code[fixups[i].at]   = half[7:0];
-          code[fixups[i].at+1] = half[15:8];
-        end
-        FixCompressedBranch: begin
-          bit [15:0] half = cb_type(word[15:13], 8 + int'(word[9:7]), offset);
-          code[fixups[i].at]   = half[7:0];
-          code[fixups[i].at+1] = half[15:8];
-        end
-        FixPcrel: begin
-          longint low = {{52{offset[11]}}, offset[11:0]};
-          longint high = (offset - low) >>> 12;
-          put32(fixups[i].at, {20'(high), word[11:0]});
-          put32(fixups[i].at + 4, i_type(low, int'(word[11:7]), 0, int'(word[11:7]), OpImm));
-        end
-        default: ;
-      endcase
-    end
-  endfunction
+      for (int i = 0; i < 4; i++) word[8*i+:8] = code.exists(at + i) ? code[at+i] : 8'h00;
+      return word;
+    endfunction
 
-  function automatic void start_program();
-    code.delete();
-    labels.delete();
-    fixups.delete();
-    initial_data.delete();
-    emit_pc = CodeBase;
-    for (longint unsigned i = 0; i < DataBytes; i++) initial_data[DataBase+i] = 8'($urandom);
-  endfunction
+    function void emit(bit [31:0] word);
+      put32(emit_pc, word);
+      emit_pc += 4;
+    endfunction
+
+    function void emit16(bit [15:0] half);
+      code[emit_pc]   = half[7:0];
+      code[emit_pc+1] = half[15:8];
+      emit_pc += 2;
+    endfunction
+
+    function void label(string name);
+      labels[name] = emit_pc;
+    endfunction
+
+    static function bit [31:0] r_type(bit [6:0] funct7, int rs2, int rs1, bit [2:0] funct3, int rd,
+                                      bit [6:0] opcode);
+      return {funct7, 5'(rs2), 5'(rs1), funct3, 5'(rd), opcode};
+    endfunction
+
+    static function bit [31:0] i_type(longint imm, int rs1, bit [2:0] funct3, int rd,
+                                      bit [6:0] opcode);
+      bit [11:0] field = 12'(imm);
+      return {field, 5'(rs1), funct3, 5'(rd), opcode};
+    endfunction
+
+    static function bit [31:0] s_type(longint imm, int rs2, int rs1, bit [2:0] funct3);
+      bit [11:0] field = 12'(imm);
+      return {field[11:5], 5'(rs2), 5'(rs1), funct3, field[4:0], OpStore};
+    endfunction
+
+    static function bit [31:0] b_type(longint offset, int rs2, int rs1, bit [2:0] funct3);
+      bit [12:0] field = 13'(offset);
+      return {field[12], field[10:5], 5'(rs2), 5'(rs1), funct3, field[4:1], field[11], OpBranch};
+    endfunction
+
+    static function bit [31:0] j_type(longint offset, int rd);
+      bit [20:0] field = 21'(offset);
+      return {field[20], field[10:1], field[11], field[19:12], 5'(rd), OpJal};
+    endfunction
+
+    // ALU and multiply-divide
+    function void op(string name, int rd, int rs1, int rs2);
+      bit [6:0] f7;
+      bit [2:0] f3;
+      bit [6:0] opcode;
+      opcode = OpOp;
+      f7 = 7'h00;
+      case (name)
+        "add": f3 = 0;
+        "sub": begin
+          f3 = 0;
+          f7 = 7'h20;
+        end
+        "sll": f3 = 1;
+        "slt": f3 = 2;
+        "sltu": f3 = 3;
+        "xor": f3 = 4;
+        "srl": f3 = 5;
+        "sra": begin
+          f3 = 5;
+          f7 = 7'h20;
+        end
+        "or": f3 = 6;
+        "and": f3 = 7;
+        "mul": begin
+          f3 = 0;
+          f7 = 7'h01;
+        end
+        "mulh": begin
+          f3 = 1;
+          f7 = 7'h01;
+        end
+        "mulhsu": begin
+          f3 = 2;
+          f7 = 7'h01;
+        end
+        "mulhu": begin
+          f3 = 3;
+          f7 = 7'h01;
+        end
+        "div": begin
+          f3 = 4;
+          f7 = 7'h01;
+        end
+        "divu": begin
+          f3 = 5;
+          f7 = 7'h01;
+        end
+        "rem": begin
+          f3 = 6;
+          f7 = 7'h01;
+        end
+        "remu": begin
+          f3 = 7;
+          f7 = 7'h01;
+        end
+        "addw": begin
+          f3 = 0;
+          opcode = OpOp32;
+        end
+        "subw": begin
+          f3 = 0;
+          f7 = 7'h20;
+          opcode = OpOp32;
+        end
+        "sllw": begin
+          f3 = 1;
+          opcode = OpOp32;
+        end
+        "srlw": begin
+          f3 = 5;
+          opcode = OpOp32;
+        end
+        "sraw": begin
+          f3 = 5;
+          f7 = 7'h20;
+          opcode = OpOp32;
+        end
+        "mulw": begin
+          f3 = 0;
+          f7 = 7'h01;
+          opcode = OpOp32;
+        end
+        "divw": begin
+          f3 = 4;
+          f7 = 7'h01;
+          opcode = OpOp32;
+        end
+        "divuw": begin
+          f3 = 5;
+          f7 = 7'h01;
+          opcode = OpOp32;
+        end
+        "remw": begin
+          f3 = 6;
+          f7 = 7'h01;
+          opcode = OpOp32;
+        end
+        "remuw": begin
+          f3 = 7;
+          f7 = 7'h01;
+          opcode = OpOp32;
+        end
+        default: $fatal(1, "unknown op %s", name);
+      endcase
+      emit(r_type(f7, rs2, rs1, f3, rd, opcode));
+    endfunction
+
+    function void opi(string name, int rd, int rs1, longint imm);
+      case (name)
+        "addi":  emit(i_type(imm, rs1, 0, rd, OpImm));
+        "slti":  emit(i_type(imm, rs1, 2, rd, OpImm));
+        "sltiu": emit(i_type(imm, rs1, 3, rd, OpImm));
+        "xori":  emit(i_type(imm, rs1, 4, rd, OpImm));
+        "ori":   emit(i_type(imm, rs1, 6, rd, OpImm));
+        "andi":  emit(i_type(imm, rs1, 7, rd, OpImm));
+        "slli":  emit(i_type(imm & 63, rs1, 1, rd, OpImm));
+        "srli":  emit(i_type(imm & 63, rs1, 5, rd, OpImm));
+        "srai":  emit(i_type((imm & 63) | 12'h400, rs1, 5, rd, OpImm));
+        "addiw": emit(i_type(imm, rs1, 0, rd, OpImm32));
+        "slliw": emit(i_type(imm & 31, rs1, 1, rd, OpImm32));
+        "srliw": emit(i_type(imm & 31, rs1, 5, rd, OpImm32));
+        "sraiw": emit(i_type((imm & 31) | 12'h400, rs1, 5, rd, OpImm32));
+        default: $fatal(1, "unknown immediate op %s", name);
+      endcase
+    endfunction
+
+    function void lui(int rd, longint imm20);
+      emit({20'(imm20), 5'(rd), OpLui});
+    endfunction
+
+    function void auipc(int rd, longint imm20);
+      emit({20'(imm20), 5'(rd), OpAuipc});
+    endfunction
+
+    // 32-bit constant, sign-extended
+    function void li(int rd, longint value);
+      longint low = {{52{value[11]}}, value[11:0]};
+      longint high = (value - low) >>> 12;
+      if (value >= -2048 && value < 2048) begin
+        opi("addi", rd, 0, value);
+      end else begin
+        lui(rd, high);
+        opi("addiw", rd, rd, low);
+      end
+    endfunction
+
+    // Zero-extended 32-bit address
+    function void la_abs(int rd, longint unsigned address);
+      li(rd, longint'(address[31:0]));
+      opi("slli", rd, rd, 32);
+      opi("srli", rd, rd, 32);
+    endfunction
+
+    function void la(int rd, string name);
+      fixups.push_back('{at: emit_pc, kind: FixPcrel, name: name});
+      auipc(rd, 0);
+      opi("addi", rd, rd, 0);
+    endfunction
+
+    function void load(string name, int rd, int rs1, longint offset);
+      bit [2:0] f3;
+      case (name)
+        "lb": f3 = 0;
+        "lh": f3 = 1;
+        "lw": f3 = 2;
+        "ld": f3 = 3;
+        "lbu": f3 = 4;
+        "lhu": f3 = 5;
+        "lwu": f3 = 6;
+        default: $fatal(1, "unknown load %s", name);
+      endcase
+      emit(i_type(offset, rs1, f3, rd, OpLoad));
+    endfunction
+
+    function void store(string name, int rs2, int rs1, longint offset);
+      bit [2:0] f3;
+      case (name)
+        "sb": f3 = 0;
+        "sh": f3 = 1;
+        "sw": f3 = 2;
+        "sd": f3 = 3;
+        default: $fatal(1, "unknown store %s", name);
+      endcase
+      emit(s_type(offset, rs2, rs1, f3));
+    endfunction
+
+    function void branch(string name, int rs1, int rs2, string target);
+      bit [2:0] f3;
+      case (name)
+        "beq":   f3 = 0;
+        "bne":   f3 = 1;
+        "blt":   f3 = 4;
+        "bge":   f3 = 5;
+        "bltu":  f3 = 6;
+        "bgeu":  f3 = 7;
+        default: $fatal(1, "unknown branch %s", name);
+      endcase
+      fixups.push_back('{at: emit_pc, kind: FixBranch, name: target});
+      emit(b_type(0, rs2, rs1, f3));
+    endfunction
+
+    function void jal(int rd, string target);
+      fixups.push_back('{at: emit_pc, kind: FixJal, name: target});
+      emit(j_type(0, rd));
+    endfunction
+
+    function void jalr(int rd, int rs1, longint offset);
+      emit(i_type(offset, rs1, 0, rd, OpJalr));
+    endfunction
+
+    function void csr(string name, int rd, bit [11:0] address, int rs1);
+      bit [2:0] f3;
+      case (name)
+        "csrrw":  f3 = 1;
+        "csrrs":  f3 = 2;
+        "csrrc":  f3 = 3;
+        "csrrwi": f3 = 5;
+        "csrrsi": f3 = 6;
+        "csrrci": f3 = 7;
+        default:  $fatal(1, "unknown csr op %s", name);
+      endcase
+      emit({address, 5'(rs1), f3, 5'(rd), OpSystem});
+    endfunction
+
+    function void amo(string name, bit doubleword, int rd, int rs1, int rs2);
+      bit [4:0] funct5;
+      case (name)
+        "lr": funct5 = 5'h02;
+        "sc": funct5 = 5'h03;
+        "amoswap": funct5 = 5'h01;
+        "amoadd": funct5 = 5'h00;
+        "amoxor": funct5 = 5'h04;
+        "amoand": funct5 = 5'h0c;
+        "amoor": funct5 = 5'h08;
+        "amomin": funct5 = 5'h10;
+        "amomax": funct5 = 5'h14;
+        "amominu": funct5 = 5'h18;
+        "amomaxu": funct5 = 5'h1c;
+        default: $fatal(1, "unknown amo %s", name);
+      endcase
+      emit({funct5, 2'b00, 5'(rs2), 5'(rs1), doubleword ? 3'd3 : 3'd2, 5'(rd), OpAmo});
+    endfunction
+
+    function void ecall();
+      emit(32'h0000_0073);
+    endfunction
+
+    function void ebreak();
+      emit(32'h0010_0073);
+    endfunction
+
+    function void mret();
+      emit(32'h3020_0073);
+    endfunction
+
+    function void wfi();
+      emit(32'h1050_0073);
+    endfunction
+
+    function void fence();
+      emit(32'h0ff0_000f);
+    endfunction
+
+    function void fence_i();
+      emit(32'h0000_100f);
+    endfunction
+
+    // Compressed forms; rd' and rs1' are x8 to x15
+    static function bit [15:0] ci_type(bit [2:0] funct3, int rd, longint imm, bit [1:0] quadrant);
+      bit [5:0] field = 6'(imm);
+      return {funct3, field[5], 5'(rd), field[4:0], quadrant};
+    endfunction
+
+    static function bit [15:0] cj_type(longint offset);
+      bit [11:0] f = 12'(offset);
+      return {3'b101, f[11], f[4], f[9:8], f[10], f[6], f[7], f[3:1], f[5], 2'b01};
+    endfunction
+
+    static function bit [15:0] cb_type(bit [2:0] funct3, int rs1, longint offset);
+      bit [8:0] f = 9'(offset);
+      return {funct3, f[8], f[4:3], 3'(rs1 - 8), f[7:6], f[2:1], f[5], 2'b01};
+    endfunction
+
+    function void c_addi(int rd, longint imm);
+      emit16(ci_type(3'b000, rd, imm, 2'b01));
+    endfunction
+
+    function void c_addiw(int rd, longint imm);
+      emit16(ci_type(3'b001, rd, imm, 2'b01));
+    endfunction
+
+    function void c_li(int rd, longint imm);
+      emit16(ci_type(3'b010, rd, imm, 2'b01));
+    endfunction
+
+    function void c_mv(int rd, int rs2);
+      emit16({4'b1000, 5'(rd), 5'(rs2), 2'b10});
+    endfunction
+
+    function void c_add(int rd, int rs2);
+      emit16({4'b1001, 5'(rd), 5'(rs2), 2'b10});
+    endfunction
+
+    function void c_jr(int rs1);
+      emit16({4'b1000, 5'(rs1), 5'b0, 2'b10});
+    endfunction
+
+    function void c_jalr(int rs1);
+      emit16({4'b1001, 5'(rs1), 5'b0, 2'b10});
+    endfunction
+
+    // sub, xor, or, and, subw, addw on x8 to x15
+    function void c_arith(string name, int rd, int rs2);
+      bit [2:0] code;
+      case (name)
+        "sub": code = 3'b000;
+        "xor": code = 3'b001;
+        "or": code = 3'b010;
+        "and": code = 3'b011;
+        "subw": code = 3'b100;
+        default: code = 3'b101;
+      endcase
+      emit16({3'b100, code[2], 2'b11, 3'(rd - 8), code[1:0], 3'(rs2 - 8), 2'b01});
+    endfunction
+
+    function void c_j(string target);
+      fixups.push_back('{at: emit_pc, kind: FixCompressedJump, name: target});
+      emit16(cj_type(0));
+    endfunction
+
+    function void c_branch(bit not_zero, int rs1, string target);
+      fixups.push_back('{at: emit_pc, kind: FixCompressedBranch, name: target});
+      emit16(cb_type(not_zero ? 3'b111 : 3'b110, rs1, 0));
+    endfunction
+
+    function void finish_program();
+      end_pc = emit_pc;
+      emit(j_type(0, 0));
+      foreach (fixups[i]) begin
+        longint offset;
+        bit [31:0] word;
+        if (!labels.exists(fixups[i].name)) $fatal(1, "undefined label %s", fixups[i].name);
+        offset = longint'(labels[fixups[i].name]) - longint'(fixups[i].at);
+        word   = get32(fixups[i].at);
+        case (fixups[i].kind)
+          FixBranch:
+          put32(fixups[i].at, b_type(offset, int'(word[24:20]), int'(word[19:15]), word[14:12]));
+          FixJal: put32(fixups[i].at, j_type(offset, int'(word[11:7])));
+          FixCompressedJump: begin
+            bit [15:0] half = cj_type(offset);
+            code[fixups[i].at]   = half[7:0];
+            code[fixups[i].at+1] = half[15:8];
+          end
+          FixCompressedBranch: begin
+            bit [15:0] half = cb_type(word[15:13], 8 + int'(word[9:7]), offset);
+            code[fixups[i].at]   = half[7:0];
+            code[fixups[i].at+1] = half[15:8];
+          end
+          FixPcrel: begin
+            longint low = {{52{offset[11]}}, offset[11:0]};
+            longint high = (offset - low) >>> 12;
+            put32(fixups[i].at, {20'(high), word[11:0]});
+            put32(fixups[i].at + 4, i_type(low, int'(word[11:7]), 0, int'(word[11:7]), OpImm));
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    function void start_program();
+      code.delete();
+      labels.delete();
+      fixups.delete();
+      initial_data.delete();
+      emit_pc = CodeBase;
+      for (longint unsigned i = 0; i < DataBytes; i++) initial_data[DataBase+i] = 8'($urandom);
+    endfunction
+
+    // Programs
+    function string fresh(string prefix);
+      label_count++;
+      return $sformatf("%s%0d", prefix, label_count);
+    endfunction
+
+    // Trap handler: exceptions skip the instruction, the timer interrupt is
+    // cleared at the device
+    function void program_prologue(bit enable_irq);
+      start_program();
+      for (int r = 1; r < 32; r++) opi("addi", r, 0, 0);
+      la(RegHandler, "handler");
+      csr("csrrw", 0, CsrMtvec, RegHandler);
+      la_abs(RegData, DataBase);
+      la_abs(RegDevice, DeviceBase);
+      jal(0, "main");
+      label("handler");
+      csr("csrrs", RegHandler, CsrMcause, 0);
+      branch("blt", RegHandler, 0, "handler_irq");
+      csr("csrrs", RegHandler, CsrMepc, 0);
+      opi("addi", RegHandler, RegHandler, 4);
+      csr("csrrw", 0, CsrMepc, RegHandler);
+      mret();
+      label("handler_irq");
+      store("sw", 0, RegDevice, 0);
+      mret();
+      label("main");
+      if (enable_irq) begin
+        li(RegHandler, 128);
+        csr("csrrw", 0, CsrMie, RegHandler);
+        csr("csrrsi", 0, CsrMstatus, 8);
+      end
+    endfunction
+
+    function int pick_rd();
+      int rd = $urandom_range(26, 1);
+      recent[$urandom_range(3)] = rd;
+      return rd;
+    endfunction
+
+    function int pick_rs();
+      int choice = $urandom_range(9);
+      if (choice < 5) return recent[$urandom_range(3)];
+      if (choice == 5) return 0;
+      return $urandom_range(26, 1);
+    endfunction
+
+    function void random_compressed();
+      string ops[6] = '{"sub", "xor", "or", "and", "subw", "addw"};
+      longint imm = longint'($urandom_range(30, 1)) - ($urandom_range(1) ? 0 : 31);
+      int rs = pick_rs();
+      if (rs == 0) rs = 1;
+      case ($urandom_range(
+          5
+      ))
+        0: c_addi(pick_rd(), imm);
+        1: c_addiw(pick_rd(), imm);
+        2: c_li(pick_rd(), imm);
+        3: c_mv(pick_rd(), rs);
+        4: c_add(pick_rd(), rs);
+        default: c_arith(ops[$urandom_range(5)], $urandom_range(15, 8), $urandom_range(15, 8));
+      endcase
+    endfunction
+
+    function void random_alu();
+      string ops[15] = '{
+          "add",
+          "sub",
+          "sll",
+          "slt",
+          "sltu",
+          "xor",
+          "srl",
+          "sra",
+          "or",
+          "and",
+          "addw",
+          "subw",
+          "sllw",
+          "srlw",
+          "sraw"
+      };
+      string immediate_ops[13] = '{
+          "addi",
+          "slti",
+          "sltiu",
+          "xori",
+          "ori",
+          "andi",
+          "slli",
+          "srli",
+          "srai",
+          "addiw",
+          "slliw",
+          "srliw",
+          "sraiw"
+      };
+      int unsigned choice = $urandom_range(11);
+      int rs1 = pick_rs();
+      int rs2 = pick_rs();
+      if (choice < 5) begin
+        op(ops[$urandom_range(14)], pick_rd(), rs1, rs2);
+      end else if (choice < 8) begin
+        opi(immediate_ops[$urandom_range(12)], pick_rd(), rs1, longint'($urandom_range(4095
+            )) - 2048);
+      end else if (choice == 8) begin
+        lui(pick_rd(), $urandom);
+      end else if (choice == 9) begin
+        auipc(pick_rd(), $urandom_range(15));
+      end else begin
+        random_compressed();
+      end
+    endfunction
+
+    function void random_muldiv();
+      string ops[13] = '{
+          "mul",
+          "mulh",
+          "mulhsu",
+          "mulhu",
+          "mulw",
+          "div",
+          "divu",
+          "rem",
+          "remu",
+          "divw",
+          "divuw",
+          "remw",
+          "remuw"
+      };
+      int rs1 = pick_rs();
+      int rs2 = pick_rs();
+      op(ops[$urandom_range(12)], pick_rd(), rs1, rs2);
+    endfunction
+
+    function void random_memory(bit allow_faults);
+      string loads[7] = '{"lb", "lh", "lw", "ld", "lbu", "lhu", "lwu"};
+      string stores[4] = '{"sb", "sh", "sw", "sd"};
+      int unsigned which = $urandom_range(6);
+      int unsigned size_log = (which == 3) ? 3 : (which % 4 == 0 ? 0 : which % 4);
+      longint offset = longint'($urandom_range(31)) * 8;
+      int unsigned special = allow_faults ? $urandom_range(39) : 39;
+      int rs = pick_rs();
+      if (special == 0 && size_log != 0) offset += 1;
+      if (special == 1) begin
+        lui(RegScratch, 20'h80000);
+        load(loads[which], pick_rd(), RegScratch, 0);
+        return;
+      end
+      if (special == 2) begin
+        load("ld", pick_rd(), RegDevice, 8 * longint'($urandom_range(3, 1)));
+        return;
+      end
+      if ($urandom_range(1)) begin
+        load(loads[which], pick_rd(), RegData, offset);
+      end else begin
+        int unsigned store_which = $urandom_range(3);
+        store(stores[store_which], rs, RegData, offset);
+      end
+    endfunction
+
+    function void random_atomic();
+      string ops[9] = '{
+          "amoswap",
+          "amoadd",
+          "amoxor",
+          "amoand",
+          "amoor",
+          "amomin",
+          "amomax",
+          "amominu",
+          "amomaxu"
+      };
+      bit doubleword = $urandom_range(1);
+      int rs = pick_rs();
+      opi("addi", RegScratch, RegData, 8 * longint'($urandom_range(31)));
+      case ($urandom_range(
+          2
+      ))
+        0: amo(ops[$urandom_range(8)], doubleword, pick_rd(), RegScratch, rs);
+        1: begin
+          amo("lr", doubleword, pick_rd(), RegScratch, 0);
+          random_alu();
+          amo("sc", doubleword, pick_rd(), RegScratch, rs);
+        end
+        default: amo("sc", doubleword, pick_rd(), RegScratch, rs);
+      endcase
+    endfunction
+
+    function void random_control();
+      string branches[6] = '{"beq", "bne", "blt", "bge", "bltu", "bgeu"};
+      string name = fresh("skip");
+      case ($urandom_range(
+          5
+      ))
+        0, 1, 2, 3: begin
+          int rs1 = pick_rs();
+          int rs2 = pick_rs();
+          branch(branches[$urandom_range(5)], rs1, rs2, name);
+        end
+        4: jal($urandom_range(1) ? pick_rd() : 0, name);
+        default: begin
+          auipc(RegScratch, 0);
+          jalr($urandom_range(1) ? pick_rd() : 0, RegScratch, 12);
+          opi("addi", pick_rd(), pick_rs(), 1);
+          return;
+        end
+      endcase
+      repeat ($urandom_range(3)) random_alu();
+      label(name);
+    endfunction
+
+    function void random_system(bit allow_wfi);
+      case ($urandom_range(
+          allow_wfi ? 7 : 6
+      ))
+        0: ecall();
+        1: ebreak();
+        2: csr("csrrs", pick_rd(), 12'h7c5, 0);
+        3: fence();
+        4: fence_i();
+        5: begin
+          int rs = pick_rs();
+          csr($urandom_range(1) ? "csrrw" : "csrrs", pick_rd(), CsrMscratch, rs);
+        end
+        6: csr("csrrwi", pick_rd(), CsrMscratch, $urandom_range(31));
+        default: wfi();
+      endcase
+    endfunction
+
+    function void random_instruction(bit allow_faults, bit allow_wfi);
+      int unsigned choice = $urandom_range(99);
+      if (choice < 45) random_alu();
+      else if (choice < 57) random_muldiv();
+      else if (choice < 77) random_memory(allow_faults);
+      else if (choice < 91) random_control();
+      else if (choice < 95) random_atomic();
+      else if (allow_faults) random_system(allow_wfi);
+      else random_alu();
+    endfunction
+
+    function void build_random(int unsigned count, bit enable_irq);
+      program_prologue(enable_irq);
+      for (int r = 1; r < 27; r++) begin
+        lui(r, $urandom);
+        opi("addiw", r, r, longint'($urandom_range(4095)) - 2048);
+        if (r % 3 == 0) opi("slli", r, r, $urandom_range(40));
+      end
+      while (emit_pc < CodeBase + 4 * (count + 120)) begin
+        if ($urandom_range(15) == 0) begin
+          string name = fresh("loop");
+          li(RegLoop, $urandom_range(5, 2));
+          label(name);
+          repeat ($urandom_range(12, 4)) random_instruction(1'b1, enable_irq);
+          opi("addi", RegLoop, RegLoop, -1);
+          branch("bne", RegLoop, 0, name);
+        end else begin
+          random_instruction(1'b1, enable_irq);
+        end
+      end
+      finish_program();
+    endfunction
+
+    // Every bypass distance, the cascade, load use, multiply and divide
+    function void build_bypass();
+      string alus[4] = '{"add", "sub", "xor", "sll"};
+      program_prologue(1'b0);
+      li(1, 1234567);
+      li(2, -77);
+      li(3, 19);
+
+      // ALU to ALU at distances 0 to 5, each consumer in both slots
+      for (int distance = 0; distance < 6; distance++) begin
+        for (int shift = 0; shift < 2; shift++) begin
+          repeat (shift) opi("addi", 20, 20, 1);
+          op(alus[distance%4], 4, 1, 2);
+          repeat (distance) opi("addi", 21, 21, 3);
+          op("add", 5, 4, 3);
+          op("add", 6, 5, 4);
+          op("sub", 7, 6, 5);
+        end
+      end
+
+      // Cascade chains and late results feeding early and late consumers
+      for (int i = 0; i < 4; i++) begin
+        op("add", 8, 1, 2);
+        op("add", 9, 8, 3);
+        op("xor", 10, 9, 8);
+        op("sub", 11, 10, 9);
+        op("add", 12, 11, 10);
+        store("sd", 12, RegData, 8 * i);
+        branch("beq", 12, 11, fresh("never"));
+        label($sformatf("never%0d", label_count));
+      end
+
+      // Load use at distances 0 to 4 into ALU, branch, store data and load address
+      store("sd", RegData, RegData, 64);
+      for (int distance = 0; distance < 5; distance++) begin
+        for (int shift = 0; shift < 2; shift++) begin
+          repeat (shift) opi("addi", 20, 20, 1);
+          load("ld", 13, RegData, 8 * distance);
+          repeat (distance) opi("addi", 21, 21, 3);
+          op("add", 14, 13, 1);
+          op("add", 15, 14, 13);
+          load("lw", 16, RegData, 4 * distance);
+          repeat (distance) opi("addi", 21, 21, 3);
+          store("sd", 16, RegData, 128 + 8 * distance);
+          load("ld", 17, RegData, 64);
+          repeat (distance) opi("addi", 21, 21, 3);
+          load("ld", 18, 17, 128 + 8 * distance);
+          load("lbu", 19, RegData, 3 + distance);
+          repeat (distance) opi("addi", 21, 21, 3);
+          branch("bne", 19, 0, fresh("nz"));
+          opi("addi", 22, 22, 1);
+          label($sformatf("nz%0d", label_count));
+        end
+      end
+
+      // Multiply chains, multiply into a store and a branch
+      for (int distance = 0; distance < 4; distance++) begin
+        op("mul", 4, 1, 2);
+        repeat (distance) opi("addi", 21, 21, 3);
+        op("mulh", 5, 4, 1);
+        op("add", 6, 5, 4);
+        op("mulhu", 7, 6, 6);
+        op("mulhsu", 8, 7, 2);
+        op("mulw", 9, 8, 1);
+        store("sd", 9, RegData, 256 + 8 * distance);
+        branch("blt", 9, 0, fresh("neg"));
+        opi("addi", 22, 22, 1);
+        label($sformatf("neg%0d", label_count));
+      end
+
+      // Divides: use right behind, overwrite behind, back to back, by zero, overflow
+      op("div", 10, 1, 3);
+      op("add", 11, 10, 1);
+      op("divu", 12, 1, 2);
+      opi("addi", 12, 0, 5);
+      op("rem", 13, 2, 3);
+      op("remu", 14, 13, 3);
+      op("div", 15, 1, 0);
+      op("rem", 16, 1, 0);
+      li(17, -2048);
+      opi("slli", 17, 17, 52);
+      li(18, -1);
+      op("div", 19, 17, 18);
+      op("rem", 20, 17, 18);
+      op("divw", 21, 1, 2);
+      op("remuw", 22, 2, 3);
+      op("div", 23, 1, 3);
+      repeat (40) opi("addi", 24, 24, 1);
+      op("add", 25, 23, 24);
+
+      // Call and return with the link value in use
+      jal(1, "callee");
+      op("add", 26, 26, 1);
+      jal(0, "after_call");
+      label("callee");
+      op("add", 26, 1, 0);
+      jalr(0, 1, 0);
+      label("after_call");
+      finish_program();
+    endfunction
+
+    // Independent pairs of dependent adds in a loop
+    function void build_ipc();
+      program_prologue(1'b0);
+      li(17, 3);
+      li(18, 5);
+      li(19, 7);
+      li(20, 400);
+      label("kernel");
+      for (int pair = 0; pair < 8; pair++) begin
+        op("add", 1 + pair, 17 + pair % 3, 18);
+        op("add", 9 + pair, 1 + pair, 19);
+      end
+      opi("addi", 20, 20, -1);
+      branch("bne", 20, 0, "kernel");
+      finish_program();
+    endfunction
+
+    // Exceptions, CSR accesses, fences, atomics and I/O
+    function void build_system();
+      program_prologue(1'b0);
+      li(1, 42);
+      li(2, -5);
+      ecall();
+      ebreak();
+      csr("csrrs", 3, 12'h7c5, 0);
+      load("ld", 4, RegData, 1);
+      store("sw", 1, RegData, 2);
+      lui(RegScratch, 20'h80000);
+      store("sd", 1, RegScratch, 0);
+      load("lw", 5, RegScratch, 8);
+      csr("csrrw", 6, CsrMscratch, 1);
+      csr("csrrs", 7, CsrMscratch, 2);
+      op("add", 8, 7, 1);
+      csr("csrrc", 9, CsrMscratch, 1);
+      csr("csrrwi", 10, CsrMscratch, 17);
+      csr("csrrs", 11, CsrMscratch, 0);
+      csr("csrrs", 12, CsrMepc, 0);
+      csr("csrrs", 13, CsrMcause, 0);
+      csr("csrrs", 14, CsrMtval, 0);
+      fence();
+      fence_i();
+      store("sd", 1, RegData, 0);
+      amo("amoadd", 1, 15, RegData, 2);
+      amo("amoswap", 0, 16, RegData, 1);
+      op("add", 17, 16, 15);
+      amo("lr", 1, 18, RegData, 0);
+      amo("sc", 1, 19, RegData, 2);
+      amo("sc", 1, 20, RegData, 2);
+      amo("amomaxu", 1, 21, RegData, 2);
+      amo("amomin", 0, 22, RegData, 2);
+      load("ld", 23, RegData, 0);
+      load("ld", 24, RegDevice, 8);
+      op("add", 25, 24, 23);
+      store("sd", 25, RegDevice, 16);
+      load("lw", 26, RegDevice, 24);
+      finish_program();
+    endfunction
+
+    // Compressed instructions: fall-through and link of two bytes, mixed alignment
+    function void build_compressed();
+      program_prologue(1'b0);
+      li(8, 3);
+      li(9, 5);
+      c_addi(8, 1);
+      c_add(9, 8);
+      c_mv(10, 9);
+      c_arith("sub", 10, 8);
+      op("add", 11, 10, 9);
+      c_li(12, -7);
+      c_addiw(12, 3);
+      c_arith("addw", 12, 9);
+      c_li(13, 4);
+      label("compressed_loop");
+      c_addi(13, -1);
+      c_arith("xor", 14, 13);
+      op("add", 15, 14, 13);
+      c_branch(1'b1, 13, "compressed_loop");
+      c_j("compressed_skip");
+      c_li(14, 1);
+      label("compressed_skip");
+      la(15, "compressed_function");
+      c_jalr(15);
+      op("add", 16, 1, 14);
+      c_branch(1'b0, 8, "compressed_never");
+      c_arith("or", 9, 10);
+      label("compressed_never");
+      jal(1, "compressed_function");
+      c_mv(17, 1);
+      c_j("compressed_done");
+      label("compressed_function");
+      c_mv(18, 1);
+      c_addi(18, 2);
+      c_jr(1);
+      label("compressed_done");
+      finish_program();
+    endfunction
+
+    // wfi with the timer enabled in mie but not globally
+    function void build_wfi();
+      program_prologue(1'b0);
+      li(RegHandler, 128);
+      csr("csrrw", 0, CsrMie, RegHandler);
+      li(1, 5);
+      wfi();
+      op("add", 2, 1, 1);
+      store("sw", 0, RegDevice, 0);
+      op("add", 3, 2, 1);
+      finish_program();
+    endfunction
+
+  endclass
 
   // ---------------------------------------------------------------------------
   // ISA reference model (RV64IM, A, Zicsr, M-mode traps)
@@ -518,434 +1013,449 @@ module mln_pipe_tb;
     longint unsigned wdata;
   } expect_t;
 
-  longint unsigned ref_x[32];
-  longint unsigned ref_pc;
-  byte unsigned ref_mem[longint unsigned];
-  longint unsigned ref_mtvec, ref_mepc, ref_mcause, ref_mtval, ref_mscratch, ref_mie;
-  bit ref_mstatus_mie, ref_mstatus_mpie;
-  bit ref_reservation_valid;
-  longint unsigned ref_reservation;
+  class isa_model;
 
-  function automatic longint unsigned io_read(longint unsigned address);
-    return 64'h5a5a_0000_0000_0000 | (address * 64'h9e37_79b9);
-  endfunction
+    program_image image;
+    longint unsigned x[32];
+    longint unsigned pc;
+    byte unsigned mem[longint unsigned];
+    longint unsigned mtvec, mepc, mcause, mtval, mscratch, mie;
+    bit mstatus_mie, mstatus_mpie;
+    bit reservation_valid;
+    longint unsigned reservation;
 
-  function automatic bit is_io(longint unsigned address);
-    return address < 64'h8000_0000;
-  endfunction
+    function new(program_image image);
+      this.image = image;
+    endfunction
 
-  function automatic bit is_fault(longint unsigned address);
-    return address >= FaultBase;
-  endfunction
+    static function longint unsigned io_read(longint unsigned address);
+      return 64'h5a5a_0000_0000_0000 | (address * 64'h9e37_79b9);
+    endfunction
 
-  function automatic longint unsigned sized(longint unsigned value, int unsigned size, bit sign);
-    case (size)
-      1: return sign ? longint'({{56{value[7]}}, value[7:0]}) : {56'b0, value[7:0]};
-      2: return sign ? longint'({{48{value[15]}}, value[15:0]}) : {48'b0, value[15:0]};
-      4: return sign ? longint'({{32{value[31]}}, value[31:0]}) : {32'b0, value[31:0]};
-      default: return value;
-    endcase
-  endfunction
+    static function bit is_io(longint unsigned address);
+      return address < 64'h8000_0000;
+    endfunction
 
-  function automatic longint unsigned ref_read(longint unsigned address, int unsigned size);
-    longint unsigned value = 0;
-    if (is_io(address)) return sized(io_read(address), size, 1'b0);
-    for (int unsigned i = 0; i < size; i++) begin
-      byte unsigned b = ref_mem.exists(address + i) ? ref_mem[address+i] : 8'h00;
-      value |= longint'(b) << (8 * i);
-    end
-    return value;
-  endfunction
+    static function bit is_fault(longint unsigned address);
+      return address >= FaultBase;
+    endfunction
 
-  function automatic void ref_write(longint unsigned address, int unsigned size,
-                                    longint unsigned value);
-    if (is_io(address)) return;
-    for (int unsigned i = 0; i < size; i++) ref_mem[address+i] = 8'(value >> (8 * i));
-  endfunction
+    static function longint unsigned sized(longint unsigned value, int unsigned size, bit sign);
+      case (size)
+        1: return sign ? longint'({{56{value[7]}}, value[7:0]}) : {56'b0, value[7:0]};
+        2: return sign ? longint'({{48{value[15]}}, value[15:0]}) : {48'b0, value[15:0]};
+        4: return sign ? longint'({{32{value[31]}}, value[31:0]}) : {32'b0, value[31:0]};
+        default: return value;
+      endcase
+    endfunction
 
-  function automatic void ref_reset();
-    foreach (ref_x[i]) ref_x[i] = 0;
-    ref_pc = CodeBase;
-    ref_mem = initial_data;
-    ref_mtvec = 0;
-    ref_mepc = 0;
-    ref_mcause = 0;
-    ref_mtval = 0;
-    ref_mscratch = 0;
-    ref_mie = 0;
-    ref_mstatus_mie = 0;
-    ref_mstatus_mpie = 0;
-    ref_reservation_valid = 0;
-  endfunction
+    function longint unsigned read_memory(longint unsigned address, int unsigned size);
+      longint unsigned value = 0;
+      if (is_io(address)) return sized(io_read(address), size, 1'b0);
+      for (int unsigned i = 0; i < size; i++) begin
+        byte unsigned b = mem.exists(address + i) ? mem[address+i] : 8'h00;
+        value |= longint'(b) << (8 * i);
+      end
+      return value;
+    endfunction
 
-  function automatic void ref_trap(ref expect_t e, input bit is_interrupt, input int unsigned cause,
-                                   input longint unsigned tval);
-    e.trap = 1;
-    e.is_interrupt = is_interrupt;
-    e.cause = cause;
-    e.tval = tval;
-    e.rd_write = 0;
-    e.mem_write = 0;
-    ref_mepc = ref_pc;
-    ref_mcause = is_interrupt ? ((64'd1 << 63) | cause) : cause;
-    ref_mtval = tval;
-    ref_mstatus_mpie = ref_mstatus_mie;
-    ref_mstatus_mie = 0;
-    ref_pc = {ref_mtvec[63:2], 2'b00};
-  endfunction
+    function void write_memory(longint unsigned address, int unsigned size, longint unsigned value);
+      if (is_io(address)) return;
+      for (int unsigned i = 0; i < size; i++) mem[address+i] = 8'(value >> (8 * i));
+    endfunction
 
-  function automatic longint unsigned mulh_full(longint unsigned a, longint unsigned b,
-                                                bit a_signed, bit b_signed);
-    logic signed [129:0] wide_a;
-    logic signed [129:0] wide_b;
-    logic signed [129:0] product;
-    wide_a  = a_signed ? {{66{a[63]}}, a} : {66'b0, a};
-    wide_b  = b_signed ? {{66{b[63]}}, b} : {66'b0, b};
-    product = wide_a * wide_b;
-    return product[127:64];
-  endfunction
+    function void reset();
+      foreach (x[i]) x[i] = 0;
+      pc = CodeBase;
+      mem = image.initial_data;
+      mtvec = 0;
+      mepc = 0;
+      mcause = 0;
+      mtval = 0;
+      mscratch = 0;
+      mie = 0;
+      mstatus_mie = 0;
+      mstatus_mpie = 0;
+      reservation_valid = 0;
+    endfunction
 
-  // Written as plain if-else, because a conditional with one unsigned arm
-  // would make the signed quotient unsigned
-  function automatic longint unsigned divide(bit [2:0] f3, bit word, longint unsigned a,
-                                             longint unsigned b);
-    longint signed sa;
-    longint signed sb;
-    longint signed result;
-    bit is_signed = !f3[0];
-    bit is_rem = f3[1];
-    if (word) begin
-      sa = is_signed ? longint'(int'(a[31:0])) : longint'({32'b0, a[31:0]});
-      sb = is_signed ? longint'(int'(b[31:0])) : longint'({32'b0, b[31:0]});
-    end else begin
-      sa = a;
-      sb = b;
-    end
-    if (sb == 0) begin
-      result = is_rem ? sa : -1;
-    end else if (is_signed && sb == -1 &&
-                 ((word && sa == -64'sd2147483648) || (!word && sa == 64'sh8000_0000_0000_0000))) begin
-      result = is_rem ? 0 : sa;
-    end else if (is_signed) begin
-      result = is_rem ? sa % sb : sa / sb;
-    end else if (word) begin
-      result = is_rem ? longint'(a[31:0] % b[31:0]) : longint'(a[31:0] / b[31:0]);
-    end else begin
-      result = is_rem ? longint'(a % b) : longint'(a / b);
-    end
-    if (word) result = longint'(int'(result[31:0]));
-    return result;
-  endfunction
+    function void trap(ref expect_t e, input bit is_interrupt, input int unsigned cause,
+                       input longint unsigned tval);
+      e.trap = 1;
+      e.is_interrupt = is_interrupt;
+      e.cause = cause;
+      e.tval = tval;
+      e.rd_write = 0;
+      e.mem_write = 0;
+      mepc = pc;
+      mcause = is_interrupt ? ((64'd1 << 63) | cause) : cause;
+      mtval = tval;
+      mstatus_mpie = mstatus_mie;
+      mstatus_mie = 0;
+      pc = {mtvec[63:2], 2'b00};
+    endfunction
 
-  function automatic longint unsigned alu(bit [2:0] f3, bit alternate, bit word, longint unsigned a,
-                                          longint unsigned b);
-    longint unsigned r;
-    int unsigned shift = word ? b[4:0] : b[5:0];
-    case (f3)
-      0: r = alternate ? a - b : a + b;
-      1: r = word ? {32'b0, a[31:0] << shift} : a << shift;
-      2: r = (longint'(a) < longint'(b)) ? 1 : 0;
-      3: r = (a < b) ? 1 : 0;
-      4: r = a ^ b;
-      5: begin
-        if (word) begin
-          r = alternate ? longint'(int'(a[31:0]) >>> shift) : {32'b0, a[31:0] >> shift};
-        end else begin
-          r = alternate ? longint'(longint'(a) >>> shift) : a >> shift;
+    static function longint unsigned mulh_full(longint unsigned a, longint unsigned b, bit a_signed,
+                                               bit b_signed);
+      logic signed [129:0] wide_a;
+      logic signed [129:0] wide_b;
+      logic signed [129:0] product;
+      wide_a  = a_signed ? {{66{a[63]}}, a} : {66'b0, a};
+      wide_b  = b_signed ? {{66{b[63]}}, b} : {66'b0, b};
+      product = wide_a * wide_b;
+      return product[127:64];
+    endfunction
+
+    // Written as plain if-else, because a conditional with one unsigned arm
+    // would make the signed quotient unsigned
+    static function longint unsigned divide(bit [2:0] f3, bit word, longint unsigned a,
+                                            longint unsigned b);
+      longint signed sa;
+      longint signed sb;
+      longint signed result;
+      bit is_signed = !f3[0];
+      bit is_rem = f3[1];
+      if (word) begin
+        sa = is_signed ? longint'(int'(a[31:0])) : longint'({32'b0, a[31:0]});
+        sb = is_signed ? longint'(int'(b[31:0])) : longint'({32'b0, b[31:0]});
+      end else begin
+        sa = a;
+        sb = b;
+      end
+      if (sb == 0) begin
+        result = is_rem ? sa : -1;
+      end else if (is_signed && sb == -1 &&
+                   ((word && sa == -64'sd2147483648) || (!word && sa == 64'sh8000_0000_0000_0000))) begin
+        result = is_rem ? 0 : sa;
+      end else if (is_signed) begin
+        result = is_rem ? sa % sb : sa / sb;
+      end else if (word) begin
+        result = is_rem ? longint'(a[31:0] % b[31:0]) : longint'(a[31:0] / b[31:0]);
+      end else begin
+        result = is_rem ? longint'(a % b) : longint'(a / b);
+      end
+      if (word) result = longint'(int'(result[31:0]));
+      return result;
+    endfunction
+
+    static function longint unsigned alu(bit [2:0] f3, bit alternate, bit word, longint unsigned a,
+                                         longint unsigned b);
+      longint unsigned r;
+      int unsigned shift = word ? b[4:0] : b[5:0];
+      case (f3)
+        0: r = alternate ? a - b : a + b;
+        1: r = word ? {32'b0, a[31:0] << shift} : a << shift;
+        2: r = (longint'(a) < longint'(b)) ? 1 : 0;
+        3: r = (a < b) ? 1 : 0;
+        4: r = a ^ b;
+        5: begin
+          if (word) begin
+            r = alternate ? longint'(int'(a[31:0]) >>> shift) : {32'b0, a[31:0] >> shift};
+          end else begin
+            r = alternate ? longint'(longint'(a) >>> shift) : a >> shift;
+          end
         end
-      end
-      6: r = a | b;
-      default: r = a & b;
-    endcase
-    return word ? {{32{r[31]}}, r[31:0]} : r;
-  endfunction
+        6: r = a | b;
+        default: r = a & b;
+      endcase
+      return word ? {{32{r[31]}}, r[31:0]} : r;
+    endfunction
 
-  function automatic longint unsigned ref_csr_read(bit [11:0] address);
-    case (address)
-      CsrMtvec: return ref_mtvec;
-      CsrMepc: return ref_mepc;
-      CsrMcause: return ref_mcause;
-      CsrMtval: return ref_mtval;
-      CsrMscratch: return ref_mscratch;
-      CsrMie: return ref_mie;
-      default: return 0;
-    endcase
-  endfunction
+    function longint unsigned csr_read(bit [11:0] address);
+      case (address)
+        CsrMtvec: return mtvec;
+        CsrMepc: return mepc;
+        CsrMcause: return mcause;
+        CsrMtval: return mtval;
+        CsrMscratch: return mscratch;
+        CsrMie: return mie;
+        default: return 0;
+      endcase
+    endfunction
 
-  function automatic void ref_csr_write(bit [11:0] address, longint unsigned value);
-    case (address)
-      CsrMtvec: ref_mtvec = value;
-      CsrMepc: ref_mepc = {value[63:1], 1'b0};
-      CsrMcause: ref_mcause = value;
-      CsrMtval: ref_mtval = value;
-      CsrMscratch: ref_mscratch = value;
-      CsrMie: ref_mie = value & 64'h0000_0000_0001_0aaa;
-      CsrMstatus: begin
-        ref_mstatus_mie  = value[3];
-        ref_mstatus_mpie = value[7];
-      end
-      default: ;
-    endcase
-  endfunction
-
-  function automatic longint unsigned ref_mstatus();
-    return {56'b0, ref_mstatus_mpie, 3'b0, ref_mstatus_mie, 3'b0};
-  endfunction
-
-  // RVC to base encoding for the forms the programs use; zero means illegal
-  function automatic bit [31:0] expand(bit [15:0] c);
-    int rd = c[11:7];
-    int rs2 = c[6:2];
-    int rd_prime = 8 + c[9:7];
-    int rs2_prime = 8 + c[4:2];
-    longint imm6 = longint'($signed({c[12], c[6:2]}));
-    longint jump = longint'($signed({c[12], c[8], c[10:9], c[6], c[7], c[2], c[11], c[5:3], 1'b0}));
-    longint branch_offset = longint'($signed({c[12], c[6:5], c[2], c[11:10], c[4:3], 1'b0}));
-    case ({
-      c[15:13], c[1:0]
-    })
-      5'b000_01: return i_type(imm6, rd, 0, rd, OpImm);
-      5'b001_01: return (rd == 0) ? 0 : i_type(imm6, rd, 0, rd, OpImm32);
-      5'b010_01: return i_type(imm6, 0, 0, rd, OpImm);
-      5'b101_01: return j_type(jump, 0);
-      5'b110_01: return b_type(branch_offset, 0, rd_prime, 3'd0);
-      5'b111_01: return b_type(branch_offset, 0, rd_prime, 3'd1);
-      5'b100_01: begin
-        if (c[11:10] != 2'b11) return 0;
-        case ({
-          c[12], c[6:5]
-        })
-          3'b000:  return r_type(7'h20, rs2_prime, rd_prime, 0, rd_prime, OpOp);
-          3'b001:  return r_type(7'h00, rs2_prime, rd_prime, 4, rd_prime, OpOp);
-          3'b010:  return r_type(7'h00, rs2_prime, rd_prime, 6, rd_prime, OpOp);
-          3'b011:  return r_type(7'h00, rs2_prime, rd_prime, 7, rd_prime, OpOp);
-          3'b100:  return r_type(7'h20, rs2_prime, rd_prime, 0, rd_prime, OpOp32);
-          3'b101:  return r_type(7'h00, rs2_prime, rd_prime, 0, rd_prime, OpOp32);
-          default: return 0;
-        endcase
-      end
-      5'b100_10: begin
-        if (rs2 != 0) return r_type(7'h00, rs2, c[12] ? rd : 0, 0, rd, OpOp);
-        if (rd == 0) return 0;
-        return i_type(0, rd, 0, c[12] ? 1 : 0, OpJalr);
-      end
-      default:   return 0;
-    endcase
-  endfunction
-
-  // Executes the instruction at ref_pc
-  function automatic void ref_step(ref expect_t e);
-    bit [31:0] raw = get32(ref_pc);
-    bit compressed = raw[1:0] != 2'b11;
-    bit [31:0] insn = compressed ? expand(raw[15:0]) : raw;
-    longint unsigned length = compressed ? 2 : 4;
-    bit [6:0] opcode = insn[6:0];
-    int unsigned rd = insn[11:7];
-    bit [2:0] f3 = insn[14:12];
-    int unsigned rs1 = insn[19:15];
-    int unsigned rs2 = insn[24:20];
-    bit [6:0] f7 = insn[31:25];
-    longint unsigned a = ref_x[rs1];
-    longint unsigned b = ref_x[rs2];
-    longint unsigned imm_i = longint'($signed(insn[31:20]));
-    longint unsigned imm_s = longint'($signed({insn[31:25], insn[11:7]}));
-    longint unsigned imm_b = longint'($signed({insn[31], insn[7], insn[30:25], insn[11:8], 1'b0}));
-    longint unsigned imm_u = longint'($signed({insn[31:12], 12'b0}));
-    longint unsigned imm_j = longint'($signed(
-        {insn[31], insn[19:12], insn[20], insn[30:21], 1'b0}
-    ));
-    longint unsigned next_pc = ref_pc + length;
-    longint unsigned result = 0;
-    bit writes = 0;
-    bit illegal = 0;
-
-    e = '{default: 0};
-    e.pc = ref_pc;
-    e.insn = compressed ? {16'b0, raw[15:0]} : raw;
-    if (insn == 0) begin
-      ref_trap(e, 0, 2, {48'b0, raw[15:0]});
-      return;
-    end
-
-    case (opcode)
-      OpLui: begin
-        result = imm_u;
-        writes = 1;
-      end
-      OpAuipc: begin
-        result = ref_pc + imm_u;
-        writes = 1;
-      end
-      OpJal: begin
-        result  = ref_pc + length;
-        writes  = 1;
-        next_pc = ref_pc + imm_j;
-      end
-      OpJalr: begin
-        result  = ref_pc + length;
-        writes  = 1;
-        next_pc = (a + imm_i) & ~64'd1;
-        illegal = f3 != 0;
-      end
-      OpBranch: begin
-        bit taken;
-        case (f3)
-          0: taken = a == b;
-          1: taken = a != b;
-          4: taken = longint'(a) < longint'(b);
-          5: taken = longint'(a) >= longint'(b);
-          6: taken = a < b;
-          7: taken = a >= b;
-          default: illegal = 1;
-        endcase
-        if (taken) next_pc = ref_pc + imm_b;
-      end
-      OpImm: begin
-        writes = 1;
-        if (f3 == 1 || f3 == 5) begin
-          result = alu(f3, insn[30], 0, a, {58'b0, insn[25:20]});
-        end else begin
-          result = alu(f3, 0, 0, a, imm_i);
+    function void csr_write(bit [11:0] address, longint unsigned value);
+      case (address)
+        CsrMtvec: mtvec = value;
+        CsrMepc: mepc = {value[63:1], 1'b0};
+        CsrMcause: mcause = value;
+        CsrMtval: mtval = value;
+        CsrMscratch: mscratch = value;
+        CsrMie: mie = value & 64'h0000_0000_0001_0aaa;
+        CsrMstatus: begin
+          mstatus_mie  = value[3];
+          mstatus_mpie = value[7];
         end
-      end
-      OpImm32: begin
-        writes = 1;
-        if (f3 == 0) result = alu(0, 0, 1, a, imm_i);
-        else result = alu(f3, insn[30], 1, a, {59'b0, insn[24:20]});
-      end
-      OpOp, OpOp32: begin
-        bit word = opcode == OpOp32;
-        writes = 1;
-        if (f7 == 7'h01) begin
-          case (f3)
-            0: result = word ? longint'(int'(a[31:0] * b[31:0])) : a * b;
-            1: result = mulh_full(a, b, 1, 1);
-            2: result = mulh_full(a, b, 1, 0);
-            3: result = mulh_full(a, b, 0, 0);
-            default: begin
-              result = divide(f3, word, a, b);
-              e.rd_late = rd != 0;
-            end
+        default: ;
+      endcase
+    endfunction
+
+    function longint unsigned mstatus();
+      return {56'b0, mstatus_mpie, 3'b0, mstatus_mie, 3'b0};
+    endfunction
+
+    // RVC to base encoding for the forms the programs use; zero means illegal
+    static function bit [31:0] expand(bit [15:0] c);
+      int rd = c[11:7];
+      int rs2 = c[6:2];
+      int rd_prime = 8 + c[9:7];
+      int rs2_prime = 8 + c[4:2];
+      longint imm6 = longint'($signed({c[12], c[6:2]}));
+      longint jump = longint'($signed(
+          {c[12], c[8], c[10:9], c[6], c[7], c[2], c[11], c[5:3], 1'b0}
+      ));
+      longint branch_offset = longint'($signed({c[12], c[6:5], c[2], c[11:10], c[4:3], 1'b0}));
+      case ({
+        c[15:13], c[1:0]
+      })
+        5'b000_01: return program_image::i_type(imm6, rd, 0, rd, OpImm);
+        5'b001_01: return (rd == 0) ? 0 : program_image::i_type(imm6, rd, 0, rd, OpImm32);
+        5'b010_01: return program_image::i_type(imm6, 0, 0, rd, OpImm);
+        5'b101_01: return program_image::j_type(jump, 0);
+        5'b110_01: return program_image::b_type(branch_offset, 0, rd_prime, 3'd0);
+        5'b111_01: return program_image::b_type(branch_offset, 0, rd_prime, 3'd1);
+        5'b100_01: begin
+          if (c[11:10] != 2'b11) return 0;
+          case ({
+            c[12], c[6:5]
+          })
+            3'b000:  return program_image::r_type(7'h20, rs2_prime, rd_prime, 0, rd_prime, OpOp);
+            3'b001:  return program_image::r_type(7'h00, rs2_prime, rd_prime, 4, rd_prime, OpOp);
+            3'b010:  return program_image::r_type(7'h00, rs2_prime, rd_prime, 6, rd_prime, OpOp);
+            3'b011:  return program_image::r_type(7'h00, rs2_prime, rd_prime, 7, rd_prime, OpOp);
+            3'b100:  return program_image::r_type(7'h20, rs2_prime, rd_prime, 0, rd_prime, OpOp32);
+            3'b101:  return program_image::r_type(7'h00, rs2_prime, rd_prime, 0, rd_prime, OpOp32);
+            default: return 0;
           endcase
-        end else begin
-          result = alu(f3, f7 == 7'h20, word, a, b);
         end
+        5'b100_10: begin
+          if (rs2 != 0) return program_image::r_type(7'h00, rs2, c[12] ? rd : 0, 0, rd, OpOp);
+          if (rd == 0) return 0;
+          return program_image::i_type(0, rd, 0, c[12] ? 1 : 0, OpJalr);
+        end
+        default:   return 0;
+      endcase
+    endfunction
+
+    // Executes the instruction at pc
+    function void step(ref expect_t e);
+      bit [31:0] raw = image.get32(pc);
+      bit compressed = raw[1:0] != 2'b11;
+      bit [31:0] insn = compressed ? expand(raw[15:0]) : raw;
+      longint unsigned length = compressed ? 2 : 4;
+      bit [6:0] opcode = insn[6:0];
+      int unsigned rd = insn[11:7];
+      bit [2:0] f3 = insn[14:12];
+      int unsigned rs1 = insn[19:15];
+      int unsigned rs2 = insn[24:20];
+      bit [6:0] f7 = insn[31:25];
+      longint unsigned a = x[rs1];
+      longint unsigned b = x[rs2];
+      longint unsigned imm_i = longint'($signed(insn[31:20]));
+      longint unsigned imm_s = longint'($signed({insn[31:25], insn[11:7]}));
+      longint unsigned imm_b = longint'($signed(
+          {insn[31], insn[7], insn[30:25], insn[11:8], 1'b0}
+      ));
+      longint unsigned imm_u = longint'($signed({insn[31:12], 12'b0}));
+      longint unsigned imm_j = longint'($signed(
+          {insn[31], insn[19:12], insn[20], insn[30:21], 1'b0}
+      ));
+      longint unsigned next_pc = pc + length;
+      longint unsigned result = 0;
+      bit writes = 0;
+      bit illegal = 0;
+
+      e = '{default: 0};
+      e.pc = pc;
+      e.insn = compressed ? {16'b0, raw[15:0]} : raw;
+      if (insn == 0) begin
+        trap(e, 0, 2, {48'b0, raw[15:0]});
+        return;
       end
-      OpLoad, OpStore, OpAmo: begin
-        bit is_store = opcode == OpStore;
-        bit is_amo = opcode == OpAmo;
-        bit [4:0] funct5 = insn[31:27];
-        bit is_lr = is_amo && funct5 == 5'h02;
-        bit is_sc = is_amo && funct5 == 5'h03;
-        int unsigned size = 1 << f3[1:0];
-        longint unsigned address = is_amo ? a : a + (is_store ? imm_s : imm_i);
-        bit load_like = !is_store && !is_amo || is_lr;
-        e.vaddr = address;
-        e.size  = f3[1:0];
-        if (address % size != 0) begin
-          ref_trap(e, 0, load_like ? 4 : 6, address);
-        end else if (is_fault(address)) begin
-          ref_trap(e, 0, load_like ? 13 : 15, address);
-        end else if (opcode == OpLoad) begin
-          result = sized(ref_read(address, size), size, !f3[2]);
+
+      case (opcode)
+        OpLui: begin
+          result = imm_u;
           writes = 1;
-        end else if (is_store) begin
-          e.mem_write = 1;
-          e.wdata = sized(b, size, 0);
-          ref_write(address, size, b);
-        end else if (is_lr) begin
-          result = sized(ref_read(address, size), size, 1);
+        end
+        OpAuipc: begin
+          result = pc + imm_u;
           writes = 1;
-          ref_reservation_valid = 1;
-          ref_reservation = address;
-        end else if (is_sc) begin
+        end
+        OpJal: begin
+          result  = pc + length;
+          writes  = 1;
+          next_pc = pc + imm_j;
+        end
+        OpJalr: begin
+          result  = pc + length;
+          writes  = 1;
+          next_pc = (a + imm_i) & ~64'd1;
+          illegal = f3 != 0;
+        end
+        OpBranch: begin
+          bit taken;
+          case (f3)
+            0: taken = a == b;
+            1: taken = a != b;
+            4: taken = longint'(a) < longint'(b);
+            5: taken = longint'(a) >= longint'(b);
+            6: taken = a < b;
+            7: taken = a >= b;
+            default: illegal = 1;
+          endcase
+          if (taken) next_pc = pc + imm_b;
+        end
+        OpImm: begin
           writes = 1;
-          if (ref_reservation_valid && ref_reservation == address) begin
-            result = 0;
+          if (f3 == 1 || f3 == 5) begin
+            result = alu(f3, insn[30], 0, a, {58'b0, insn[25:20]});
+          end else begin
+            result = alu(f3, 0, 0, a, imm_i);
+          end
+        end
+        OpImm32: begin
+          writes = 1;
+          if (f3 == 0) result = alu(0, 0, 1, a, imm_i);
+          else result = alu(f3, insn[30], 1, a, {59'b0, insn[24:20]});
+        end
+        OpOp, OpOp32: begin
+          bit word = opcode == OpOp32;
+          writes = 1;
+          if (f7 == 7'h01) begin
+            case (f3)
+              0: result = word ? longint'(int'(a[31:0] * b[31:0])) : a * b;
+              1: result = mulh_full(a, b, 1, 1);
+              2: result = mulh_full(a, b, 1, 0);
+              3: result = mulh_full(a, b, 0, 0);
+              default: begin
+                result = divide(f3, word, a, b);
+                e.rd_late = rd != 0;
+              end
+            endcase
+          end else begin
+            result = alu(f3, f7 == 7'h20, word, a, b);
+          end
+        end
+        OpLoad, OpStore, OpAmo: begin
+          bit is_store = opcode == OpStore;
+          bit is_amo = opcode == OpAmo;
+          bit [4:0] funct5 = insn[31:27];
+          bit is_lr = is_amo && funct5 == 5'h02;
+          bit is_sc = is_amo && funct5 == 5'h03;
+          int unsigned size = 1 << f3[1:0];
+          longint unsigned address = is_amo ? a : a + (is_store ? imm_s : imm_i);
+          bit load_like = !is_store && !is_amo || is_lr;
+          e.vaddr = address;
+          e.size  = f3[1:0];
+          if (address % size != 0) begin
+            trap(e, 0, load_like ? 4 : 6, address);
+          end else if (is_fault(address)) begin
+            trap(e, 0, load_like ? 13 : 15, address);
+          end else if (opcode == OpLoad) begin
+            result = sized(read_memory(address, size), size, !f3[2]);
+            writes = 1;
+          end else if (is_store) begin
             e.mem_write = 1;
             e.wdata = sized(b, size, 0);
-            ref_write(address, size, b);
+            write_memory(address, size, b);
+          end else if (is_lr) begin
+            result = sized(read_memory(address, size), size, 1);
+            writes = 1;
+            reservation_valid = 1;
+            reservation = address;
+          end else if (is_sc) begin
+            writes = 1;
+            if (reservation_valid && reservation == address) begin
+              result = 0;
+              e.mem_write = 1;
+              e.wdata = sized(b, size, 0);
+              write_memory(address, size, b);
+            end else begin
+              result = 1;
+            end
+            reservation_valid = 0;
           end else begin
-            result = 1;
+            longint unsigned old = sized(read_memory(address, size), size, 1);
+            longint unsigned operand = sized(b, size, 1);
+            longint unsigned updated;
+            case (funct5)
+              5'h01:   updated = operand;
+              5'h00:   updated = old + operand;
+              5'h04:   updated = old ^ operand;
+              5'h0c:   updated = old & operand;
+              5'h08:   updated = old | operand;
+              5'h10:   updated = (longint'(old) < longint'(operand)) ? old : operand;
+              5'h14:   updated = (longint'(old) > longint'(operand)) ? old : operand;
+              5'h18:   updated = (old < operand) ? old : operand;
+              default: updated = (old > operand) ? old : operand;
+            endcase
+            result = old;
+            writes = 1;
+            e.mem_write = 1;
+            e.wdata = sized(updated, size, 0);
+            write_memory(address, size, updated);
           end
-          ref_reservation_valid = 0;
-        end else begin
-          longint unsigned old = sized(ref_read(address, size), size, 1);
-          longint unsigned operand = sized(b, size, 1);
-          longint unsigned updated;
-          case (funct5)
-            5'h01:   updated = operand;
-            5'h00:   updated = old + operand;
-            5'h04:   updated = old ^ operand;
-            5'h0c:   updated = old & operand;
-            5'h08:   updated = old | operand;
-            5'h10:   updated = (longint'(old) < longint'(operand)) ? old : operand;
-            5'h14:   updated = (longint'(old) > longint'(operand)) ? old : operand;
-            5'h18:   updated = (old < operand) ? old : operand;
-            default: updated = (old > operand) ? old : operand;
-          endcase
-          result = old;
-          writes = 1;
-          e.mem_write = 1;
-          e.wdata = sized(updated, size, 0);
-          ref_write(address, size, updated);
         end
-      end
-      OpMiscMem: illegal = !(f3 == 0 || f3 == 1);
-      OpSystem: begin
-        if (f3 == 0) begin
-          case (insn)
-            32'h0000_0073: begin
-              ref_trap(e, 0, 11, 0);
+        OpMiscMem: illegal = !(f3 == 0 || f3 == 1);
+        OpSystem: begin
+          if (f3 == 0) begin
+            case (insn)
+              32'h0000_0073: begin
+                trap(e, 0, 11, 0);
+                return;
+              end
+              32'h0010_0073: begin
+                trap(e, 0, 3, pc);
+                return;
+              end
+              32'h3020_0073: begin
+                next_pc = mepc;
+                mstatus_mie = mstatus_mpie;
+                mstatus_mpie = 1;
+              end
+              32'h1050_0073: ;
+              default: illegal = 1;
+            endcase
+          end else begin
+            bit [11:0] address = insn[31:20];
+            longint unsigned source = f3[2] ? {59'b0, insn[19:15]} : a;
+            longint unsigned old = (address == CsrMstatus) ? mstatus() : csr_read(address);
+            if (!(address inside {CsrMstatus, CsrMie, CsrMtvec, CsrMscratch, CsrMepc, CsrMcause,
+                                  CsrMtval})) begin
+              trap(e, 0, 2, {32'b0, insn});
               return;
             end
-            32'h0010_0073: begin
-              ref_trap(e, 0, 3, ref_pc);
-              return;
-            end
-            32'h3020_0073: begin
-              next_pc = ref_mepc;
-              ref_mstatus_mie = ref_mstatus_mpie;
-              ref_mstatus_mpie = 1;
-            end
-            32'h1050_0073: ;
-            default: illegal = 1;
-          endcase
-        end else begin
-          bit [11:0] address = insn[31:20];
-          longint unsigned source = f3[2] ? {59'b0, insn[19:15]} : a;
-          longint unsigned old = (address == CsrMstatus) ? ref_mstatus() : ref_csr_read(address);
-          if (!(address inside {CsrMstatus, CsrMie, CsrMtvec, CsrMscratch, CsrMepc, CsrMcause,
-                                CsrMtval})) begin
-            ref_trap(e, 0, 2, {32'b0, insn});
-            return;
+            writes = 1;
+            result = old;
+            case (f3[1:0])
+              1: csr_write(address, source);
+              2: if (insn[19:15] != 0) csr_write(address, old | source);
+              3: if (insn[19:15] != 0) csr_write(address, old & ~source);
+              default: illegal = 1;
+            endcase
           end
-          writes = 1;
-          result = old;
-          case (f3[1:0])
-            1: ref_csr_write(address, source);
-            2: if (insn[19:15] != 0) ref_csr_write(address, old | source);
-            3: if (insn[19:15] != 0) ref_csr_write(address, old & ~source);
-            default: illegal = 1;
-          endcase
         end
-      end
-      default:   illegal = 1;
-    endcase
+        default:   illegal = 1;
+      endcase
 
-    if (e.trap) return;
-    if (illegal) begin
-      ref_trap(e, 0, 2, compressed ? {48'b0, raw[15:0]} : {32'b0, insn});
-      return;
-    end
-    if (writes && rd != 0) begin
-      ref_x[rd] = result;
-      e.rd_write = 1;
-      e.rd = rd;
-      e.value = result;
-    end
-    ref_pc = next_pc;
-  endfunction
+      if (e.trap) return;
+      if (illegal) begin
+        trap(e, 0, 2, compressed ? {48'b0, raw[15:0]} : {32'b0, insn});
+        return;
+      end
+      if (writes && rd != 0) begin
+        x[rd] = result;
+        e.rd_write = 1;
+        e.rd = rd;
+        e.value = result;
+      end
+      pc = next_pc;
+    endfunction
+
+  endclass
+
+  program_image image;
+  isa_model model;
 
   // ---------------------------------------------------------------------------
   // Design under test: decode, the integer pipeline and the privilege unit
@@ -1056,44 +1566,44 @@ module mln_pipe_tb;
   );
 
   mln_priv u_priv (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .hart_id_i      ('0),
-      .flush_i        (priv_flush),
-      .irq_mtimer_i   (irq_timer),
-      .irq_msoft_i    (1'b0),
-      .irq_mext_i     (1'b0),
-      .irq_sext_i     (1'b0),
-      .debug_req_i    (1'b0),
-      .dm_halt_addr_i ('0),
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .hart_id_i          ('0),
+      .flush_i            (priv_flush),
+      .irq_mtimer_i       (irq_timer),
+      .irq_msoft_i        (1'b0),
+      .irq_mext_i         (1'b0),
+      .irq_sext_i         (1'b0),
+      .debug_req_i        (1'b0),
+      .dm_halt_addr_i     ('0),
       .dm_exception_addr_i('0),
-      .csr_ctx_o      (csr_ctx),
-      .csr_next_valid_i(csr_next_valid),
-      .csr_next_addr_i (csr_next_addr),
-      .csr_req_i      (csr_req),
-      .csr_rdata_o    (csr_rdata),
-      .csr_illegal_o  (csr_illegal),
-      .csr_tlb_flush_o(csr_tlb_flush),
-      .trap_req_i     (trap_req),
-      .trap_pc_o      (trap_pc),
-      .mret_i         (priv_mret),
-      .sret_i         (priv_sret),
-      .dret_i         (1'b0),
-      .xret_pc_o      (xret_pc),
-      .debug_entry_o  (),
-      .debug_cause_o  (),
-      .debug_step_o   (),
-      .irq_pending_o  (irq_pending),
-      .irq_cause_o    (irq_cause),
-      .wfi_wake_o     (wfi_wake),
-      .instret_i      (mln_priv_pkg::instret_t'(retire_count)),
-      .hpm_i          (hpm),
-      .bus_error_i    (2'b00),
-      .fp_dirty_i     (1'b0),
-      .fp_flags_valid_i(1'b0),
-      .fp_flags_i     ('0),
-      .frm_o          (),
-      .trigger_cfg_o  ()
+      .csr_ctx_o          (csr_ctx),
+      .csr_next_valid_i   (csr_next_valid),
+      .csr_next_addr_i    (csr_next_addr),
+      .csr_req_i          (csr_req),
+      .csr_rdata_o        (csr_rdata),
+      .csr_illegal_o      (csr_illegal),
+      .csr_tlb_flush_o    (csr_tlb_flush),
+      .trap_req_i         (trap_req),
+      .trap_pc_o          (trap_pc),
+      .mret_i             (priv_mret),
+      .sret_i             (priv_sret),
+      .dret_i             (1'b0),
+      .xret_pc_o          (xret_pc),
+      .debug_entry_o      (),
+      .debug_cause_o      (),
+      .debug_step_o       (),
+      .irq_pending_o      (irq_pending),
+      .irq_cause_o        (irq_cause),
+      .wfi_wake_o         (wfi_wake),
+      .instret_i          (mln_priv_pkg::instret_t'(retire_count)),
+      .hpm_i              (hpm),
+      .bus_error_i        (2'b00),
+      .fp_dirty_i         (1'b0),
+      .fp_flags_valid_i   (1'b0),
+      .fp_flags_i         ('0),
+      .frm_o              (),
+      .trigger_cfg_o      ()
   );
 
   // ---------------------------------------------------------------------------
@@ -1152,7 +1662,7 @@ module mln_pipe_tb;
     for (int slot = 0; slot < 2; slot++) begin
       bit [31:0] insn;
       bit compressed;
-      insn = get32(pc);
+      insn = image.get32(pc);
       compressed = insn[1:0] != 2'b11;
       // Like the fetch unit, nothing new arrives in the cycle after a redirect,
       // which is when the decode buffer may still be flushed
@@ -1170,7 +1680,7 @@ module mln_pipe_tb;
 
   // What fetch offers stays put until decode takes it
   always @(posedge clk) begin
-    fetch_gap_q  <= 8'($urandom);
+    fetch_gap_q <= 8'($urandom);
     fetch_restart_q <= rst_n && redirect.valid;
     fetch_held_q <= rst_n && fetch_insn[0].valid && !fetch_pop[0] && !redirect.valid;
     if (!rst_n || redirect.valid || fetch_pop[0]) fetch_random_q <= $urandom;
@@ -1222,11 +1732,11 @@ module mln_pipe_tb;
 
   function automatic longint unsigned dut_read(longint unsigned address, int unsigned size);
     longint unsigned value = 0;
-    if (is_io(address)) return sized(io_read(address), size, 1'b0);
+    if (isa_model::is_io(address)) return isa_model::sized(isa_model::io_read(address), size, 1'b0);
     for (int unsigned i = 0; i < size; i++) begin
       byte unsigned b = dut_mem.exists(address + i) ? dut_mem[address+i] : 8'h00;
       for (int q = store_queue.size() - 1; q >= 0; q--) begin
-        if (!is_io(
+        if (!isa_model::is_io(
                 store_queue[q].address
             ) && address + i >= store_queue[q].address &&
                 address + i < store_queue[q].address + store_queue[q].size) begin
@@ -1256,7 +1766,7 @@ module mln_pipe_tb;
             cause: load_like ? ExcLoadMisaligned : ExcStoreMisaligned,
             tval: e3_address
         };
-      end else if (is_fault(e3_address)) begin
+      end else if (isa_model::is_fault(e3_address)) begin
         e3_exception = '{
             valid: 1'b1,
             cause: load_like ? ExcLoadPageFault : ExcStorePageFault,
@@ -1265,7 +1775,7 @@ module mln_pipe_tb;
       end
     end
     e3_oldest_only = e3_atomic || (op.op inside {LsuFence, LsuFenceI, LsuSfenceVma}) ||
-        (op.op inside {LsuLoad, LsuStore} && is_io(e3_address));
+        (op.op inside {LsuLoad, LsuStore} && isa_model::is_io(e3_address));
   end
 
   always @(negedge clk) begin
@@ -1276,28 +1786,33 @@ module mln_pipe_tb;
     // As in the LSU, the access goes out one cycle after it became the
     // oldest, so a flush decided in that cycle still cancels it
     lsu_irrevocable = op.valid && lsu_phase_q == PhasePerform && lsu_count_q < 2 &&
-        (e3_atomic || (op.op inside {LsuLoad, LsuStore} && is_io(e3_address)));
+        (e3_atomic || (op.op inside {LsuLoad, LsuStore} && isa_model::is_io(e3_address)));
     lsu_rsp = '0;
     lsu_rsp.valid = op.valid && !lsu_stall;
     lsu_rsp.vaddr = e3_address;
     lsu_rsp.exception = e3_exception;
     if (op.valid && !e3_exception.valid) begin
       case (op.op)
-        LsuLoad: lsu_rsp.data = sized(dut_read(e3_address, e3_size), e3_size, !op.mem_unsigned);
-        LsuLr:   lsu_rsp.data = sized(dut_read(e3_address, e3_size), e3_size, 1'b1);
+        LsuLoad:
+        lsu_rsp.data = isa_model::sized(dut_read(e3_address, e3_size), e3_size, !op.mem_unsigned);
+        LsuLr: lsu_rsp.data = isa_model::sized(dut_read(e3_address, e3_size), e3_size, 1'b1);
         LsuStore: begin
           lsu_rsp.mem_write = 1'b1;
-          lsu_rsp.mem_wdata = sized(op.store_data, e3_size, 1'b0);
+          lsu_rsp.mem_wdata = isa_model::sized(op.store_data, e3_size, 1'b0);
         end
         LsuSc: begin
           automatic bit success = dut_reservation_valid && dut_reservation == e3_address;
           lsu_rsp.data = success ? 0 : 1;
           lsu_rsp.mem_write = success;
-          lsu_rsp.mem_wdata = sized(op.store_data, e3_size, 1'b0);
+          lsu_rsp.mem_wdata = isa_model::sized(op.store_data, e3_size, 1'b0);
         end
         LsuAmo: begin
-          automatic longint unsigned old = sized(dut_read(e3_address, e3_size), e3_size, 1'b1);
-          automatic longint unsigned operand = sized(op.store_data, e3_size, 1'b1);
+          automatic
+          longint unsigned
+          old = isa_model::sized(
+              dut_read(e3_address, e3_size), e3_size, 1'b1
+          );
+          automatic longint unsigned operand = isa_model::sized(op.store_data, e3_size, 1'b1);
           longint unsigned updated;
           case (op.amo_op)
             AmoSwap: updated = operand;
@@ -1312,7 +1827,7 @@ module mln_pipe_tb;
           endcase
           lsu_rsp.data = old;
           lsu_rsp.mem_write = 1'b1;
-          lsu_rsp.mem_wdata = sized(updated, e3_size, 1'b0);
+          lsu_rsp.mem_wdata = isa_model::sized(updated, e3_size, 1'b0);
         end
         default: ;
       endcase
@@ -1345,7 +1860,9 @@ module mln_pipe_tb;
           fail("store commit with an empty store queue");
         end else begin
           automatic store_entry_t entry = store_queue.pop_front();
-          for (int unsigned i = 0; i < (is_io(entry.address) ? 0 : entry.size); i++) begin
+          for (
+              int unsigned i = 0; i < (isa_model::is_io(entry.address) ? 0 : entry.size); i++
+          ) begin
             dut_mem[entry.address+i] = 8'(entry.data >> (8 * i));
           end
         end
@@ -1357,9 +1874,10 @@ module mln_pipe_tb;
         // An I/O store is performed here; its entry only waits for the commit
         // Stores wait in the queue for their commit; AMOs and SCs write at once
         if (lsu_rsp.mem_write) begin
-          if (is_io(e3_address) && e3_address == DeviceBase) irq_timer <= 1'b0;
+          if (isa_model::is_io(e3_address) && e3_address == DeviceBase) irq_timer <= 1'b0;
           if (op.op == LsuStore) begin
-            store_queue.push_back('{address: e3_address, size: e3_size, data: lsu_rsp.mem_wdata});
+            store_queue.push_back('{address: e3_address, size: e3_size, data: lsu_rsp.mem_wdata
+                                  });
           end else begin
             for (int unsigned i = 0; i < e3_size; i++) begin
               dut_mem[e3_address+i] = 8'(lsu_rsp.mem_wdata >> (8 * i));
@@ -1399,7 +1917,7 @@ module mln_pipe_tb;
           next = lsu_stage_q[1];
           address = next.base + longint'($signed(next.offset));
           if ((next.op inside {LsuAmo, LsuLr, LsuSc, LsuFence, LsuFenceI, LsuSfenceVma}) ||
-              (next.op inside {LsuLoad, LsuStore} && is_io(
+              (next.op inside {LsuLoad, LsuStore} && isa_model::is_io(
                   address
               ))) begin
             lsu_phase_q <= PhaseWaitOldest;
@@ -1465,16 +1983,17 @@ module mln_pipe_tb;
     expected_seq++;
     if (record.trap && record.is_interrupt) begin
       interrupts++;
-      if (record.pc != ref_pc) fail($sformatf("interrupt epc %h, expected %h", record.pc, ref_pc));
-      if (!ref_mstatus_mie || !ref_mie[7]) fail("interrupt taken while disabled");
+      if (record.pc != model.pc)
+        fail($sformatf("interrupt epc %h, expected %h", record.pc, model.pc));
+      if (!model.mstatus_mie || !model.mie[7]) fail("interrupt taken while disabled");
       if (record.cause != 5'd7 || record.tval != 0 || record.insn != 0) begin
         fail("interrupt record fields");
       end
-      ref_trap(e, 1, record.cause, 0);
+      model.trap(e, 1, record.cause, 0);
       return;
     end
 
-    ref_step(e);
+    model.step(e);
     if (record.pc != e.pc || record.insn != e.insn || record.trap != e.trap) begin
       fail($sformatf(
            "pc %h insn %h trap %0d, expected pc %h insn %h trap %0d",
@@ -1546,7 +2065,7 @@ module mln_pipe_tb;
       window_start_cycle   = cycle;
       window_start_retired = retired;
     end
-    if (record.pc == end_pc) done = 1;
+    if (record.pc == image.end_pc) done = 1;
   endfunction
 
   always @(posedge clk) begin
@@ -1587,8 +2106,8 @@ module mln_pipe_tb;
   task automatic run_test(string name, longint unsigned max_cycles);
     longint unsigned ipc_x100;
     rst_n = 1'b0;
-    ref_reset();
-    dut_mem = initial_data;
+    model.reset();
+    dut_mem = image.initial_data;
     done = 0;
     expected_seq = 0;
     late_expected.delete();
@@ -1604,7 +2123,7 @@ module mln_pipe_tb;
     rst_n = 1'b1;
 
     while (!done && cycle < max_cycles && test_errors == 0) @(posedge clk);
-    if (!done && test_errors == 0) fail($sformatf("%s: timeout at pc %h", name, ref_pc));
+    if (!done && test_errors == 0) fail($sformatf("%s: timeout at pc %h", name, model.pc));
 
     // Divides still in flight write their results
     repeat (80) begin
@@ -1623,16 +2142,16 @@ module mln_pipe_tb;
         u_pipe.u_regstate_int.u_regstate.gen_slice[1].u_slice.wrf_q[i],
         u_pipe.u_regstate_int.u_regstate.gen_slice[0].u_slice.wrf_q[i]
       };
-      if (final_x != ref_x[i]) begin
-        fail($sformatf("final x%0d = %h, expected %h", i, final_x, ref_x[i]));
+      if (final_x != model.x[i]) begin
+        fail($sformatf("final x%0d = %h, expected %h", i, final_x, model.x[i]));
       end
     end
     for (longint unsigned address = DataBase; address < DataBase + DataBytes; address++) begin
       if ((dut_mem.exists(
               address
-          ) ? dut_mem[address] : 8'h00) != (ref_mem.exists(
+          ) ? dut_mem[address] : 8'h00) != (model.mem.exists(
               address
-          ) ? ref_mem[address] : 8'h00)) begin
+          ) ? model.mem[address] : 8'h00)) begin
         fail($sformatf("final memory at %h differs", address));
         break;
       end
@@ -1649,490 +2168,6 @@ module mln_pipe_tb;
     errors += test_errors;
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Programs
-  // ---------------------------------------------------------------------------
-
-  localparam int RegScratch = 27;
-  localparam int RegHandler = 28;
-  localparam int RegLoop = 29;
-  localparam int RegDevice = 30;
-  localparam int RegData = 31;
-
-  int unsigned label_count;
-  int recent[4];
-
-  function automatic string fresh(string prefix);
-    label_count++;
-    return $sformatf("%s%0d", prefix, label_count);
-  endfunction
-
-  // Trap handler: exceptions skip the instruction, the timer interrupt is
-  // cleared at the device
-  function automatic void program_prologue(bit enable_irq);
-    start_program();
-    for (int r = 1; r < 32; r++) opi("addi", r, 0, 0);
-    la(RegHandler, "handler");
-    csr("csrrw", 0, CsrMtvec, RegHandler);
-    la_abs(RegData, DataBase);
-    la_abs(RegDevice, DeviceBase);
-    jal(0, "main");
-    label("handler");
-    csr("csrrs", RegHandler, CsrMcause, 0);
-    branch("blt", RegHandler, 0, "handler_irq");
-    csr("csrrs", RegHandler, CsrMepc, 0);
-    opi("addi", RegHandler, RegHandler, 4);
-    csr("csrrw", 0, CsrMepc, RegHandler);
-    mret();
-    label("handler_irq");
-    store("sw", 0, RegDevice, 0);
-    mret();
-    label("main");
-    if (enable_irq) begin
-      li(RegHandler, 128);
-      csr("csrrw", 0, CsrMie, RegHandler);
-      csr("csrrsi", 0, CsrMstatus, 8);
-    end
-  endfunction
-
-  function automatic int pick_rd();
-    int rd = $urandom_range(26, 1);
-    recent[$urandom_range(3)] = rd;
-    return rd;
-  endfunction
-
-  function automatic int pick_rs();
-    int choice = $urandom_range(9);
-    if (choice < 5) return recent[$urandom_range(3)];
-    if (choice == 5) return 0;
-    return $urandom_range(26, 1);
-  endfunction
-
-  function automatic void random_compressed();
-    string ops[6] = '{"sub", "xor", "or", "and", "subw", "addw"};
-    longint imm = longint'($urandom_range(30, 1)) - ($urandom_range(1) ? 0 : 31);
-    int rs = pick_rs();
-    if (rs == 0) rs = 1;
-    case ($urandom_range(
-        5
-    ))
-      0: c_addi(pick_rd(), imm);
-      1: c_addiw(pick_rd(), imm);
-      2: c_li(pick_rd(), imm);
-      3: c_mv(pick_rd(), rs);
-      4: c_add(pick_rd(), rs);
-      default: c_arith(ops[$urandom_range(5)], $urandom_range(15, 8), $urandom_range(15, 8));
-    endcase
-  endfunction
-
-  function automatic void random_alu();
-    string ops[15] = '{
-        "add",
-        "sub",
-        "sll",
-        "slt",
-        "sltu",
-        "xor",
-        "srl",
-        "sra",
-        "or",
-        "and",
-        "addw",
-        "subw",
-        "sllw",
-        "srlw",
-        "sraw"
-    };
-    string immediate_ops[13] = '{
-        "addi",
-        "slti",
-        "sltiu",
-        "xori",
-        "ori",
-        "andi",
-        "slli",
-        "srli",
-        "srai",
-        "addiw",
-        "slliw",
-        "srliw",
-        "sraiw"
-    };
-    int unsigned choice = $urandom_range(11);
-    int rs1 = pick_rs();
-    int rs2 = pick_rs();
-    if (choice < 5) begin
-      op(ops[$urandom_range(14)], pick_rd(), rs1, rs2);
-    end else if (choice < 8) begin
-      opi(immediate_ops[$urandom_range(12)], pick_rd(), rs1, longint'($urandom_range(4095)) - 2048);
-    end else if (choice == 8) begin
-      lui(pick_rd(), $urandom);
-    end else if (choice == 9) begin
-      auipc(pick_rd(), $urandom_range(15));
-    end else begin
-      random_compressed();
-    end
-  endfunction
-
-  function automatic void random_muldiv();
-    string ops[13] = '{
-        "mul",
-        "mulh",
-        "mulhsu",
-        "mulhu",
-        "mulw",
-        "div",
-        "divu",
-        "rem",
-        "remu",
-        "divw",
-        "divuw",
-        "remw",
-        "remuw"
-    };
-    int rs1 = pick_rs();
-    int rs2 = pick_rs();
-    op(ops[$urandom_range(12)], pick_rd(), rs1, rs2);
-  endfunction
-
-  function automatic void random_memory(bit allow_faults);
-    string loads[7] = '{"lb", "lh", "lw", "ld", "lbu", "lhu", "lwu"};
-    string stores[4] = '{"sb", "sh", "sw", "sd"};
-    int unsigned which = $urandom_range(6);
-    int unsigned size_log = (which == 3) ? 3 : (which % 4 == 0 ? 0 : which % 4);
-    longint offset = longint'($urandom_range(31)) * 8;
-    int unsigned special = allow_faults ? $urandom_range(39) : 39;
-    int rs = pick_rs();
-    if (special == 0 && size_log != 0) offset += 1;
-    if (special == 1) begin
-      lui(RegScratch, 20'h80000);
-      load(loads[which], pick_rd(), RegScratch, 0);
-      return;
-    end
-    if (special == 2) begin
-      load("ld", pick_rd(), RegDevice, 8 * longint'($urandom_range(3, 1)));
-      return;
-    end
-    if ($urandom_range(1)) begin
-      load(loads[which], pick_rd(), RegData, offset);
-    end else begin
-      int unsigned store_which = $urandom_range(3);
-      store(stores[store_which], rs, RegData, offset);
-    end
-  endfunction
-
-  function automatic void random_atomic();
-    string ops[9] = '{
-        "amoswap",
-        "amoadd",
-        "amoxor",
-        "amoand",
-        "amoor",
-        "amomin",
-        "amomax",
-        "amominu",
-        "amomaxu"
-    };
-    bit double = $urandom_range(1);
-    int rs = pick_rs();
-    opi("addi", RegScratch, RegData, 8 * longint'($urandom_range(31)));
-    case ($urandom_range(
-        2
-    ))
-      0: amo(ops[$urandom_range(8)], double, pick_rd(), RegScratch, rs);
-      1: begin
-        amo("lr", double, pick_rd(), RegScratch, 0);
-        random_alu();
-        amo("sc", double, pick_rd(), RegScratch, rs);
-      end
-      default: amo("sc", double, pick_rd(), RegScratch, rs);
-    endcase
-  endfunction
-
-  function automatic void random_control();
-    string branches[6] = '{"beq", "bne", "blt", "bge", "bltu", "bgeu"};
-    string name = fresh("skip");
-    case ($urandom_range(
-        5
-    ))
-      0, 1, 2, 3: begin
-        int rs1 = pick_rs();
-        int rs2 = pick_rs();
-        branch(branches[$urandom_range(5)], rs1, rs2, name);
-      end
-      4: jal($urandom_range(1) ? pick_rd() : 0, name);
-      default: begin
-        auipc(RegScratch, 0);
-        jalr($urandom_range(1) ? pick_rd() : 0, RegScratch, 12);
-        opi("addi", pick_rd(), pick_rs(), 1);
-        return;
-      end
-    endcase
-    repeat ($urandom_range(3)) random_alu();
-    label(name);
-  endfunction
-
-  function automatic void random_system(bit allow_wfi);
-    case ($urandom_range(
-        allow_wfi ? 7 : 6
-    ))
-      0: ecall();
-      1: ebreak();
-      2: csr("csrrs", pick_rd(), 12'h7c5, 0);
-      3: fence();
-      4: fence_i();
-      5: begin
-        int rs = pick_rs();
-        csr($urandom_range(1) ? "csrrw" : "csrrs", pick_rd(), CsrMscratch, rs);
-      end
-      6: csr("csrrwi", pick_rd(), CsrMscratch, $urandom_range(31));
-      default: wfi();
-    endcase
-  endfunction
-
-  function automatic void random_instruction(bit allow_faults, bit allow_wfi);
-    int unsigned choice = $urandom_range(99);
-    if (choice < 45) random_alu();
-    else if (choice < 57) random_muldiv();
-    else if (choice < 77) random_memory(allow_faults);
-    else if (choice < 91) random_control();
-    else if (choice < 95) random_atomic();
-    else if (allow_faults) random_system(allow_wfi);
-    else random_alu();
-  endfunction
-
-  function automatic void build_random(int unsigned count, bit enable_irq);
-    program_prologue(enable_irq);
-    for (int r = 1; r < 27; r++) begin
-      lui(r, $urandom);
-      opi("addiw", r, r, longint'($urandom_range(4095)) - 2048);
-      if (r % 3 == 0) opi("slli", r, r, $urandom_range(40));
-    end
-    while (emit_pc < CodeBase + 4 * (count + 120)) begin
-      if ($urandom_range(15) == 0) begin
-        string name = fresh("loop");
-        li(RegLoop, $urandom_range(5, 2));
-        label(name);
-        repeat ($urandom_range(12, 4)) random_instruction(1'b1, enable_irq);
-        opi("addi", RegLoop, RegLoop, -1);
-        branch("bne", RegLoop, 0, name);
-      end else begin
-        random_instruction(1'b1, enable_irq);
-      end
-    end
-    finish_program();
-  endfunction
-
-  // Every bypass distance, the cascade, load use, multiply and divide
-  function automatic void build_bypass();
-    string alus[4] = '{"add", "sub", "xor", "sll"};
-    program_prologue(1'b0);
-    li(1, 1234567);
-    li(2, -77);
-    li(3, 19);
-
-    // ALU to ALU at distances 0 to 5, each consumer in both slots
-    for (int distance = 0; distance < 6; distance++) begin
-      for (int shift = 0; shift < 2; shift++) begin
-        repeat (shift) opi("addi", 20, 20, 1);
-        op(alus[distance%4], 4, 1, 2);
-        repeat (distance) opi("addi", 21, 21, 3);
-        op("add", 5, 4, 3);
-        op("add", 6, 5, 4);
-        op("sub", 7, 6, 5);
-      end
-    end
-
-    // Cascade chains and late results feeding early and late consumers
-    for (int i = 0; i < 4; i++) begin
-      op("add", 8, 1, 2);
-      op("add", 9, 8, 3);
-      op("xor", 10, 9, 8);
-      op("sub", 11, 10, 9);
-      op("add", 12, 11, 10);
-      store("sd", 12, RegData, 8 * i);
-      branch("beq", 12, 11, fresh("never"));
-      label($sformatf("never%0d", label_count));
-    end
-
-    // Load use at distances 0 to 4 into ALU, branch, store data and load address
-    store("sd", RegData, RegData, 64);
-    for (int distance = 0; distance < 5; distance++) begin
-      for (int shift = 0; shift < 2; shift++) begin
-        repeat (shift) opi("addi", 20, 20, 1);
-        load("ld", 13, RegData, 8 * distance);
-        repeat (distance) opi("addi", 21, 21, 3);
-        op("add", 14, 13, 1);
-        op("add", 15, 14, 13);
-        load("lw", 16, RegData, 4 * distance);
-        repeat (distance) opi("addi", 21, 21, 3);
-        store("sd", 16, RegData, 128 + 8 * distance);
-        load("ld", 17, RegData, 64);
-        repeat (distance) opi("addi", 21, 21, 3);
-        load("ld", 18, 17, 128 + 8 * distance);
-        load("lbu", 19, RegData, 3 + distance);
-        repeat (distance) opi("addi", 21, 21, 3);
-        branch("bne", 19, 0, fresh("nz"));
-        opi("addi", 22, 22, 1);
-        label($sformatf("nz%0d", label_count));
-      end
-    end
-
-    // Multiply chains, multiply into a store and a branch
-    for (int distance = 0; distance < 4; distance++) begin
-      op("mul", 4, 1, 2);
-      repeat (distance) opi("addi", 21, 21, 3);
-      op("mulh", 5, 4, 1);
-      op("add", 6, 5, 4);
-      op("mulhu", 7, 6, 6);
-      op("mulhsu", 8, 7, 2);
-      op("mulw", 9, 8, 1);
-      store("sd", 9, RegData, 256 + 8 * distance);
-      branch("blt", 9, 0, fresh("neg"));
-      opi("addi", 22, 22, 1);
-      label($sformatf("neg%0d", label_count));
-    end
-
-    // Divides: use right behind, overwrite behind, back to back, by zero, overflow
-    op("div", 10, 1, 3);
-    op("add", 11, 10, 1);
-    op("divu", 12, 1, 2);
-    opi("addi", 12, 0, 5);
-    op("rem", 13, 2, 3);
-    op("remu", 14, 13, 3);
-    op("div", 15, 1, 0);
-    op("rem", 16, 1, 0);
-    li(17, -2048);
-    opi("slli", 17, 17, 52);
-    li(18, -1);
-    op("div", 19, 17, 18);
-    op("rem", 20, 17, 18);
-    op("divw", 21, 1, 2);
-    op("remuw", 22, 2, 3);
-    op("div", 23, 1, 3);
-    repeat (40) opi("addi", 24, 24, 1);
-    op("add", 25, 23, 24);
-
-    // Call and return with the link value in use
-    jal(1, "callee");
-    op("add", 26, 26, 1);
-    jal(0, "after_call");
-    label("callee");
-    op("add", 26, 1, 0);
-    jalr(0, 1, 0);
-    label("after_call");
-    finish_program();
-  endfunction
-
-  // Independent pairs of dependent adds in a loop
-  function automatic void build_ipc();
-    program_prologue(1'b0);
-    li(17, 3);
-    li(18, 5);
-    li(19, 7);
-    li(20, 400);
-    label("kernel");
-    for (int pair = 0; pair < 8; pair++) begin
-      op("add", 1 + pair, 17 + pair % 3, 18);
-      op("add", 9 + pair, 1 + pair, 19);
-    end
-    opi("addi", 20, 20, -1);
-    branch("bne", 20, 0, "kernel");
-    finish_program();
-  endfunction
-
-  // Exceptions, CSR accesses, fences, atomics and I/O
-  function automatic void build_system();
-    program_prologue(1'b0);
-    li(1, 42);
-    li(2, -5);
-    ecall();
-    ebreak();
-    csr("csrrs", 3, 12'h7c5, 0);
-    load("ld", 4, RegData, 1);
-    store("sw", 1, RegData, 2);
-    lui(RegScratch, 20'h80000);
-    store("sd", 1, RegScratch, 0);
-    load("lw", 5, RegScratch, 8);
-    csr("csrrw", 6, CsrMscratch, 1);
-    csr("csrrs", 7, CsrMscratch, 2);
-    op("add", 8, 7, 1);
-    csr("csrrc", 9, CsrMscratch, 1);
-    csr("csrrwi", 10, CsrMscratch, 17);
-    csr("csrrs", 11, CsrMscratch, 0);
-    csr("csrrs", 12, CsrMepc, 0);
-    csr("csrrs", 13, CsrMcause, 0);
-    csr("csrrs", 14, CsrMtval, 0);
-    fence();
-    fence_i();
-    store("sd", 1, RegData, 0);
-    amo("amoadd", 1, 15, RegData, 2);
-    amo("amoswap", 0, 16, RegData, 1);
-    op("add", 17, 16, 15);
-    amo("lr", 1, 18, RegData, 0);
-    amo("sc", 1, 19, RegData, 2);
-    amo("sc", 1, 20, RegData, 2);
-    amo("amomaxu", 1, 21, RegData, 2);
-    amo("amomin", 0, 22, RegData, 2);
-    load("ld", 23, RegData, 0);
-    load("ld", 24, RegDevice, 8);
-    op("add", 25, 24, 23);
-    store("sd", 25, RegDevice, 16);
-    load("lw", 26, RegDevice, 24);
-    finish_program();
-  endfunction
-
-  // Compressed instructions: fall-through and link of two bytes, mixed alignment
-  function automatic void build_compressed();
-    program_prologue(1'b0);
-    li(8, 3);
-    li(9, 5);
-    c_addi(8, 1);
-    c_add(9, 8);
-    c_mv(10, 9);
-    c_arith("sub", 10, 8);
-    op("add", 11, 10, 9);
-    c_li(12, -7);
-    c_addiw(12, 3);
-    c_arith("addw", 12, 9);
-    c_li(13, 4);
-    label("compressed_loop");
-    c_addi(13, -1);
-    c_arith("xor", 14, 13);
-    op("add", 15, 14, 13);
-    c_branch(1'b1, 13, "compressed_loop");
-    c_j("compressed_skip");
-    c_li(14, 1);
-    label("compressed_skip");
-    la(15, "compressed_function");
-    c_jalr(15);
-    op("add", 16, 1, 14);
-    c_branch(1'b0, 8, "compressed_never");
-    c_arith("or", 9, 10);
-    label("compressed_never");
-    jal(1, "compressed_function");
-    c_mv(17, 1);
-    c_j("compressed_done");
-    label("compressed_function");
-    c_mv(18, 1);
-    c_addi(18, 2);
-    c_jr(1);
-    label("compressed_done");
-    finish_program();
-  endfunction
-
-  // wfi with the timer enabled in mie but not globally
-  function automatic void build_wfi();
-    program_prologue(1'b0);
-    li(RegHandler, 128);
-    csr("csrrw", 0, CsrMie, RegHandler);
-    li(1, 5);
-    wfi();
-    op("add", 2, 1, 1);
-    store("sw", 0, RegDevice, 0);
-    op("add", 3, 2, 1);
-    finish_program();
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Main
@@ -2151,21 +2186,21 @@ module mln_pipe_tb;
   initial begin
     int unsigned seeds;
     errors = 0;
-    rst_n = 1'b0;
-    label_count = 0;
-    recent = '{1, 2, 3, 4};
+    rst_n  = 1'b0;
+    image  = new();
+    model  = new(image);
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 6;
     verbose = $test$plusargs("verbose");
 
-    build_bypass();
+    image.build_bypass();
     set_knobs(0, 0, 0, 0);
     run_test("bypass", 20000);
     set_knobs(1, 20, 30, 0);
     run_test("bypass-r", 40000);
 
-    build_ipc();
+    image.build_ipc();
     set_knobs(0, 0, 0, 0);
-    window_pc = labels["kernel"];
+    window_pc = image.labels["kernel"];
     run_test("ipc", 20000);
     if (window_start_cycle == 0 ||
         100 * (retired - window_start_retired) < 170 * (cycle - window_start_cycle)) begin
@@ -2173,29 +2208,29 @@ module mln_pipe_tb;
       errors++;
     end
 
-    build_system();
+    image.build_system();
     set_knobs(0, 0, 20, 0);
     run_test("system", 20000);
 
-    build_compressed();
+    image.build_compressed();
     set_knobs(0, 0, 0, 0);
     run_test("rvc", 5000);
     set_knobs(1, 20, 20, 0);
     run_test("rvc-r", 5000);
 
-    build_wfi();
+    image.build_wfi();
     set_knobs(0, 0, 0, 0);
     irq_raise_cycle = 300;
     run_test("wfi", 5000);
 
     for (int unsigned seed = 0; seed < seeds; seed++) begin
-      build_random(1500, 1'b0);
+      image.build_random(1500, 1'b0);
       set_knobs(seed % 2 == 1, (seed % 3) * 15, (seed % 4) * 10, 0);
       run_test($sformatf("random%0d", seed), 60000);
     end
 
     for (int unsigned seed = 0; seed < 2; seed++) begin
-      build_random(1500, 1'b1);
+      image.build_random(1500, 1'b1);
       set_knobs(seed % 2 == 1, 10, 20, 150);
       run_test($sformatf("irq%0d", seed), 80000);
     end
