@@ -2215,6 +2215,114 @@ Both also stopped ``c_checksum`` with snoops on the hang watchdog and
 and both passed the other 25 runs. So P01 is caught, but not yet by a check
 that the page-offset match lacked (known issues).
 
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The unit testbenches in ``dv/unit`` are single modules that connect one unit,
+or the integer pipeline with decode and the privilege unit, to models written
+in the testbench. Verilator inlines a module-level function or task at every
+call, with everything that it calls in turn, so a testbench that writes its
+programs with hundreds of calls such as ``op("add", 5, 4, 3)`` takes minutes
+to build. The pipeline testbench (``mln_pipe_tb``) therefore keeps its program
+image, the assembler, the program generators and the ISA reference model in
+two classes, ``program_image`` and ``isa_model``, whose methods Verilator
+compiles once. The module calls ``image.build_bypass()`` and ``model.step(e)``,
+and the fetch model reads the program with ``image.get32(pc)``. Every random
+call keeps its place in the sequence, so a seed gives the same programs as
+before. The result lines of ``make unit-pipe`` with ``PIPE_SEED`` 1, 2 and 3
+were compared before and after the change and are identical.
+
+The table gives the CPU time of ``make build/pipe/tb/mln_pipe_tb`` with
+``VERILATOR_CCACHE=`` (no compiler cache), measured with ``/usr/bin/time`` on
+a busy shared machine, and the run of ``make unit-pipe`` on the default seed.
+The -O0 rows were built with ``VERILATOR_CXX="-MAKEFLAGS OPT_FAST=-O0"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Functions in the module
+     - Classes
+     - Change
+   * - Build at -O1, CPU s
+     - 426
+     - 112
+     - -74 %
+   * - Build at -O0, CPU s
+     - 263
+     - 72
+     - -73 %
+   * - Verilator conversion, CPU s
+     - 163
+     - 9
+     -
+   * - Generated C++, MB
+     - 21.2
+     - 7.8
+     -
+   * - ``make unit-pipe`` at -O1, CPU s
+     - 3.3
+     - 2.9
+     -
+   * - ``make unit-pipe`` at -O0, CPU s
+     - 24.8
+     - 28.2
+     -
+
+Each figure is one build, and on the shared machine a repeated build can
+differ by a tenth or more.
+
+The other unit testbenches with many module-level functions were converted
+with the Verilator command of their make target, with ``--cc`` in place of
+``--binary``, and their C++ was checked for the same per-call copies. None
+comes near the pipeline testbench, whose C++ had 6.4 MB of lines that name an
+inlined function or task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 12 20 34
+
+   * - Testbench
+     - Conversion, CPU s
+     - C++, MB
+     - Lines naming an inlined task, MB
+     - Most copies
+   * - ``mln_decode_tb``
+     - 3.1
+     - 7.8
+     - 0.8
+     - ``add_rvc`` 38, ``add_alu_register`` 15
+   * - ``mln_fetch_tb``
+     - 2.8
+     - 5.5
+     - 0.8
+     - ``fail`` 136, ``redirect_to`` 30
+   * - ``mln_mmu_tb``
+     - 2.3
+     - 5.3
+     - 1.0
+     - ``fail`` 125, ``ptw_negedge`` 122
+   * - ``mln_lsu_tb``
+     - 5.5
+     - 6.9
+     - 0.1
+     - ``fail`` 44
+   * - ``mln_priv_tb``
+     - 7.8
+     - 5.6
+     - 2.0
+     - ``check`` 660, ``csr_access`` 360
+
+``mln_priv_tb`` has the most copies and builds in 113 s of CPU at -O1
+(``make build/priv/tb/mln_priv_tb``). With ``check`` moved into a class its
+C++ shrank from 5.5 to 4.2 MB, but the build took 127 s of CPU, which is no
+gain within the spread of one build, so that change was not kept. The CSR
+tasks (``csr_access`` and the tasks built on it) drive the unit's ports and
+wait on the clock, so they could only move into a class behind a virtual
+interface, and the tests also drive those ports directly. The other unit
+testbenches keep their module-level functions.
+
 Bus-side checks
 ---------------
 
