@@ -2229,8 +2229,9 @@ two classes, ``program_image`` and ``isa_model``, whose methods Verilator
 compiles once. The module calls ``image.build_bypass()`` and ``model.step(e)``,
 and the fetch model reads the program with ``image.get32(pc)``. Every random
 call keeps its place in the sequence, so a seed gives the same programs as
-before. The result lines of ``make unit-pipe`` with ``PIPE_SEED`` 1, 2 and 3
-were compared before and after the change and are identical.
+before. The result lines of ``make unit-pipe`` with ``PIPE_SEED`` 1, 2 and 3,
+and with ``PIPE_SEED=7 PIPE_SEEDS=10``, were compared before and after the
+change and are identical.
 
 The table gives the CPU time of ``make build/pipe/tb/mln_pipe_tb`` with
 ``VERILATOR_CCACHE=`` (no compiler cache), measured with ``/usr/bin/time`` on
@@ -2257,9 +2258,9 @@ The -O0 rows were built with ``VERILATOR_CXX="-MAKEFLAGS OPT_FAST=-O0"``.
      - 163
      - 9
      -
-   * - Generated C++, MB
-     - 21.2
-     - 7.8
+   * - Generated C++ files, MB
+     - 22.1
+     - 8.0
      -
    * - ``make unit-pipe`` at -O1, CPU s
      - 3.3
@@ -2271,7 +2272,7 @@ The -O0 rows were built with ``VERILATOR_CXX="-MAKEFLAGS OPT_FAST=-O0"``.
      -
 
 Each figure is one build, and on the shared machine a repeated build can
-differ by a tenth or more.
+differ by a fifth. A second build of the class version at -O1 took 92 s.
 
 The other unit testbenches with many module-level functions were converted
 with the Verilator command of their make target, with ``--cc`` in place of
@@ -2285,7 +2286,7 @@ inlined function or task.
 
    * - Testbench
      - Conversion, CPU s
-     - C++, MB
+     - C++ files, MB
      - Lines naming an inlined task, MB
      - Most copies
    * - ``mln_decode_tb``
@@ -2316,12 +2317,15 @@ inlined function or task.
 
 ``mln_priv_tb`` has the most copies and builds in 113 s of CPU at -O1
 (``make build/priv/tb/mln_priv_tb``). With ``check`` moved into a class its
-C++ shrank from 5.5 to 4.2 MB, but the build took 127 s of CPU, which is no
+C++ shrank from 5.6 to 4.4 MB, but the build took 127 s of CPU, which is no
 gain within the spread of one build, so that change was not kept. The CSR
 tasks (``csr_access`` and the tasks built on it) drive the unit's ports and
 wait on the clock, so they could only move into a class behind a virtual
-interface, and the tests also drive those ports directly. The other unit
-testbenches keep their module-level functions.
+interface, and the tests also drive those ports directly. ``mln_decode_tb``
+has the largest C++ and builds in 119 s of CPU at -O1
+(the model that ``make unit-decode`` builds), but its task copies come to
+about 0.3 MB, and the rest is its decode tables and models, which are each
+called once. The other unit testbenches keep their module-level functions.
 
 Bus-side checks
 ---------------
