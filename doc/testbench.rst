@@ -2235,7 +2235,7 @@ change and are identical.
 
 The table gives the CPU time of ``make build/pipe/tb/mln_pipe_tb`` with
 ``VERILATOR_CCACHE=`` (no compiler cache), measured with ``/usr/bin/time`` on
-a busy shared machine, and the run of ``make unit-pipe`` on the default seed.
+a busy build machine, and the run of ``make unit-pipe`` on the default seed.
 The -O0 rows were built with ``VERILATOR_CXX="-MAKEFLAGS OPT_FAST=-O0"``.
 
 .. list-table::
@@ -2271,7 +2271,7 @@ The -O0 rows were built with ``VERILATOR_CXX="-MAKEFLAGS OPT_FAST=-O0"``.
      - 28.2
      -
 
-Each figure is one build, and on the shared machine a repeated build can
+Each figure is one build, and on that machine a repeated build can
 differ by a fifth. A second build of the class version at -O1 took 92 s.
 
 The other unit testbenches with many module-level functions were converted
