@@ -2278,54 +2278,62 @@ The other unit testbenches with many module-level functions were converted
 with the Verilator command of their make target, with ``--cc`` in place of
 ``--binary``, and their C++ was checked for the same per-call copies. None
 comes near the pipeline testbench, whose C++ had 6.4 MB of lines that name an
-inlined function or task.
+inlined function or task. The build figures are of ``make`` on the model
+without a compiler cache, the large build where there are two
+(``build/fetch/large/mln_fetch_tb``, ``build/mmu/mmu/mln_mmu_tb``,
+``build/lsu/large/mln_lsu_tb``, ``build/priv/tb/mln_priv_tb`` and the model of
+``unit-decode``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 16 12 20 34
+   :widths: 18 14 14 10 16 28
 
    * - Testbench
+     - Build at -O1, CPU s
      - Conversion, CPU s
      - C++ files, MB
      - Lines naming an inlined task, MB
      - Most copies
    * - ``mln_decode_tb``
+     - 119
      - 3.1
      - 7.8
      - 0.8
      - ``add_rvc`` 38, ``add_alu_register`` 15
    * - ``mln_fetch_tb``
+     - 73
      - 2.8
      - 5.5
      - 0.8
      - ``fail`` 136, ``redirect_to`` 30
    * - ``mln_mmu_tb``
+     - 93
      - 2.3
      - 5.3
      - 1.0
      - ``fail`` 125, ``ptw_negedge`` 122
    * - ``mln_lsu_tb``
+     - 76
      - 5.5
      - 6.9
      - 0.1
      - ``fail`` 44
    * - ``mln_priv_tb``
+     - 113
      - 7.8
      - 5.6
      - 2.0
      - ``check`` 660, ``csr_access`` 360
 
-``mln_priv_tb`` has the most copies and builds in 113 s of CPU at -O1
-(``make build/priv/tb/mln_priv_tb``). With ``check`` moved into a class its
-C++ shrank from 5.6 to 4.4 MB, but the build took 127 s of CPU, which is no
-gain within the spread of one build, so that change was not kept. The CSR
-tasks (``csr_access`` and the tasks built on it) drive the unit's ports and
-wait on the clock, so they could only move into a class behind a virtual
-interface, and the tests also drive those ports directly. ``mln_decode_tb``
-has the largest C++ and builds in 119 s of CPU at -O1
-(the model that ``make unit-decode`` builds), but its task copies come to
-about 0.3 MB, and the rest is its decode tables and models, which are each
-called once. The other unit testbenches keep their module-level functions.
+``mln_priv_tb`` has the most copies. With ``check`` moved into a class its
+C++ shrank from 5.6 to 4.4 MB, but the build took 127 s of CPU against 113 s,
+which is no gain within the spread of one build, so that change was not kept.
+The CSR tasks (``csr_access`` and the tasks built on it) drive the unit's ports
+and wait on the clock, so they could only move into a class behind a virtual
+interface, and the tests also drive those ports directly. ``mln_decode_tb`` has
+the largest C++, but its task copies come to about 0.3 MB, and the rest is its
+decode tables and models, which are each called once. The other unit
+testbenches keep their module-level functions.
 
 Bus-side checks
 ---------------
