@@ -465,9 +465,13 @@ coverage models too.
 
 The fast code of a model is compiled at ``OPT_FAST=-O1`` (``VERILATOR_CXX``)
 instead of Verilator's ``-Os``, and the slow code stays at ``-O0``. The
-pipeline testbench, the privilege-unit testbench and the test-program
-generator are compiled at ``-O0`` (``VERILATOR_CXX_UNOPTIMIZED``), because
-their builds save more CPU there than their runs lose. For the LSU late-mark
+privilege-unit testbench and the test-program generator are compiled at
+``-O0`` (``VERILATOR_CXX_UNOPTIMIZED``), because their builds save more CPU
+there than their runs lose. The pipeline testbench keeps its assembler and
+ISA model in classes, which Verilator compiles once instead of inlining them
+at every call (testbench document, "Unit testbenches"), so it builds in about
+110 s of CPU at ``-O1`` and stays there: at ``-O0`` its build saves 40 s and
+every run loses 25 s, and the mutant rows run it several times. For the LSU late-mark
 queue and the PMP testbench ``-O0`` saved 9 s at most, about what their runs
 then lost, and the other unit testbenches run for several seconds, so they
 stay at ``-O1`` (see the measurements below).
@@ -524,9 +528,9 @@ build, so figures are compared only where they were taken side by side.
      - 35.0
      - no
 
-The pipeline testbench is the most expensive unit build, and 180 s of its
-CPU is the Verilator front end alone, which neither grouping nor the C++
-level touches. One C++ compile of each run-time file took 11.6 s for
+Before its assembler moved into classes, the pipeline testbench was the most
+expensive unit build, and 180 s of its CPU was the Verilator front end alone,
+which neither grouping nor the C++ level touches. One C++ compile of each run-time file took 11.6 s for
 ``verilated.cpp``, 4.6 s for threads, 3.0 s for timing, 7.5 s for random and
 4.6 s for coverage (``-Os``), so a plain unit testbench saved about 19 s and
 the core models, with coverage, about 24 s.
@@ -729,9 +733,6 @@ rows before:
        7.5 s in the three with randomization and 7.6 s in the two with
        coverage), less the 35 s of the library
      - 7.1
-   * - The pipeline testbench at ``-O0``: 184 s of build against its build
-       at ``-O1``, less 22 s of run
-     - 2.7
    * - The per-run scripts on the interpreter with ``-S``: 621 cover checks
        and about 290 image conversions at 0.25 s
      - 3.8

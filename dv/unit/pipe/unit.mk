@@ -22,7 +22,7 @@ PIPE_RTL := \
 
 PIPE_TB := dv/unit/pipe/mln_pipe_harness.sv dv/unit/pipe/mln_pipe_tb.sv
 
-PIPE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX_UNOPTIMIZED) -Irtl/common rtl/lint/verilator.vlt \
+PIPE_VERILATOR := verilator --binary --assert --timing -j 2 $(VERILATOR_CXX) -Irtl/common rtl/lint/verilator.vlt \
   dv/unit/pipe/mln_pipe_tb.vlt $(COV_FLAGS)
 
 .PHONY: unit-pipe lint-pipe
