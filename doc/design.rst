@@ -816,8 +816,13 @@ Events that arrive in a shadow cycle are neither lost nor applied twice:
 Scout
 ~~~~~
 
-When an instruction should defer and the current DQ has no room, or a store
-finds the store queue full (even one that would defer, since it has no entry
+W checks the room of the current DQ before each append into it: the first
+append of the pair needs room for one entry, and the second, behind an append
+of the first slot, room for two. The two room flags count every append and
+retire up to the cycle before, so they hold exactly the room that W sees.
+Appends into an epoch that a checkpoint of the same cycle opens are not
+checked, because its DQ is empty. When an instruction should defer and the
+current DQ has no room, or a store finds the store queue full (even one that would defer, since it has no entry
 to fill in at replay), the current epoch is marked not committable and
 the ahead thread becomes a scout. It keeps running: what it would defer is
 dropped with its destination marked NA, stores are dropped, misses go out as
@@ -870,6 +875,18 @@ tail). ``mln_spec`` selects the flags of the current or the oldest epoch with
 a 2:1 mux, so no pointer compare or subtraction lies on the path from a DQ to
 the W decision. The flags are exact, not conservative, because the next-state
 count already includes the appends and retires of the cycle.
+
+The producer tag of a deferred instruction is its DQ number and the tail
+index of that DQ, plus one for the second of two appends into the same DQ.
+The issue stage writes the tag into the register state in the decision
+cycle, so the tag must not wait for an adder behind the W decision. We form
+four positions from the pointer flops (the tail and the tail plus one of the
+current epoch's DQ, and the same two of the DQ that a checkpoint would open),
+and the W decision only picks one of them for each slot. For example, with
+DQ 0 current at tail 13, a pair that defers into it gets the tags (0, 13) and
+(0, 14), and a pair whose slot 0 retires gets (0, 13) for slot 1. No other
+output of a DQ reaches W, the register state or the issue stage in the cycle
+of an append.
 
 Head buffer
 ^^^^^^^^^^^
