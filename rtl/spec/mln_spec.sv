@@ -186,14 +186,34 @@ module mln_spec #(
     end
   end
 
-  // Tags: entry index in its queue
-  for (genvar slot = 0; slot < 2; slot++) begin : gen_tag
-    logic [IndexWidth-1:0] position;
-    logic earlier;
+  // Tags: entry index in its queue. The positions are summed from the tail
+  // flops, so the W decision only selects one.
+  typedef logic [IndexWidth-1:0] index_t;
 
-    assign earlier = slot == 1 && append_valid_i[0] && append_epoch[0] == append_epoch[1];
-    assign position = dq_tail[append_epoch[slot]][IndexWidth-1:0] + IndexWidth'(earlier);
-    assign append_tag_o[slot] = '{dq: append_epoch[slot], entry: dq_index_t'(position)};
+  index_t current_position[2];
+  index_t new_position[2];
+  index_t append_position[2];
+  logic one_epoch;
+  logic second_behind_first;
+
+  for (genvar step = 0; step < 2; step++) begin : gen_position
+    assign current_position[step] = dq_tail[current_q][IndexWidth-1:0] + index_t'(step);
+    assign new_position[step] = dq_tail[new_epoch][IndexWidth-1:0] + index_t'(step);
+  end
+
+  assign one_epoch = new_epoch == current_q;
+  assign second_behind_first = append_valid_i[0] &&
+      (append_new_i[0] == append_new_i[1] || one_epoch);
+
+  assign append_position[0] = append_new_i[0] ? new_position[0] : current_position[0];
+  assign append_position[1] = append_new_i[1] ? new_position[second_behind_first] :
+      current_position[second_behind_first];
+
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_tag
+    assign append_tag_o[slot] = '{
+            dq: append_epoch[slot],
+            entry: dq_index_t'(append_position[slot])
+        };
   end
 
   for (genvar dq = 0; dq < NumEpochs; dq++) begin : gen_dq
@@ -800,6 +820,19 @@ module mln_spec #(
   `MLN_ASSERT(commit_oldest_only, commit |-> open_q[oldest_q], clk_i, rst_ni)
   `MLN_ASSERT(append_needs_epoch, |append_valid_i |-> speculative || take_arf_i, clk_i, rst_ni)
   `MLN_ASSERT(replay_only_ready, replay_take_i |-> replay_valid_o, clk_i, rst_ni)
+
+  // Tag of each append, against the tail of its DQ
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_tag_check
+    index_t tail_position;
+
+    assign tail_position = dq_tail[append_epoch[slot]][IndexWidth-1:0] +
+        index_t'(slot == 1 && append_valid_i[0] && append_epoch[0] == append_epoch[1]);
+
+    `MLN_ASSERT(tag_at_tail,
+                append_valid_i[slot] |-> append_tag_o[slot].entry == dq_index_t'(tail_position),
+                clk_i, rst_ni)
+  end
+
   `MLN_ASSERT(current_open, speculative |-> open_q[current_q], clk_i, rst_ni)
   `MLN_ASSERT(oldest_open, speculative |-> open_q[oldest_q], clk_i, rst_ni)
   `MLN_ASSERT(closed_queue_empty, !open_q[0] && !fail_mask_q[0] |-> dq_empty[0], clk_i, rst_ni)

@@ -301,6 +301,10 @@ module mln_spec_dq #(
   `MLN_ASSERT(append_in_order, append_valid_i[1] |-> append_valid_i[0], clk_i, rst_ni)
   `MLN_ASSERT(free_matches_pointers, free_q == count_t'(Entries) - count_t'(tail_q - head_q),
               clk_i, rst_ni)
+  `MLN_ASSERT(
+      room_matches_pointers,
+      room_q[0] == (32'(pointer_t'(tail_q - head_q)) < Entries) && room_q[1] == (32'(pointer_t'(tail_q - head_q)) + 2 <= Entries),
+      clk_i, rst_ni)
   `MLN_ASSERT(no_overflow,
               !clear_i |-> (32'(append_valid_i[0]) + 32'(append_valid_i[1]) <= 32'(free_q)), clk_i,
               rst_ni)
