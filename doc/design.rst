@@ -879,14 +879,17 @@ count already includes the appends and retires of the cycle.
 The producer tag of a deferred instruction is its DQ number and the tail
 index of that DQ, plus one for the second of two appends into the same DQ.
 The issue stage writes the tag into the register state in the decision
-cycle, so the tag must not wait for an adder behind the W decision. We form
-four positions from the pointer flops (the tail and the tail plus one of the
-current epoch's DQ, and the same two of the DQ that a checkpoint would open),
-and the W decision only picks one of them for each slot. For example, with
+cycle, so the tag must not wait for an adder behind the W decision. Each DQ
+keeps the tail plus one in a flop next to the tail, which also gives the RAM
+row of the second append. The tail and the tail plus one of the current
+epoch's DQ and of the DQ that a checkpoint would open are four positions
+taken from flops, and the W decision only picks one of them for each slot.
+An adder on each of the four would not do, because synthesis merges adders
+that feed a select into one adder behind it. For example, with
 DQ 0 current at tail 13, a pair that defers into it gets the tags (0, 13) and
-(0, 14), and a pair whose slot 0 retires gets (0, 13) for slot 1. No other
-output of a DQ reaches W, the register state or the issue stage in the cycle
-of an append.
+(0, 14), and a pair whose slot 0 retires gets (0, 13) for slot 1. Every
+value that leaves a DQ for W, the register state or the issue stage is thus a
+flop, selected by epoch and by the W decision.
 
 Head buffer
 ^^^^^^^^^^^

@@ -99,6 +99,7 @@ module mln_formal_na (
         .rewind_i      (rewind[dq]),
         .clear_i       (clear[dq]),
         .tail_o        (tail[dq]),
+        .second_tail_o (),
         .replay_o      (replay_pointer[dq]),
         .head_o        (head_pointer[dq]),
         .room_o         (room[dq]),

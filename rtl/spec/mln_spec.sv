@@ -142,6 +142,7 @@ module mln_spec #(
   logic dq_clear[NumEpochs];
   logic dq_rewind;
   pointer_t dq_tail[NumEpochs];
+  pointer_t dq_second_tail[NumEpochs];
   pointer_t dq_replay[NumEpochs];
   pointer_t dq_head[NumEpochs];
   logic [1:0] dq_room[NumEpochs];
@@ -186,8 +187,9 @@ module mln_spec #(
     end
   end
 
-  // Tags: entry index in its queue. The positions are summed from the tail
-  // flops, so the W decision only selects one.
+  // Tags: entry index in its queue. Each DQ keeps its tail and the tail plus
+  // one in flops, and the W decision only selects between them. Adders behind
+  // the select would be merged into one after it by synthesis.
   typedef logic [IndexWidth-1:0] index_t;
 
   index_t current_position[2];
@@ -196,10 +198,10 @@ module mln_spec #(
   logic one_epoch;
   logic second_behind_first;
 
-  for (genvar step = 0; step < 2; step++) begin : gen_position
-    assign current_position[step] = dq_tail[current_q][IndexWidth-1:0] + index_t'(step);
-    assign new_position[step] = dq_tail[new_epoch][IndexWidth-1:0] + index_t'(step);
-  end
+  assign current_position[0] = dq_tail[current_q][IndexWidth-1:0];
+  assign current_position[1] = dq_second_tail[current_q][IndexWidth-1:0];
+  assign new_position[0] = dq_tail[new_epoch][IndexWidth-1:0];
+  assign new_position[1] = dq_second_tail[new_epoch][IndexWidth-1:0];
 
   assign one_epoch = new_epoch == current_q;
   assign second_behind_first = append_valid_i[0] &&
@@ -232,6 +234,7 @@ module mln_spec #(
           .rewind_i       (dq_rewind),
           .clear_i        (dq_clear[dq]),
           .tail_o         (dq_tail[dq]),
+          .second_tail_o  (dq_second_tail[dq]),
           .replay_o       (dq_replay[dq]),
           .head_o         (dq_head[dq]),
           .room_o         (dq_room[dq]),
@@ -244,6 +247,7 @@ module mln_spec #(
       assign dq_head_valid[dq] = 1'b0;
       assign dq_head_entry[dq] = '0;
       assign dq_tail[dq] = '0;
+      assign dq_second_tail[dq] = '0;
       assign dq_replay[dq] = '0;
       assign dq_head[dq] = '0;
       assign dq_room[dq] = 2'b00;

@@ -33,6 +33,7 @@ module mln_spec_dq #(
     input logic clear_i,
 
     output logic [PointerWidth-1:0] tail_o,
+    output logic [PointerWidth-1:0] second_tail_o,
     output logic [PointerWidth-1:0] replay_o,
     output logic [PointerWidth-1:0] head_o,
     output logic [             1:0] room_o,
@@ -52,13 +53,15 @@ module mln_spec_dq #(
   typedef logic [IndexWidth:0] count_t;
 
   pointer_t tail_q, tail_d;
+  pointer_t second_tail_q;
   pointer_t replay_q, replay_d;
   pointer_t read_q, read_d;
   pointer_t head_q, head_d;
 
-  assign tail_o   = tail_q;
-  assign replay_o = replay_q;
-  assign head_o   = head_q;
+  assign tail_o        = tail_q;
+  assign second_tail_o = second_tail_q;
+  assign replay_o      = replay_q;
+  assign head_o        = head_q;
 
   // Head buffer, oldest first: head register, skid register, RAM output
   logic head_valid_q, head_valid_d;
@@ -151,6 +154,7 @@ module mln_spec_dq #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q          <= '0;
+      second_tail_q   <= pointer_t'(1);
       replay_q        <= '0;
       read_q          <= '0;
       head_q          <= '0;
@@ -166,6 +170,7 @@ module mln_spec_dq #(
       replay_empty_q  <= 1'b1;
     end else begin
       tail_q          <= tail_d;
+      second_tail_q   <= tail_d + pointer_t'(1);
       replay_q        <= replay_d;
       read_q          <= read_d;
       head_q          <= head_d;
@@ -202,7 +207,7 @@ module mln_spec_dq #(
   logic unused_read_lap;
 
   assign write_position[0] = tail_q;
-  assign write_position[1] = tail_q + pointer_t'(1);
+  assign write_position[1] = second_tail_q;
   assign read_row = read_q[IndexWidth-1:1];
   assign unused_read_lap = read_q[PointerWidth-1];
 
@@ -299,6 +304,7 @@ module mln_spec_dq #(
   end
 
   `MLN_ASSERT(append_in_order, append_valid_i[1] |-> append_valid_i[0], clk_i, rst_ni)
+  `MLN_ASSERT(second_tail_after_tail, second_tail_q == tail_q + pointer_t'(1), clk_i, rst_ni)
   `MLN_ASSERT(free_matches_pointers, free_q == count_t'(Entries) - count_t'(tail_q - head_q),
               clk_i, rst_ni)
   `MLN_ASSERT(
