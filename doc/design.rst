@@ -822,14 +822,15 @@ of the first slot, room for two. The two room flags count every append and
 retire up to the cycle before, so they hold exactly the room that W sees.
 Appends into an epoch that a checkpoint of the same cycle opens are not
 checked, because its DQ is empty. When an instruction should defer and the
-current DQ has no room, or a store finds the store queue full (even one that would defer, since it has no entry
-to fill in at replay), the current epoch is marked not committable and
-the ahead thread becomes a scout. It keeps running: what it would defer is
-dropped with its destination marked NA, stores are dropped, misses go out as
-prefetches and faults are ignored, except that a fault poisoned at issue stops
-it like the ahead thread. Scout gives no retire records. It ends with
-a fail once the scout epoch is the oldest and its DQ head is ready (or its DQ
-is empty), which in the small build is when the first miss returns.
+current DQ has no room, or a store finds the store queue full (even one that
+would defer, since it has no entry to fill in at replay), the current epoch is
+marked not committable and the ahead thread becomes a scout. It keeps running:
+what it would defer is dropped with its destination marked NA, stores are
+dropped, misses go out as prefetches and faults are ignored, except that a
+fault poisoned at issue stops it like the ahead thread. Scout gives no retire
+records. It ends with a fail once the scout epoch is the oldest and its DQ
+head is ready (or its DQ is empty), which in the small build is when the first
+miss returns.
 
 Inside speculation control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -876,20 +877,20 @@ a 2:1 mux, so no pointer compare or subtraction lies on the path from a DQ to
 the W decision. The flags are exact, not conservative, because the next-state
 count already includes the appends and retires of the cycle.
 
-The producer tag of a deferred instruction is its DQ number and the tail
-index of that DQ, plus one for the second of two appends into the same DQ.
-The issue stage writes the tag into the register state in the decision
-cycle, so the tag must not wait for an adder behind the W decision. Each DQ
-keeps the tail plus one in a flop next to the tail, which also gives the RAM
-row of the second append. The tail and the tail plus one of the current
-epoch's DQ and of the DQ that a checkpoint would open are four positions
-taken from flops, and the W decision only picks one of them for each slot.
-An adder on each of the four would not do, because synthesis merges adders
-that feed a select into one adder behind it. For example, with
-DQ 0 current at tail 13, a pair that defers into it gets the tags (0, 13) and
-(0, 14), and a pair whose slot 0 retires gets (0, 13) for slot 1. Every
-value that leaves a DQ for W, the register state or the issue stage is thus a
-flop, selected by epoch and by the W decision.
+The producer tag of a deferred instruction is its DQ number and the tail index
+of that DQ, plus one for the second of two appends into the same DQ. The issue
+stage writes the tag into the register state in the decision cycle, so the tag
+must not wait for an adder behind the W decision. Each DQ keeps the tail plus
+one in a flop next to the tail, which also gives the RAM row of the second
+append. The tail and the tail plus one of the current epoch's DQ and of the DQ
+that a checkpoint would open are four positions taken from flops, and the W
+decision only picks one of them for each slot. Adding one to each candidate
+ahead of the select would not help, because synthesis merges adders that feed
+a select into one adder behind it. For example, with DQ 0 current at tail 13,
+a pair that defers into it gets the tags (0, 13) and (0, 14), and a pair whose
+slot 0 retires gets (0, 13) for slot 1. Every value that leaves a DQ for W,
+the register state or the issue stage is thus a flop, selected by epoch and by
+the W decision.
 
 Head buffer
 ^^^^^^^^^^^

@@ -53,10 +53,12 @@ module mln_spec_dq #(
   typedef logic [IndexWidth:0] count_t;
 
   pointer_t tail_q, tail_d;
-  pointer_t second_tail_q;
   pointer_t replay_q, replay_d;
   pointer_t read_q, read_d;
   pointer_t head_q, head_d;
+
+  // Tail plus one, for the second append and its tag
+  pointer_t second_tail_q;
 
   assign tail_o        = tail_q;
   assign second_tail_o = second_tail_q;
