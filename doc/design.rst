@@ -877,6 +877,19 @@ a 2:1 mux, so no pointer compare or subtraction lies on the path from a DQ to
 the W decision. The flags are exact, not conservative, because the next-state
 count already includes the appends and retires of the cycle.
 
+The appends and retires come with the W decision and the take with the issue
+decision, late in the cycle, so the next empty flags are not compared from the
+next-state pointers. A queue is empty in the next cycle when it now holds
+exactly as many entries as the cycle removes beyond its appends, so the late
+inputs only select among the empty flag and two compares of the free count
+(one entry and two entries held) made from this cycle's flops. The
+replay-empty flag works the same way with the take, the current flag and a
+compare for one entry between the replay pointer and the tail. For example,
+with two entries held, two retires and no append, the next empty flag is the
+two-entries compare, and with a take and an append in the same cycle the
+replay-empty flag keeps its value. A rewind loads the replay-empty flag with
+the next empty flag, and a clear sets both.
+
 The producer tag of a deferred instruction is its DQ number and the tail index
 of that DQ, plus one for the second of two appends into the same DQ. The issue
 stage writes the tag into the register state in the decision cycle, so the tag

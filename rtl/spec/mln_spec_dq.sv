@@ -153,6 +153,47 @@ module mln_spec_dq #(
   assign empty_o = empty_q;
   assign replay_empty_o = replay_empty_q;
 
+  // Next empty flags. The appends, retires and take arrive late, so they
+  // only select among flags formed from this cycle's flops, and no pointer
+  // sum or compare follows them. A queue is empty next when it now holds
+  // exactly as many entries as this cycle removes beyond its appends.
+  logic [2:0] used_drop;
+  logic [2:0] pending_drop;
+  logic used_one;
+  logic used_two;
+  logic pending_one;
+  logic empty_d;
+  logic replay_empty_d;
+
+  assign used_drop = 3'(retire_count_i) - 3'(append_valid_i[0]) - 3'(append_valid_i[1]);
+  assign pending_drop = 3'(replay_take_i) - 3'(append_valid_i[0]) - 3'(append_valid_i[1]);
+  assign used_one = free_q == count_t'(Entries - 1);
+  assign used_two = free_q == count_t'(Entries - 2);
+  assign pending_one = pointer_t'(tail_q - replay_q) == pointer_t'(1);
+
+  always_comb begin
+    case (used_drop)
+      3'd0: empty_d = empty_q;
+      3'd1: empty_d = used_one;
+      3'd2: empty_d = used_two;
+      default: empty_d = 1'b0;
+    endcase
+
+    case (pending_drop)
+      3'd0: replay_empty_d = replay_empty_q;
+      3'd1: replay_empty_d = pending_one;
+      default: replay_empty_d = 1'b0;
+    endcase
+    if (rewind_i) begin
+      replay_empty_d = empty_d;
+    end
+
+    if (clear_i) begin
+      empty_d = 1'b1;
+      replay_empty_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q          <= '0;
@@ -184,8 +225,8 @@ module mln_spec_dq #(
       room_q          <= {free_d >= count_t'(2), free_d >= count_t'(1)};
       half_q          <= used_d >= count_t'(HalfEntries);
       three_quarter_q <= used_d >= count_t'(ThreeQuarterEntries);
-      empty_q         <= tail_d == head_d;
-      replay_empty_q  <= tail_d == replay_d;
+      empty_q         <= empty_d;
+      replay_empty_q  <= replay_empty_d;
     end
   end
 
