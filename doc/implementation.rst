@@ -2524,6 +2524,249 @@ drives, so ``tail_o`` is the tail pointer).
      - ``w_i[1894]``
      - ``take_include_o[0]``
 
+Tag positions from flops
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The room flags that W checks before an append were already flops, loaded
+from the next-state free count, and after the head register and flag flops
+the only value that a DQ still computed from its pointers in the cycle of an
+append was the producer tag. The tag took the tail of the DQ that the W
+decision picked and added one for the second of two appends into the same DQ,
+so the adder sat behind the W decision on its way into the register states.
+Each DQ now keeps the tail plus one in a flop of its own (``second_tail_o``),
+which also gives the RAM row of the second append, and the W decision only
+selects one of four positions (design document, "DQ pointers").
+
+A first version added one to the tail of each candidate ahead of the
+select (revision 2096a87). Yosys's ``opt_share`` merged those adders into one
+behind the select, and ``append_new_i`` to ``append_tag_o`` gained 50 ps
+only. The flop removes the adder from the path.
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec`` before and after the tag positions
+   :header-rows: 1
+   :widths: 14 12 10 16 24 24
+
+   * - Revision
+     - Cells
+     - Flops
+     - Flop to flop (ps)
+     - Input to output (ps)
+     - ``append_new_i`` to ``append_tag_o`` (ps)
+   * - d7166b0
+     - 35,949
+     - 5,355
+     - 982
+     - -29, ``branch_fail_i`` to ``fail_redirect_o``
+     - 40
+   * - 2096a87
+     - 36,107
+     - 5,355
+     - 969
+     - 74, ``branch_fail_i`` to ``fail_redirect_o``
+     - 90
+   * - 82b7e7c
+     - 36,031
+     - 5,367
+     - 933
+     - 20, ``replay_fault_i`` to ``fail_redirect_o``
+     - 189
+
+The worst flop-to-flop path is in every run the update of a read pointer
+(compare with the tail, read enable, increment), and the worst input-to-output
+path is the restart select behind ``branch_fail_i`` or ``replay_fault_i``.
+Neither was changed, and both move by up to 100 ps from one mapping of the
+unit to the next. The 12 new flops hold the tail-plus-one pointers.
+Read with ``report_checks`` from the netlists of the same runs, the path
+from the RAM write address of a DQ to its tail flops goes from 1,390 ps to
+1,685 ps of slack, and the worst paths from the inputs into the room flags
+(782 ps) and into the tail flops (620 ps) stay where they were.
+
+``issue_retire`` was not changed. ``make synth-unit PNR_UNIT=issue_retire``
+on d7166b0 gives 7,579 cells, 81 flops, 1,863 ps flop to flop and -329 ps
+input to output (``w_i`` to ``flush_seq_o``), as on revision 99464ff. Its
+inputs from speculation control (``dq_room_i``, ``dq_half_i``,
+``dq_three_quarter_i``, ``fail_external_i``, ``cpf_free_i``,
+``spec_allowed_i`` and ``spec_ctl_i``) are flops in ``mln_spec`` or selects
+of flops by epoch. ``replay_valid_i`` is the one exception, because it
+depends on ``mshr_pending_i`` of the LSU. None of the W decision's
+inputs reads a DQ RAM output or compares DQ pointers in its own cycle.
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec`` at 82b7e7c, flop to flop
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 933
+     - ``gen_dq[1].gen_queue.u_dq.read_q[1]/QN``
+     - ``gen_dq[1].gen_queue.u_dq.read_q[6]/D``
+   * - 1,397
+     - ``open_q[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.replay_empty_o/D``
+   * - 1,423
+     - ``open_q[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.empty_o/D``
+   * - 1,428
+     - ``gen_dq[1].gen_queue.u_dq.read_q[5]/QN``
+     - ``gen_dq[1]`` bank 0 RAM, ``raddr_in[4]``
+   * - 1,458
+     - ``open_q[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.second_tail_o[5]/D``
+   * - 1,508
+     - ``open_q[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.tail_o[6]/D``
+   * - 1,561
+     - ``gen_dq[0].gen_queue.u_dq.tail_o[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.landing_bank_q/D``
+   * - 1,561
+     - ``gen_dq[0].gen_queue.u_dq.tail_o[0]/QN``
+     - ``gen_dq[0].gen_queue.u_dq.read_q[0]/D``
+   * - 1,577
+     - ``open_q[1]/QN``
+     - ``commit_instret_o[15]/D``
+   * - 1,583
+     - ``open_q[1]/QN``
+     - ``instret_q[34]/D``
+
+.. list-table:: ``make synth-unit PNR_UNIT=spec`` at 82b7e7c, input to output
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - Startpoint
+     - Endpoint
+   * - 20
+     - ``replay_fault_i``
+     - ``fail_redirect_o[79]``
+   * - 101
+     - ``replay_fault_i``
+     - ``restart_seq_o[0]``
+   * - 136
+     - ``branch_fail_i[96]``
+     - ``trace_event_o[6]``
+   * - 168
+     - ``branch_fail_i[96]``
+     - ``restart_seq_o[13]``
+   * - 189
+     - ``append_new_i[1]``
+     - ``append_tag_o[10]``
+   * - 206
+     - ``replay_fault_i``
+     - ``trace_event_o[5]``
+   * - 271
+     - ``behind_div_pending_i``
+     - ``spec_ctl_o[4]``
+   * - 271
+     - ``behind_div_pending_i``
+     - ``trace_event_o[8]``
+   * - 274
+     - ``replay_fault_i``
+     - ``fail_o``
+   * - 295
+     - ``behind_div_pending_i``
+     - ``commit_copy_o``
+
+The change was run through ``make lint-verilator-large lint-verilator-small
+lint-slang-large lint-slang-small``, ``make unit-spec`` (both builds, seeds 1
+to 3, the deep run and the full runs of seeds 1, 2 and 4), ``make formal``
+(the six proof and cover tasks and the three simulation seeds of the
+harnesses) and ``make target-mlp``, and through ``make tb-run`` on revision
+82b7e7c with these programs: ``spec_scout_load_fault``,
+``review_s3_poison_kill``, ``spec_take_replay_store``, ``spec_snoop_replay``,
+``spec_branch_second_checkpoint``, ``spec_late_marks_three``,
+``spec_r13_two_hits``, ``spec_ecall_ahead``, ``spec_page_fault_ahead``,
+``flush_shadow_defer_pair``, ``review_o1_commit_inflight`` and the generated
+``defer_1`` to ``defer_3``. Each ran at fixed latency with seed 1 under the
+exclusive and simultaneous policies of the large build and the exclusive
+policy of the small build. The DQ overflow and scout programs
+(``spec_scout_load_fault``, ``review_s3_poison_kill``, ``defer_1``) and
+``spec_take_replay_store`` also ran at random latency with 20 % snoops, seeds 1
+to 3 under both policies of the large build, and ``spec_scout_load_fault``,
+``review_s3_poison_kill`` and ``defer_1`` seeds 2 and 3 on the small build.
+All 72 runs passed. ``make target-mlp`` gives a cycle ratio of 0.302
+(140,978 cycles against 466,969) with 7.14 MSHRs busy on average, the same
+cycle counts as on revision ded839f. The room check did not change, so no
+append is refused that was accepted before, and ``make policy-ratio`` was
+not run.
+
+Whole-core synthesis of d7166b0 and the next empty flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on revision d7166b0, which has the head register and flag
+flops but not the tag positions above, gives 795,492 cells (77,607 flops)
+and 108 macros, and -270 ps worst setup slack before placement.
+
+.. list-table:: ``make synth`` at d7166b0, worst setup slack per unit
+   :header-rows: 1
+   :widths: 24 18 18 40
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_fetch``, ``u_icache``, ``u_exu``, ``u_lsu``, ``u_mmu``, ``u_biu``
+     - 0
+     - positive
+     -
+   * - ``u_fpu``
+     - 272
+     - -270.1
+     - thread select of the issue stage to the FMA front
+   * - ``u_decode``
+     - 1,511
+     - -263.5
+     - privilege mode to the decode buffer
+   * - ``u_regstate_fp``
+     - 6,954
+     - -242.1
+     - privilege mode to the CPF
+   * - ``u_spec``
+     - 2,454
+     - -165.4
+     - privilege mode to the skid register of DQ 0
+   * - ``u_regstate_int``
+     - 5,952
+     - -140.8
+     - privilege mode to the WRF
+   * - ``u_priv``
+     - 1
+     - -111.9
+     - privilege mode to an hpm counter
+   * - ``u_issue``
+     - 239
+     - -97.2
+     - privilege mode to the FP divide scoreboard
+
+No listed path starts at a DQ pointer or a DQ RAM output any more. Except in
+the FPU, every worst path starts at the privilege mode flop
+(``u_priv/u_status.priv_o[0]``), goes through about 15 cells of the
+privilege unit into the W decision in ``u_issue/u_retire``, and from there
+through the operand select and the FP issue logic into the issue decision. In
+``u_spec`` the three worst endpoints are the skid register (-165.4 ps) and
+the head register (-76.4 ps) of DQ 0, whose loads the replay take enables,
+and the replay-empty flag of DQ 0 (-153.8 ps), which compared the tail and
+replay pointers after the appends of the W decision and the take had been
+added.
+
+The last of these is taken off in revision 5f2fced. The appends, retires and
+take now select the next empty and replay-empty flags from flags of the
+current flops (design document, "DQ pointers"), and no pointer sum or
+compare follows them. ``make synth-unit PNR_UNIT=spec`` on 5f2fced gives
+36,323 cells, 5,367 flops, 982 ps flop to flop (the read pointer of DQ 0)
+and 29 ps input to output (``branch_fail_i`` to ``fail_redirect_o``), and
+159 ps from ``append_new_i`` to ``append_tag_o``. Read with
+``report_checks`` from its netlist, the worst path from an input into the
+empty flags has 924 ps of slack, against 504 ps on d7166b0. ``make synth``
+has not been run on 5f2fced.
+
+The take of the head buffer is left. The issue stage decides it after the W
+decision, and in the DQ it enables 612 head and 612 skid flops of each
+queue. Letting the skid register load from the RAM output whenever it is
+empty, whatever the take, would halve that load, while the head register
+still needs the take. The W decision itself, behind the privilege unit, is
+outside the DQ.
+
 Synthesis of the whole core
 ---------------------------
 
@@ -3745,11 +3988,13 @@ buffer and the memory-system changes, gives 789,967 cells (76,096 flops) and
      - -228.4
      -
 
-What is left is the room check of the DQ, from its tail pointer, steering the
-W append and checkpoint-take decision that the issue take, the register
-states and the FPU's first stage see in the same cycle, and the replay entry
-read from the DQ's RAM going through the issue stage's operand select into
-the FMA front in one cycle.
+What was left in that run is the compare of the tail and replay pointers
+behind the scout fail, which steered the W append and checkpoint-take
+decision that the issue stage, the register states and the FPU's first stage
+see in the same cycle, and the replay entry read from the DQ's RAM going
+through the issue stage's operand select into the FMA front in one cycle.
+The room flags were already flops. Both cones start at flops since revision
+ded839f ("Head register and flag flops").
 
 What was not run
 ----------------

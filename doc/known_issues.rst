@@ -70,9 +70,11 @@ Targets not met
        (``u_spec/gen_dq[0].gen_queue.u_dq.tail_o``) and ends in decode
        (-656 ps), the issue stage (-621 ps, the FP divide scoreboard), the
        register states (-615 and -659 ps), speculation control (-556 ps), the
-       LSU (-514 ps), the privilege unit (-658 ps) and the FPU (-552 ps), so
-       the room check of the DQ still steers the W append and take decision that the
-       whole pipeline sees in the same cycle. ``make synth-unit`` gives
+       LSU (-514 ps), the privilege unit (-658 ps) and the FPU (-552 ps).
+       They ran through the compare of the tail and replay pointers behind
+       the scout fail, which W reads as ``fail_external_o`` in the cycle it
+       decides, so every W decision waited for it. The room flags of the DQ
+       were already flops. ``make synth-unit`` gives
        positive flop-to-flop slack in every unit that was run again except
        the LSU (-46 ps), and input-to-output paths that miss the 500 ps the
        two port budgets leave in ``issue_retire`` (-574 ps), ``exu_top``
@@ -86,10 +88,20 @@ Targets not met
        gives ``spec`` 982 ps flop to flop (325 ps before) and -14 ps input
        to output on a path the change did not touch (26 ps before), and
        ``issue_retire`` -329 ps input to output (-574 ps before).
-       ``issue_fp`` keeps -99 ps. A ``make synth`` of revision 99464ff was
-       started and had not finished when this was written, so the
-       whole-core figure above is still that of revision 69ea1f5 (see the
-       implementation document, "Head register and flag flops").
+       ``issue_fp`` keeps -99 ps. ``make synth`` on revision d7166b0 then
+       gives -270 ps worst setup slack (795,492 cells), from the thread
+       select of the issue stage into the FMA front. The other failing units
+       (decode -264 ps, FP register state -242 ps, speculation control
+       -165 ps, integer register state -141 ps, privilege unit -112 ps,
+       issue -97 ps) all have their worst path from the privilege mode flop
+       through the W decision, and no listed path starts at a DQ pointer or
+       RAM output. Since that run the producer tag comes from a
+       tail-plus-one flop (revision 82b7e7c) and the next empty flags are
+       selected from flags of the current flops (revision 5f2fced), which
+       takes the replay-empty path of -154 ps off the pointer compare.
+       ``make synth`` has not been run on these (implementation document,
+       "Tag positions from flops" and "Whole-core synthesis of d7166b0 and
+       the next empty flags").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Not met. One ``make -j8 -k ci`` on a fresh clone with an empty HOME
