@@ -2760,6 +2760,22 @@ and 29 ps input to output (``branch_fail_i`` to ``fail_redirect_o``), and
 empty flags has 924 ps of slack, against 504 ps on d7166b0. ``make synth``
 has not been run on 5f2fced.
 
+Revision 5f2fced passes the four lint targets, ``make elab-large elab-small``,
+``make unit-spec`` and ``make formal`` as listed above, and ``make
+target-mlp`` gives the same 140,978 and 466,969 cycles. On the large build,
+``spec_scout_load_fault``, ``review_s3_poison_kill``, ``spec_snoop_replay``,
+``flush_shadow_defer_pair``, ``spec_branch_second_checkpoint``,
+``spec_take_replay_store`` and ``defer_1`` passed ``make tb-run`` at fixed
+latency with seed 1 under both speculating policies, and
+``spec_scout_load_fault``, ``review_s3_poison_kill`` and ``defer_1`` at
+random latency with 20 % snoops and seed 2 under both (20 runs).
+On the small build, ``spec_scout_load_fault``, ``review_s3_poison_kill``,
+``defer_1``, ``spec_snoop_replay`` and ``flush_shadow_defer_pair`` passed at
+fixed latency with seed 1 under the exclusive policy, and
+``spec_scout_load_fault`` at random latency with 20 % snoops and seed 2
+(6 runs). The other programs of the list above were not run again on
+5f2fced.
+
 The take of the head buffer is left. The issue stage decides it after the W
 decision, and in the DQ it enables 612 head and 612 skid flops of each
 queue. Letting the skid register load from the RAM output whenever it is
