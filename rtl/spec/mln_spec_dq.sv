@@ -33,6 +33,7 @@ module mln_spec_dq #(
     input logic clear_i,
 
     output logic [PointerWidth-1:0] tail_o,
+    output logic [PointerWidth-1:0] second_tail_o,
     output logic [PointerWidth-1:0] replay_o,
     output logic [PointerWidth-1:0] head_o,
     output logic [             1:0] room_o,
@@ -56,9 +57,13 @@ module mln_spec_dq #(
   pointer_t read_q, read_d;
   pointer_t head_q, head_d;
 
-  assign tail_o   = tail_q;
-  assign replay_o = replay_q;
-  assign head_o   = head_q;
+  // Tail plus one, for the second append and its tag
+  pointer_t second_tail_q;
+
+  assign tail_o        = tail_q;
+  assign second_tail_o = second_tail_q;
+  assign replay_o      = replay_q;
+  assign head_o        = head_q;
 
   // Head buffer, oldest first: head register, skid register, RAM output
   logic head_valid_q, head_valid_d;
@@ -148,9 +153,51 @@ module mln_spec_dq #(
   assign empty_o = empty_q;
   assign replay_empty_o = replay_empty_q;
 
+  // Next empty flags. The appends, retires and take arrive late, so they
+  // only select among flags formed from this cycle's flops, and no pointer
+  // sum or compare follows them. A queue is empty next when it now holds
+  // exactly as many entries as this cycle removes beyond its appends.
+  logic [2:0] used_drop;
+  logic [2:0] pending_drop;
+  logic used_one;
+  logic used_two;
+  logic pending_one;
+  logic empty_d;
+  logic replay_empty_d;
+
+  assign used_drop = 3'(retire_count_i) - 3'(append_valid_i[0]) - 3'(append_valid_i[1]);
+  assign pending_drop = 3'(replay_take_i) - 3'(append_valid_i[0]) - 3'(append_valid_i[1]);
+  assign used_one = free_q == count_t'(Entries - 1);
+  assign used_two = free_q == count_t'(Entries - 2);
+  assign pending_one = pointer_t'(tail_q - replay_q) == pointer_t'(1);
+
+  always_comb begin
+    case (used_drop)
+      3'd0: empty_d = empty_q;
+      3'd1: empty_d = used_one;
+      3'd2: empty_d = used_two;
+      default: empty_d = 1'b0;
+    endcase
+
+    case (pending_drop)
+      3'd0: replay_empty_d = replay_empty_q;
+      3'd1: replay_empty_d = pending_one;
+      default: replay_empty_d = 1'b0;
+    endcase
+    if (rewind_i) begin
+      replay_empty_d = empty_d;
+    end
+
+    if (clear_i) begin
+      empty_d = 1'b1;
+      replay_empty_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_q          <= '0;
+      second_tail_q   <= pointer_t'(1);
       replay_q        <= '0;
       read_q          <= '0;
       head_q          <= '0;
@@ -166,6 +213,7 @@ module mln_spec_dq #(
       replay_empty_q  <= 1'b1;
     end else begin
       tail_q          <= tail_d;
+      second_tail_q   <= tail_d + pointer_t'(1);
       replay_q        <= replay_d;
       read_q          <= read_d;
       head_q          <= head_d;
@@ -177,8 +225,8 @@ module mln_spec_dq #(
       room_q          <= {free_d >= count_t'(2), free_d >= count_t'(1)};
       half_q          <= used_d >= count_t'(HalfEntries);
       three_quarter_q <= used_d >= count_t'(ThreeQuarterEntries);
-      empty_q         <= tail_d == head_d;
-      replay_empty_q  <= tail_d == replay_d;
+      empty_q         <= empty_d;
+      replay_empty_q  <= replay_empty_d;
     end
   end
 
@@ -202,7 +250,7 @@ module mln_spec_dq #(
   logic unused_read_lap;
 
   assign write_position[0] = tail_q;
-  assign write_position[1] = tail_q + pointer_t'(1);
+  assign write_position[1] = second_tail_q;
   assign read_row = read_q[IndexWidth-1:1];
   assign unused_read_lap = read_q[PointerWidth-1];
 
@@ -299,8 +347,13 @@ module mln_spec_dq #(
   end
 
   `MLN_ASSERT(append_in_order, append_valid_i[1] |-> append_valid_i[0], clk_i, rst_ni)
+  `MLN_ASSERT(second_tail_after_tail, second_tail_q == tail_q + pointer_t'(1), clk_i, rst_ni)
   `MLN_ASSERT(free_matches_pointers, free_q == count_t'(Entries) - count_t'(tail_q - head_q),
               clk_i, rst_ni)
+  `MLN_ASSERT(
+      room_matches_pointers,
+      room_q[0] == (32'(pointer_t'(tail_q - head_q)) < Entries) && room_q[1] == (32'(pointer_t'(tail_q - head_q)) + 2 <= Entries),
+      clk_i, rst_ni)
   `MLN_ASSERT(no_overflow,
               !clear_i |-> (32'(append_valid_i[0]) + 32'(append_valid_i[1]) <= 32'(free_q)), clk_i,
               rst_ni)
