@@ -43,7 +43,7 @@ build_enum_small := mln_pkg::BuildSmall
 RTL_FILELIST := rtl/mln_core.f
 RTL_SOURCES := $(shell sed -n 's/^\(rtl\/.*\.sv\)$$/\1/p' $(RTL_FILELIST))
 
-.PHONY: all ci lint test elab model synth clean
+.PHONY: all ci lint test elab model synth gls clean
 
 all: ci
 
@@ -115,6 +115,12 @@ include dv/formal/formal.mk
 # ---------------------------------------------------------------------------
 
 include syn/syn.mk
+
+# ---------------------------------------------------------------------------
+# gls: the synthesized netlist in Icarus, outside CI
+# ---------------------------------------------------------------------------
+
+include dv/gls/gls.mk
 
 clean:
 	rm -rf $(BUILD)
