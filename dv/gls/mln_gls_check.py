@@ -136,7 +136,7 @@ class Checker:
         self.counts["committed"] += 1
         self.counts["speculative"] += record["speculative"]
         self.counts["replayed"] += record["behind"]
-        if entry["reg"] is not None and record["rd_late"]:
+        if entry.get("reg") is not None and record["rd_late"]:
             self.expect_late(record["seq"], entry["reg"])
 
     def expect_late(self, seq, register):
@@ -184,6 +184,10 @@ class Checker:
         self.held = kept
 
 
+def describe(item):
+    return " ".join(f"{name}={value:x}" if name in HEX_FIELDS else f"{name}={value}" for name, value in item.items())
+
+
 def parse_trace_line(text):
     tokens = text.split()
     if tokens[0] == "R" and len(tokens) == len(RECORD_FIELDS) + 1:
@@ -221,7 +225,7 @@ def main():
                 else:
                     checker.fail(value)
     except Mismatch as error:
-        print(f"mln_gls_check: FAIL, {error.args[0]}: {error.args[1]}")
+        print(f"mln_gls_check: FAIL, {error.args[0]}: {describe(error.args[1])}")
         return 1
 
     counts = checker.counts
