@@ -2,6 +2,7 @@
 #
 #   make gls                          reset from X and one program on the netlist of make synth
 #   make gls GLS_NETLIST=<file>       the same on another netlist of mln_core
+#   make gls-rtl                      the same testbench and program on the RTL in Verilator
 
 GLS_NETLIST  ?= $(SYN_RESULTS)/1_2_yosys.v
 GLS_BUILD    ?= $(BUILD)/gls
@@ -25,8 +26,9 @@ GLS_CELL_MODELS := $(addprefix $(GLS_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v INVB
   OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
 GLS_SEQ_MODEL := $(GLS_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 
-# The platform's fakeram models OR each write into the old word and four of
-# them are empty black boxes, so the macros take the project's own models.
+# The platform's fakeram models OR each write into the old word, four of them
+# are black boxes only, and its fakeregfile models have one-port pins, so the
+# macros take the project's own models.
 # Icarus cannot call a method of a package queue, so the copies drop the line
 # that enters each model in the RAM test's list.
 GLS_RAM_MODELS := $(GLS_BUILD)/mln_fakeram_model.sv $(GLS_BUILD)/mln_fakeregfile_model.sv \
@@ -34,7 +36,7 @@ GLS_RAM_MODELS := $(GLS_BUILD)/mln_fakeram_model.sv $(GLS_BUILD)/mln_fakeregfile
 
 GLS_SOURCES := $(GLS_DIR)/mln_gls_pkg.sv $(GLS_DIR)/mln_gls_tb.sv
 
-.PHONY: gls gls-reset gls-program
+.PHONY: gls gls-reset gls-program gls-rtl
 
 # The two runs go one after the other, because each holds the whole netlist in memory
 gls: $(GLS_BUILD)/mln_gls_tb.vvp
@@ -101,3 +103,22 @@ gls-program: $(GLS_BUILD)/mln_gls_tb.vvp $(SW_BUILD)/$(GLS_PROGRAM).hex $(SW_BUI
 	cat $(GLS_BUILD)/program.txt
 	grep -q '^mln_gls: program finished with the pass code' $(GLS_BUILD)/program.log
 	grep -q '^mln_gls_check: PASS' $(GLS_BUILD)/check.log
+
+# The testbench and the check script on the RTL, which is quick and needs no netlist
+GLS_RTL_MODEL := $(GLS_BUILD)/rtl/Vmln_gls_tb
+
+$(GLS_RTL_MODEL): $(GLS_SOURCES) $(TB_RTL_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) --binary --timing -j $(TB_JOBS) $(VERILATOR_CXX) -Wno-fatal -Wno-lint -Wno-style \
+	  --x-initial unique --x-assign unique -Irtl/common -f $(RTL_FILELIST) $(GLS_SOURCES) \
+	  --top-module mln_gls_tb -Mdir $(@D) -o $(@F) > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+
+gls-rtl: $(GLS_RTL_MODEL) $(SW_BUILD)/$(GLS_PROGRAM).hex $(SW_BUILD)/$(GLS_PROGRAM).commits
+	$(GLS_RTL_MODEL) > $(GLS_BUILD)/rtl/reset.log 2>&1 || true
+	$(GLS_RTL_MODEL) +image=$(SW_BUILD)/$(GLS_PROGRAM).hex +trace=$(GLS_BUILD)/rtl/$(GLS_PROGRAM).trace \
+	  +policy=$(GLS_POLICY) +max_cycles=$(GLS_MAX_CYCLES) > $(GLS_BUILD)/rtl/program.log 2>&1 || true
+	grep '^mln_gls: ' $(GLS_BUILD)/rtl/reset.log $(GLS_BUILD)/rtl/program.log
+	grep -q '^mln_gls: reset PASS' $(GLS_BUILD)/rtl/reset.log
+	grep -q '^mln_gls: program finished with the pass code' $(GLS_BUILD)/rtl/program.log
+	python3 $(GLS_DIR)/mln_gls_check.py $(GLS_BUILD)/rtl/$(GLS_PROGRAM).trace $(SW_BUILD)/$(GLS_PROGRAM).commits \
+	  --policy $(GLS_POLICY) --data-fills "$$(sed -n 's/^mln_gls: cycles=.* data_fills=\([0-9]*\) .*/\1/p' $(GLS_BUILD)/rtl/program.log)"

@@ -150,7 +150,7 @@ module mln_gls_tb;
     end else if (address >= UartBase && address < UartEnd) begin
       if (address[7:0] == 8'h00) begin
         if (value == 8'h0A) begin
-          $display("mln_gls_program: uart: %s", uart_text);
+          $display("mln_gls: uart: %s", uart_text);
           uart_text = "";
         end else if (value != 8'h0D) begin
           uart_text = $sformatf("%s%c", uart_text, value);
