@@ -36,6 +36,12 @@ GLS_RAM_MODELS := $(GLS_BUILD)/mln_fakeram_model.sv $(GLS_BUILD)/mln_fakeregfile
 
 GLS_SOURCES := $(GLS_DIR)/mln_gls_pkg.sv $(GLS_DIR)/mln_gls_tb.sv
 
+# Icarus's constant propagation had not finished on the whole core after ten
+# minutes of CPU, and it only saves simulation events. The compile therefore
+# runs from a copy of Icarus's base folder whose vvp target leaves it out.
+GLS_IVL_LIB ?= $(abspath $(dir $(realpath $(shell command -v $(IVERILOG))))/../lib/ivl)
+GLS_IVL_BASE := $(GLS_BUILD)/ivl
+
 .PHONY: gls gls-reset gls-program gls-rtl
 
 # The two runs go one after the other, because each holds the whole netlist in memory
@@ -62,17 +68,26 @@ $(GLS_BUILD)/asap7_seq.v: $(GLS_SEQ_MODEL) | $(GLS_BUILD)
 	test "$$(grep -c '^module' $@)" = "$$(grep -c '^module' $<)"
 	! grep -q specify $@
 
+$(GLS_IVL_BASE)/vvp.conf: | $(GLS_BUILD)
+	test -f $(GLS_IVL_LIB)/vvp.conf || { echo "no vvp.conf in $(GLS_IVL_LIB); set GLS_IVL_LIB"; exit 1; }
+	rm -rf $(GLS_IVL_BASE)
+	mkdir -p $(GLS_IVL_BASE)
+	for file in $(GLS_IVL_LIB)/*; do ln -s $$file $(GLS_IVL_BASE)/; done
+	for conf in vvp.conf vvp-s.conf; do \
+	  rm $(GLS_IVL_BASE)/$$conf; grep -v '^functor:cprop$$' $(GLS_IVL_LIB)/$$conf > $(GLS_IVL_BASE)/$$conf; \
+	done
+
 $(GLS_BUILD)/mln_%_model.sv: $(GLS_RAM_DIR)/mln_%_model.sv | $(GLS_BUILD)
 	sed '/mln_ram_tb_pkg::macro_paths/d' $< > $@
 	test "$$(diff $< $@ | grep -c '^<')" = 1
 
 # One compile serves both runs
 $(GLS_BUILD)/mln_gls_tb.vvp: $(GLS_NETLIST) $(GLS_SOURCES) $(GLS_BUILD)/asap7_seq.v $(GLS_RAM_MODELS) \
-                             $(GLS_BUILD)/types.ok
+                             $(GLS_BUILD)/types.ok $(GLS_IVL_BASE)/vvp.conf
 	@test -s $(GLS_NETLIST) || { echo "no netlist at $(GLS_NETLIST); run make synth or set GLS_NETLIST"; exit 1; }
 	@$(IVERILOG) -V 2>/dev/null | grep -Eq 'version (1[3-9]|[2-9][0-9])' || \
 	  { echo "make gls needs Icarus Verilog 13 or later as $(IVERILOG)"; exit 1; }
-	/usr/bin/time -v -o $(GLS_BUILD)/compile.time $(IVERILOG) -g2012 -o $@ -s mln_gls_tb \
+	/usr/bin/time -v -o $(GLS_BUILD)/compile.time $(IVERILOG) -B $(GLS_IVL_BASE) -g2012 -o $@ -s mln_gls_tb \
 	  $(GLS_SOURCES) $(GLS_NETLIST) $(GLS_CELL_MODELS) $(GLS_BUILD)/asap7_seq.v $(GLS_RAM_MODELS) \
 	  > $(GLS_BUILD)/compile.log 2>&1 || (tail -20 $(GLS_BUILD)/compile.log; exit 1)
 
