@@ -42,14 +42,14 @@ GLS_SOURCES := $(GLS_DIR)/mln_gls_pkg.sv $(GLS_DIR)/mln_gls_tb.sv
 GLS_IVL_LIB ?= $(abspath $(dir $(realpath $(shell command -v $(IVERILOG))))/../lib/ivl)
 GLS_IVL_BASE := $(GLS_BUILD)/ivl
 
-.PHONY: gls gls-reset gls-program gls-rtl
+.PHONY: gls gls-reset gls-program gls-report gls-rtl
 
 # The two runs go one after the other, because each holds the whole netlist in memory
 gls: $(GLS_BUILD)/mln_gls_tb.vvp
 	status=0; \
 	$(MAKE) --no-print-directory gls-reset || status=1; \
 	$(MAKE) --no-print-directory gls-program || status=1; \
-	cat $(GLS_BUILD)/reset.txt $(GLS_BUILD)/program.txt > $(GLS_REPORT); \
+	$(MAKE) --no-print-directory gls-report > /dev/null || status=1; \
 	echo "report in $(GLS_REPORT)"; \
 	exit $$status
 
@@ -92,15 +92,23 @@ $(GLS_BUILD)/mln_gls_tb.vvp: $(GLS_NETLIST) $(GLS_SOURCES) $(GLS_BUILD)/asap7_se
 	  > $(GLS_BUILD)/compile.log 2>&1 || (tail -20 $(GLS_BUILD)/compile.log; exit 1)
 
 # Wall time, CPU time and peak memory of a timed step, as one line of the report
-GLS_TIMES = awk -F': ' '/Elapsed/ { wall = $$2 } /User time/ { user = $$2 } /System time/ { system = $$2 } \
-  /Maximum resident/ { memory = $$2 } END { printf "wall %s, CPU %.0f s, peak memory %.1f GB\n", wall, user + system, memory / 1048576 }'
+GLS_TIMES = awk -F': ' '/Elapsed/ { wall = $$2 } /User time/ { user = $$2 } /System time/ { kernel = $$2 } \
+  /Maximum resident/ { memory = $$2 } END { printf "wall %s, CPU %.0f s, peak memory %.1f GB\n", wall, user + kernel, memory / 1048576 }'
+
+# The report of each run, which make gls-report writes again from the logs
+GLS_RESET_REPORT = ( echo "netlist $(GLS_NETLIST)"; \
+  echo "compile: $$($(GLS_TIMES) $(GLS_BUILD)/compile.time)"; \
+  grep '^mln_gls: ' $(GLS_BUILD)/reset.log; \
+  echo "reset run: $$($(GLS_TIMES) $(GLS_BUILD)/reset.time)" ) > $(GLS_BUILD)/reset.txt
+
+GLS_PROGRAM_REPORT = ( echo "program $(GLS_PROGRAM), policy $(GLS_POLICY)"; \
+  grep '^mln_gls: ' $(GLS_BUILD)/program.log; \
+  cat $(GLS_BUILD)/check.log; \
+  echo "program run: $$($(GLS_TIMES) $(GLS_BUILD)/program.time)" ) > $(GLS_BUILD)/program.txt
 
 gls-reset: $(GLS_BUILD)/mln_gls_tb.vvp
 	/usr/bin/time -v -o $(GLS_BUILD)/reset.time $(VVP) -n $< > $(GLS_BUILD)/reset.log 2>&1 || true
-	( echo "netlist $(GLS_NETLIST)"; \
-	  echo "compile: $$($(GLS_TIMES) $(GLS_BUILD)/compile.time)"; \
-	  grep '^mln_gls: ' $(GLS_BUILD)/reset.log; \
-	  echo "reset run: $$($(GLS_TIMES) $(GLS_BUILD)/reset.time)" ) > $(GLS_BUILD)/reset.txt
+	$(GLS_RESET_REPORT)
 	cat $(GLS_BUILD)/reset.txt
 	grep -q '^mln_gls: reset PASS' $(GLS_BUILD)/reset.log
 
@@ -111,13 +119,16 @@ gls-program: $(GLS_BUILD)/mln_gls_tb.vvp $(SW_BUILD)/$(GLS_PROGRAM).hex $(SW_BUI
 	python3 $(GLS_DIR)/mln_gls_check.py $(GLS_BUILD)/$(GLS_PROGRAM).trace $(SW_BUILD)/$(GLS_PROGRAM).commits \
 	  --policy $(GLS_POLICY) --data-fills "$$(sed -n 's/^mln_gls: cycles=.* data_fills=\([0-9]*\) .*/\1/p' $(GLS_BUILD)/program.log)" \
 	  > $(GLS_BUILD)/check.log 2>&1 || true
-	( echo "program $(GLS_PROGRAM), policy $(GLS_POLICY)"; \
-	  grep '^mln_gls: ' $(GLS_BUILD)/program.log; \
-	  cat $(GLS_BUILD)/check.log; \
-	  echo "program run: $$($(GLS_TIMES) $(GLS_BUILD)/program.time)" ) > $(GLS_BUILD)/program.txt
+	$(GLS_PROGRAM_REPORT)
 	cat $(GLS_BUILD)/program.txt
 	grep -q '^mln_gls: program finished with the pass code' $(GLS_BUILD)/program.log
 	grep -q '^mln_gls_check: PASS' $(GLS_BUILD)/check.log
+
+gls-report:
+	$(GLS_RESET_REPORT)
+	$(GLS_PROGRAM_REPORT)
+	cat $(GLS_BUILD)/reset.txt $(GLS_BUILD)/program.txt > $(GLS_REPORT)
+	cat $(GLS_REPORT)
 
 # The testbench and the check script on the RTL, which is quick and needs no netlist
 GLS_RTL_MODEL := $(GLS_BUILD)/rtl/Vmln_gls_tb
