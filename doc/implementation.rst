@@ -3751,6 +3751,207 @@ states and the FPU's first stage see in the same cycle, and the replay entry
 read from the DQ's RAM going through the issue stage's operand select into
 the FMA front in one cycle.
 
+Gate-level checks
+-----------------
+
+``make gls`` runs the synthesized netlist of the whole core in Icarus Verilog
+(version 13 or later, which the target checks). It reads the netlist of ``make
+synth`` (``results/asap7/mln_core/base/1_2_yosys.v`` in ``SYN_DIR``) or the
+file named by ``GLS_NETLIST``, and writes into ``build/gls``. It is not part of
+``make ci``. The netlist is compiled once with the testbench ``mln_gls_tb``
+(``dv/gls``), and the compiled design then runs twice, first without a program
+and then with one.
+
+Both runs start the same way. Every flop and every input of the netlist is X
+(the Icarus default) for the first 4 clock cycles. A quarter of a cycle after
+the fourth rising edge, reset is asserted and the inputs are driven idle:
+valids, interrupts, the debug request and the snoop port at 0, ``hart_id_i`` at
+0. Reset is held for 16 rising edges and released a quarter of a cycle after
+the last. From then on, at every falling edge, each control output of
+``mln_core`` must be 0 or 1. An X or Z is reported with the signal's name and
+the cycle after the release of reset.
+
+.. list-table:: Control outputs checked
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Port
+     - Signals
+   * - ``axi_req_o``
+     - ``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid``, ``r_ready``
+   * - snoop port
+     - ``snoop_ready_o``, ``snoop_ack_o``
+   * - ``trace_o``
+     - ``retire[0].valid``, ``retire[1].valid``, ``late.valid``,
+       ``drain.valid``, ``spec_event.commit``, ``spec_event.fail``
+
+Reset from X
+~~~~~~~~~~~~
+
+Without ``+image`` the AXI readies are held at 1 and nothing ever answers, so
+the core issues its first fetches at ``boot_addr_i`` (``0x8000_0000``) and
+waits for them. The check runs for 1,000 cycles after the release of reset
+(``gls-reset``).
+
+One program
+~~~~~~~~~~~
+
+The program is ``io_uncached`` under the exclusive policy. It is the shortest
+of the suite's exclusive-policy runs at fixed latency that commits an epoch
+(2,379 cycles with one commit and one fail in ``make tb-suite`` on revision
+f504820, and the same on this revision). The shorter runs, ``smoke`` for
+example, commit none. The load of the first character of the string that the
+program prints misses in the L1D and takes the checkpoint. The load and the
+branch on its value replay and epoch 0 commits, and the second epoch, opened
+behind them, fails on a poisoned entry.
+
+The testbench boots the core into the same policy stub as the Verilator
+testbench (write ``mlnspec``, read it back, jump to ``0x8000_0000``) and
+answers the AXI bus itself, with the address map and the fixed latencies of
+the Verilator testbench's memory model.
+
+.. list-table:: Memory model of the gate-level testbench
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item
+     - Behaviour
+   * - RAM
+     - 8 MiB from ``0x8000_0000``, loaded from the program's ``.hex`` image,
+       the rest reading 0. The policy stub sits at ``0x87FF_FF00``. An access
+       to other RAM addresses fails the run.
+   * - Read latency
+     - 200 cycles for the first read of a line, 20 for later reads and for
+       lines written before, 4 for devices
+   * - Write response
+     - 20 cycles after the last W beat for RAM, 4 for devices. Memory changes
+       when the B response is accepted.
+   * - Order
+     - The oldest ready request of each ID is answered first, at most 32
+       reads and 8 writes outstanding. Read beats of one burst are not
+       interleaved.
+   * - Devices
+     - Test finisher at ``0x0010_0000``, UART at ``0x1000_0000`` (line status
+       reads ``0x60``), CLINT at ``0x0200_0000`` with ``msip``,
+       ``mtimecmp`` and ``mtime`` (one tick every 40 cycles), which drive
+       ``irq_msoft_i`` and ``irq_mtimer_i``. Any other address answers
+       SLVERR.
+   * - Not modelled
+     - Snoops, external interrupts, debug requests, random latency and
+       reordering, and the L2's rule that the I-cache's fill of a line held
+       by the L1D waits for a snoop.
+
+The testbench writes every retire record, late write and epoch event to a
+trace file. ``mln_gls_check.py`` applies the trace rules of the interface
+document (section "Retire trace"): a speculative record is held until the
+commit or fail of its epoch, a commit sorts the held records of its epoch by
+``seq``, and a fail drops those of the failed epochs. Every committed record is
+compared with the QEMU commit log of the program, after the five lines of the
+policy stub, on the fields that the Verilator testbench's scoreboard compares,
+and a late write with the record that announced it. The check fails on the
+first difference, on a gap in ``seq``, on a line of the log that never
+commits, and unless the run had at least one L1D fill, one committed
+speculative record, one committed replay (``behind`` set) and one commit. The
+run itself fails on an unknown control output, on a finisher code other than
+the pass code, and when the finisher is not written within 20,000 cycles
+(``GLS_MAX_CYCLES``).
+
+``make gls-rtl`` builds the same testbench with the RTL in Verilator and runs
+both modes and the check, which takes seconds and needs no netlist. It is how
+the testbench and the script were brought up.
+
+Cell and macro models
+~~~~~~~~~~~~~~~~~~~~~
+
+The combinational cells come from the platform's models in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they lie. The
+sequential cells' file goes through ``awk`` into ``build/gls/asap7_seq.v``,
+which drops each cell's timing section and drives the cell's delayed copies of
+its pins from the pins. Without specify support Icarus leaves those copies
+undriven, so the flops never clock, and with it the ``biu`` netlist ran about
+three times slower (6.4 s instead of 19.0 s of CPU for 220 cycles, with the
+same results). The cell functions, UDPs included, are the platform's.
+
+The platform's RAM models cannot be used. Its ``fakeram`` models OR every
+write into the old word, ``fakeram7_64x25``, ``fakeram7_64x28``,
+``fakeram7_64x256`` and ``fakeram7_128x64`` have black boxes only, and the
+``fakeregfile`` models have the pins of a one-port RAM instead of the macros'
+read and write ports. The macros
+therefore take the models of the RAM wrapper test (``dv/unit/ram/macros``).
+Icarus cannot call a method of a package's queue, so ``make gls`` copies
+``mln_fakeram_model.sv`` and ``mln_fakeregfile_model.sv`` into the build
+folder without the one line that enters each model in that test's list. As in
+that test, the arrays and read outputs start random rather than X, so the
+reset check covers the flops and the inputs, and not the contents of the
+macros.
+
+Icarus's constant propagation had not finished after 10 minutes of CPU time
+on the whole core, while the whole compile takes under two minutes without
+it. It only removes events from the simulation, so ``make gls`` compiles from
+a folder in the build folder (``build/gls/ivl``) that links every file of
+Icarus's own base folder except the ``vvp`` target's configuration, which it
+copies without the ``cprop`` line. On the ``fetch`` netlist the compile took
+3.9 s of CPU time without it and 5.8 s with it.
+
+Icarus cannot read ``mln_pkg`` (it rejects the named assignment patterns), so
+``dv/gls/mln_gls_pkg.sv`` writes the port structs of ``mln_core`` out again
+without enums. Before the compile, ``make gls`` has slang elaborate
+``mln_gls_pkg_check``, which sets each field alone in both versions of every
+port struct and fails unless the two bit vectors are equal.
+
+The flow was first brought up on the netlist of ``make synth-unit
+PNR_UNIT=biu`` with a throw-away testbench of that unit, which showed every
+control output of the BIU known after reset from X and its first fill request
+on the bus.
+
+Results
+~~~~~~~
+
+``make gls GLS_NETLIST=<netlist>`` ran on the netlist that ``make synth``
+wrote for revision d7166b0, whose RTL this revision keeps. The netlist
+instantiates 795,492 standard cells (77,607 of them sequential) and 108
+macros. Other synthesis, layout and simulation jobs shared the machine, so the
+wall times are long against the CPU times. Each run spends about two minutes
+loading the compiled design (755 MB) before its first cycle.
+
+.. list-table:: ``make gls`` on the whole-core netlist of revision d7166b0
+   :header-rows: 1
+   :widths: 22 38 12 10 10 8
+
+   * - Step
+     - Result
+     - Cycles
+     - Wall time
+     - CPU time
+     - Peak memory
+   * - Compile
+     - 755 MB of compiled design
+     - none
+     - 2 min 33 s
+     - 109 s
+     - 8.4 GB
+   * - Reset from X (``gls-reset``)
+     - Pass. Every one of the 13 control outputs was 0 or 1 in every cycle,
+       and 4 of them were seen at 1.
+     - 16 in reset, 1,000 checked
+     - 10 min 26 s
+     - 511 s
+     - 3.1 GB
+   * - ``io_uncached``, exclusive policy (``gls-program``)
+     - Pass. The finisher was written with the pass code, and the five
+       records of the policy stub and all 178 lines of the reference log
+       committed in order and matched. The run had one L1D fill, one commit, one fail (44 records
+       dropped) and two committed replayed records, and ran the same 2,403
+       cycles and gave the same trace as ``make gls-rtl`` on the RTL.
+     - 16 in reset, 2,403 run
+     - 30 min 59 s
+     - 1,654 s
+     - 3.2 GB
+
+The compile needs more memory than any run. It left less than 0.5 GB of the
+machine's memory free at its peak, so it should be started only when about
+9 GB are free.
+
 What was not run
 ----------------
 
@@ -3759,5 +3960,6 @@ on the current RTL, and both pass (see Layout results). The other units,
 the other sub-units, the top levels of the split units (so ``make abstract`` too) and
 the small build have not been placed and routed. ``make synth`` of the whole
 core was last run on revision 69ea1f5 (section "Synthesis after the
-registered flush"). The flow's ``finish`` stage, DRC and LVS in KLayout, and a
-gate-level simulation of any netlist have not been run.
+registered flush"). The flow's ``finish`` stage and DRC and LVS in KLayout
+have not been run. The gate-level checks ran on the synthesized netlist only,
+not on a routed one.

@@ -45,8 +45,9 @@ Features not yet built
        routing beside two other layouts once, and a second run had spent
        more than three hours in detailed routing without a result when these
        figures were written. ``pmp`` has not finished. The other units and sub-units, the top levels of the
-       split units, the small build, the flow's finish stage, DRC and LVS and
-       a gate-level simulation have not been run.
+       split units, the small build, the flow's finish stage, DRC and LVS
+       have not been run. ``make gls`` has run on the synthesized netlist of
+       the whole core, not on a routed netlist.
 
 Targets not met
 ---------------

@@ -156,6 +156,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -888 ps (DQ replay entry into the FMA front; -1,594 ps before the registered flush), fetch, I-cache, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | `make -j8 -k ci` on a fresh clone of revision f504820 with an empty HOME and an empty compiler cache, 8 cores | 2,936 s and 174.6 minutes of CPU (162.9 user, 11.7 system), with two layouts and a whole-core synthesis sharing the machine; 229 minutes in the last `.ci/run` before the mutant rows reused the tree's builds (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
 
