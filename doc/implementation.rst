@@ -3857,7 +3857,8 @@ the pass code, and when the finisher is not written within 20,000 cycles
 (``GLS_MAX_CYCLES``).
 
 ``make gls-rtl`` builds the same testbench with the RTL in Verilator and runs
-both modes and the check, which takes seconds and needs no netlist. It is how
+both modes and the check. It needs no netlist, and once the model is built
+(about six minutes on two jobs) the two runs take under a second. It is how
 the testbench and the script were brought up.
 
 Cell and macro models
