@@ -99,7 +99,7 @@ alone:
 | `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make coverage` | after `make test COVERAGE=1` (outside CI): merges the coverage databases of its unit and top-level runs, and checks line and branch coverage of `rtl/` over both builds and the cover points of the test plan |
-| `make mutants` | plants every row of `dv/mutants/mutants.tsv` in one copy of the tree per test, picked at run time, builds each copy once and runs its test unmutated and then once per row; rows that cannot change an output are proved equivalent with SymbiYosys instead |
+| `make mutants` | plants every row of `dv/mutants/mutants.tsv` in one copy of the tree per model (the top-level tests share one copy of the core), picked at run time, builds each copy once and runs its tests unmutated and then each row against its own test; rows that cannot change an output are proved equivalent with SymbiYosys instead |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
@@ -155,7 +155,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 195 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
-| Whole-core setup slack at 400 MHz, slow corner, before placement | -888 ps (DQ replay entry into the FMA front; -1,594 ps before the registered flush), fetch, I-cache, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Whole-core setup slack at 400 MHz, slow corner, before placement | -270 ps on revision d7166b0 (the issue stage's thread select into the FMA front, and the privilege mode through the W decision into decode, the register states and speculation control; -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | `make -j8 -k ci` on a fresh clone of revision f504820 with an empty HOME and an empty compiler cache, 8 cores | 2,936 s and 174.6 minutes of CPU (162.9 user, 11.7 system), with two layouts and a whole-core synthesis sharing the machine; 229 minutes in the last `.ci/run` before the mutant rows reused the tree's builds (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
