@@ -4,7 +4,10 @@
 
 // Finds the youngest in-flight producer of the register in the consumer's own
 // thread and says whether its value can be taken now, picked up later in E1 or
-// E2, or not in time. The value comes with its NA flag.
+// E2, or not in time. The value comes with its NA flag. The register file is
+// the oldest candidate, and a tree of two-way merges picks the youngest that
+// matches, so each level is steered by the match bits of its own subtree and
+// only the root waits for all of them.
 module mln_issue_bypass (
     input logic clk_i,
     input logic rst_ni,
@@ -26,49 +29,68 @@ module mln_issue_bypass (
     output logic                       memory_wait_o
 );
 
-  localparam int unsigned IndexWidth = $clog2(mln_pipe_pkg::NumProducers);
+  localparam int unsigned NumCandidates = mln_pipe_pkg::NumProducers + 1;
+  localparam int unsigned NumLeaves = 2 ** $clog2(NumCandidates);
+  localparam int unsigned NumNodes = 2 * NumLeaves - 1;
+  localparam int unsigned FirstLeaf = NumLeaves - 1;
 
-  logic [mln_pipe_pkg::NumProducers-1:0] match;
-  logic found;
-  logic [IndexWidth-1:0] selected;
+  typedef struct packed {
+    logic                       found;
+    mln_pkg::xlen_t             value;
+    logic                       na;
+    logic                       ready;
+    mln_pipe_pkg::operand_src_e source;
+    logic                       memory;
+  } candidate_t;
 
-  for (genvar index = 0; index < mln_pipe_pkg::NumProducers; index++) begin : gen_match
-    assign match[index] = rs_read_i && rs_i != '0 && producers_i[index].write &&
-        producers_i[index].rd == rs_i && producers_i[index].behind == behind_i;
-  end
+  logic reads;
+  candidate_t tree[NumNodes];
 
-  // Youngest match
-  always_comb begin
-    found    = 1'b0;
-    selected = '0;
-    for (int unsigned index = 0; index < mln_pipe_pkg::NumProducers; index++) begin
-      if (!found && match[index]) begin
-        found    = 1'b1;
-        selected = IndexWidth'(index);
-      end
+  assign reads = rs_read_i && rs_i != '0;
+
+  // Leaves, youngest producer first, then the register file
+  for (genvar index = 0; index < NumLeaves; index++) begin : gen_leaf
+    if (index < mln_pipe_pkg::NumProducers) begin : gen_producer
+      mln_pipe_pkg::producer_t producer;
+
+      assign producer = producers_i[index];
+      assign tree[FirstLeaf+index] = '{
+              found: reads && producer.write && producer.rd == rs_i && producer.behind == behind_i,
+              value: values_i[index],
+              na: producer.na,
+              ready: producer.ready,
+              source: producer.ready ? mln_pipe_pkg::OperandReady : producer.source,
+              memory: !producer.ready && producer.memory
+          };
+    end else if (index == mln_pipe_pkg::NumProducers) begin : gen_register_file
+      assign tree[FirstLeaf+index] = '{
+              found: 1'b1,
+              value: rf_value_i,
+              na: reads && rf_na_i,
+              ready: 1'b1,
+              source: mln_pipe_pkg::OperandReady,
+              memory: 1'b0
+          };
+    end else begin : gen_unused
+      assign tree[FirstLeaf+index] = '0;
     end
   end
 
-  always_comb begin
-    value_o       = rf_value_i;
-    na_o          = rs_read_i && rs_i != '0 && rf_na_i;
-    source_o      = mln_pipe_pkg::OperandReady;
-    ready_now_o   = 1'b1;
-    ready_e1_o    = 1'b1;
-    ready_e2_o    = 1'b1;
-    memory_wait_o = 1'b0;
-    if (found) begin
-      value_o = values_i[selected];
-      na_o    = producers_i[selected].na;
-      if (!producers_i[selected].ready) begin
-        source_o      = producers_i[selected].source;
-        ready_now_o   = 1'b0;
-        ready_e1_o    = mln_pipe_pkg::operand_in_e1(producers_i[selected].source);
-        ready_e2_o    = ready_e1_o || mln_pipe_pkg::operand_in_e2(producers_i[selected].source);
-        memory_wait_o = producers_i[selected].memory;
-      end
-    end
+  // Youngest match, the left child being the younger
+  for (genvar node = 0; node < FirstLeaf; node++) begin : gen_merge
+    assign tree[node] = tree[2*node+1].found ? tree[2*node+1] : tree[2*node+2];
   end
+
+  assign value_o       = tree[0].value;
+  assign na_o          = tree[0].na;
+  assign source_o      = tree[0].source;
+  assign ready_now_o   = tree[0].ready;
+  assign ready_e1_o    = tree[0].ready || mln_pipe_pkg::operand_in_e1(tree[0].source);
+  assign ready_e2_o    = ready_e1_o || mln_pipe_pkg::operand_in_e2(tree[0].source);
+  assign memory_wait_o = tree[0].memory;
+
+  logic unused_found;
+  assign unused_found = tree[0].found;
 
   `MLN_ASSERT(ready_levels_nest, (!ready_now_o || ready_e1_o) && (!ready_e1_o || ready_e2_o),
               clk_i, rst_ni)
