@@ -242,6 +242,8 @@ module mln_issue (
   logic [NumSlots-1:0] w_park_done;
   logic [NumSlots-1:0] w_dead;
 
+  mln_pipe_pkg::fp_writer_t w_fp_writer_next;
+
   mln_issue_stages u_stages (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -274,6 +276,7 @@ module mln_issue (
       .e2_killed_o         (e2_killed),
       .w_dead_o            (w_dead),
       .w_result_next_o     (exu_w_result_next_o),
+      .w_fp_writer_next_o  (w_fp_writer_next),
       .e1_na_o             (e1_na),
       .e2_na_o             (e2_na),
       .e3_na_o             (e3_na),
@@ -568,6 +571,7 @@ module mln_issue (
       .e2_i                (e2_q),
       .e3_i                (e3_q),
       .w_i                 (w_q),
+      .w_fp_writer_next_i  (w_fp_writer_next),
       .retire_i            (retire),
       .rd_write_i          (rd_write),
       .rd_na_i             (rd_na),

@@ -60,6 +60,7 @@ module mln_issue_fp (
     input mln_pipe_pkg::pipe_entry_t e2_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t e3_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t w_i [mln_pipe_pkg::NumSlots],
+    input mln_pipe_pkg::fp_writer_t  w_fp_writer_next_i,
 
     // W decisions and results
     input  logic             [mln_pipe_pkg::NumSlots-1:0] retire_i,
@@ -209,17 +210,46 @@ module mln_issue_fp (
   // divide. Both values sit in registers (the FPU output register, the W load
   // result, the divider response), so the bypass adds one select behind the
   // register-file read and nothing in front of it.
-  logic  w_fp_slot;
-  logic  w_fp_writer;
-  logic  w_fp_source;
-  logic  w_fp_na;
+  mln_pipe_pkg::fp_writer_t w_fp_writer_q;
+  mln_pipe_pkg::fp_writer_t w_fp_writer_now;
+  logic w_fp_slot;
+  logic w_fp_writer;
+  logic w_fp_source;
+  logic w_fp_na;
   xlen_t w_fp_value;
 
-  assign w_fp_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
-  assign w_fp_writer = w_i[w_fp_slot].valid && w_i[w_fp_slot].uop.rd_fp &&
-      w_i[w_fp_slot].uop.rd_write;
-  assign w_fp_source = (w_fpu_o[w_fp_slot] && !w_divide[w_fp_slot]) ||
-      (w_fp_load[w_fp_slot] && !w_i[w_fp_slot].uop.exception.valid);
+  // The W writer is registered from the next W state, so that the compare
+  // with the issuing sources starts at a flop. The shadow cycle clears the W
+  // valids after the edge, so it is applied here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_fp_writer_q <= '0;
+    end else begin
+      w_fp_writer_q <= w_fp_writer_next_i;
+    end
+  end
+
+  mln_pipe_pkg::fp_writer_t w_fp_writer_slot[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_fp_writer
+    assign w_fp_writer_slot[slot] = mln_pipe_pkg::fp_writer(
+        w_i[slot].valid,
+        w_i[slot].uop.unit,
+        w_i[slot].uop.fpu_op,
+        w_i[slot].uop.exception.valid,
+        w_i[slot].uop.rd_fp,
+        w_i[slot].uop.rd_write,
+        w_i[slot].uop.rd,
+        w_i[slot].behind,
+        1'(slot)
+    );
+  end
+
+  assign w_fp_writer_now = (w_i[0].valid && w_i[0].uop.rd_fp) ? w_fp_writer_slot[0] :
+      w_fp_writer_slot[1];
+  assign w_fp_slot = w_fp_writer_q.slot;
+  assign w_fp_writer = w_fp_writer_q.writer && !shadow_i;
+  assign w_fp_source = w_fp_writer_q.registered;
   assign w_fp_na = mln_pipe_pkg::result_na(
       w_i[w_fp_slot].na_a, w_i[w_fp_slot].na_b, w_i[w_fp_slot].na_c, w_i[w_fp_slot].deferred
   );
@@ -257,7 +287,7 @@ module mln_issue_fp (
 
     for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_source
       assign forward_w[slot][operand] = reads_fp[operand] && w_fp_writer &&
-          w_i[w_fp_slot].uop.rd == source[operand];
+          w_fp_writer_q.rd == source[operand];
       assign forward_divide[slot][operand] = reads_fp[operand] && divide_rd_busy &&
           divide_rd == source[operand];
     end
@@ -272,7 +302,7 @@ module mln_issue_fp (
       end
       for (int unsigned operand = 0; operand < NumOperands; operand++) begin
         blocked = blocked || (forward_w[slot][operand] &&
-            !(w_fp_source && w_i[w_fp_slot].behind == behind_i));
+            !(w_fp_source && w_fp_writer_q.behind == behind_i));
         blocked = blocked || (forward_divide[slot][operand] &&
             !(divide_result_ready && divide_behind == behind_i));
       end
@@ -706,6 +736,9 @@ module mln_issue_fp (
                            replay_entry_i.seq, replay_entry_i.mshr_wait,
                            replay_entry_i.mshr_index};
 
+  `MLN_ASSERT(w_fp_writer_mirrored,
+              !shadow_i |-> w_fp_writer_q.writer == w_fp_writer_now.writer &&
+              (!w_fp_writer_now.writer || w_fp_writer_q == w_fp_writer_now), clk_i, rst_ni)
   `MLN_ASSERT(one_fp_per_pair, !(fp_o[0] && fp_o[1] && take_i[1]), clk_i, rst_ni)
   `MLN_ASSERT(one_fp_writer_at_w, !(w_i[0].valid && w_i[0].uop.rd_fp && w_i[1].valid &&
               w_i[1].uop.rd_fp), clk_i, rst_ni)

@@ -56,6 +56,9 @@ module mln_issue_stages (
     // Next W results, for the copies in the execution unit
     output mln_pkg::xlen_t w_result_next_o[mln_pipe_pkg::NumSlots],
 
+    // Next W slot with an FP destination, for the FP forward
+    output mln_pipe_pkg::fp_writer_t w_fp_writer_next_o,
+
     // NA flags after the operand pickup
     output logic           e1_na_o             [mln_pipe_pkg::NumSlots],
     output logic           e2_na_o             [mln_pipe_pkg::NumSlots],
@@ -396,6 +399,25 @@ module mln_issue_stages (
     assign w_o[slot]  = w_q[slot];
     assign w_result_next_o[slot] = w_d[slot].result;
   end
+
+  mln_pipe_pkg::fp_writer_t w_fp_writer_next[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_fp_writer
+    assign w_fp_writer_next[slot] = mln_pipe_pkg::fp_writer(
+        w_d[slot].valid,
+        w_d[slot].uop.unit,
+        w_d[slot].uop.fpu_op,
+        w_d[slot].uop.exception.valid,
+        w_d[slot].uop.rd_fp,
+        w_d[slot].uop.rd_write,
+        w_d[slot].uop.rd,
+        w_d[slot].behind,
+        1'(slot)
+    );
+  end
+
+  assign w_fp_writer_next_o = (w_d[0].valid && w_d[0].uop.rd_fp) ? w_fp_writer_next[0] :
+      w_fp_writer_next[1];
 
   logic unused_fields;
   assign unused_fields = ^{lsu_rsp_i.valid, park_i};

@@ -89,6 +89,16 @@ package mln_pipe_pkg;
     logic                na;
   } producer_t;
 
+  // The one W slot with an FP destination, from which an FP operand can be
+  // forwarded when its value is already in a register
+  typedef struct packed {
+    logic                writer;
+    logic                slot;
+    mln_pkg::reg_index_t rd;
+    logic                registered;
+    logic                behind;
+  } fp_writer_t;
+
   // Outcome of the W stage for the trace
   typedef struct packed {
     logic           valid;
@@ -180,6 +190,26 @@ package mln_pipe_pkg;
   // is a load that deferred
   function automatic logic result_na(logic na_a, logic na_b, logic na_c, logic deferred);
     return na_a || na_b || na_c || deferred;
+  endfunction
+
+  // The FPU output register holds the result of every FPU op in W but a
+  // divide or square root, and the W register that of an FP load
+  function automatic fp_writer_t fp_writer(logic valid, mln_pkg::unit_e unit,
+                                           mln_pkg::fpu_op_e fpu_op, logic exception, logic rd_fp,
+                                           logic rd_write, mln_pkg::reg_index_t rd, logic behind,
+                                           logic slot);
+    logic fpu;
+    logic load;
+    fpu  = valid && unit == mln_pkg::UnitFpu && !exception;
+    load = valid && unit == mln_pkg::UnitLsu && rd_fp;
+    return '{
+        writer: valid && rd_fp && rd_write,
+        slot: slot,
+        rd: rd,
+        registered: (fpu && !(fpu_op inside {mln_pkg::FpuDiv, mln_pkg::FpuSqrt})) ||
+        (load && !exception),
+        behind: behind
+    };
   endfunction
 
   function automatic mln_pkg::pc_t fallthrough(mln_pkg::pc_t pc, logic compressed);
