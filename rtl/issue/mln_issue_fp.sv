@@ -357,17 +357,13 @@ module mln_issue_fp (
     assign from_w = forward_w[fp_slot][operand];
     assign from_divide = forward_divide[fp_slot][operand] && !from_w;
 
-    always_comb begin
-      if (entry_ready[operand]) begin
-        fp_value[operand] = entry_value[operand];
-      end else if (from_w) begin
-        fp_value[operand] = w_fp_value;
-      end else if (from_divide) begin
-        fp_value[operand] = fpu_div_rsp_i.result;
-      end else begin
-        fp_value[operand] = read_data_i[operand];
-      end
-    end
+    // The DQ entry is selected last, because the thread select reaches it
+    // from a flop while the forwards wait for the compares
+    xlen_t forward_value;
+
+    assign forward_value = from_w ? w_fp_value :
+        (from_divide ? fpu_div_rsp_i.result : read_data_i[operand]);
+    assign fp_value[operand] = entry_ready[operand] ? entry_value[operand] : forward_value;
 
     assign fp_na[operand] = fp_used[operand] &&
         (from_w ? w_fp_na : (!from_divide && read_na_i[operand]));
@@ -460,16 +456,15 @@ module mln_issue_fp (
     assign w_flags[slot] = w_divide[slot] ? '0 : fpu_pipe_rsp_i.flags;
   end
 
-  // The FP register port serves the one W slot with an FP destination. A
-  // divide that retires leaves its rd to the completion below.
-  logic w_slot;
+  // The FP register port serves the one W slot with an FP destination, the
+  // one the forward reads. A divide that retires leaves its rd to the
+  // completion below.
   logic w_write;
   logic w_merge;
 
-  assign w_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
-  assign w_write = rd_write_i[w_slot] && w_i[w_slot].uop.rd_fp &&
-      !(w_divide[w_slot] && !rd_na_i[w_slot]);
-  assign w_merge = merge_i[w_slot] && w_i[w_slot].uop.rd_fp && !w_divide[w_slot];
+  assign w_write = rd_write_i[w_fp_slot] && w_i[w_fp_slot].uop.rd_fp &&
+      !(w_divide[w_fp_slot] && !rd_na_i[w_fp_slot]);
+  assign w_merge = merge_i[w_fp_slot] && w_i[w_fp_slot].uop.rd_fp && !w_divide[w_fp_slot];
 
   // ---------------------------------------------------------------------------
   // Divide completion
@@ -562,15 +557,15 @@ module mln_issue_fp (
   // Register port: the W slot, or the divide result when W leaves it free
   always_comb begin
     write_valid_o = w_write;
-    write_addr_o = w_i[w_slot].uop.rd;
-    write_data_o = w_value_o[w_slot];
-    write_na_o = rd_na_i[w_slot];
-    write_tag_o = rd_tag_i[w_slot];
-    take_include_o = take_include_i[w_slot];
+    write_addr_o = w_i[w_fp_slot].uop.rd;
+    write_data_o = w_value_o[w_fp_slot];
+    write_na_o = rd_na_i[w_fp_slot];
+    write_tag_o = rd_tag_i[w_fp_slot];
+    take_include_o = take_include_i[w_fp_slot];
     merge_valid_o = w_merge;
-    merge_addr_o = w_i[w_slot].uop.rd;
-    merge_data_o = w_value_o[w_slot];
-    merge_tag_o = w_i[w_slot].tag;
+    merge_addr_o = w_i[w_fp_slot].uop.rd;
+    merge_data_o = w_value_o[w_fp_slot];
+    merge_tag_o = w_i[w_fp_slot].tag;
     if (divide_write && !divide_behind) begin
       write_valid_o = 1'b1;
       write_addr_o = divide_rd;
