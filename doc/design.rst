@@ -1851,7 +1851,13 @@ nothing else may write that register until the divide has. FP store data
 comes through the same select.
 
 The select sits behind the FP file read, and its controls come from the
-issue slot and from the W and divide-scoreboard registers. An FP writer in
+issue slot and from the W and divide-scoreboard registers. The FP side keeps
+its own copy of the W slot with an FP destination (the slot, its register,
+its thread and whether its value is in a register), loaded from the next W
+state at every edge, so that the compare with the issuing sources and the FP
+write port start at that flop rather than behind the slot select. The DQ
+entry's own operand of a replay is selected last, after the forwards and the
+FP file. An FP writer in
 E1 to E3 still holds the consumer, and so does a producer of the other
 thread or a divide whose response has not arrived. Synthesized alone
 (``make synth-unit PNR_UNIT=issue``, slow corner, before placement), the
