@@ -266,9 +266,13 @@ module mln_issue_fp (
   // through the integer bypass, from registered results only.
   logic [NumOperands-1:0] forward_w[NumSlots];
   logic [NumOperands-1:0] forward_divide[NumSlots];
+  logic [NumOperands-1:0] match_w[NumSlots];
+  logic [NumOperands-1:0] match_divide[NumSlots];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ready
     uop_t uop;
+    logic [NumOperands-1:0] uses_fp;
+    logic [NumOperands-1:0] needs_read;
     logic [NumOperands-1:0] reads_fp;
     logic reads_int;
     reg_index_t source[NumOperands];
@@ -279,17 +283,23 @@ module mln_issue_fp (
     assign source[0] = uop.rs1;
     assign source[1] = uop.rs2;
     assign source[2] = uop.rs3;
-    assign reads_fp[0] = uop.rs1_fp && uop.rs1_read && (!behind_i || replay_entry_i.rs1_na);
-    assign reads_fp[1] = uop.rs2_fp && uop.rs2_read && (!behind_i || replay_entry_i.rs2_na);
-    assign reads_fp[2] = uop.rs3_fp && uop.rs3_read && (!behind_i || replay_entry_i.rs3_na);
+    assign uses_fp[0] = uop.rs1_fp && uop.rs1_read;
+    assign uses_fp[1] = uop.rs2_fp && uop.rs2_read;
+    assign uses_fp[2] = uop.rs3_fp && uop.rs3_read;
+    assign needs_read[0] = !behind_i || replay_entry_i.rs1_na;
+    assign needs_read[1] = !behind_i || replay_entry_i.rs2_na;
+    assign needs_read[2] = !behind_i || replay_entry_i.rs3_na;
+    assign reads_fp = uses_fp & needs_read;
     assign reads_int = is_fpu(uop.unit, uop.exception.valid) && !uop.rs1_fp && uop.rs1_read && uop.rs1 != '0 &&
         (!behind_i || replay_entry_i.rs1_na);
 
     for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_source
-      assign forward_w[slot][operand] = reads_fp[operand] && w_fp_writer &&
+      assign match_w[slot][operand] = uses_fp[operand] && w_fp_writer &&
           w_fp_writer_q.rd == source[operand];
-      assign forward_divide[slot][operand] = reads_fp[operand] && divide_rd_busy &&
+      assign match_divide[slot][operand] = uses_fp[operand] && divide_rd_busy &&
           divide_rd == source[operand];
+      assign forward_w[slot][operand] = match_w[slot][operand] && needs_read[operand];
+      assign forward_divide[slot][operand] = match_divide[slot][operand] && needs_read[operand];
     end
 
     // Nothing reads or writes the rd of a divide until its result is in
@@ -319,11 +329,12 @@ module mln_issue_fp (
     assign unused_uop = ^uop;
   end
 
-  // The one FP instruction of the pair reads the FP file
+  // The one FP instruction of the pair reads the FP file. A replay issues
+  // alone with slot 1 empty, so the slot needs no thread.
   logic fp_slot;
   uop_t fp_uop;
 
-  assign fp_slot = !fp_o[0] && !behind_i;
+  assign fp_slot = !fp_o[0];
   assign fp_uop = issue_uop_i[fp_slot];
   assign read_behind_o = behind_i;
   assign read_addr_o[0] = fp_uop.rs1;
@@ -353,16 +364,19 @@ module mln_issue_fp (
   for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_operand
     logic from_w;
     logic from_divide;
+    logic value_from_w;
+    logic value_from_divide;
+    xlen_t forward_value;
 
     assign from_w = forward_w[fp_slot][operand];
     assign from_divide = forward_divide[fp_slot][operand] && !from_w;
 
-    // The DQ entry is selected last, because the thread select reaches it
-    // from a flop while the forwards wait for the compares
-    xlen_t forward_value;
-
-    assign forward_value = from_w ? w_fp_value :
-        (from_divide ? fpu_div_rsp_i.result : read_data_i[operand]);
+    // The DQ entry's operand is selected last and wins whenever the replay
+    // has one, so the value select can leave the thread out of its compares
+    assign value_from_w = match_w[fp_slot][operand];
+    assign value_from_divide = match_divide[fp_slot][operand];
+    assign forward_value = value_from_w ? w_fp_value :
+        (value_from_divide ? fpu_div_rsp_i.result : read_data_i[operand]);
     assign fp_value[operand] = entry_ready[operand] ? entry_value[operand] : forward_value;
 
     assign fp_na[operand] = fp_used[operand] &&
@@ -739,6 +753,7 @@ module mln_issue_fp (
               w_i[1].uop.rd_fp), clk_i, rst_ni)
   `MLN_ASSERT(divider_idle_at_send, fpu_div_valid_o |-> fpu_div_ready_i, clk_i, rst_ni)
   `MLN_ASSERT(replay_from_slot0, behind_i |-> !take_i[1], clk_i, rst_ni)
+  `MLN_ASSERT(replay_alone, behind_i |-> !fp_o[1], clk_i, rst_ni)
   `MLN_ASSERT(one_divide_retired, divide_retire |-> !(retire_i[0] && w_divide[0] && retire_i[1] &&
               w_divide[1]), clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_check
