@@ -2,12 +2,12 @@
 
 `include "mln_assert.svh"
 
-// Finds the youngest in-flight producer of the register (the producers write
-// only for the consumer's thread) and says whether its value can be taken now,
-// picked up later in E1 or E2, or not in time. The value comes with its NA
-// flag. The register file is the oldest candidate, and a tree of two-way
-// merges picks the youngest that matches, so each level is steered by the
-// match bits of its own subtree and only the root waits for all of them.
+// Finds the youngest in-flight producer of the register in the consumer's own
+// thread and says whether its value can be taken now, picked up later in E1 or
+// E2, or not in time. The value comes with its NA flag. The register file is
+// the oldest candidate, and a tree of two-way merges picks the youngest that
+// matches, so each level is steered by the match bits of its own subtree and
+// only the root waits for all of them.
 module mln_issue_bypass (
     input logic clk_i,
     input logic rst_ni,
@@ -18,6 +18,7 @@ module mln_issue_bypass (
     input mln_pkg::xlen_t          values_i   [mln_pipe_pkg::NumProducers],
     input mln_pkg::xlen_t          rf_value_i,
     input logic                    rf_na_i,
+    input logic                    behind_i,
 
     output mln_pkg::xlen_t             value_o,
     output logic                       na_o,
@@ -54,7 +55,7 @@ module mln_issue_bypass (
 
       assign producer = producers_i[index];
       assign tree[FirstLeaf+index] = '{
-              found: reads && producer.write && producer.rd == rs_i,
+              found: reads && producer.write && producer.rd == rs_i && producer.behind == behind_i,
               value: values_i[index],
               na: producer.na,
               ready: producer.ready,

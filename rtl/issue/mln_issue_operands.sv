@@ -151,6 +151,7 @@ module mln_issue_operands (
         :
         mln_pipe_pkg::OperandReady,
         memory: mln_pipe_pkg::is_memory(uop_i[0].unit, uop_i[0].exception.valid),
+        behind: behind_i,
         na: 1'b0
     };
     producer_values[mln_pipe_pkg::ProducerIssue] = '0;
@@ -165,10 +166,7 @@ module mln_issue_operands (
           !in_flight[position].uop.rd_fp
           &&
           in_flight[position].uop.rd
-          != '0
-          &&
-          in_flight[position].behind
-          == behind_i,
+          != '0,
           rd: in_flight[position].uop.rd,
           ready: in_flight_ready[position],
           source:
@@ -182,6 +180,7 @@ module mln_issue_operands (
           (
             in_flight[position].uop.unit, in_flight[position].uop.exception.valid
           ),
+          behind: in_flight[position].behind,
           na: in_flight_na[position]
       };
       producer_values[mln_pipe_pkg::ProducerInFlight+position] = in_flight_value[position];
@@ -189,11 +188,12 @@ module mln_issue_operands (
 
     // Divide result, readable in the cycle it is written
     producers[mln_pipe_pkg::ProducerDivide] = '{
-        write: div_outstanding_i && div_rd_write_i && div_behind_i == behind_i,
+        write: div_outstanding_i && div_rd_write_i,
         rd: div_rd_i,
         ready: div_completing_i,
         source: mln_pipe_pkg::OperandReady,
         memory: 1'b0,
+        behind: div_behind_i,
         na: 1'b0
     };
     producer_values[mln_pipe_pkg::ProducerDivide] = div_result_i;
@@ -227,6 +227,7 @@ module mln_issue_operands (
           .values_i     (producer_values),
           .rf_value_i   (rf_read_data_i[2*slot+operand]),
           .rf_na_i      (rf_read_na_i[2*slot+operand]),
+          .behind_i     (behind_i),
           .value_o      (value_o[slot][operand]),
           .na_o         (na_o[slot][operand]),
           .source_o     (source_o[slot][operand]),
@@ -280,6 +281,7 @@ module mln_issue_operands (
         .values_i     (fpu_producer_values),
         .rf_value_i   (rf_read_data_i[2*slot]),
         .rf_na_i      (rf_read_na_i[2*slot]),
+        .behind_i     (behind_i),
         .value_o      (fpu_value_o[slot]),
         .na_o         (fpu_na_o[slot]),
         .source_o     (unused_source),

@@ -78,14 +78,14 @@ package mln_pipe_pkg;
     logic                 na_c;
   } pipe_entry_t;
 
-  // An in-flight instruction as seen by the bypass select of one operand. It
-  // writes only for the thread of the issuing pair.
+  // An in-flight instruction as seen by the bypass select of one operand
   typedef struct packed {
     logic                write;
     mln_pkg::reg_index_t rd;
     logic                ready;
     operand_src_e        source;
     logic                memory;
+    logic                behind;
     logic                na;
   } producer_t;
 
