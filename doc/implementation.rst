@@ -2115,6 +2115,202 @@ passes.
 before these changes. The small build and the other suite programs were not
 run on these changes.
 
+Bypass tree and the FP writer copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On revision d7166b0, ``make synth-unit`` gives ``issue_operands`` -214 ps
+and ``issue_fp`` -99 ps from an input to an output. Both units sit between
+two port budgets on these paths, so the logic has 500 ps.
+
+In the operand select, the worst path (``uop_i[271]`` to ``fpu_na_o[0]``,
+714 ps) spent 390 ps on the register compare and on encoding the youngest
+match as an index, and 160 ps on the buffer tree that spread the index over
+the value and field selects. The select now finds the youngest producer with
+a tree of two-way merges, in which the register file is the oldest leaf. Each
+merge is steered by the match bits of its own younger subtree, so only the
+select at the root waits for all ten compares. The change does not alter
+what the select returns.
+
+In the FP side, the worst paths ran from the W register and ``behind_i``
+through the choice of the W slot with an FP destination and the destination
+compare into the operand select. The FP side now keeps that slot, its
+register, its thread and whether its value is in a register in a flop,
+loaded from the next W state of ``mln_issue_stages``
+(``w_fp_writer_next_o``), and the FP write port takes its slot from the same
+flop. The assertion ``w_fp_writer_mirrored`` checks the copy against the W
+register in every cycle outside the shadow cycle. The DQ entry's own operand
+of a replay is selected after the forwards, and because it wins whenever
+the replay has one, the value select compares destinations without the
+thread. The FP slot of a pair is the first slot with an FP register, since a
+replay issues alone (assertion ``replay_alone``).
+
+.. list-table:: Worst setup slack (ps) of ``make synth-unit``, input to output
+   :header-rows: 1
+   :widths: 18 14 10 8 12 38
+
+   * - Unit
+     - Revision
+     - Cells
+     - Flops
+     - Slack
+     - Worst path
+   * - ``issue_operands``
+     - d7166b0
+     - 7,409
+     - 0
+     - -214
+     - ``uop_i`` to ``fpu_na_o``
+   * - ``issue_operands``
+     - 8e557e9 (tree)
+     - 7,572
+     - 0
+     - -37
+     - ``uop_i`` to ``na_o``
+   * - ``issue_operands``
+     - e52171e (thread per producer)
+     - 7,272
+     - 0
+     - -46
+     - ``uop_i`` to ``value_o``
+   * - ``issue_fp``
+     - d7166b0
+     - 6,028
+     - 260
+     - -99
+     - ``w_i`` to ``hpm_o``
+   * - ``issue_fp``
+     - 5412efb (W writer flop, DQ operand last)
+     - 6,123
+     - 269
+     - -131
+     - ``behind_i`` to ``operand_o``
+   * - ``issue_fp``
+     - c0a9e92 (thread out of the value select)
+     - 6,233
+     - 269
+     - -83
+     - ``issue_uop_i`` to ``operand_o``
+
+The tree took the operand select from -214 ps to -37 ps. What is left is the
+5-bit compare after the input's buffer, three levels of merge flags, and
+about 95 ps of buffers that carry the root select to the value and field
+selects. A version that compared the thread once per producer and folded it
+into the producer's write flag, rather than in each of the six selects, gave
+-46 ps and was taken back. In the FP side the copy of the W writer took the
+W slot select off the compare, but the next run gave -131 ps from
+``behind_i``, which steered the FP slot and gated every compare before the
+64-bit select. With the thread out of both, ``issue_fp`` misses by 83 ps
+from the source registers of the issuing pair through the destination
+compare to ``operand_o``, followed by the W value (-61 ps), whose load
+NaN-boxing and slot select lie between the W register and the operand
+select. Flop to flop keeps 1,885 ps (1,851 ps before).
+
+.. list-table:: Ten worst paths of ``issue_operands`` at revision 8e557e9
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -37
+     - ``uop_i[268]``
+     - ``na_o[0]``
+   * - -37
+     - ``behind_i``
+     - ``value_o[133]``
+   * - -36
+     - ``uop_i[270]``
+     - ``value_o[103]``
+   * - -35
+     - ``behind_i``
+     - ``fpu_value_o[43]``
+   * - -35
+     - ``uop_i[270]``
+     - ``fpu_value_o[0]``
+   * - -33
+     - ``e2_i[1873]``
+     - ``value_o[165]``
+   * - -32
+     - ``uop_i[270]``
+     - ``fpu_na_o[0]``
+   * - -28
+     - ``e1_i[873]``
+     - ``value_o[81]``
+   * - -28
+     - ``e3_i[876]``
+     - ``fpu_value_o[12]``
+   * - -23
+     - ``e3_i[876]``
+     - ``value_o[85]``
+
+.. list-table:: Ten worst paths of ``issue_fp`` at revision c0a9e92
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -83
+     - ``issue_uop_i[269]``
+     - ``operand_o[153]``
+   * - -61
+     - ``w_i[897]``
+     - ``operand_o[163]``
+   * - -50
+     - ``issue_uop_i[624]``
+     - ``fpu_pipe_req_o[63]``
+   * - -35
+     - ``w_i[1780]``
+     - ``merge_data_o[59]``
+   * - -31
+     - ``issue_uop_i[269]``
+     - ``hpm_o[132]``
+   * - -30
+     - ``w_i[1780]``
+     - ``write_data_o[17]``
+   * - -30
+     - ``w_i[1780]``
+     - ``write_addr_o[2]``
+   * - -22
+     - ``w_i[1780]``
+     - ``merge_addr_o[0]``
+   * - -22
+     - ``w_i[1780]``
+     - ``merge_tag_o[3]``
+   * - -16
+     - ``w_i[1780]``
+     - ``write_na_o``
+
+The whole-core synthesis of revision d7166b0 (``make synth``, run alongside)
+shows a path that none of the unit runs can: from the privilege mode flop
+(``u_priv/u_status.priv_o``) through the pending interrupt, the W decision
+in ``u_retire``, the issue decision, the FP operand ready and the divide
+issue into the divide scoreboard of ``u_fp`` (-97 ps), and the same chain
+into the FMA-issued event of ``hpm_q`` in ``u_priv`` (-112 ps). Both end in
+a flop, so they are flop-to-flop misses of the whole core, and both run
+through the W decision, which the issue decision reads in the same cycle.
+The LSU has no failing path in that run (worst +138 ps, from the same flop
+into the store queue), so the tag-RAM path that missed by 46 ps in the last
+``make synth-unit PNR_UNIT=lsu`` meets in the whole core. ``make
+synth-unit`` was not run again on ``issue_top``, ``priv``, ``lsu_pipe`` or
+``lsu`` for this change, so their figures stay those given above.
+
+The change was run through ``make unit-pipe`` and top-level runs
+(``make tb-run``, random latency, seed 2, all three policies of the large
+build) of ``fp_bypass_chain``, ``fp_fma_chain``, ``fp_load_miss_fma``,
+``fp_int_pairs``, ``review_o4_fp_pair``, ``fp_divide_miss``, ``fp_convert``,
+``fp_commit_inflight``, ``pipe_bypass``, ``pipe_alu_pairs``,
+``pipe_load_use``, ``smoke``, ``spec_snoop_replay``,
+``spec_take_replay_store``, ``flush_shadow_defer_pair`` and
+``spec_scout_load_fault``, all passing on revision fb95592, which has the
+bypass tree and the W writer copy but not the thread taken out of the FP
+value select. On the final revision, ``make unit-pipe`` passes with the
+mirror assertion, and ``fp_bypass_chain``, ``fp_load_miss_fma``,
+``review_o4_fp_pair``, ``fp_divide_miss``, ``pipe_bypass`` and ``smoke``
+pass under every policy of both builds (random latency, seed 2), as do
+``spec_snoop_replay`` and ``fp_int_pairs`` on the large build and
+``fp_fma_chain`` on the small one.
+
 Synthesis of the register state
 -------------------------------
 

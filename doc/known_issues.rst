@@ -32,10 +32,15 @@ Features not yet built
        unit. ``issue_top`` misses by 5 ps, from ``replay_entry_i`` through
        the replay's operand override to ``exu_issue_entry_o`` (-170 ps
        before the thread select moved to a flop). ``issue_operands`` misses
-       by 214 ps from ``uop_i`` through the bypass select, which has no flop
-       and lies wholly between the two port budgets. ``issue_retire`` missed
-       by 574 ps and ``issue_fp`` by 61 ps when last run. Their layouts will
-       fail setup on those paths.
+       by 37 ps from ``uop_i`` through the bypass select, which has no flop
+       and lies wholly between the two port budgets (214 ps before the select
+       became a tree of two-way merges). ``issue_fp`` misses by 83 ps from
+       ``issue_uop_i`` through the FP destination compare to ``operand_o``
+       (99 ps before its copy of the W writer). ``issue_retire`` missed by
+       574 ps when last run. Their layouts will fail setup on those paths.
+       None of these units has a flop on the path, so closing them needs a
+       register of the issuing pair's sources, or of the select, in the unit
+       (implementation document, "Bypass tree and the FP writer copy").
    * - Layout of every unit
      - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
        corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
@@ -86,10 +91,16 @@ Targets not met
        gives ``spec`` 982 ps flop to flop (325 ps before) and -14 ps input
        to output on a path the change did not touch (26 ps before), and
        ``issue_retire`` -329 ps input to output (-574 ps before).
-       ``issue_fp`` keeps -99 ps. A ``make synth`` of revision 99464ff was
+       ``issue_fp`` now gives -83 ps (-99 ps before its copy of the W
+       writer). A ``make synth`` of revision 99464ff was
        started and had not finished when this was written, so the
        whole-core figure above is still that of revision 69ea1f5 (see the
-       implementation document, "Head register and flag flops").
+       implementation document, "Head register and flag flops"). A later
+       ``make synth`` of revision d7166b0 shows two flop-to-flop misses
+       through the W decision into the issue decision, from the privilege
+       mode flop to the FP divide scoreboard (-97 ps) and to the FMA-issued
+       counter of ``hpm_q`` (-112 ps), and none in the LSU (implementation
+       document, "Bypass tree and the FP writer copy").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Not met. One ``make -j8 -k ci`` on a fresh clone with an empty HOME
@@ -421,9 +432,10 @@ Weaknesses and open points
        41 ps to ``sq_bypass_valid_o``. The alias fail, which missed by
        77 ps, has 33 ps to spare. The drain and the walker no longer make
        the data RAM requests wait for the tag compare.
-       ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since,
-       so the -46 ps from the tag RAM to the data RAM requests is the last
-       measured figure.
+       ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since.
+       Its -46 ps from the tag RAM to the data RAM requests is the last
+       unit figure, and the whole-core ``make synth`` of revision d7166b0
+       has no failing LSU path (worst +138 ps).
    * - LSU behaviour changes for timing rest on reasoning
      - The LSU drops no op on a fail alone, because the registered fail always
        comes with the registered flush; the assertion ``fail_comes_with_flush``
@@ -706,4 +718,8 @@ Front end, MMU and privilege unit under the registered flush
        PNR_UNIT=priv``). Two versions that precomputed parts of it (the
        vectored offset, and the handlers of the interrupt the unit offers)
        missed by more and were dropped. The path runs through the
-       delegation of an exception's cause and the 64-bit handler select.
+       delegation of an exception's cause and the 64-bit handler select. A
+       third version, not tried yet, would look up the delegation of the
+       request's cause and of the icount exception in parallel, so that the
+       icount conversion no longer lies in front of the lookup, and would
+       merge the debug and delegation selects of the handler into one.
