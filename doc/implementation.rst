@@ -2291,9 +2291,25 @@ a flop, so they are flop-to-flop misses of the whole core, and both run
 through the W decision, which the issue decision reads in the same cycle.
 The LSU has no failing path in that run (worst +138 ps, from the same flop
 into the store queue), so the tag-RAM path that missed by 46 ps in the last
-``make synth-unit PNR_UNIT=lsu`` meets in the whole core. ``make
-synth-unit`` was not run again on ``issue_top``, ``priv``, ``lsu_pipe`` or
-``lsu`` for this change, so their figures stay those given above.
+``make synth-unit PNR_UNIT=lsu`` meets in the whole core.
+
+``make synth-unit`` on revision d7166b0 gives ``issue_top`` 35,823 cells and
+6,405 flops, 1,693 ps flop to flop and -4 ps from ``replay_entry_i`` to
+``lsu_req_o``, the replay's operand override reaching ``exu_issue_entry_o``
+with 38 ps to spare. ``lsu_pipe`` gives 14,438 cells and 1,356 flops,
+1,290 ps flop to flop, and -41 ps from the mode in ``spec_ctl_i`` to
+``fail_o``, the E3 stall paths from ``sq_full_i`` now meeting their budgets
+but for -0.4 ps to ``park_enter_o``. ``priv`` gives 28,873 cells and 3,250
+flops, 1,635 ps flop to flop and -134 ps from ``trap_req_i`` to
+``trap_pc_o``, as before. After the change (revision 4d70549), whose only
+logic in ``issue_top`` is the next W writer for the FP side, ``issue_top``
+gives 33,491 cells and 6,406 flops, 1,765 ps flop to flop and -24 ps on the
+same path from ``replay_entry_i`` to ``lsu_req_o``, which the change does
+not touch, so the 20 ps lie in the mapping of the run. The whole ``lsu`` was
+not run again.
+
+``make target-ipc`` gives an IPC of 1.947 and ``make target-redirect``
+5.00 cycles on both builds on the final revision, as before.
 
 The change was run through ``make unit-pipe`` and top-level runs
 (``make tb-run``, random latency, seed 2, all three policies of the large

@@ -29,9 +29,11 @@ Features not yet built
    * - Port budgets of split units
      - ``exu_top`` now meets its port budgets (worst +227 ps, ``make
        synth-unit``) with the late ALU's operands and the W copies in the
-       unit. ``issue_top`` misses by 5 ps, from ``replay_entry_i`` through
-       the replay's operand override to ``exu_issue_entry_o`` (-170 ps
-       before the thread select moved to a flop). ``issue_operands`` misses
+       unit. ``issue_top`` misses by 4 ps on revision d7166b0, from
+       ``replay_entry_i`` to ``lsu_req_o`` (24 ps in a later run whose
+       change does not touch that path), and the replay's operand override now reaches
+       ``exu_issue_entry_o`` with 38 ps to spare (-5 ps when last run, and
+       -170 ps before the thread select moved to a flop). ``issue_operands`` misses
        by 37 ps from ``uop_i`` through the bypass select, which has no flop
        and lies wholly between the two port budgets (214 ps before the select
        became a tree of two-way merges). ``issue_fp`` misses by 83 ps from
@@ -427,11 +429,13 @@ Weaknesses and open points
        entries, writeback and restart (see the row on the size of
        ``mln_issue.sv``).
    * - LSU timing alone
-     - ``make synth-unit PNR_UNIT=lsu_pipe`` now misses by 66 ps from
-       ``sq_full_i`` through the E3 stall to ``dtlb_req_valid_o`` and by
-       41 ps to ``sq_bypass_valid_o``. The alias fail, which missed by
-       77 ps, has 33 ps to spare. The drain and the walker no longer make
-       the data RAM requests wait for the tag compare.
+     - ``make synth-unit PNR_UNIT=lsu_pipe`` on revision d7166b0 misses by
+       41 ps from the mode in ``spec_ctl_i`` to the alias and overlap fail
+       of ``fail_o``, and by 0.4 ps from ``sq_full_i`` to ``park_enter_o``.
+       The E3 stall paths from ``sq_full_i`` to ``dtlb_req_valid_o`` and
+       ``sq_bypass_valid_o``, which missed by 66 and 41 ps, now have 47 and
+       74 ps to spare. The drain and the walker no longer make the data RAM
+       requests wait for the tag compare.
        ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since.
        Its -46 ps from the tag RAM to the data RAM requests is the last
        unit figure, and the whole-core ``make synth`` of revision d7166b0
@@ -715,9 +719,9 @@ Front end, MMU and privilege unit under the registered flush
      - The CSR read now starts from the registered address (+761 ps), and
        ``debug_entry_o`` has 53 ps to spare. ``trap_pc_o`` is still worked
        out from the W request and misses by 134 ps (``make synth-unit
-       PNR_UNIT=priv``). Two versions that precomputed parts of it (the
-       vectored offset, and the handlers of the interrupt the unit offers)
-       missed by more and were dropped. The path runs through the
+       PNR_UNIT=priv``, again on revision d7166b0). Two versions that
+       precomputed parts of it (the vectored offset, and the handlers of the
+       interrupt the unit offers) missed by more and were dropped. The path runs through the
        delegation of an exception's cause and the 64-bit handler select. A
        third version, not tried yet, would look up the delegation of the
        request's cause and of the icount exception in parallel, so that the
