@@ -30,13 +30,20 @@ Features not yet built
    * - Port budgets of split units
      - ``exu_top`` now meets its port budgets (worst +227 ps, ``make
        synth-unit``) with the late ALU's operands and the W copies in the
-       unit. ``issue_top`` misses by 5 ps, from ``replay_entry_i`` through
-       the replay's operand override to ``exu_issue_entry_o`` (-170 ps
-       before the thread select moved to a flop). ``issue_operands`` misses
-       by 214 ps from ``uop_i`` through the bypass select, which has no flop
-       and lies wholly between the two port budgets. ``issue_retire`` missed
-       by 574 ps and ``issue_fp`` by 61 ps when last run. Their layouts will
-       fail setup on those paths.
+       unit. ``issue_top`` misses by 4 ps on revision d7166b0, from
+       ``replay_entry_i`` to ``lsu_req_o`` (24 ps in a later run whose
+       change does not touch that path), and the replay's operand override now reaches
+       ``exu_issue_entry_o`` with 38 ps to spare (-5 ps when last run, and
+       -170 ps before the thread select moved to a flop). ``issue_operands`` misses
+       by 37 ps from ``uop_i`` through the bypass select, which has no flop
+       and lies wholly between the two port budgets (214 ps before the select
+       became a tree of two-way merges). ``issue_fp`` misses by 83 ps from
+       ``issue_uop_i`` through the FP destination compare to ``operand_o``
+       (99 ps before its copy of the W writer). ``issue_retire`` missed by
+       574 ps when last run. Their layouts will fail setup on those paths.
+       None of these units has a flop on the path, so closing them needs a
+       register of the issuing pair's sources, or of the select, in the unit
+       (implementation document, "Bypass tree and the FP writer copy").
    * - Layout of every unit
      - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
        corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
@@ -90,14 +97,17 @@ Targets not met
        gives ``spec`` 982 ps flop to flop (325 ps before) and -14 ps input
        to output on a path the change did not touch (26 ps before), and
        ``issue_retire`` -329 ps input to output (-574 ps before).
-       ``issue_fp`` keeps -99 ps. ``make synth`` on revision d7166b0 then
+       ``issue_fp`` now gives -83 ps (-99 ps before its copy of the W
+       writer, implementation document, "Bypass tree and the FP writer
+       copy"). ``make synth`` on revision d7166b0 then
        gives -270 ps worst setup slack (795,492 cells), from the thread
        select of the issue stage into the FMA front. The other failing units
        (decode -264 ps, FP register state -242 ps, speculation control
        -165 ps, integer register state -141 ps, privilege unit -112 ps,
        issue -97 ps) all have their worst path from the privilege mode flop
        through the W decision, and no listed path starts at a DQ pointer or
-       RAM output. Since that run the producer tag comes from a
+       RAM output. The LSU has no failing path there (worst +138 ps). Since
+       that run the producer tag comes from a
        tail-plus-one flop (revision 82b7e7c) and the next empty flags are
        selected from flags of the current flops (revision 5f2fced), which
        takes the replay-empty path of -154 ps off the pointer compare.
@@ -463,14 +473,17 @@ Weaknesses and open points
        entries, writeback and restart (see the row on the size of
        ``mln_issue.sv``).
    * - LSU timing alone
-     - ``make synth-unit PNR_UNIT=lsu_pipe`` now misses by 66 ps from
-       ``sq_full_i`` through the E3 stall to ``dtlb_req_valid_o`` and by
-       41 ps to ``sq_bypass_valid_o``. The alias fail, which missed by
-       77 ps, has 33 ps to spare. The drain and the walker no longer make
-       the data RAM requests wait for the tag compare.
-       ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since,
-       so the -46 ps from the tag RAM to the data RAM requests is the last
-       measured figure.
+     - ``make synth-unit PNR_UNIT=lsu_pipe`` on revision d7166b0 misses by
+       41 ps from the mode in ``spec_ctl_i`` to the alias and overlap fail
+       of ``fail_o``, and by 0.4 ps from ``sq_full_i`` to ``park_enter_o``.
+       The E3 stall paths from ``sq_full_i`` to ``dtlb_req_valid_o`` and
+       ``sq_bypass_valid_o``, which missed by 66 and 41 ps, now have 47 and
+       74 ps to spare. The drain and the walker no longer make the data RAM
+       requests wait for the tag compare.
+       ``make synth-unit PNR_UNIT=lsu`` has not been run to the end since.
+       Its -46 ps from the tag RAM to the data RAM requests is the last
+       unit figure, and the whole-core ``make synth`` of revision d7166b0
+       has no failing LSU path (worst +138 ps).
    * - LSU behaviour changes for timing rest on reasoning
      - The LSU drops no op on a fail alone, because the registered fail always
        comes with the registered flush; the assertion ``fail_comes_with_flush``
@@ -758,7 +771,11 @@ Front end, MMU and privilege unit under the registered flush
      - The CSR read now starts from the registered address (+761 ps), and
        ``debug_entry_o`` has 53 ps to spare. ``trap_pc_o`` is still worked
        out from the W request and misses by 134 ps (``make synth-unit
-       PNR_UNIT=priv``). Two versions that precomputed parts of it (the
-       vectored offset, and the handlers of the interrupt the unit offers)
-       missed by more and were dropped. The path runs through the
-       delegation of an exception's cause and the 64-bit handler select.
+       PNR_UNIT=priv``, again on revision d7166b0). Two versions that
+       precomputed parts of it (the vectored offset, and the handlers of the
+       interrupt the unit offers) missed by more and were dropped. The path runs through the
+       delegation of an exception's cause and the 64-bit handler select. A
+       third version, not tried yet, would look up the delegation of the
+       request's cause and of the icount exception in parallel, so that the
+       icount conversion no longer lies in front of the lookup, and would
+       merge the debug and delegation selects of the handler into one.

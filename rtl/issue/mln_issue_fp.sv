@@ -60,6 +60,7 @@ module mln_issue_fp (
     input mln_pipe_pkg::pipe_entry_t e2_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t e3_i[mln_pipe_pkg::NumSlots],
     input mln_pipe_pkg::pipe_entry_t w_i [mln_pipe_pkg::NumSlots],
+    input mln_pipe_pkg::fp_writer_t  w_fp_writer_next_i,
 
     // W decisions and results
     input  logic             [mln_pipe_pkg::NumSlots-1:0] retire_i,
@@ -209,17 +210,46 @@ module mln_issue_fp (
   // divide. Both values sit in registers (the FPU output register, the W load
   // result, the divider response), so the bypass adds one select behind the
   // register-file read and nothing in front of it.
-  logic  w_fp_slot;
-  logic  w_fp_writer;
-  logic  w_fp_source;
-  logic  w_fp_na;
+  mln_pipe_pkg::fp_writer_t w_fp_writer_q;
+  mln_pipe_pkg::fp_writer_t w_fp_writer_now;
+  logic w_fp_slot;
+  logic w_fp_writer;
+  logic w_fp_source;
+  logic w_fp_na;
   xlen_t w_fp_value;
 
-  assign w_fp_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
-  assign w_fp_writer = w_i[w_fp_slot].valid && w_i[w_fp_slot].uop.rd_fp &&
-      w_i[w_fp_slot].uop.rd_write;
-  assign w_fp_source = (w_fpu_o[w_fp_slot] && !w_divide[w_fp_slot]) ||
-      (w_fp_load[w_fp_slot] && !w_i[w_fp_slot].uop.exception.valid);
+  // The W writer is registered from the next W state, so that the compare
+  // with the issuing sources starts at a flop. The shadow cycle clears the W
+  // valids after the edge, so it is applied here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_fp_writer_q <= '0;
+    end else begin
+      w_fp_writer_q <= w_fp_writer_next_i;
+    end
+  end
+
+  mln_pipe_pkg::fp_writer_t w_fp_writer_slot[NumSlots];
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_fp_writer
+    assign w_fp_writer_slot[slot] = mln_pipe_pkg::fp_writer(
+        w_i[slot].valid,
+        w_i[slot].uop.unit,
+        w_i[slot].uop.fpu_op,
+        w_i[slot].uop.exception.valid,
+        w_i[slot].uop.rd_fp,
+        w_i[slot].uop.rd_write,
+        w_i[slot].uop.rd,
+        w_i[slot].behind,
+        1'(slot)
+    );
+  end
+
+  assign w_fp_writer_now = (w_i[0].valid && w_i[0].uop.rd_fp) ? w_fp_writer_slot[0] :
+      w_fp_writer_slot[1];
+  assign w_fp_slot = w_fp_writer_q.slot;
+  assign w_fp_writer = w_fp_writer_q.writer && !shadow_i;
+  assign w_fp_source = w_fp_writer_q.registered;
   assign w_fp_na = mln_pipe_pkg::result_na(
       w_i[w_fp_slot].na_a, w_i[w_fp_slot].na_b, w_i[w_fp_slot].na_c, w_i[w_fp_slot].deferred
   );
@@ -236,9 +266,13 @@ module mln_issue_fp (
   // through the integer bypass, from registered results only.
   logic [NumOperands-1:0] forward_w[NumSlots];
   logic [NumOperands-1:0] forward_divide[NumSlots];
+  logic [NumOperands-1:0] match_w[NumSlots];
+  logic [NumOperands-1:0] match_divide[NumSlots];
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_ready
     uop_t uop;
+    logic [NumOperands-1:0] uses_fp;
+    logic [NumOperands-1:0] needs_read;
     logic [NumOperands-1:0] reads_fp;
     logic reads_int;
     reg_index_t source[NumOperands];
@@ -249,17 +283,23 @@ module mln_issue_fp (
     assign source[0] = uop.rs1;
     assign source[1] = uop.rs2;
     assign source[2] = uop.rs3;
-    assign reads_fp[0] = uop.rs1_fp && uop.rs1_read && (!behind_i || replay_entry_i.rs1_na);
-    assign reads_fp[1] = uop.rs2_fp && uop.rs2_read && (!behind_i || replay_entry_i.rs2_na);
-    assign reads_fp[2] = uop.rs3_fp && uop.rs3_read && (!behind_i || replay_entry_i.rs3_na);
+    assign uses_fp[0] = uop.rs1_fp && uop.rs1_read;
+    assign uses_fp[1] = uop.rs2_fp && uop.rs2_read;
+    assign uses_fp[2] = uop.rs3_fp && uop.rs3_read;
+    assign needs_read[0] = !behind_i || replay_entry_i.rs1_na;
+    assign needs_read[1] = !behind_i || replay_entry_i.rs2_na;
+    assign needs_read[2] = !behind_i || replay_entry_i.rs3_na;
+    assign reads_fp = uses_fp & needs_read;
     assign reads_int = is_fpu(uop.unit, uop.exception.valid) && !uop.rs1_fp && uop.rs1_read && uop.rs1 != '0 &&
         (!behind_i || replay_entry_i.rs1_na);
 
     for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_source
-      assign forward_w[slot][operand] = reads_fp[operand] && w_fp_writer &&
-          w_i[w_fp_slot].uop.rd == source[operand];
-      assign forward_divide[slot][operand] = reads_fp[operand] && divide_rd_busy &&
+      assign match_w[slot][operand] = uses_fp[operand] && w_fp_writer &&
+          w_fp_writer_q.rd == source[operand];
+      assign match_divide[slot][operand] = uses_fp[operand] && divide_rd_busy &&
           divide_rd == source[operand];
+      assign forward_w[slot][operand] = match_w[slot][operand] && needs_read[operand];
+      assign forward_divide[slot][operand] = match_divide[slot][operand] && needs_read[operand];
     end
 
     // Nothing reads or writes the rd of a divide until its result is in
@@ -272,7 +312,7 @@ module mln_issue_fp (
       end
       for (int unsigned operand = 0; operand < NumOperands; operand++) begin
         blocked = blocked || (forward_w[slot][operand] &&
-            !(w_fp_source && w_i[w_fp_slot].behind == behind_i));
+            !(w_fp_source && w_fp_writer_q.behind == behind_i));
         blocked = blocked || (forward_divide[slot][operand] &&
             !(divide_result_ready && divide_behind == behind_i));
       end
@@ -289,11 +329,12 @@ module mln_issue_fp (
     assign unused_uop = ^uop;
   end
 
-  // The one FP instruction of the pair reads the FP file
+  // The one FP instruction of the pair reads the FP file. A replay issues
+  // alone with slot 1 empty, so the slot needs no thread.
   logic fp_slot;
   uop_t fp_uop;
 
-  assign fp_slot = !fp_o[0] && !behind_i;
+  assign fp_slot = !fp_o[0];
   assign fp_uop = issue_uop_i[fp_slot];
   assign read_behind_o = behind_i;
   assign read_addr_o[0] = fp_uop.rs1;
@@ -323,21 +364,20 @@ module mln_issue_fp (
   for (genvar operand = 0; operand < NumOperands; operand++) begin : gen_operand
     logic from_w;
     logic from_divide;
+    logic value_from_w;
+    logic value_from_divide;
+    xlen_t forward_value;
 
     assign from_w = forward_w[fp_slot][operand];
     assign from_divide = forward_divide[fp_slot][operand] && !from_w;
 
-    always_comb begin
-      if (entry_ready[operand]) begin
-        fp_value[operand] = entry_value[operand];
-      end else if (from_w) begin
-        fp_value[operand] = w_fp_value;
-      end else if (from_divide) begin
-        fp_value[operand] = fpu_div_rsp_i.result;
-      end else begin
-        fp_value[operand] = read_data_i[operand];
-      end
-    end
+    // The DQ entry's operand is selected last and wins whenever the replay
+    // has one, so the value select can leave the thread out of its compares
+    assign value_from_w = match_w[fp_slot][operand];
+    assign value_from_divide = match_divide[fp_slot][operand];
+    assign forward_value = value_from_w ? w_fp_value :
+        (value_from_divide ? fpu_div_rsp_i.result : read_data_i[operand]);
+    assign fp_value[operand] = entry_ready[operand] ? entry_value[operand] : forward_value;
 
     assign fp_na[operand] = fp_used[operand] &&
         (from_w ? w_fp_na : (!from_divide && read_na_i[operand]));
@@ -430,16 +470,15 @@ module mln_issue_fp (
     assign w_flags[slot] = w_divide[slot] ? '0 : fpu_pipe_rsp_i.flags;
   end
 
-  // The FP register port serves the one W slot with an FP destination. A
-  // divide that retires leaves its rd to the completion below.
-  logic w_slot;
+  // The FP register port serves the one W slot with an FP destination, the
+  // one the forward reads. A divide that retires leaves its rd to the
+  // completion below.
   logic w_write;
   logic w_merge;
 
-  assign w_slot = !(w_i[0].valid && w_i[0].uop.rd_fp);
-  assign w_write = rd_write_i[w_slot] && w_i[w_slot].uop.rd_fp &&
-      !(w_divide[w_slot] && !rd_na_i[w_slot]);
-  assign w_merge = merge_i[w_slot] && w_i[w_slot].uop.rd_fp && !w_divide[w_slot];
+  assign w_write = rd_write_i[w_fp_slot] && w_i[w_fp_slot].uop.rd_fp &&
+      !(w_divide[w_fp_slot] && !rd_na_i[w_fp_slot]);
+  assign w_merge = merge_i[w_fp_slot] && w_i[w_fp_slot].uop.rd_fp && !w_divide[w_fp_slot];
 
   // ---------------------------------------------------------------------------
   // Divide completion
@@ -532,15 +571,15 @@ module mln_issue_fp (
   // Register port: the W slot, or the divide result when W leaves it free
   always_comb begin
     write_valid_o = w_write;
-    write_addr_o = w_i[w_slot].uop.rd;
-    write_data_o = w_value_o[w_slot];
-    write_na_o = rd_na_i[w_slot];
-    write_tag_o = rd_tag_i[w_slot];
-    take_include_o = take_include_i[w_slot];
+    write_addr_o = w_i[w_fp_slot].uop.rd;
+    write_data_o = w_value_o[w_fp_slot];
+    write_na_o = rd_na_i[w_fp_slot];
+    write_tag_o = rd_tag_i[w_fp_slot];
+    take_include_o = take_include_i[w_fp_slot];
     merge_valid_o = w_merge;
-    merge_addr_o = w_i[w_slot].uop.rd;
-    merge_data_o = w_value_o[w_slot];
-    merge_tag_o = w_i[w_slot].tag;
+    merge_addr_o = w_i[w_fp_slot].uop.rd;
+    merge_data_o = w_value_o[w_fp_slot];
+    merge_tag_o = w_i[w_fp_slot].tag;
     if (divide_write && !divide_behind) begin
       write_valid_o = 1'b1;
       write_addr_o = divide_rd;
@@ -706,11 +745,15 @@ module mln_issue_fp (
                            replay_entry_i.seq, replay_entry_i.mshr_wait,
                            replay_entry_i.mshr_index};
 
+  `MLN_ASSERT(w_fp_writer_mirrored,
+              !shadow_i |-> w_fp_writer_q.writer == w_fp_writer_now.writer &&
+              (!w_fp_writer_now.writer || w_fp_writer_q == w_fp_writer_now), clk_i, rst_ni)
   `MLN_ASSERT(one_fp_per_pair, !(fp_o[0] && fp_o[1] && take_i[1]), clk_i, rst_ni)
   `MLN_ASSERT(one_fp_writer_at_w, !(w_i[0].valid && w_i[0].uop.rd_fp && w_i[1].valid &&
               w_i[1].uop.rd_fp), clk_i, rst_ni)
   `MLN_ASSERT(divider_idle_at_send, fpu_div_valid_o |-> fpu_div_ready_i, clk_i, rst_ni)
   `MLN_ASSERT(replay_from_slot0, behind_i |-> !take_i[1], clk_i, rst_ni)
+  `MLN_ASSERT(replay_alone, behind_i |-> !fp_o[1], clk_i, rst_ni)
   `MLN_ASSERT(one_divide_retired, divide_retire |-> !(retire_i[0] && w_divide[0] && retire_i[1] &&
               w_divide[1]), clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_check
