@@ -194,6 +194,19 @@ the 512-cycle limit of the specification. A debug halt request and the end
 of a single step take the same path, as an interrupt that no enable masks
 (debug mode document).
 
+The interrupt that W may take comes from flops in the privilege unit, so the
+mode and the enables do not reach the W decision through the selection. The
+unit picks it one cycle ahead, from the values that ``mie``, ``mip``,
+``mideleg``, ``mlnerr``, the interrupt lines and the icount trigger take at
+the next edge, and from the mode, ``mstatus.MIE`` and ``mstatus.SIE`` of the
+current cycle. Only a W decision changes the mode and the global enables
+(trap, ``xret``, CSR write, debug entry or ``dret``), and every such decision
+flushes, so the registered pick is behind them only in the shadow cycle, when
+W takes nothing. From the cycle after the shadow it is exactly what a
+selection from the current state would give. An interrupt is therefore never
+taken in a mode that masks it, and it is recognised in the same cycle as
+before, so the latency is unchanged.
+
 Flush and the shadow cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1456,10 +1469,36 @@ An interrupt or a debug halt request is a level that the unit shows on
 is shown but not taken, since W holds nothing, and it is taken at the first
 valid W after, on the first instruction of the restart. It cannot be taken
 twice either. The trap taken in the decision cycle updates ``mstatus``,
-``dcsr`` and the debug mode at the end of that cycle, so in the shadow cycle
-the unit no longer shows the interrupt that trap masked or the halt request
-that debug mode now ignores, and nothing changes the privileged state in the
-shadow cycle itself.
+``dcsr`` and the debug mode at the end of that cycle. The halt request is
+masked by the debug-mode flop directly, so the shadow cycle no longer shows a
+halt request that debug mode now ignores. The interrupt pick was made with
+the old mode and may still show the interrupt that the trap masked. W takes
+nothing in the shadow cycle, and nothing changes the privileged state there,
+so the pick is right again in the next cycle. Speculation control also reads
+the request, but only while speculating, and the mode and the enables change
+only without speculation.
+
+.. list-table:: Checks of the registered interrupt request
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Property
+   * - ``pick_one_ahead``
+     - The registered pick equals the selection from this cycle's ``mip``,
+       ``mie`` and ``mideleg`` with the previous cycle's mode and global
+       enables.
+   * - ``mode_changes_flush``
+     - Outside the shadow cycle the mode, the global enables, the debug mode
+       and the step state are those of the previous cycle.
+   * - ``count_request_exact``
+     - Outside the shadow cycle the registered icount request equals the
+       icount fire of the current state.
+   * - ``shadow_keeps_interrupt``
+     - An interrupt shown in a shadow cycle whose lines and mode did not
+       change is still shown in the next cycle.
+   * - ``cover_shadow_stale_request``
+     - A shadow cycle in which the pick still reflects the old mode.
 
 Front end
 ---------

@@ -6,28 +6,29 @@
 // take. Interrupts for M are served before those delegated to S, each group in
 // the order MEI, MSI, MTI, SEI, SSI, STI, bus error. Bit 16 (bus error) is
 // delegable like the standard S-level interrupts, so sie and sip show it only
-// while mideleg delegates it.
+// while mideleg delegates it. The pick is registered: we make it one cycle
+// ahead from the next values of our own registers and the lines, with the
+// mode and global enables of the current cycle.
 module mln_priv_irq (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  mln_priv_pkg::csr_addr_t         csr_addr_i,
-    input  mln_pkg::csr_op_e                csr_op_i,
-    input  mln_pkg::xlen_t                  csr_wdata_i,
-    input  logic                            csr_write_i,
-    output logic                            csr_hit_o,
-    output mln_pkg::xlen_t                  csr_rdata_o,
-    input  logic                            irq_mtimer_i,
-    input  logic                            irq_msoft_i,
-    input  logic                            irq_mext_i,
-    input  logic                            irq_sext_i,
-    input  logic                      [1:0] bus_error_i,
-    input  mln_pkg::priv_e                  priv_i,
-    input  logic                            global_mie_i,
-    input  logic                            global_sie_i,
-    output mln_priv_pkg::irq_vector_t       mideleg_o,
-    output logic                            irq_pending_o,
-    output logic                      [4:0] irq_cause_o,
-    output logic                            wfi_wake_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  mln_priv_pkg::csr_addr_t          csr_addr_i,
+    input  mln_pkg::csr_op_e                 csr_op_i,
+    input  mln_pkg::xlen_t                   csr_wdata_i,
+    input  logic                             csr_write_i,
+    output logic                             csr_hit_o,
+    output mln_pkg::xlen_t                   csr_rdata_o,
+    input  logic                             irq_mtimer_i,
+    input  logic                             irq_msoft_i,
+    input  logic                             irq_mext_i,
+    input  logic                             irq_sext_i,
+    input  logic                       [1:0] bus_error_i,
+    input  mln_pkg::priv_e                   priv_i,
+    input  logic                             global_mie_i,
+    input  logic                             global_sie_i,
+    output mln_priv_pkg::irq_vector_t        mideleg_o,
+    output mln_priv_pkg::irq_request_t       irq_request_o,
+    output logic                             wfi_wake_o
 );
 
   import mln_pkg::*;
@@ -41,8 +42,8 @@ module mln_priv_irq (
   logic [MlnerrWidth-1:0] mlnerr_q, mlnerr_d;
 
   // Interrupt lines
-  // The lines are registered where they enter the core, so that they start
-  // no combinational path into the trap logic and the pipeline behind it.
+  // The lines are registered where they enter the core. Their only other
+  // load is the registered pick, so they start no path into W.
   logic mtimer_q;
   logic msoft_q;
   logic mext_q;
@@ -62,8 +63,9 @@ module mln_priv_irq (
     end
   end
 
-  // Pending bits as software reads them
+  // Pending bits as software reads them, and as they read next cycle
   irq_vector_t mip_value;
+  irq_vector_t mip_next;
   irq_vector_t mip_software_view;
 
   always_comb begin
@@ -75,6 +77,17 @@ module mln_priv_irq (
     mip_value[IrqSExt]     = seip_q | sext_q;
     mip_value[IrqMExt]     = mext_q;
     mip_value[IrqBusError] = |mlnerr_q;
+  end
+
+  always_comb begin
+    mip_next              = '0;
+    mip_next[IrqSSoft]    = ssip_d;
+    mip_next[IrqMSoft]    = irq_msoft_i;
+    mip_next[IrqSTimer]   = stip_d;
+    mip_next[IrqMTimer]   = irq_mtimer_i;
+    mip_next[IrqSExt]     = seip_d | irq_sext_i;
+    mip_next[IrqMExt]     = irq_mext_i;
+    mip_next[IrqBusError] = |mlnerr_d;
   end
 
   // csrrs and csrrc on mip modify the software SEIP bit alone, so their old
@@ -177,21 +190,30 @@ module mln_priv_irq (
 
   assign mideleg_o = mideleg_q;
 
-  // Selection
-  irq_vector_t pending;
-  irq_vector_t machine_set;
-  irq_vector_t supervisor_set;
-  logic machine_enabled;
-  logic supervisor_enabled;
+  // Selection, one cycle ahead
+  // The mode and the global enables change only at a W decision, and every
+  // such decision flushes. We take them from this cycle, not from their next
+  // values, to keep the trap and return decisions of W off this flop. The
+  // pick is then behind them only in the shadow cycle, when W takes nothing.
+  irq_vector_t  pending;
+  irq_vector_t  pending_next;
+  irq_request_t request_d;
+  irq_request_t request_q;
 
   assign pending = mip_value & mie_q;
-  assign machine_enabled = (priv_i != PrivM) || global_mie_i;
-  assign supervisor_enabled = (priv_i == PrivU) || ((priv_i == PrivS) && global_sie_i);
-  assign machine_set = machine_enabled ? (pending & ~mideleg_q) : '0;
-  assign supervisor_set = supervisor_enabled ? (pending & mideleg_q) : '0;
+  assign pending_next = mip_next & mie_d;
+  assign request_d = irq_select(pending_next, mideleg_d, priv_i, global_mie_i, global_sie_i);
 
-  assign irq_pending_o = |machine_set || |supervisor_set;
-  assign irq_cause_o = (|machine_set) ? irq_highest(machine_set) : irq_highest(supervisor_set);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // What a pick from an empty set gives
+      request_q <= '{valid: 1'b0, cause: irq_highest('0)};
+    end else begin
+      request_q <= request_d;
+    end
+  end
+
+  assign irq_request_o = request_q;
   assign wfi_wake_o = |pending;
 
   // Invariants
@@ -203,11 +225,14 @@ module mln_priv_irq (
 
   `MLN_ASSERT(mie_legal, (mie_q & ~MieWritable) == '0, clk_i, rst_ni)
   `MLN_ASSERT(mideleg_legal, (mideleg_q & ~MidelegWritable) == '0, clk_i, rst_ni)
-  `MLN_ASSERT(pending_wakes, irq_pending_o |-> wfi_wake_o, clk_i, rst_ni)
-  `MLN_ASSERT(cause_is_pending, irq_pending_o |-> pending_wide[irq_cause_o], clk_i, rst_ni)
-  `MLN_ASSERT(m_keeps_own, irq_pending_o && priv_i == PrivM |-> !mideleg_wide[irq_cause_o], clk_i,
-              rst_ni)
+  `MLN_ASSERT(pending_wakes, request_q.valid |-> wfi_wake_o, clk_i, rst_ni)
+  `MLN_ASSERT(cause_is_pending, request_q.valid |-> pending_wide[request_q.cause], clk_i, rst_ni)
+  `MLN_ASSERT(m_keeps_own, request_q.valid && mideleg_wide[request_q.cause] |-> $past(priv_i)
+                           != PrivM, clk_i, rst_ni)
+  `MLN_ASSERT(pick_one_ahead, request_q == irq_select(pending, mideleg_q, $past(priv_i),
+                                                      $past(global_mie_i), $past(global_sie_i)),
+              clk_i, rst_ni)
   `MLN_ASSERT(bus_error_recorded, |bus_error_i |=> |mlnerr_q, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(irq_pending_known, irq_pending_o, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(request_known, request_q, clk_i, rst_ni)
 
 endmodule

@@ -202,6 +202,34 @@ package mln_priv_pkg;
     return cause;
   endfunction
 
+  // Interrupt to take and its cause
+  typedef struct packed {
+    logic                  valid;
+    logic [CauseWidth-1:0] cause;
+  } irq_request_t;
+
+  // Pending, enabled interrupts that the mode lets through. M-level ones
+  // are taken below M or with mstatus.MIE, delegated ones in U, or in S with
+  // mstatus.SIE, and the M group goes first.
+  function automatic irq_request_t irq_select(irq_vector_t pending, irq_vector_t delegated,
+                                              mln_pkg::priv_e priv, logic global_mie,
+                                              logic global_sie);
+    irq_request_t request;
+    irq_vector_t machine_set;
+    irq_vector_t supervisor_set;
+    logic machine_enabled;
+    logic supervisor_enabled;
+
+    machine_enabled = (priv != mln_pkg::PrivM) || global_mie;
+    supervisor_enabled = (priv == mln_pkg::PrivU) || ((priv == mln_pkg::PrivS) && global_sie);
+    machine_set = machine_enabled ? (pending & ~delegated) : '0;
+    supervisor_set = supervisor_enabled ? (pending & delegated) : '0;
+
+    request.valid = |machine_set || |supervisor_set;
+    request.cause = (|machine_set) ? irq_highest(machine_set) : irq_highest(supervisor_set);
+    return request;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // dcsr
   // ---------------------------------------------------------------------------

@@ -559,6 +559,7 @@ module mln_priv_tb;
     @(negedge clk);
     mret = 1'b0;
     check("ctx tvm", ctx.tvm, 1'b1);
+    shadow_cycle();
     expect_illegal("satp from S with TVM", Satp, 1'b0);
     back_to_m();
     csr_write(Mstatus, '0);
