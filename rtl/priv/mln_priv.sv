@@ -163,7 +163,7 @@ module mln_priv #(
   // Triggers
   logic count_fire;
   logic count_fire_debug;
-  logic count_request;
+  logic count_fire_next;
   logic count_active;
   logic status_trap;
   trap_req_t trap_req;
@@ -186,7 +186,7 @@ module mln_priv #(
       .cfg_o             (trigger_cfg_o),
       .count_fire_o      (count_fire),
       .count_fire_debug_o(count_fire_debug),
-      .count_request_o   (count_request),
+      .count_fire_next_o (count_fire_next),
       .count_active_o    (count_active)
   );
 
@@ -212,7 +212,7 @@ module mln_priv #(
   pc_t dpc;
   pc_t status_xret_pc;
   priv_e resume_priv;
-  irq_request_t irq_request;
+  irq_request_t irq_next;
   logic irq_block_wake;
   trap_req_t status_trap_req;
 
@@ -233,8 +233,8 @@ module mln_priv #(
       .priv_i             (priv),
       .dret_i             (dret),
       .retired_i          (instret_i != '0),
-      .irq_pending_i      (irq_request.valid || count_request),
-      .irq_cause_i        (count_request ? TriggerCountCause : irq_request.cause),
+      .irq_next_pending_i (irq_next.valid || count_fire_next),
+      .irq_next_cause_i   (count_fire_next ? TriggerCountCause : irq_next.cause),
       .irq_wake_i         (irq_block_wake),
       .irq_pending_o      (irq_pending_o),
       .irq_cause_o        (irq_cause_o),
@@ -312,7 +312,7 @@ module mln_priv #(
       .global_mie_i (global_mie),
       .global_sie_i (global_sie),
       .mideleg_o    (mideleg),
-      .irq_request_o(irq_request),
+      .irq_next_o   (irq_next),
       .wfi_wake_o   (irq_block_wake)
   );
 
@@ -453,21 +453,24 @@ module mln_priv #(
   `MLN_ASSERT(shadow_keeps_state, flush_i |=> $stable(
               {csr_ctx_o.priv, csr_ctx_o.satp, csr_ctx_o.pmp, csr_ctx_o.debug_mode}), clk_i, rst_ni)
   `MLN_ASSERT(shadow_keeps_halt, flush_i && irq_pending_o && (irq_cause_o == DebugHaltCause) &&
-              debug_req_i |=> irq_pending_o && (irq_cause_o == DebugHaltCause), clk_i, rst_ni)
+              debug_req_i && !debug_mode && $stable(debug_mode) |=> irq_pending_o &&
+              (irq_cause_o == DebugHaltCause), clk_i, rst_ni)
   `MLN_ASSERT(shadow_keeps_interrupt, flush_i && irq_pending_o && $stable(
               {irq_mtimer_i, irq_msoft_i, irq_mext_i, irq_sext_i, bus_error_i}) && $stable(
-              {priv, global_mie, global_sie}) |=> irq_pending_o, clk_i, rst_ni)
-  `MLN_COVER(cover_shadow_irq_arrives, flush_i && irq_request.valid && !$past(irq_request.valid),
-             clk_i, rst_ni)
+              {priv, global_mie, global_sie, debug_mode, debug_step}) |=> irq_pending_o, clk_i,
+              rst_ni)
+  `MLN_COVER(cover_shadow_irq_arrives, flush_i && irq_pending_o && !$past(irq_pending_o), clk_i,
+             rst_ni)
 
-  // Registered requests
-  // The interrupt pick and the icount request are made a cycle ahead with the
-  // mode of that cycle. They are exact whenever W can take them, because only
-  // a W decision changes the mode and every W decision that does so flushes.
+  // Registered request
+  // The interrupt pick, the icount request and the halt request are made a
+  // cycle ahead with the mode of that cycle. They are exact whenever W can
+  // take them, because only a W decision changes the mode and every W
+  // decision that does so flushes.
   `MLN_ASSERT(mode_changes_flush, !flush_i |-> $stable(
               {priv, global_mie, global_sie, debug_mode, debug_step}), clk_i, rst_ni)
-  `MLN_ASSERT(count_request_exact, !flush_i |-> count_request == count_fire, clk_i, rst_ni)
-  `MLN_COVER(cover_shadow_stale_request, flush_i && irq_request.valid && !$stable(
+  `MLN_ASSERT(count_request_exact, !flush_i |-> $past(count_fire_next) == count_fire, clk_i, rst_ni)
+  `MLN_COVER(cover_shadow_stale_request, flush_i && irq_pending_o && !$stable(
              {priv, global_mie, global_sie}), clk_i, rst_ni)
   `MLN_COVER(cover_shadow_halt_arrives, flush_i && debug_req_i && !$past(debug_req_i), clk_i, rst_ni)
 

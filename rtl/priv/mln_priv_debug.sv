@@ -8,7 +8,10 @@
 // enters debug mode (halt, step, ebreak with dcsr.ebreak*, trigger action 1)
 // or, once in debug mode, only redirects to the debug module; in both cases
 // the status CSRs are left alone. dret leaves debug mode and arms the step.
-// dcsr.mprven reads 0, so loads and stores in debug mode ignore MPRV. With
+// The request to W comes from our own flops. It is made a cycle ahead from
+// the next halt request, step state and interrupt pick, with the debug mode
+// and step masks of the current cycle, which change only at a W decision
+// that flushes. dcsr.mprven reads 0, so loads and stores in debug mode ignore MPRV. With
 // MPRV applied, a halt taken while M-mode code runs with MPRV and a lower MPP
 // would translate the ROM's accesses to the debug module and fault for good.
 module mln_priv_debug (
@@ -31,9 +34,9 @@ module mln_priv_debug (
     input logic               dret_i,
     input logic               retired_i,
 
-    // Interrupts as the interrupt block picks them, and as W sees them
-    input  logic       irq_pending_i,
-    input  logic [4:0] irq_cause_i,
+    // Interrupt for the next cycle as the other blocks pick it, and as W sees it
+    input  logic       irq_next_pending_i,
+    input  logic [4:0] irq_next_cause_i,
     input  logic       irq_wake_i,
     output logic       irq_pending_o,
     output logic [4:0] irq_cause_o,
@@ -145,14 +148,16 @@ module mln_priv_debug (
   assign debug_target = debug_mode_q || is_halt || is_trigger || is_ebreak;
   assign trap_pc_o = (!debug_mode_q || trap_req_i.ebreak) ? dm_halt_addr_i : dm_exception_addr_i;
 
-  // Pending halt and interrupt masking
-  logic debug_pending;
+  // Request to W, registered
+  logic debug_pending_next;
   logic interrupts_enabled;
+  logic irq_pending_q, irq_pending_d;
+  logic [4:0] irq_cause_q, irq_cause_d;
 
-  assign debug_pending = (halt_request_q && !debug_mode_q) || step_done_q;
+  assign debug_pending_next = (debug_req_i && !debug_mode_q) || step_done_d;
   assign interrupts_enabled = !debug_mode_q && !(step_active_q && !dcsr_q.stepie);
-  assign irq_pending_o = debug_pending || (irq_pending_i && interrupts_enabled);
-  assign irq_cause_o = debug_pending ? DebugHaltCause : irq_cause_i;
+  assign irq_pending_d = debug_pending_next || (irq_next_pending_i && interrupts_enabled);
+  assign irq_cause_d = debug_pending_next ? DebugHaltCause : irq_next_cause_i;
 
   // wfi completes at once while a halt is requested, in debug mode and in a step
   assign wfi_wake_o = irq_wake_i || halt_request_q || debug_mode_q || step_active_q;
@@ -217,6 +222,8 @@ module mln_priv_debug (
       debug_mode_q  <= 1'b0;
       step_active_q <= 1'b0;
       step_done_q   <= 1'b0;
+      irq_pending_q <= 1'b0;
+      irq_cause_q   <= '0;
     end else begin
       dcsr_q        <= dcsr_d;
       dpc_q         <= dpc_d;
@@ -225,9 +232,13 @@ module mln_priv_debug (
       debug_mode_q  <= debug_mode_d;
       step_active_q <= step_active_d;
       step_done_q   <= step_done_d;
+      irq_pending_q <= irq_pending_d;
+      irq_cause_q   <= irq_cause_d;
     end
   end
 
+  assign irq_pending_o   = irq_pending_q;
+  assign irq_cause_o     = irq_cause_q;
   assign target_o        = debug_target;
   assign dpc_o           = {dpc_q, 1'b0};
   assign resume_priv_o   = dcsr_q.prv;
@@ -249,6 +260,8 @@ module mln_priv_debug (
   `MLN_ASSERT(step_cause_after_step, enter_o && cause_o == DebugCauseStep |-> step_done_q, clk_i,
               rst_ni)
   `MLN_ASSERT_KNOWN(debug_mode_known, debug_mode_q, clk_i, rst_ni)
+  `MLN_ASSERT(halt_shown, (halt_request_q && !debug_mode_q) || step_done_q |-> irq_pending_o &&
+              (irq_cause_o == DebugHaltCause) || $past(debug_mode_q) != debug_mode_q, clk_i, rst_ni)
   `MLN_COVER(halt_and_step_together, halt_request_q && step_done_q, clk_i, rst_ni)
 
 endmodule

@@ -6,9 +6,9 @@
 // take. Interrupts for M are served before those delegated to S, each group in
 // the order MEI, MSI, MTI, SEI, SSI, STI, bus error. Bit 16 (bus error) is
 // delegable like the standard S-level interrupts, so sie and sip show it only
-// while mideleg delegates it. The pick is registered: we make it one cycle
-// ahead from the next values of our own registers and the lines, with the
-// mode and global enables of the current cycle.
+// while mideleg delegates it. We make the pick one cycle ahead, from the next
+// values of our own registers and the lines with the mode and global enables
+// of the current cycle, and the debug block registers it.
 module mln_priv_irq (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -27,7 +27,7 @@ module mln_priv_irq (
     input  logic                             global_mie_i,
     input  logic                             global_sie_i,
     output mln_priv_pkg::irq_vector_t        mideleg_o,
-    output mln_priv_pkg::irq_request_t       irq_request_o,
+    output mln_priv_pkg::irq_request_t       irq_next_o,
     output logic                             wfi_wake_o
 );
 
@@ -43,7 +43,8 @@ module mln_priv_irq (
 
   // Interrupt lines
   // The lines are registered where they enter the core. Their only other
-  // load is the registered pick, so they start no path into W.
+  // load is the pick for the next cycle, which is registered too, so they
+  // start no path into W.
   logic mtimer_q;
   logic msoft_q;
   logic mext_q;
@@ -190,49 +191,39 @@ module mln_priv_irq (
 
   assign mideleg_o = mideleg_q;
 
-  // Selection, one cycle ahead
+  // Selection for the next cycle
   // The mode and the global enables change only at a W decision, and every
   // such decision flushes. We take them from this cycle, not from their next
-  // values, to keep the trap and return decisions of W off this flop. The
-  // pick is then behind them only in the shadow cycle, when W takes nothing.
-  irq_vector_t  pending;
-  irq_vector_t  pending_next;
-  irq_request_t request_d;
-  irq_request_t request_q;
+  // values, to keep the trap and return decisions of W off the request flop.
+  // The pick is then behind them only in the shadow cycle, when W takes
+  // nothing.
+  irq_vector_t pending;
+  irq_vector_t pending_next;
 
   assign pending = mip_value & mie_q;
   assign pending_next = mip_next & mie_d;
-  assign request_d = irq_select(pending_next, mideleg_d, priv_i, global_mie_i, global_sie_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      // What a pick from an empty set gives
-      request_q <= '{valid: 1'b0, cause: irq_highest('0)};
-    end else begin
-      request_q <= request_d;
-    end
-  end
-
-  assign irq_request_o = request_q;
+  assign irq_next_o = irq_select(pending_next, mideleg_d, priv_i, global_mie_i, global_sie_i);
   assign wfi_wake_o = |pending;
 
   // Invariants
-  logic [31:0] pending_wide;
-  logic [31:0] mideleg_wide;
+  logic [31:0] pending_next_wide;
+  logic [31:0] mideleg_next_wide;
 
-  assign pending_wide = 32'(pending);
-  assign mideleg_wide = 32'(mideleg_q);
+  assign pending_next_wide = 32'(pending_next);
+  assign mideleg_next_wide = 32'(mideleg_d);
 
   `MLN_ASSERT(mie_legal, (mie_q & ~MieWritable) == '0, clk_i, rst_ni)
   `MLN_ASSERT(mideleg_legal, (mideleg_q & ~MidelegWritable) == '0, clk_i, rst_ni)
-  `MLN_ASSERT(pending_wakes, request_q.valid |-> wfi_wake_o, clk_i, rst_ni)
-  `MLN_ASSERT(cause_is_pending, request_q.valid |-> pending_wide[request_q.cause], clk_i, rst_ni)
-  `MLN_ASSERT(m_keeps_own, request_q.valid && mideleg_wide[request_q.cause] |-> $past(priv_i)
-                           != PrivM, clk_i, rst_ni)
-  `MLN_ASSERT(pick_one_ahead, request_q == irq_select(pending, mideleg_q, $past(priv_i),
-                                                      $past(global_mie_i), $past(global_sie_i)),
+  `MLN_ASSERT(pick_one_ahead, $past(irq_next_o) == irq_select(pending, mideleg_q, $past(priv_i),
+                                                              $past(global_mie_i),
+                                                              $past(global_sie_i)), clk_i, rst_ni)
+  `MLN_ASSERT(next_pick_pending, irq_next_o.valid |-> |pending_next, clk_i, rst_ni)
+  `MLN_ASSERT(next_cause_pending, irq_next_o.valid |-> pending_next_wide[irq_next_o.cause], clk_i,
+              rst_ni)
+  `MLN_ASSERT(m_keeps_own,
+              irq_next_o.valid && (priv_i == PrivM) |-> !mideleg_next_wide[irq_next_o.cause],
               clk_i, rst_ni)
   `MLN_ASSERT(bus_error_recorded, |bus_error_i |=> |mlnerr_q, clk_i, rst_ni)
-  `MLN_ASSERT_KNOWN(request_known, request_q, clk_i, rst_ni)
+  `MLN_ASSERT_KNOWN(next_pick_known, irq_next_o, clk_i, rst_ni)
 
 endmodule

@@ -7,7 +7,8 @@
 // and tcontrol.mte folded in, and set hit0 the cycle after a trigger trap by
 // comparing its tval again with the triggers of the kind of access that
 // trapped. A spent icount raises a request that W takes like an interrupt,
-// which we register from the next pending bit like the interrupt pick.
+// and we also give it for the next cycle, so that it can be registered with
+// the interrupt pick.
 module mln_priv_trigger (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,7 +29,7 @@ module mln_priv_trigger (
     output mln_pkg::trigger_cfg_t cfg_o,
     output logic                  count_fire_o,
     output logic                  count_fire_debug_o,
-    output logic                  count_request_o,
+    output logic                  count_fire_next_o,
     output logic                  count_active_o
 );
 
@@ -296,7 +297,6 @@ module mln_priv_trigger (
   // Only the pending bit changes without a flush, so the other terms come
   // from this cycle.
   logic [NumTriggers-1:0] fire_next;
-  logic count_request_q;
 
   always_comb begin
     for (int index = 0; index < NumTriggers; index++) begin
@@ -308,7 +308,7 @@ module mln_priv_trigger (
   assign count_fire_o = |fire;
   assign count_fire_debug_o = |fire_debug;
   assign count_active_o = |(counting | fire);
-  assign count_request_o = count_request_q;
+  assign count_fire_next_o = |fire_next;
   assign count_taken = trap_req_i.valid && trap_req_i.is_interrupt &&
       (trap_req_i.cause == TriggerCountCause);
 
@@ -428,7 +428,6 @@ module mln_priv_trigger (
       load_q              <= '0;
       store_q             <= '0;
       trap_into_machine_q <= 1'b0;
-      count_request_q     <= 1'b0;
       record_q            <= 1'b0;
       record_tval_q       <= '0;
       record_armed_q      <= '0;
@@ -443,7 +442,6 @@ module mln_priv_trigger (
       load_q              <= load_d;
       store_q             <= store_d;
       trap_into_machine_q <= status_trap_i;
-      count_request_q     <= |fire_next;
       record_q            <= trigger_trap;
       record_tval_q       <= trap_req_i.tval;
       record_armed_q      <= record_armed_d;
