@@ -194,18 +194,19 @@ the 512-cycle limit of the specification. A debug halt request and the end
 of a single step take the same path, as an interrupt that no enable masks
 (debug mode document).
 
-The interrupt that W may take comes from flops in the privilege unit, so the
-mode and the enables do not reach the W decision through the selection. The
-unit picks it one cycle ahead, from the values that ``mie``, ``mip``,
-``mideleg``, ``mlnerr``, the interrupt lines and the icount trigger take at
-the next edge, and from the mode, ``mstatus.MIE`` and ``mstatus.SIE`` of the
-current cycle. Only a W decision changes the mode and the global enables
-(trap, ``xret``, CSR write, debug entry or ``dret``), and every such decision
-flushes, so the registered pick is behind them only in the shadow cycle, when
-W takes nothing. From the cycle after the shadow it is exactly what a
-selection from the current state would give. An interrupt is therefore never
-taken in a mode that masks it, and it is recognised in the same cycle as
-before, so the latency is unchanged.
+The request that W may take (``irq_pending_o`` and ``irq_cause_o``) comes
+from flops in the privilege unit, so the mode and the enables do not reach
+the W decision through the selection. The unit makes the request one cycle
+ahead. It uses the values that ``mie``, ``mip``, ``mideleg``, ``mlnerr``,
+the interrupt lines, the icount trigger, the halt request and the end of a
+step take at the next edge, and the mode, ``mstatus.MIE``, ``mstatus.SIE``,
+the debug mode and the step masks of the current cycle. Only a W decision
+changes the second group (trap, ``xret``, CSR write, debug entry or
+``dret``), and every such decision flushes, so the registered request is
+behind it only in the shadow cycle, when W takes nothing. From the cycle
+after the shadow it is exactly what a selection from the current state would
+give. An interrupt is therefore never taken in a mode that masks it, and it
+is recognised in the same cycle as before, so the latency is unchanged.
 
 Flush and the shadow cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1469,12 +1470,11 @@ An interrupt or a debug halt request is a level that the unit shows on
 is shown but not taken, since W holds nothing, and it is taken at the first
 valid W after, on the first instruction of the restart. It cannot be taken
 twice either. The trap taken in the decision cycle updates ``mstatus``,
-``dcsr`` and the debug mode at the end of that cycle. The halt request is
-masked by the debug-mode flop directly, so the shadow cycle no longer shows a
-halt request that debug mode now ignores. The interrupt pick was made with
-the old mode and may still show the interrupt that the trap masked. W takes
-nothing in the shadow cycle, and nothing changes the privileged state there,
-so the pick is right again in the next cycle. Speculation control also reads
+``dcsr`` and the debug mode at the end of that cycle. The request shown in
+the shadow cycle was made with the old state, so it may still show the
+interrupt that the trap masked or the halt request that debug mode now
+ignores. W takes nothing in the shadow cycle, and nothing changes the
+privileged state there, so the request is right again in the next cycle. Speculation control also reads
 the request, but only while speculating, and the mode and the enables change
 only without speculation.
 
@@ -1485,20 +1485,24 @@ only without speculation.
    * - Assertion
      - Property
    * - ``pick_one_ahead``
-     - The registered pick equals the selection from this cycle's ``mip``,
-       ``mie`` and ``mideleg`` with the previous cycle's mode and global
-       enables.
+     - The previous cycle's pick for the next cycle equals the selection from
+       this cycle's ``mip``, ``mie`` and ``mideleg`` with the previous cycle's
+       mode and global enables.
+   * - ``halt_shown``
+     - A pending halt request or finished step is shown as the halt cause
+       unless the debug mode changed at the last edge.
    * - ``mode_changes_flush``
      - Outside the shadow cycle the mode, the global enables, the debug mode
        and the step state are those of the previous cycle.
    * - ``count_request_exact``
-     - Outside the shadow cycle the registered icount request equals the
-       icount fire of the current state.
+     - Outside the shadow cycle the previous cycle's icount request for the
+       next cycle equals the icount fire of the current state.
    * - ``shadow_keeps_interrupt``
-     - An interrupt shown in a shadow cycle whose lines and mode did not
-       change is still shown in the next cycle.
+     - An interrupt shown in a shadow cycle whose lines, mode and debug state
+       did not change is still shown in the next cycle. ``shadow_keeps_halt``
+       holds the same for a halt request.
    * - ``cover_shadow_stale_request``
-     - A shadow cycle in which the pick still reflects the old mode.
+     - A shadow cycle in which the request still reflects the old mode.
 
 Front end
 ---------

@@ -396,6 +396,21 @@ merged in, before the front end's part of the change was merged.
        unit's E1 operands are flops inside the execution unit.
      - ``make synth-unit PNR_UNIT=exu_top`` and ``make pnr`` with no
        port-budget miss.
+   * - T6
+     - The interrupt selection ran from the privilege-mode flop through the
+       enables by mode, the delegation and the priority into
+       ``irq_pending_o``, about 460 ps inside the privilege unit ahead of the
+       W decision, and started most failing paths of the whole-core
+       synthesis (decode at -263.5 ps).
+     - high
+     - The request to W is registered. It is made a cycle ahead from the
+       next values of the interrupt registers, lines, icount, halt request
+       and step state, and from the current mode and enables, which only a
+       flushing W decision changes. It is stale only in the shadow cycle.
+     - ``make synth-unit PNR_UNIT=priv`` (outputs from flops), the
+       assertions ``pick_one_ahead``, ``mode_changes_flush`` and
+       ``count_request_exact``, ``make unit-priv``, and the interrupt, halt,
+       step and shadow-cycle programs under every policy.
 
    * - S1
      - The multiply-add result was written one cycle after W, whether or not

@@ -1146,6 +1146,112 @@ The unit has 28,873 cells and 3,250 flops after the change (28,545 and
      - ``trap_req_i[133]``
      - ``u_status.stval_q[22]/D``
 
+Registered interrupt request
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the whole-core ``make synth`` of revision d7166b0 most failing endpoints
+(1,511 of the 1,517 in the decode unit at -263.5 ps, and the worst of
+``regstate_fp``, ``spec``, ``regstate_int``, ``priv`` and ``issue``) start
+at the mode flop ``u_status.priv_o[0]``. The path runs through about 460 ps
+of the interrupt selection inside the unit (enables by mode, delegation and
+priority) and leaves on ``irq_pending_o`` and ``irq_cause_o`` at 542 ps, then
+through the W decision in ``mln_issue_retire`` and on into issue and decode.
+The unit now registers the request and makes it one cycle ahead (design
+document, "Flush and the shadow cycle"), so both outputs leave from flops in
+``mln_priv_debug``. Nothing else on the path changed.
+
+``make synth-unit PNR_UNIT=priv`` gives these figures before (revision
+d7166b0) and after (revision e906c00). The first slack of the interrupt
+outputs is from the mode flop, the second from the request flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+     - Contents after
+   * - Flop to ``irq_cause_o``
+     - 932
+     - 1,382
+     - request flop and the output load
+   * - Flop to ``irq_pending_o``
+     - 961
+     - 1,382
+     - request flop and the output load
+   * - ``trap_req_i`` to ``trap_pc_o``
+     - -134
+     - -165
+     - unchanged logic
+   * - ``trap_req_i`` to ``debug_entry_o``
+     - 53
+     - 15
+     - unchanged logic
+   * - ``csr_req_i`` to ``csr_illegal_o``
+     - 261
+     - 269
+     - unchanged logic
+   * - Flop to flop
+     - 1,635
+     - 1,616
+     - CSR address decode into the CSR registers
+
+The interrupt outputs arrive at 118 ps instead of 568 ps. The trap vector
+and debug entry paths were not changed, and their slack moves by up to 45 ps
+between runs of different RTL because the mapping of the whole unit
+changes. An intermediate version that registered only the pick of
+``mln_priv_irq`` left the debug-mode masks on the outputs and reached 1,199
+ps. The unit has 27,769 cells and 3,268 flops after the change (28,873 and
+3,250 before).
+
+.. list-table:: Ten worst paths of ``priv`` with the registered request
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Slack (ps)
+     - From
+     - To
+   * - -165
+     - ``trap_req_i[133]``
+     - ``trap_pc_o[35]``
+   * - 15
+     - ``trap_req_i[133]``
+     - ``debug_entry_o``
+   * - 87
+     - ``trap_req_i[133]``
+     - ``debug_cause_o[2]``
+   * - 175
+     - ``flush_i``
+     - ``xret_pc_o[10]``
+   * - 269
+     - ``csr_req_i[0]``
+     - ``csr_illegal_o``
+   * - 298
+     - ``flush_i``
+     - ``csr_tlb_flush_o``
+   * - 743
+     - ``csr_addr_q[1]/QN``
+     - ``csr_rdata_o[6]``
+   * - 783
+     - ``trap_req_i[133]``
+     - ``u_status.stvec_q[32]/D``
+   * - 789
+     - ``trap_req_i[133]``
+     - ``u_status.sepc_q[10]/D``
+   * - 789
+     - ``trap_req_i[133]``
+     - ``u_status.scause_q[0]/D``
+
+We did not run the whole-core ``make synth`` on this revision. If the
+outputs arrive about 450 ps earlier in the core as they do in the unit, the
+decode path above ends between +160 and +190 ps, and the other paths that start at the
+mode flop gain the same. Those endpoints are then limited by their next
+worst start points, which this estimate does not cover. The next output of
+the unit that depends on the mode is the speculation policy in
+``csr_ctx_o`` (``count_active`` through the trigger mode checks), which
+arrives at 499 ps.
+
 Synthesis of the FPU sub-units
 ------------------------------
 
