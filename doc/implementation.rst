@@ -1156,7 +1156,10 @@ at the mode flop ``u_status.priv_o[0]``. The path runs through about 460 ps
 of the interrupt selection inside the unit (enables by mode, delegation and
 priority) and leaves on ``irq_pending_o`` and ``irq_cause_o`` at 542 ps, then
 through the W decision in ``mln_issue_retire`` and on into issue and decode.
-The unit now registers the request and makes it one cycle ahead (design
+Every path of that report that starts at the mode flop leaves the unit
+through the same gate at 541.6 ps, whatever unit it ends in (decode, issue,
+execution unit, both register states, speculation control, LSU, MMU, the
+hpm counters and the trace port). The unit now registers the request and makes it one cycle ahead (design
 document, "Flush and the shadow cycle"), so both outputs leave from flops in
 ``mln_priv_debug``. Nothing else on the path changed.
 
@@ -1242,6 +1245,31 @@ ps. The unit has 27,769 cells and 3,268 flops after the change (28,873 and
    * - 789
      - ``trap_req_i[133]``
      - ``u_status.scause_q[0]/D``
+
+The request is recognised in the same cycle as before. The self-checking
+``irq_latency`` program (large build, exclusive policy at fixed latency with
+seed 1, simultaneous policy at random latency with seed 2) takes its four
+interrupts 2, 5, 2 and 4 cycles after the input rises, a worst of 5 cycles
+against the specification's 512, and runs for the same number of cycles
+(5,787 and 4,918) on revisions d7166b0 and e906c00. ``debug_halt_latency``
+gives a worst halt latency of 5 cycles on both.
+
+On revision e906c00 ``make unit-priv`` passes its 2,620 checks. These
+top-level runs pass with every assertion enabled, ``mode_changes_flush``
+and ``count_request_exact`` included:
+
+* ``make tb-run`` with seed 1 at fixed latency, under the three policies of
+  the large build and the two of the small build: ``irq_clint``,
+  ``pipe_irq_stalls``, ``trap_deleg``, ``csr_access``, ``pipe_priv_modes``,
+  ``illegal_insn``, ``flush_shadow_csr`` and ``review_t2_io_behind_trap``
+  (40 runs).
+* The suite runs of ``irq_latency``, ``spec_irq_reexecute``,
+  ``flush_shadow_irq``, ``flush_shadow_halt`` and ``review_s7_step_miss``
+  in both builds, and of ``debug_halt_latency``, ``debug_step``,
+  ``debug_dmode``, ``debug_xret``, ``trig_icount``,
+  ``debug_cause_priority``, ``debug_halt_miss``, ``debug_step_miss``,
+  ``debug_halt_reexecute`` and ``debug_ebreak`` in the large build, with
+  their cover-point requirements (30 runs).
 
 We did not run the whole-core ``make synth`` on this revision. If the
 outputs arrive about 450 ps earlier in the core as they do in the unit, the
