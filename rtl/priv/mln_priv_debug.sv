@@ -11,9 +11,10 @@
 // The request to W comes from our own flops. It is made a cycle ahead from
 // the next halt request, step state and interrupt pick, with the debug mode
 // and step masks of the current cycle, which change only at a W decision
-// that flushes. dcsr.mprven reads 0, so loads and stores in debug mode ignore MPRV. With
-// MPRV applied, a halt taken while M-mode code runs with MPRV and a lower MPP
-// would translate the ROM's accesses to the debug module and fault for good.
+// that flushes. dcsr.mprven reads 0, so loads and stores in debug mode
+// ignore MPRV. With MPRV applied, a halt taken while M-mode code runs with
+// MPRV and a lower MPP would translate the ROM's accesses to the debug module
+// and fault for good.
 module mln_priv_debug (
     input  logic                    clk_i,
     input  logic                    rst_ni,
