@@ -6,7 +6,9 @@
 // We register the enables for fetch and the LSU with the privilege, debug mode
 // and tcontrol.mte folded in, and set hit0 the cycle after a trigger trap by
 // comparing its tval again with the triggers of the kind of access that
-// trapped. A spent icount raises a request that W takes like an interrupt.
+// trapped. A spent icount raises a request that W takes like an interrupt,
+// and we also give it for the next cycle, so that it can be registered with
+// the interrupt pick.
 module mln_priv_trigger (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -27,6 +29,7 @@ module mln_priv_trigger (
     output mln_pkg::trigger_cfg_t cfg_o,
     output logic                  count_fire_o,
     output logic                  count_fire_debug_o,
+    output logic                  count_fire_next_o,
     output logic                  count_active_o
 );
 
@@ -291,9 +294,21 @@ module mln_priv_trigger (
     end
   end
 
+  // Only the pending bit changes without a flush, so the other terms come
+  // from this cycle.
+  logic [NumTriggers-1:0] fire_next;
+
+  always_comb begin
+    for (int index = 0; index < NumTriggers; index++) begin
+      fire_next[index] = IcountTriggers[index] && (trigger_q[index].kind == TypeIcount) &&
+          allowed[index] && trigger_d[index].pending;
+    end
+  end
+
   assign count_fire_o = |fire;
   assign count_fire_debug_o = |fire_debug;
   assign count_active_o = |(counting | fire);
+  assign count_fire_next_o = |fire_next;
   assign count_taken = trap_req_i.valid && trap_req_i.is_interrupt &&
       (trap_req_i.cause == TriggerCountCause);
 
