@@ -1074,6 +1074,7 @@ module mln_mmu_tb;
     if (rsp.ad_needed || rsp.paddr != 40'h9567b000 || !pte[7]) fail("write did not set D");
 
     walk_cache_directed();
+    walk_cache_replacement_directed();
     flush_during_read_directed();
     replace_directed();
   endtask
@@ -1255,6 +1256,52 @@ module mln_mmu_tb;
     flush_now(1'b0, 1'b0, cousin_vaddr, 1);
     translate(cousin_vaddr, AccessRead, 0, rsp);
     if (rsp.paddr != 40'h9a004000) fail("address flush kept a walk-cache path");
+  endtask
+
+  // A full walk cache gives up the paths it filled first. Cold walks under
+  // four unused root slots fill its eight entries with a level-1 and a
+  // level-0 path each, and a fifth replaces two entries. A walk beside the
+  // fourth slot must still find both its paths, and one beside the first
+  // must find neither.
+  task automatic walk_cache_replacement_directed();
+    longint unsigned slots = 5;
+    longint unsigned first_slot = 10;
+    longint unsigned leaf_addr;
+    int unsigned reads;
+    dtlb_rsp_t rsp;
+    bit mapped = 1;
+    bit [63:0] leaf = PteValid | PteRead | PteAccessed | PteDirty;
+
+    mapping_space = 1;
+    for (longint unsigned slot = 0; slot < slots; slot++) begin
+      for (longint unsigned page = 0; page < 2; page++) begin
+        mapped &= map_page(roots[1], 2, make_vaddr(first_slot + slot, 0, page, 0), 0,
+                           leaf | ((64'h9d000 + 2 * slot + page) << 10), RegionNormal,
+                           leaf_addr);
+      end
+    end
+    if (!mapped) fail("walk-cache replacement pages could not be mapped");
+    set_context(1, PrivS, PrivS, 1'b0, 1'b0);
+    flush_now(1'b1, 1'b1, 0, 0);
+
+    for (longint unsigned slot = 0; slot < slots; slot++) begin
+      reads = ptw_reads;
+      translate(make_vaddr(first_slot + slot, 0, 0, 0), AccessRead, 0, rsp);
+      if (ptw_reads - reads != 3)
+        fail($sformatf("cold walk %0d read %0d PTEs", slot, ptw_reads - reads));
+    end
+
+    reads = ptw_reads;
+    translate(make_vaddr(first_slot + 3, 0, 1, 0), AccessRead, 0, rsp);
+    if (ptw_reads - reads != 1)
+      fail($sformatf("walk beside the fourth slot read %0d PTEs, a newer path was replaced",
+                     ptw_reads - reads));
+    if (rsp.paddr != 40'h9d007000) fail("walk beside the fourth slot gave a wrong page");
+    reads = ptw_reads;
+    translate(make_vaddr(first_slot, 0, 1, 0), AccessRead, 0, rsp);
+    if (ptw_reads - reads != 3)
+      fail($sformatf("walk beside the first slot read %0d PTEs, its old paths were kept",
+                     ptw_reads - reads));
   endtask
 
   // ---------------------------------------------------------------------------
