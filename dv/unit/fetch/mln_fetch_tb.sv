@@ -1029,6 +1029,56 @@ module mln_fetch_tb;
     snoop_accepted <= snoop_valid && snoop_ready;
   end
 
+  // ITLB contents as the walks and flushes leave them. An address flush must
+  // keep the translations of every other page, so a later walk for a page
+  // that the ITLB held at the flush is an error. A flush during a walk drops
+  // its result, and the check stops once 32 pages are held, because the ITLB
+  // may then have replaced one.
+  bit          itlb_pages             [longint unsigned];
+  bit          itlb_kept              [longint unsigned];
+  bit          itlb_walk_in_flight;
+  bit          itlb_walk_flushed;
+  int unsigned count_address_flushes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      itlb_pages.delete();
+      itlb_kept.delete();
+      itlb_walk_in_flight = 0;
+      itlb_walk_flushed = 0;
+    end else begin
+      if (walk_rsp_valid) begin
+        if (!itlb_walk_flushed && !tlb_flush_valid && !walk_rsp.page_fault && !walk_rsp.ad_needed &&
+            walk_rsp.entry.perm.accessed) begin
+          itlb_pages[64'(walk_rsp.entry.vpn)] = 1;
+          if (itlb_pages.size() >= 32) itlb_kept.delete();
+        end
+        itlb_walk_in_flight = 0;
+        itlb_walk_flushed = 0;
+      end
+
+      if (walk_req_valid && walk_req_ready) begin
+        if (itlb_kept.exists(64'(walk_req.vpn))) begin
+          fail($sformatf("walk for page %h, which an address flush of another page had to keep",
+                         walk_req.vpn));
+        end
+        itlb_walk_in_flight = 1;
+      end
+
+      if (tlb_flush_valid) begin
+        if (walk_req_valid || itlb_walk_in_flight) itlb_walk_flushed = 1;
+        if (tlb_flush.all_addresses) begin
+          itlb_pages.delete();
+          itlb_kept.delete();
+        end else begin
+          itlb_pages.delete(64'(tlb_flush.vpn));
+          itlb_kept = itlb_pages;
+          count_address_flushes++;
+        end
+      end
+    end
+  end
+
   task automatic walker_step();
     walk_rsp_valid = 1'b0;
     walk_rsp = '0;
@@ -1762,6 +1812,7 @@ module mln_fetch_tb;
     $display("history and pointer checks %0d, repairs %0d (%0d changed fetch state)",
              count_state_checks, count_repairs, count_repairs_changed);
     $display("stray E1 mispredicts %0d (%0d in a shadow cycle)", count_stray, count_stray_shadow);
+    $display("address flushes %0d", count_address_flushes);
 
     if (count_correct < 10000) fail("too few instructions on the correct path");
     if (count_taken_hits == 0) fail("no correctly predicted taken jump");
