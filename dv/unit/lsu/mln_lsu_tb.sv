@@ -797,6 +797,21 @@ module mln_lsu_tb;
     end
   end
 
+  // The drain asks for the arrays first while more than half of the store
+  // queue is in use, wherever the head is
+  int urgent_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sq.urgent_o != ($countones(dut.u_sq.valid) > Cfg.sq_entries / 2)) begin
+        fail($sformatf("store queue urgent %0d with %0d of %0d entries in use, head %0d",
+                       dut.u_sq.urgent_o, $countones(dut.u_sq.valid), Cfg.sq_entries,
+                       dut.u_sq.head_q.index));
+      end
+      if (dut.u_sq.urgent_o) urgent_cycles++;
+    end
+  end
+
   // Deferred stores wait for their replay, which the window ends with
   typedef struct {
     int  index;
@@ -1973,6 +1988,7 @@ module mln_lsu_tb;
     $display("  %0d fills (%0d erred), %0d write-backs,", fills_done, fill_errors, writebacks_done);
     $display("  %0d snoops, %0d A/D swaps, %0d PTE reads, %0d resets, %0d parked loads,",
              snoops_done, swaps_done, pte_reads_done, resets, parked_loads);
+    $display("  %0d cycles with the store queue more than half in use,", urgent_cycles);
     $display("  %0d speculative windows, %0d commits, %0d random fails, %0d agent writes,",
              spec_windows, spec_commits, random_fails, agent_writes);
     $display("  %0d fails on a full store queue", queue_full_fails);
