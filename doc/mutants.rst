@@ -1,27 +1,179 @@
 Mutants
 =======
 
-Forty-nine one-line faults are planted in copies of the RTL to check that the
+Ninety-three one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
 How the table is made
 ---------------------
 
-``dv/mutants/draw.py`` reads every RTL file of the units, keeps the lines that
-one of its fixed operators applies to and splits them into control lines
-(conditions, valid, ready, state, stall, flush and similar) and datapath lines.
-It shuffles each group with ``shuf`` from a fixed random source and takes half
-of the rows from each. A control line gets the first logical operator that
-applies to it (``&&`` and ``||`` swapped, ``==`` and ``!=`` swapped, a ``!``
-dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first arithmetic
-or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``, ``<`` to
-``<=``, ``>=`` to ``>``, shifts reversed), starting from an offset that depends
-on the line. Existing rows are never drawn again, and later draws only add
-rows with new IDs. New rows are drawn with ``make mutant-draw``, for example
-``make mutant-draw MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``,
-which adds rows for the units named (each with the test that must catch its
-faults) until the table holds the count given.
+``dv/mutants/draw.py`` gives each unit a share of the table that follows its
+share of the RTL. It counts the logic lines of every unit's module files
+(``rtl/<unit>/*.sv`` without the packages): lines that are not blank, not a
+comment, not an assertion macro and not inside an ```ifdef`` or ```ifndef``
+block, which hold the RAM macro mapping and simulation-only checks. For a
+table of N rows, every unit must hold at least its share of N rounded down,
+and every unit named in the draw gets at least one new row. Rows left over go
+to the named units with the largest remainder. Rounding down is as far as a
+rule can go for every unit at once, because the shares of the lines and of
+the rows both add up to one, so one unit above its exact share leaves another
+below. If the count given is too small for this, the script names the
+smallest count that fits.
+
+Within a unit the script keeps the lines that one of its fixed operators
+applies to and splits them into control lines and datapath lines. A control
+line is an ``if`` or ``case`` line, or one with a name or a part of a name
+(after an underscore) that starts with a control word: valid, ready, state,
+stall, hold, flush, kill, busy, grant, pending, fire, done, full, empty,
+advance, take, retire, trap, lock, commit, restore, fail, squash, replay, hit
+or mark. Every other line is a datapath line. Half of the new rows are control
+rows. A unit's rows are split evenly, and the odd row of a unit goes to
+control first in a unit that holds a focus pattern, then in ``shuf`` order
+until half are control. Each focus pattern (``MUTANT_DRAW_FOCUS``, which the
+script reads from the environment, a file
+pattern such as ``rtl/lsu/mln_lsu_sq.sv``) takes one control row from its own
+lines. The lines of each kind are shuffled with ``shuf`` from a fixed random
+source and taken in that order. A control line gets the first logical operator
+that applies to it (``&&`` and ``||`` swapped, ``==`` and ``!=`` swapped, a
+``!`` dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first
+arithmetic or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``,
+``<`` to ``<=``, ``>=`` to ``>``, shifts reversed), starting from an offset
+that depends on the line. A line whose text repeats in its file is not drawn,
+because the runner finds a line by its text, and neither is a line that an
+earlier row mutates. Existing rows are never drawn again, and later draws
+only add rows with new IDs. Rows drawn before the share rule (M01 to M58)
+were drawn by unit and test, for example with ``make mutant-draw
+MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``.
+
+The last draw brought the table to 93 rows::
+
+   make mutant-draw MUTANT_DRAW_COUNT=93 \
+     MUTANT_DRAW_UNITS=decode=unit-decode,icache=unit-fetch,issue=unit-pipe,lsu=unit-lsu,mmu=unit-mmu,priv=unit-priv,regstate=unit-pipe,spec=unit-spec \
+     MUTANT_DRAW_FOCUS='rtl/spec/*.sv,rtl/regstate/*.sv,rtl/lsu/mln_lsu_sq.sv,rtl/lsu/mln_lsu_marks.sv'
+
+.. list-table:: Rows per unit against the unit's share of the logic lines
+   :header-rows: 1
+   :widths: 16 16 12 16 14 14 12
+
+   * - Unit
+     - Logic lines
+     - Share
+     - Share of 93 rows
+     - Rows before
+     - Rows added
+     - Rows
+   * - biu
+     - 787
+     - 4.2 %
+     - 3.89
+     - 3
+     - 0
+     - 3
+   * - common
+     - 153
+     - 0.8 %
+     - 0.76
+     - 1
+     - 0
+     - 1
+   * - decode
+     - 683
+     - 3.6 %
+     - 3.38
+     - 1
+     - 2
+     - 3
+   * - exu
+     - 770
+     - 4.1 %
+     - 3.81
+     - 6
+     - 0
+     - 6
+   * - fetch
+     - 1,179
+     - 6.3 %
+     - 5.83
+     - 6
+     - 0
+     - 6
+   * - fpu
+     - 1,299
+     - 6.9 %
+     - 6.42
+     - 6
+     - 0
+     - 6
+   * - icache
+     - 1,294
+     - 6.9 %
+     - 6.40
+     - 4
+     - 2
+     - 6
+   * - issue
+     - 3,523
+     - 18.7 %
+     - 17.42
+     - 4
+     - 13
+     - 17
+   * - lsu
+     - 4,611
+     - 24.5 %
+     - 22.79
+     - 2
+     - 20
+     - 22
+   * - mmu
+     - 1,248
+     - 6.6 %
+     - 6.17
+     - 2
+     - 4
+     - 6
+   * - priv
+     - 1,774
+     - 9.4 %
+     - 8.77
+     - 7
+     - 1
+     - 8
+   * - regstate
+     - 656
+     - 3.5 %
+     - 3.24
+     - 3
+     - 1
+     - 4
+   * - spec
+     - 836
+     - 4.4 %
+     - 4.13
+     - 4
+     - 1
+     - 5
+   * - all
+     - 18,813
+     - 100 %
+     - 93
+     - 49
+     - 44
+     - 93
+
+The new control rows reach speculation control (M102), the register state
+(M101), the store queue (M76) and the mark logic of the LSU (M77). The unit
+named in the draw gives a row its test, and before the table was committed a
+row whose line the unit test cannot reach was given a top-level test: the six
+rows in the FP part of the issue stage name ``mutant-fp``, because the
+integer pipeline testbench issues no FP instructions. ``mutant-fp`` is to run
+``fp_convert``, ``fp_flags_frm``, ``fp_divide_flags_sweep``,
+``fp_epoch_flags`` and ``fp_epoch_dirty`` on the large build, each under the
+exclusive policy at fixed latency and under the simultaneous one with random
+latency and snoops. It is not yet a target of the make files, so until it is
+added ``make mutants`` counts these six rows as not built, which fails the
+target.
 
 ``dv/mutants/mutants.tsv`` is the table: ID, unit, file, line, kind, operator,
 old text, new text, and the test that must catch the fault. Units with a smoke
@@ -81,9 +233,42 @@ row that writes no result fails too. The summary prints one line per row with
 its verdict and the seconds its build and its test took. Any mutant that is
 not killed and not listed in ``dv/mutants/waivers.tsv`` fails the target.
 
-One mutant is waived. M39 changes a line that only feeds a lint sink with no
-load (``unused_cpf`` in the small build's register state), so it cannot
-change any output.
+``dv/mutants/waivers.tsv`` lists two kinds of rows, which the runner treats
+alike. Two rows are waived, the most the project allows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M39
+     - It changes a line that only feeds a lint sink with no load
+       (``unused_cpf`` in the small build's register state), so it cannot
+       change any output.
+   * - M62
+     - It reverses the direction in which the I-cache looks for a victim
+       from the rotating pointer. That matters only when the pointer names a
+       way that a fill in flight to the same set holds, and then the mutant
+       takes the way below instead of the way above. Both are ways that no
+       fill holds, so only the line replaced changes, never a fetched
+       instruction or a fault. The design document does not fix the victim
+       among the legal ways, so no check from it can catch the row.
+
+One row is proved equivalent. M97 resets the walker's flag that names an L2
+TLB entry for the next fill to one instead of zero. The walker clears the
+flag when it takes its first job, and the L2 TLB reads it only with a fill,
+which only a job can make. ``python3 dv/mutants/equivalence/prove.py M97``
+applies the row to a copy of the walker, runs it beside the original from
+reset on the same inputs (``mln_walker_miter.sv``) and proves by k-induction
+(SymbiYosys, ``smtbmc bitwuzla``, depth 4) that every output matches, and the
+named entry too whenever a fill is made. The miter also asserts that every
+other register matches and that the flags differ only while the walker is
+idle, which makes the proof inductive. The same miter fails its induction on
+a mutant that drops the flag after an A/D update. We used SymbiYosys and not
+eqy because eqy proves each partition between matched registers from equal
+register values, which is exactly what a changed reset value breaks, so an
+eqy pass would prove nothing here. The runner does not run the proof.
 
 History of the table
 --------------------
@@ -203,14 +388,263 @@ History of the table
        with the registered flush and the DQ head buffer, and their numbers
        were updated.
 
+   * - M59 to M102
+     - Drawn by unit share with focus on the store queue, the mark logic,
+       speculation control and the register state (see above), 22 control
+       and 22 datapath rows, and committed before any run. The earlier draws
+       had left the LSU (2 rows against a share of 22.8 of 93), the issue
+       stage, the MMU, decode, the I-cache and the privilege unit below their
+       share. The regstate row names ``unit-pipe``, whose testbench runs the
+       integer register state, and not the top-level ``mutant-spec``.
+   * - M61
+     - Survived ``unit-fetch``. It turns the ITLB's address flush into one
+       that also removes every entry of the flushed ASID or, with all ASIDs
+       named, every entry. That is allowed for ``sfence.vma`` but throws away
+       the translations of the other pages. The fetch testbench now tracks
+       which pages the ITLB holds from the walks and flushes it sees, and a
+       walk for a page that an address flush of another page had to keep is
+       an error, until 32 pages are held and the ITLB may have replaced one.
+       The check kills M61 on seeds 1 and 3 of ``unit-fetch``.
+   * - M62
+     - Survived ``unit-fetch`` and is waived (see above).
+   * - M97
+     - Survived ``unit-mmu`` and is proved equivalent (see above).
+   * - M98
+     - Survived ``unit-mmu``. It steps the walk cache's round-robin pointer
+       backwards, so once the walk cache is full its second replacement
+       takes the newest of the old paths instead of the second oldest. The
+       MMU testbench gained a directed case that fills the eight entries with
+       four cold walks under unused root slots, makes a fifth, and checks
+       that a walk beside the fourth slot still reads only its leaf and one
+       beside the first reads three PTEs. It kills M98.
+   * - M63, M65
+     - Survived ``unit-pipe``. M65 lets an FP op take an integer operand
+       from an in-flight result that is not yet in a register, which only FP
+       instructions reach, so its test is now ``mutant-fp``. M63 makes W
+       treat any valid slot 0 as one that has already performed its access,
+       so an interrupt waits for a cycle in which slot 0 of W is empty.
+       Results stay right and only the interrupt latency grows, which the
+       pipeline testbench does not bound. M63 is not settled yet.
+   * - M87, M91
+     - Survived ``unit-lsu``. Both change the index of the store-queue entry
+       half way round from the head, whose state tells the drain that more
+       than half of the queue is in use and that it should ask for the
+       arrays first. The wrong index only changes when the drain wins the
+       arrays, never a result. The LSU testbench now checks in every cycle
+       that this urgency is set exactly while more than half of the entries
+       are in use, wherever the head is.
+
 Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. In the last ``.ci/run`` every one of the 46 rows then in the table was
-run: 44 were killed, and M32 and M39 survived and were waived, so the target
-passed. The last ``make -j4 mutants``, on the table as it stood before the
-registered flush and before M37 left, ran all 52 rows: 51 were killed, among
-them M53 to M58 and M32 with ``mutant-mlp``, and M39 survived and is waived,
-so the target passed (test plan, "CI time"). After the registered flush, M34,
-M35, M38 and M40 were run alone against ``unit-spec`` and killed.
+run. In the last ``.ci/run`` before rows M59 to M102 were drawn, all 49 rows
+then in the table were run: 48 were killed, and M39 survived and is waived,
+so the target passed. The last ``make -j4 mutants``, on the table as it stood
+before the registered flush and before M37 left, ran all 52 rows: 51 were
+killed, among them M53 to M58 and M32 with ``mutant-mlp``, and M39 survived
+and is waived (test plan, "CI time").
+
+Rows M59 to M102
+^^^^^^^^^^^^^^^^
+
+We ran the new rows with ``python3 dv/mutants/run.py --ids ID`` and the
+compiler cache, one row per process and two rows at a time, each under
+``/usr/bin/time`` for its CPU time (user plus system of the build and the
+test). The first row of a model also paid for the unmutated build that fills
+the cache (marked "with warm-up"). M100 and M102 ran without the cache, and
+the warm-up of the pipeline model did not finish within the 1800 s limit, so
+M101 built that model in full. The machine was shared with layout and CI runs
+at a load average of 38 to 48, so wall times are several times those of an
+idle machine and only the CPU times can be compared. Survivors were then run
+by hand in a copy of the tree, with the row's change and the new check, on
+the unit testbench binaries that their test runs.
+
+.. list-table:: Rows run (build and test in seconds of wall time)
+   :header-rows: 1
+   :widths: 8 10 14 10 8 8 16 26
+
+   * - Row
+     - Unit
+     - Test run
+     - Verdict
+     - Build
+     - Test
+     - CPU (s)
+     - Now
+   * - M59
+     - decode
+     - ``unit-decode``
+     - killed
+     - 17
+     - 5
+     - 148 (with warm-up)
+     - killed
+   * - M60
+     - decode
+     - ``unit-decode``
+     - killed
+     - 150
+     - 48
+     - 54
+     - killed
+   * - M61
+     - icache
+     - ``unit-fetch``
+     - survived
+     - 167
+     - 52
+     - 41
+     - killed by the new ITLB flush check (run by hand)
+   * - M62
+     - icache
+     - ``unit-fetch``
+     - survived
+     - 175
+     - 50
+     - 200 (with warm-up)
+     - waived
+   * - M63
+     - issue
+     - ``unit-pipe``
+     - survived
+     - 512
+     - 8
+     - 221
+     - open
+   * - M65
+     - issue
+     - ``unit-pipe``
+     - survived
+     - 507
+     - 9
+     - 408 (with warm-up)
+     - test now ``mutant-fp``, not run
+   * - M76
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 386
+     - 18
+     - 175
+     - killed
+   * - M77
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 554
+     - 17
+     - 194
+     - killed
+   * - M86
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 99
+     - 11
+     - 36
+     - killed
+   * - M87
+     - lsu
+     - ``unit-lsu``
+     - survived
+     - 281
+     - 51
+     - 90
+     - killed by the new urgency check (run by hand)
+   * - M89
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 115
+     - 3
+     - 42
+     - killed
+   * - M91
+     - lsu
+     - ``unit-lsu``
+     - survived
+     - 205
+     - 27
+     - 76
+     - killed by the new urgency check (run by hand)
+   * - M96
+     - mmu
+     - ``unit-mmu``
+     - killed
+     - 66
+     - 139
+     - 59
+     - killed
+   * - M97
+     - mmu
+     - ``unit-mmu``
+     - survived
+     - 59
+     - 27
+     - 25
+     - proved equivalent
+   * - M98
+     - mmu
+     - ``unit-mmu``
+     - survived
+     - 39
+     - 26
+     - 24
+     - killed by the new walk-cache check (run by hand)
+   * - M99
+     - mmu
+     - ``unit-mmu``
+     - killed
+     - 93
+     - 5
+     - 33
+     - killed
+   * - M100
+     - priv
+     - ``unit-priv``
+     - killed
+     - 442
+     - 4
+     - 137 (no cache)
+     - killed
+   * - M101
+     - regstate
+     - ``unit-pipe``
+     - killed
+     - 1147
+     - 3
+     - 223 (full build)
+     - killed
+   * - M102
+     - spec
+     - ``unit-spec``
+     - killed
+     - 405
+     - 7
+     - 110 (no cache)
+     - killed
+
+Rows M64, M66, M68 to M75 (M67 was still running when this was written),
+M78 to M85, M88, M90 and M92 to M95 were not run, and neither were M65 and
+the other ``mutant-fp`` rows against their FP programs, so they have no
+verdict yet. Of the rows that were run, 11 were killed by their test. M61,
+M87, M91 and M98 survived and are killed by the checks added for them (see
+History of the table), M62 is waived, M97 is proved equivalent, M65 waits for
+``mutant-fp``, and M63 is open. The new checks pass on the unmutated design
+(``mln_lsu_tb`` of both builds, seed 1, ``mln_fetch_tb`` large on seeds 1 to
+3 and small on seed 1, ``mln_mmu_tb`` on seed 1), but the four rows were not
+yet run again through ``run.py``.
+
+With a filled cache a new row costs about 25 to 60 s of CPU on the MMU
+model, 36 to 194 s (102 s on average over six rows) on the LSU models, which
+every ``unit-lsu`` row builds twice, large and small, 41 s on the fetch
+models, 54 s on decode and 221 s on the pipeline model. A full build took
+137 s for the privilege unit and 110 s for speculation control. From these,
+the 37 rows with a unit test add about 4,200 s of CPU to ``make mutants``
+(20 LSU rows about 2,040 s, 7 pipeline rows about 1,550 s, the rest about
+600 s). The seven ``mutant-fp`` rows build the core model, which took 105 to
+467 s per row in earlier runs (test plan, "CI time"), so they add roughly
+700 to 3,300 s more. All 44 rows together thus add roughly 80 to 125 CPU
+minutes, about as much as the 100 CPU minutes that CI should stay under in
+total, and the last ``.ci/run`` already took 229.

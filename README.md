@@ -98,7 +98,7 @@ alone:
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
-| `make mutants` | applies each row of `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, one make job per row, the builds sharing one compiler cache |
+| `make mutants` | applies each of the 93 rows of `dv/mutants/mutants.tsv` (deliberate one-line faults, every unit holding at least its share of the RTL's logic lines, rounded down) to a copy of the tree and runs its test, one make job per row, the builds sharing one compiler cache |
 | `make model` | runs the Murphi models (outside CI) |
 | `make formal` | runs the SymbiYosys proofs and their simulation (outside CI) |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
