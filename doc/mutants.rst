@@ -31,10 +31,10 @@ or mark. Every other line is a datapath line. Half of the new rows are control
 rows. A unit's rows are split evenly, and the odd row of a unit goes to
 control first in a unit that holds a focus pattern, then in ``shuf`` order
 until half are control. Each focus pattern (``MUTANT_DRAW_FOCUS``, which the
-script reads from the environment, a file
-pattern such as ``rtl/lsu/mln_lsu_sq.sv``) takes one control row from its own
-lines. The lines of each kind are shuffled with ``shuf`` from a fixed random
-source and taken in that order. A control line gets the first logical operator
+script reads from the environment, holds file patterns such as
+``rtl/lsu/mln_lsu_sq.sv``) takes one control row from its own lines. The
+lines of each kind are shuffled with ``shuf`` from a fixed random source and
+taken in that order. A control line gets the first logical operator
 that applies to it (``&&`` and ``||`` swapped, ``==`` and ``!=`` swapped, a
 ``!`` dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first
 arithmetic or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``,
@@ -432,7 +432,8 @@ History of the table
        arrays first. The wrong index only changes when the drain wins the
        arrays, never a result. The LSU testbench now checks in every cycle
        that this urgency is set exactly while more than half of the entries
-       are in use, wherever the head is.
+       are in use, wherever the head is. The check kills both rows in the
+       large build and M87 in the small one too.
 
 Results
 -------
@@ -491,11 +492,11 @@ the unit testbench binaries that their test runs.
    * - M61
      - icache
      - ``unit-fetch``
-     - survived
-     - 167
-     - 52
-     - 41
-     - killed by the new ITLB flush check (run by hand)
+     - killed
+     - 102
+     - 9
+     - 197
+     - killed by the new ITLB flush check
    * - M62
      - icache
      - ``unit-fetch``
@@ -520,6 +521,14 @@ the unit testbench binaries that their test runs.
      - 9
      - 408 (with warm-up)
      - test now ``mutant-fp``, not run
+   * - M67
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 1381
+     - 24
+     - 681
+     - killed
    * - M76
      - lsu
      - ``unit-lsu``
@@ -587,11 +596,11 @@ the unit testbench binaries that their test runs.
    * - M98
      - mmu
      - ``unit-mmu``
-     - survived
-     - 39
-     - 26
-     - 24
-     - killed by the new walk-cache check (run by hand)
+     - killed
+     - 48
+     - 25
+     - 132
+     - killed by the new walk-cache check
    * - M99
      - mmu
      - ``unit-mmu``
@@ -625,26 +634,28 @@ the unit testbench binaries that their test runs.
      - 110 (no cache)
      - killed
 
-Rows M64, M66, M68 to M75 (M67 was still running when this was written),
-M78 to M85, M88, M90 and M92 to M95 were not run, and neither were M65 and
-the other ``mutant-fp`` rows against their FP programs, so they have no
-verdict yet. Of the rows that were run, 11 were killed by their test. M61,
+Rows M64, M66, M68 to M75, M78 to M85, M88, M90 and M92 to M95 were not run
+in the time we had, and neither was M65 against its FP programs, so 24 rows
+have no verdict yet. Of the 20 rows that were run, 12 were killed by their
+test. M61,
 M87, M91 and M98 survived and are killed by the checks added for them (see
 History of the table), M62 is waived, M97 is proved equivalent, M65 waits for
 ``mutant-fp``, and M63 is open. The new checks pass on the unmutated design
 (``mln_lsu_tb`` of both builds, seed 1, ``mln_fetch_tb`` large on seeds 1 to
-3 and small on seed 1, ``mln_mmu_tb`` on seed 1), but the four rows were not
-yet run again through ``run.py``.
+3 and small on seed 1, ``mln_mmu_tb`` on seed 1). M61 and M98 were then run
+again through ``run.py`` with their checks in the tree and killed by
+``unit-fetch`` and ``unit-mmu``. M87 and M91 were killed by the new check in
+the LSU testbench run by hand, and were not run again through ``run.py``.
 
 With a filled cache a new row costs about 25 to 60 s of CPU on the MMU
 model, 36 to 194 s (102 s on average over six rows) on the LSU models, which
 every ``unit-lsu`` row builds twice, large and small, 41 s on the fetch
-models, 54 s on decode and 221 s on the pipeline model. A full build took
-137 s for the privilege unit and 110 s for speculation control. From these,
-the 37 rows with a unit test add about 4,200 s of CPU to ``make mutants``
-(20 LSU rows about 2,040 s, 7 pipeline rows about 1,550 s, the rest about
-600 s). The seven ``mutant-fp`` rows build the core model, which took 105 to
-467 s per row in earlier runs (test plan, "CI time"), so they add roughly
-700 to 3,300 s more. All 44 rows together thus add roughly 80 to 125 CPU
-minutes, about as much as the 100 CPU minutes that CI should stay under in
-total, and the last ``.ci/run`` already took 229.
+models, 54 s on decode and 221 to 681 s on the pipeline model (M63 and M67).
+A full build took 137 s for the privilege unit and 110 s for speculation
+control. From these, the 37 rows with a unit test add about 4,200 to 7,400 s
+of CPU to ``make mutants`` (20 LSU rows about 2,040 s, 7 pipeline rows 1,550
+to 4,770 s, the rest about 600 s). The seven ``mutant-fp`` rows build the
+core model, which took 105 to 467 s per row in earlier runs (test plan, "CI
+time"), so they add roughly 700 to 3,300 s more. All 44 rows together thus add
+roughly 80 to 180 CPU minutes, against the 100 CPU minutes that CI should
+stay under in total, which the last ``.ci/run`` already exceeded at 229.
