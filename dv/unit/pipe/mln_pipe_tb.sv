@@ -16,6 +16,10 @@ module mln_pipe_tb;
   localparam longint unsigned DeviceBase = 64'h0200_0000;
   localparam longint unsigned FaultBase = 64'hFFFF_FFFF_0000_0000;
   localparam longint unsigned TimeoutCycles = 200000;
+  // The timer input is registered once in the privilege unit and W takes the
+  // interrupt in its next cycle that is not a shadow cycle. The limit leaves
+  // room for a shadow cycle and the trace.
+  localparam int unsigned IrqLatencyLimit = 8;
 
   // Opcodes
   localparam bit [6:0] OpLoad = 7'h03;
@@ -1104,6 +1108,9 @@ module mln_pipe_tb;
   int unsigned fetch_gap_percent;
   int unsigned miss_percent;
   int unsigned irq_period;
+  int unsigned irq_raise_step;
+  int unsigned irq_latency_limit;
+  bit count_mispredicts;
 
   // ---------------------------------------------------------------------------
   // Fetch: two instructions a cycle along the predicted path
@@ -1205,6 +1212,8 @@ module mln_pipe_tb;
   byte unsigned dut_mem[longint unsigned];
   longint unsigned cycle;
   longint unsigned irq_raise_cycle;
+  longint unsigned irq_raised_cycle;
+  longint unsigned irq_latency_worst;
   store_entry_t store_queue[$];
   lsu_req_t lsu_stage_q[3];
   lsu_phase_e lsu_phase_q;
@@ -1335,8 +1344,11 @@ module mln_pipe_tb;
       // Timer interrupt, cleared by a store to the device
       if (!irq_timer && ((irq_period != 0 && $urandom_range(
               irq_period - 1
-          ) == 0) || (irq_raise_cycle != 0 && cycle == irq_raise_cycle))) begin
+          ) == 0) || (irq_raise_cycle != 0 && cycle == irq_raise_cycle) ||
+                         (irq_raise_step != 0 && cycle >= irq_raise_cycle))) begin
         irq_timer <= 1'b1;
+        irq_raised_cycle <= cycle;
+        if (irq_raise_step != 0) irq_raise_cycle <= cycle + irq_raise_step;
       end
 
       // Commit, then drop what the flush kills
@@ -1440,6 +1452,7 @@ module mln_pipe_tb;
   longint unsigned retired;
   longint unsigned traps;
   longint unsigned interrupts;
+  longint unsigned mispredicts_expected;
   longint unsigned window_start_cycle;
   longint unsigned window_start_retired;
   longint unsigned window_pc;
@@ -1467,6 +1480,11 @@ module mln_pipe_tb;
       interrupts++;
       if (record.pc != ref_pc) fail($sformatf("interrupt epc %h, expected %h", record.pc, ref_pc));
       if (!ref_mstatus_mie || !ref_mie[7]) fail("interrupt taken while disabled");
+      if (cycle - irq_raised_cycle > irq_latency_worst) irq_latency_worst = cycle - irq_raised_cycle;
+      if (irq_latency_limit != 0 && cycle - irq_raised_cycle > irq_latency_limit) begin
+        fail($sformatf("interrupt taken %0d cycles after the timer input rose, limit %0d",
+                       cycle - irq_raised_cycle, irq_latency_limit));
+      end
       if (record.cause != 5'd7 || record.tval != 0 || record.insn != 0) begin
         fail("interrupt record fields");
       end
@@ -1502,6 +1520,15 @@ module mln_pipe_tb;
       return;
     end
     retired++;
+
+    // A fixed prediction that leads elsewhere than the reference must resolve
+    // as exactly one mispredict in E1
+    if (count_mispredicts && record.insn[1:0] == 2'b11 &&
+        record.insn[6:0] inside {OpBranch, OpJal, OpJalr}) begin
+      automatic bp_pred_t pred = predict(record.pc, record.insn, '0);
+      if ((pred.taken ? pred.target : record.pc + 4) != ref_pc) mispredicts_expected++;
+    end
+
     if (record.rd_write != e.rd_write || record.rd_late != e.rd_late ||
         (e.rd_write && record.rd != 5'(e.rd))) begin
       fail($sformatf(
@@ -1596,6 +1623,8 @@ module mln_pipe_tb;
     retired = 0;
     traps = 0;
     interrupts = 0;
+    irq_latency_worst = 0;
+    mispredicts_expected = 0;
     test_errors = 0;
     window_start_cycle = 0;
     foreach (event_count[i]) event_count[i] = 0;
@@ -1636,6 +1665,11 @@ module mln_pipe_tb;
         fail($sformatf("final memory at %h differs", address));
         break;
       end
+    end
+
+    if (count_mispredicts && event_count[HpmBranchMispredict] != mispredicts_expected) begin
+      fail($sformatf("%0d mispredicts counted, expected %0d", event_count[HpmBranchMispredict],
+                     mispredicts_expected));
     end
 
     ipc_x100 = (window_start_cycle != 0 && cycle > window_start_cycle) ?
@@ -2025,8 +2059,8 @@ module mln_pipe_tb;
   endfunction
 
   // Independent pairs of dependent adds in a loop
-  function automatic void build_ipc();
-    program_prologue(1'b0);
+  function automatic void build_ipc(bit enable_irq);
+    program_prologue(enable_irq);
     li(17, 3);
     li(18, 5);
     li(19, 7);
@@ -2145,6 +2179,9 @@ module mln_pipe_tb;
     miss_percent = misses;
     irq_period = period;
     irq_raise_cycle = 0;
+    irq_raise_step = 0;
+    irq_latency_limit = 0;
+    count_mispredicts = 0;
     window_pc = 0;
   endtask
 
@@ -2159,17 +2196,33 @@ module mln_pipe_tb;
 
     build_bypass();
     set_knobs(0, 0, 0, 0);
+    count_mispredicts = 1;
     run_test("bypass", 20000);
     set_knobs(1, 20, 30, 0);
     run_test("bypass-r", 40000);
 
-    build_ipc();
+    build_ipc(1'b0);
     set_knobs(0, 0, 0, 0);
+    count_mispredicts = 1;
     window_pc = labels["kernel"];
     run_test("ipc", 20000);
     if (window_start_cycle == 0 ||
         100 * (retired - window_start_retired) < 170 * (cycle - window_start_cycle)) begin
       $display("ERROR: IPC of the dependent add pair kernel is below 1.70");
+      errors++;
+    end
+
+    // Timer interrupts at every phase of the kernel loop. The kernel makes no
+    // memory access, so nothing may hold an interrupt back at W.
+    build_ipc(1'b1);
+    set_knobs(0, 0, 0, 0);
+    irq_raise_cycle = 400;
+    irq_raise_step = 211;
+    irq_latency_limit = IrqLatencyLimit;
+    run_test("ipc-irq", 20000);
+    $display("ipc-irq: worst interrupt latency %0d cycles", irq_latency_worst);
+    if (interrupts < 10) begin
+      $display("ERROR: ipc-irq took %0d interrupts, expected at least 10", interrupts);
       errors++;
     end
 
