@@ -13,6 +13,7 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
+.PHONY: mutant-fp mutant-fp-build
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
 # One make target per row, in the order that run.py lists them (longest test
@@ -28,6 +29,7 @@ MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 # Models that the test of a row builds. A row whose test is not listed here
 # still runs, but it builds its model without the tree's objects.
 mutant_models_mutant-spec := $(TB_BUILD)/large/Vmln_tb_top
+mutant_models_mutant-fp := $(TB_BUILD)/large/Vmln_tb_top
 mutant_models_mutant-mlp := $(TB_BUILD)/large/Vmln_tb_top
 mutant_models_mutant-top := $(TB_BUILD)/large/Vmln_tb_top
 mutant_models_mutant-debug := $(TB_BUILD)/large/Vmln_tb_top
@@ -60,15 +62,18 @@ FORCE:
 # files at the same time.
 MUTANT_SW = $(MUTANT_DIR)/sw
 MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
-MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
+MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)) \
+                         $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.$(suffix)))
 MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 MUTANT_DEBUG = $(MUTANT_DIR)/tb/debug
-MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
+MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=$(patsubst $(MUTANT_SW)/%,build/sw/%,$(file))) \
                --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS)) --seed $(MUTANT_DEBUG)=$(TB_DEBUG_BUILD)
 
 mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
 	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
+	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW)/fp SW_CASES_DIR=$(TB_FP_DIR) SW_FP=1 \
+	  $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.hex) $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.commits)
 	@$(MAKE) --no-print-directory -s TB_BUILD=$(MUTANT_DIR)/tb $(MUTANT_DEBUG)/rom/debug_rom.hex \
 	  $(MUTANT_DEBUG_CASES:%=$(MUTANT_DEBUG)/%.hex)
 
@@ -123,6 +128,22 @@ mutant-spec: mutant-spec-build
 	    $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$$policy || exit 1; \
 	  done; \
 	done
+
+# Top-level check of the FP part of the issue stage, which the integer pipeline
+# testbench does not reach: FP programs of the suite on the large build, under
+# the exclusive policy at fixed latency and under the simultaneous one with
+# random latency and snoops, each with the cover points that the suite requires
+MUTANT_FP_CASES := $(TB_FP_NAMES)
+
+mutant-fp-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_FP_CASES:%=$(TB_FP_BUILD)/%.hex) \
+                 $(MUTANT_FP_CASES:%=$(TB_FP_BUILD)/%.commits)
+
+mutant-fp: mutant-fp-build
+	@$(foreach name,$(MUTANT_FP_CASES), \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=1 LATENCY=fixed SNOOP_RATE=0 POLICY=exclusive TB_PROGRAMS=$(TB_FP_BUILD) \
+	    TB_ARGS="$(TB_FP_COVER_$(name)_exclusive)" && \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=simultaneous TB_PROGRAMS=$(TB_FP_BUILD) \
+	    TB_ARGS="$(TB_FP_COVER_$(name)_simultaneous)" && ) true
 
 # Top-level check of debug mode and the triggers: every self-checking debug and
 # trigger program with the testbench's debug module and ROM under the exclusive

@@ -23,7 +23,7 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
 # Tests from the longest row to the shortest, so that a parallel run does not
 # end on a long one; a test missing here goes last
-TEST_ORDER = ["mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
+TEST_ORDER = ["mutant-spec", "mutant-fp", "mutant-mlp", "mutant-top", "mutant-debug", "unit-lsu", "unit-spec", "mutant-fpu", "unit-fetch",
               "unit-pipe", "unit-mmu", "unit-priv", "unit-decode"]
 FIELDS = ["id", "unit", "test", "verdict", "build_seconds", "test_seconds", "detail"]
 
