@@ -46,11 +46,24 @@ only add rows with new IDs. Rows drawn before the share rule (M01 to M58)
 were drawn by unit and test, for example with ``make mutant-draw
 MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``.
 
-The last draw brought the table to 93 rows::
+Two draws made rows M59 to M104. The first brought the table from 49 to 93
+rows, with focus on speculation control, the register state, the store queue
+and the mark logic of the LSU::
 
    make mutant-draw MUTANT_DRAW_COUNT=93 \
      MUTANT_DRAW_UNITS=decode=unit-decode,icache=unit-fetch,issue=unit-pipe,lsu=unit-lsu,mmu=unit-mmu,priv=unit-priv,regstate=unit-pipe,spec=unit-spec \
      MUTANT_DRAW_FOCUS='rtl/spec/*.sv,rtl/regstate/*.sv,rtl/lsu/mln_lsu_sq.sv,rtl/lsu/mln_lsu_marks.sv'
+
+Before any of its rows was run again, the table was checked against the RTL
+as it then stood. Nine rows had moved and got their new line numbers, and the
+line of M74 was gone, so M74 left the table. That left the issue stage with
+15 rows, two short of its share of 93, so the second draw added M103 and
+M104 for it::
+
+   make mutant-draw MUTANT_DRAW_COUNT=93 MUTANT_DRAW_UNITS=issue=unit-pipe
+
+The table below gives the logic lines of the RTL as counted by the second
+draw. Rows before are M01 to M58, of which 48 are left.
 
 .. list-table:: Rows per unit against the unit's share of the logic lines
    :header-rows: 1
@@ -66,114 +79,114 @@ The last draw brought the table to 93 rows::
    * - biu
      - 787
      - 4.2 %
-     - 3.89
+     - 3.86
      - 3
      - 0
      - 3
    * - common
      - 153
      - 0.8 %
-     - 0.76
+     - 0.75
      - 1
      - 0
      - 1
    * - decode
      - 683
      - 3.6 %
-     - 3.38
+     - 3.35
      - 1
      - 2
      - 3
    * - exu
-     - 770
-     - 4.1 %
-     - 3.81
+     - 827
+     - 4.4 %
+     - 4.06
      - 6
      - 0
      - 6
    * - fetch
      - 1,179
-     - 6.3 %
-     - 5.83
+     - 6.2 %
+     - 5.79
      - 6
      - 0
      - 6
    * - fpu
      - 1,299
      - 6.9 %
-     - 6.42
+     - 6.38
      - 6
      - 0
      - 6
    * - icache
      - 1,294
-     - 6.9 %
-     - 6.40
+     - 6.8 %
+     - 6.35
      - 4
      - 2
      - 6
    * - issue
-     - 3,523
-     - 18.7 %
-     - 17.42
-     - 4
-     - 13
+     - 3,559
+     - 18.8 %
+     - 17.48
+     - 3
+     - 14
      - 17
    * - lsu
-     - 4,611
-     - 24.5 %
-     - 22.79
+     - 4,613
+     - 24.4 %
+     - 22.65
      - 2
      - 20
      - 22
    * - mmu
      - 1,248
      - 6.6 %
-     - 6.17
+     - 6.13
      - 2
      - 4
      - 6
    * - priv
-     - 1,774
+     - 1,783
      - 9.4 %
-     - 8.77
+     - 8.76
      - 7
      - 1
      - 8
    * - regstate
      - 656
      - 3.5 %
-     - 3.24
+     - 3.22
      - 3
      - 1
      - 4
    * - spec
-     - 836
-     - 4.4 %
-     - 4.13
+     - 857
+     - 4.5 %
+     - 4.21
      - 4
      - 1
      - 5
    * - all
-     - 18,813
+     - 18,938
      - 100 %
      - 93
-     - 49
-     - 44
+     - 48
+     - 45
      - 93
 
-The new control rows reach speculation control (M102), the register state
-(M101), the store queue (M76) and the mark logic of the LSU (M77). The unit
-named in the draw gives a row its test, and before the table was committed a
-row whose line the unit test cannot reach was given a top-level test: the six
-rows in the FP part of the issue stage name ``mutant-fp``, because the
-integer pipeline testbench issues no FP instructions. ``mutant-fp`` is to run
-``fp_convert``, ``fp_flags_frm``, ``fp_divide_flags_sweep``,
-``fp_epoch_flags`` and ``fp_epoch_dirty`` on the large build, each under the
-exclusive policy at fixed latency and under the simultaneous one with random
-latency and snoops. It is not yet a target of the make files, so until it is
-added ``make mutants`` counts these six rows as not built, which fails the
-target.
+Every unit holds at least its share rounded down. Of the 45 new rows 23 are
+control rows, and 47 of the 93 rows in the table are. The new control rows
+reach speculation control (M102), the register state (M101), the store queue
+(M76) and the mark logic of the LSU (M77). The unit named in the draw gives a
+row its test, and before the table was committed a row whose line the unit
+test cannot reach was given a top-level test: the eight rows in the FP part
+of the issue stage (M64 to M66, M68 to M71 and M104) name ``mutant-fp``,
+because the integer pipeline testbench issues no FP instructions.
+``mutant-fp`` runs every FP program of the suite (the 20 in
+``dv/tests/cases/fp``) on the large build, each under the exclusive policy at
+fixed latency and under the simultaneous one with random latency and snoops,
+with the cover points that the suite requires of it.
 
 ``dv/mutants/mutants.tsv`` is the table: ID, unit, file, line, kind, operator,
 old text, new text, and the test that must catch the fault. Units with a smoke
