@@ -812,6 +812,38 @@ module mln_lsu_tb;
     end
   end
 
+  // After two snoop or eviction fails of the younger epoch without a commit,
+  // the next such fail must name the oldest epoch. The LSU names a fail one
+  // cycle before it shows it, so a fail counts from the cycle after it shows.
+  int young_line_fails = 0;
+  int young_line_fails_named = 0;
+  int young_fails_escalated = 0;
+
+  always @(posedge clk) begin
+    automatic bit line_fail = spec_fail.valid &&
+        (spec_fail.cause == FailSnoop || spec_fail.cause == FailEviction);
+    if (!rst_n) begin
+      young_line_fails = 0;
+      young_line_fails_named = 0;
+    end else begin
+      if (line_fail && young_line_fails_named >= 2) begin
+        if (spec_fail.epoch != spec_ctl.oldest_epoch) begin
+          fail($sformatf("%s fail of the younger epoch after %0d without a commit",
+                         spec_fail.cause.name(), young_line_fails_named));
+        end else begin
+          young_fails_escalated++;
+        end
+      end
+      young_line_fails_named = young_line_fails;
+      if (spec_ctl.commit || spec_ctl.mode == ModeNonSpeculative) begin
+        young_line_fails = 0;
+        young_line_fails_named = 0;
+      end else if (line_fail && spec_fail.epoch != spec_ctl.oldest_epoch) begin
+        young_line_fails++;
+      end
+    end
+  end
+
   // Deferred stores wait for their replay, which the window ends with
   typedef struct {
     int  index;
@@ -1572,6 +1604,12 @@ module mln_lsu_tb;
         fail("walker swap in flight without lsu_irrevocable_o");
       end
 
+      // An interrupt may cancel a plain PTE read, so only a swap makes the
+      // walker irrevocable
+      if (ptw_sent && !ptw_req.compare_swap && dut.u_ptw.irrevocable_o) begin
+        fail("walker read in flight with the walker irrevocable");
+      end
+
       if (ptw_req_valid && ptw_req_ready) begin
         ptw_req_valid <= 1'b0;
         ptw_sent = 1'b1;
@@ -1996,6 +2034,7 @@ module mln_lsu_tb;
              late_spills);
     $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
              deferred_stores, replays_done, conflict_windows, conflict_fails);
+    $display("  %0d line fails naming the oldest epoch after two of the younger", young_fails_escalated);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
     end
