@@ -15,9 +15,9 @@ LSU_RTL := \
 
 UNIT_TESTS += unit-lsu
 
-.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late
+.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail
 
-unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late
+unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail
 
 unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_large)
@@ -43,3 +43,12 @@ $(LSU_BUILD)/late/mln_lsu_late_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_pkg.sv rtl
                                    dv/unit/lsu/mln_lsu_late_tb.sv
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $^ --top-module mln_lsu_late_tb -Mdir $(LSU_BUILD)/late -o mln_lsu_late_tb
+
+# Directed cases of the fail merge alone
+unit-lsu-fail: $(LSU_BUILD)/fail/mln_lsu_fail_merge_tb
+	$< $(call cov_unit,lsu_fail)
+
+$(LSU_BUILD)/fail/mln_lsu_fail_merge_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_fail_merge.sv \
+                                         dv/unit/lsu/mln_lsu_fail_merge_tb.sv
+	@mkdir -p $(@D)
+	$(LSU_VERILATOR) $^ --top-module mln_lsu_fail_merge_tb -Mdir $(LSU_BUILD)/fail -o mln_lsu_fail_merge_tb
