@@ -1520,6 +1520,8 @@ module mln_lsu_tb;
   longint unsigned walk_page = 0;
   bit ptw_sent = 1'b0;
   bit ptw_check_read = 1'b0;
+  bit ptw_stale_swap = 1'b0;
+  int stale_swaps = 0;
   int ptw_read_index = 0;
   int swaps_done = 0;
   int pte_reads_done = 0;
@@ -1589,15 +1591,20 @@ module mln_lsu_tb;
         end
       end
 
-      // Reads of the walker for fetch-side misses
+      // Reads of the walker for fetch-side misses. With the pipeline empty a
+      // fetch may also set A with a swap, and some of those expect a value
+      // that the PTE no longer holds, as when another hart has changed it
+      // since the walk. Such a swap must not write.
       if (!walk_busy && !ptw_req_valid && !ptw_sent && $urandom_range(0, 39) == 0) begin
         ptw_read_index = $urandom_range(0, PteCount - 1);
         ptw_check_read = 1'b1;
+        ptw_stale_swap = pipeline_empty && !spec_on_v && $urandom_range(0, 3) == 0;
         ptw_req_valid <= 1'b1;
         ptw_req.addr <= paddr_t'(PteBase + ptw_read_index * 8);
-        ptw_req.compare_swap <= 1'b0;
-        ptw_req.expected <= '0;
-        ptw_req.swap_data <= '0;
+        ptw_req.compare_swap <= ptw_stale_swap;
+        ptw_req.expected <= ptw_stale_swap ? ~pte_model[ptw_read_index] : '0;
+        ptw_req.swap_data <= ptw_stale_swap ? pte_model[ptw_read_index] ^ 64'h100 : '0;
+        if (ptw_stale_swap) stale_swaps++;
       end
 
       if (ptw_sent && ptw_req.compare_swap && !irrevocable) begin
@@ -1628,7 +1635,7 @@ module mln_lsu_tb;
           pte_reads_done++;
           if (ptw_rsp.data != pte_model[ptw_read_index]) begin
             fail($sformatf(
-                 "PTE read %0d: %h, expected %h",
+                 "PTE %s %0d: %h, expected %h", ptw_stale_swap ? "stale swap" : "read",
                  ptw_read_index,
                  ptw_rsp.data,
                  pte_model[ptw_read_index]
@@ -2035,6 +2042,7 @@ module mln_lsu_tb;
     $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
              deferred_stores, replays_done, conflict_windows, conflict_fails);
     $display("  %0d line fails naming the oldest epoch after two of the younger", young_fails_escalated);
+    $display("  %0d A/D swaps with a stale expected value", stale_swaps);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
     end
