@@ -1634,8 +1634,10 @@ module mln_lsu_tb;
           ptw_check_read = 1'b0;
           pte_reads_done++;
           if (ptw_rsp.data != pte_model[ptw_read_index]) begin
+            automatic string request = "read";
+            if (ptw_stale_swap) request = "stale swap";
             fail($sformatf(
-                 "PTE %s %0d: %h, expected %h", ptw_stale_swap ? "stale swap" : "read",
+                 "PTE %s %0d: %h, expected %h", request,
                  ptw_read_index,
                  ptw_rsp.data,
                  pte_model[ptw_read_index]
