@@ -529,7 +529,7 @@ History of the table
        treat any valid slot 0 as one that has already performed its access,
        so an interrupt waits for a cycle in which slot 0 of W is empty.
        Results stay right and only the interrupt latency grows, which the
-       pipeline testbench does not bound. M63 is not settled yet.
+       pipeline testbench did not bound (see M63 below).
    * - M87, M91
      - Survived ``unit-lsu``. Both change the index of the store-queue entry
        half way round from the head, whose state tells the drain that more
@@ -543,6 +543,58 @@ History of the table
      - Its waiver was replaced by an equivalence proof of the register
        state control (see "Rows proved equivalent"), so the row no longer
        runs the programs of ``mutant-spec``.
+   * - M74, M103, M104
+     - M74's line left the design when W came to form the sequence number
+       after each slot ahead of the slot selects, so the row left the table.
+       The issue stage then held 15 rows against 17 due, and the second draw
+       added M103 and M104 (see "How the table is made"). M104 is in the FP
+       flags of the issue stage and names ``mutant-fp``. The lines of M67,
+       M72, M73, M82 to M85, M94 and M102 had moved and got their new
+       numbers.
+   * - M63
+     - The pipeline testbench gained a phase that raises the timer interrupt
+       every 211 cycles in the dependent add pair kernel, which makes no
+       memory access, so nothing may hold the interrupt back at W (design
+       document, "Pipeline"). Each interrupt must be taken within
+       8 cycles of the timer input. The timer input is registered once, W
+       takes the interrupt in its next cycle that is not a shadow cycle, and
+       the limit leaves room for one shadow cycle and the trace. The
+       unmutated design takes every one of the 19 interrupts within 2
+       cycles. Under M63 the first interrupt waited 3,263 cycles, until the
+       kernel ended, which also breaks the 512-cycle limit of the
+       specification.
+   * - M103
+     - It resets the registered E1 kill to one, so the pipeline counts a
+       mispredict in its first cycle, when nothing is there to kill. The
+       bypass and IPC phases of the pipeline testbench, whose fetch
+       prediction is fixed, now count the retired branches and jumps that
+       the prediction sent elsewhere than the reference and check that the
+       mispredict event counts exactly those (15 and 1). M103 counts one
+       more in each.
+   * - M79
+     - Survived ``unit-lsu``. It keeps the fail merge from ever naming the
+       oldest epoch after two snoop or eviction fails of the younger epoch
+       without a commit (design document, "Speculative-read and alias
+       bits"), so a
+       contended line could starve the older epoch's replay. The random
+       traffic of the LSU testbench gives the younger epoch three such fails
+       in a row almost never, so ``unit-lsu`` now also runs a testbench of
+       the fail merge alone (``unit-lsu-fail``). Its directed cases check
+       that the third such fail names the oldest epoch, that a commit or a
+       cycle without speculation starts the count again, and that alias
+       fails and fails of the oldest epoch do not count. It kills M79. The
+       LSU testbench also checks the rule in its random traffic.
+   * - M83, M85
+     - M83 makes the walker irrevocable for every walk, not only for an A/D
+       swap, which would hold an interrupt back behind a walk that it is
+       allowed to cancel. The LSU testbench now checks that a plain PTE
+       read in flight never makes the walker irrevocable. M85 lets an A/D
+       swap write the PTE even when it no longer holds the expected value.
+       The testbench's swaps always expected the right value, so it now
+       also sends, with the pipeline empty, swaps whose expected value is
+       stale, as when another hart has changed the PTE since the walk. Such
+       a swap must return the PTE and leave it unchanged, which the later
+       reads of the same PTE check.
 
 Results
 -------
@@ -643,219 +695,309 @@ same trial on the header of the flush loop (``index < Entries`` to
 ``index < Entries - 1``), which the script cannot rewrite, ran in a copy of
 its own as intended. It survived ``unit-fetch`` (see the known issues).
 
-Rows M59 to M102
+Rows M59 to M104
 ^^^^^^^^^^^^^^^^
 
-We ran the new rows with ``python3 dv/mutants/run.py --ids ID`` and the
-compiler cache, one row per process and two rows at a time, each under
-``/usr/bin/time`` for its CPU time (user plus system of the build and the
-test). The first row of a model also paid for the unmutated build that fills
-the cache (marked "with warm-up"). M100 and M102 ran without the cache, and
-the warm-up of the pipeline model did not finish within the 1800 s limit, so
-M101 built that model in full. The machine was shared with layout and CI runs
-at a load average of 38 to 48, so wall times are several times those of an
-idle machine and only the CPU times can be compared. Survivors were then run
-by hand in a copy of the tree, with the row's change and the new check, on
-the unit testbench binaries that their test runs.
+The first 20 of the new rows were run one at a time, each in a copy of its
+own, before the copies were shared (see "History of the table"). After the
+table was checked against the RTL and the second draw, we ran the copies of
+``unit-pipe``, ``unit-lsu`` and ``mutant-fp`` through ``make
+build/mutants/results/TEST.result`` under ``/usr/bin/time``, which runs
+every row of the test, the old ones too. ``unit-lsu`` ran twice, the second
+time with the fail merge testbench and the stale swaps. Every copy passed
+its unmutated run. The rows of the other tests have verdicts from their
+first run only (marked "first run"), on the RTL before the second draw.
 
-.. list-table:: Rows run (build and test in seconds of wall time)
+.. list-table:: Verdicts of the new rows (test CPU in seconds, shared copy)
    :header-rows: 1
-   :widths: 8 10 14 10 8 8 16 26
+   :widths: 8 10 14 12 10 46
 
    * - Row
      - Unit
-     - Test run
-     - Verdict
-     - Build
      - Test
-     - CPU (s)
-     - Now
+     - Verdict
+     - CPU
+     - Note
    * - M59
      - decode
      - ``unit-decode``
      - killed
-     - 17
-     - 5
-     - 148 (with warm-up)
-     - killed
+     - 
+     - first run
    * - M60
      - decode
      - ``unit-decode``
      - killed
-     - 150
-     - 48
-     - 54
-     - killed
+     - 
+     - first run
    * - M61
      - icache
      - ``unit-fetch``
      - killed
-     - 102
-     - 9
-     - 197
-     - killed by the new ITLB flush check
+     - 
+     - ITLB flush check
    * - M62
      - icache
      - ``unit-fetch``
-     - survived
-     - 175
-     - 50
-     - 200 (with warm-up)
      - waived
+     - 
+     - 
    * - M63
      - issue
      - ``unit-pipe``
-     - survived
-     - 512
-     - 8
-     - 221
-     - open
+     - killed
+     - 4
+     - interrupt latency check
+   * - M64
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 61
+     - 
    * - M65
      - issue
-     - ``unit-pipe``
-     - survived
-     - 507
-     - 9
-     - 408 (with warm-up)
-     - test now ``mutant-fp``, not run
+     - ``mutant-fp``
+     - killed
+     - 3
+     - 
+   * - M66
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 3
+     - 
    * - M67
      - issue
      - ``unit-pipe``
      - killed
-     - 1381
-     - 24
-     - 681
+     - 21
+     - 
+   * - M68
+     - issue
+     - ``mutant-fp``
      - killed
+     - 2
+     - 
+   * - M69
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 16
+     - 
+   * - M70
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 36
+     - 
+   * - M71
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 34
+     - 
+   * - M72
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 1
+     - 
+   * - M73
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 1
+     - 
+   * - M75
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 2
+     - 
    * - M76
      - lsu
      - ``unit-lsu``
      - killed
-     - 386
-     - 18
-     - 175
-     - killed
+     - 5
+     - 
    * - M77
      - lsu
      - ``unit-lsu``
      - killed
-     - 554
-     - 17
-     - 194
+     - 5
+     - 
+   * - M78
+     - lsu
+     - ``unit-lsu``
      - killed
+     - 7
+     - 
+   * - M79
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 7
+     - fail merge testbench
+   * - M80
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - 
+   * - M81
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 6
+     - 
+   * - M82
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - 
+   * - M83
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - walker irrevocable check
+   * - M84
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 3
+     - 
+   * - M85
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 3
+     - stale A/D swaps
    * - M86
      - lsu
      - ``unit-lsu``
      - killed
-     - 99
-     - 11
-     - 36
-     - killed
+     - 2
+     - 
    * - M87
      - lsu
      - ``unit-lsu``
+     - killed
+     - 1
+     - urgency check
+   * - M88
+     - lsu
+     - ``unit-lsu``
      - survived
-     - 281
-     - 51
-     - 90
-     - killed by the new urgency check (run by hand)
+     - 8
+     - open
    * - M89
      - lsu
      - ``unit-lsu``
      - killed
-     - 115
-     - 3
-     - 42
+     - 1
+     - 
+   * - M90
+     - lsu
+     - ``unit-lsu``
      - killed
+     - 1
+     - 
    * - M91
      - lsu
      - ``unit-lsu``
+     - killed
+     - 2
+     - urgency check
+   * - M92
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - 
+   * - M93
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 2
+     - 
+   * - M94
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 3
+     - 
+   * - M95
+     - lsu
+     - ``unit-lsu``
      - survived
-     - 205
-     - 27
-     - 76
-     - killed by the new urgency check (run by hand)
+     - 8
+     - open
    * - M96
      - mmu
      - ``unit-mmu``
      - killed
-     - 66
-     - 139
-     - 59
-     - killed
+     - 
+     - first run
    * - M97
      - mmu
-     - ``unit-mmu``
-     - survived
-     - 59
-     - 27
-     - 25
-     - proved equivalent
+     - ``proof``
+     - equivalent
+     - 
+     - 
    * - M98
      - mmu
      - ``unit-mmu``
      - killed
-     - 48
-     - 25
-     - 132
-     - killed by the new walk-cache check
+     - 
+     - walk-cache check
    * - M99
      - mmu
      - ``unit-mmu``
      - killed
-     - 93
-     - 5
-     - 33
-     - killed
+     - 
+     - first run
    * - M100
      - priv
      - ``unit-priv``
      - killed
-     - 442
-     - 4
-     - 137 (no cache)
-     - killed
+     - 
+     - first run
    * - M101
      - regstate
      - ``unit-pipe``
      - killed
-     - 1147
-     - 3
-     - 223 (full build)
-     - killed
+     - 1
+     - 
    * - M102
      - spec
      - ``unit-spec``
      - killed
-     - 405
-     - 7
-     - 110 (no cache)
+     - 
+     - first run
+   * - M103
+     - issue
+     - ``unit-pipe``
      - killed
+     - 5
+     - mispredict count check
+   * - M104
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 37
+     - 
 
-Rows M64, M66, M68 to M75, M78 to M85, M88, M90 and M92 to M95 were not run
-in the time we had, and neither was M65 against its FP programs, so 24 rows
-have no verdict yet. Of the 20 rows that were run, 12 were killed by their
-test. M61,
-M87, M91 and M98 survived and are killed by the checks added for them (see
-History of the table), M62 is waived, M97 is proved equivalent, M65 waits for
-``mutant-fp``, and M63 is open. The new checks pass on the unmutated design
-(``mln_lsu_tb`` of both builds, seed 1, ``mln_fetch_tb`` large on seeds 1 to
-3 and small on seed 1, ``mln_mmu_tb`` on seed 1). M61 and M98 were then run
-again through ``run.py`` with their checks in the tree and killed by
-``unit-fetch`` and ``unit-mmu``. M87 and M91 were killed by the new check in
-the LSU testbench run by hand, and were not run again through ``run.py``.
-
-With a filled cache a new row costs about 25 to 60 s of CPU on the MMU
-model, 36 to 194 s (102 s on average over six rows) on the LSU models, which
-every ``unit-lsu`` row builds twice, large and small, 41 s on the fetch
-models, 54 s on decode and 221 to 681 s on the pipeline model (M63 and M67).
-A full build took 137 s for the privilege unit and 110 s for speculation
-control. From these, the 37 rows with a unit test add about 4,200 to 7,400 s
-of CPU to ``make mutants`` (20 LSU rows about 2,040 s, 7 pipeline rows 1,550
-to 4,770 s, the rest about 600 s). The seven ``mutant-fp`` rows build the
-core model, which took 105 to 467 s per row in earlier runs (test plan, "CI
-time"), so they add roughly 700 to 3,300 s more. All 44 rows together thus add
-roughly 80 to 180 CPU minutes, against the 100 CPU minutes that CI should
-stay under in total, which the last ``.ci/run`` already exceeded at 229.
+Of the 45 new rows, 42 are killed, M97 is proved equivalent, M62 is waived,
+and M88 and M95 survive ``unit-lsu`` (see "Known issues"). M88 shifts the
+byte mask of the parked load's own store-queue search the wrong way, which
+matters only for a load narrower than a word at a non-zero offset that must
+forward from a store still in the queue when it looks its line up again.
+M95 treats the store at the search limit of the previous lap as younger,
+which only matters when a load searches a full store queue whose oldest
+store overlaps it. The random traffic of the LSU testbench reaches neither
+case, and no directed case for them has been written yet.
 
 Cost
 ----
