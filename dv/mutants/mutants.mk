@@ -76,7 +76,7 @@ mutant-draw:
 unit-decode-build: $(DECODE_BUILD)/mln_decode_tb
 unit-fetch-build: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
 unit-lsu-build: $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb $(LSU_BUILD)/late/mln_lsu_late_tb \
-                $(LSU_BUILD)/fail/mln_lsu_fail_merge_tb
+                $(LSU_BUILD)/fail/mln_lsu_fail_merge_tb $(LSU_BUILD)/sq/mln_lsu_sq_tb
 unit-mmu-build: $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
 unit-pipe-build: $(PIPE_BUILD)/tb/mln_pipe_tb
 unit-priv-build: $(PRIV_BUILD)/tb/mln_priv_tb

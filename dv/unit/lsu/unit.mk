@@ -15,9 +15,9 @@ LSU_RTL := \
 
 UNIT_TESTS += unit-lsu
 
-.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail
+.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail unit-lsu-sq
 
-unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail
+unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail unit-lsu-sq
 
 unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_large)
@@ -52,3 +52,11 @@ $(LSU_BUILD)/fail/mln_lsu_fail_merge_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_fail
                                          dv/unit/lsu/mln_lsu_fail_merge_tb.sv
 	@mkdir -p $(@D)
 	$(LSU_VERILATOR) $^ --top-module mln_lsu_fail_merge_tb -Mdir $(LSU_BUILD)/fail -o mln_lsu_fail_merge_tb
+
+# Directed search of a full store queue, both builds
+unit-lsu-sq: $(LSU_BUILD)/sq/mln_lsu_sq_tb
+	$< $(call cov_unit,lsu_sq)
+
+$(LSU_BUILD)/sq/mln_lsu_sq_tb: rtl/pkg/mln_pkg.sv rtl/lsu/mln_lsu_pkg.sv rtl/lsu/mln_lsu_sq.sv dv/unit/lsu/mln_lsu_sq_tb.sv
+	@mkdir -p $(@D)
+	$(LSU_VERILATOR) $^ --top-module mln_lsu_sq_tb -Mdir $(LSU_BUILD)/sq -o mln_lsu_sq_tb
