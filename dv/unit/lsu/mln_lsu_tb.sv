@@ -812,6 +812,21 @@ module mln_lsu_tb;
     end
   end
 
+  // A parked load looks its line up again with a store queue search of its
+  // own, which must ask for exactly the bytes that the load reads
+  int park_searches = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && w.valid && w_parked_q && dut.u_park.req_o) begin
+      automatic byte unsigned mask = bytes_of(ops[w.index].size) << ops[w.index].vaddr[2:0];
+      park_searches++;
+      if (dut.u_park.search_mask_o != mask) begin
+        fail($sformatf("op %0d parked: store queue search of bytes %h, expected %h", w.index,
+                       dut.u_park.search_mask_o, mask));
+      end
+    end
+  end
+
   // After two snoop or eviction fails of the younger epoch without a commit,
   // the next such fail must name the oldest epoch. The LSU names a fail one
   // cycle before it shows it, so a fail counts from the cycle after it shows.
@@ -2045,6 +2060,7 @@ module mln_lsu_tb;
              deferred_stores, replays_done, conflict_windows, conflict_fails);
     $display("  %0d line fails naming the oldest epoch after two of the younger", young_fails_escalated);
     $display("  %0d A/D swaps with a stale expected value", stale_swaps);
+    $display("  %0d store queue searches of parked loads", park_searches);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
     end
