@@ -355,10 +355,12 @@ Every make target that runs tests, with its number of runs:
        run on the design, after the SoftFloat vectors are made and checked
    * - ``unit-lsu``
      - yes
-     - 3
-     - both builds, and the directed cases of the late-mark queue alone
-       (``unit-lsu-late``: a queue pushed past full, a parked load that
-       defers in its lookup cycle)
+     - 5
+     - both builds, and directed cases of three parts alone: the late-mark
+       queue (``unit-lsu-late``: a queue pushed past full, a parked load that
+       defers in its lookup cycle), the fail merge (``unit-lsu-fail``: the
+       younger epoch's fail limit) and the store queue (``unit-lsu-sq``: the
+       search of a full queue in both builds)
    * - ``unit-mmu``, ``unit-ram``
      - yes
      - 2 each
