@@ -104,7 +104,10 @@ Targets not met
        The 49 mutant rows took 76 minutes, the Verilator builds of the unit
        testbenches 30, the suite runs 26 and the three-core models 16. With
        one copy per mutant test and M39 proved, ``make -j4 mutants`` alone
-       has since taken 57 minutes, and the whole run was not repeated. The
+       has since taken 57 minutes, and the whole run was not repeated. Rows
+       M59 to M104 of the share-based draw add about 13 minutes more, most
+       of it the new ``mutant-fp`` copy (mutant document, "Cost"), so the
+       whole of ``make ci`` is estimated at about 170 minutes. The
        test plan, section "CI time", gives the parts and the changes that
        would close the gap. Nothing that CI ran was moved out of it. The six
        new random-latency runs of ``spec_take_replay_store`` were put into
@@ -228,6 +231,19 @@ Weaknesses and open points
 
    * - Item
      - Reason
+   * - Mutant M62 is waived
+     - It changes only which of the legal I-cache ways a fill replaces,
+       which the design document leaves free, so no check written from the
+       specification can catch it (mutant document, "Rows waived"). It is
+       the one waiver of the table, against the two allowed.
+   * - Mutant shares are rounded down
+     - Every unit holds at least its share of the 93 rows rounded down, but
+       five units hold less than their exact share of the logic lines: the
+       LSU 22 rows against 22.65, the issue stage 17 against 17.48, the
+       privilege unit 8 against 8.76, the FPU 6 against 6.38 and the bus
+       interface 3 against 3.86. The shares of all units add up to the
+       table, so some unit is always below its exact share unless every
+       share is a whole number.
    * - An ITLB flush that misses the last entry is not caught
      - A probe mutation of the flush loop in ``mln_itlb.sv`` that leaves
        the last of the 32 entries out of every flush (``index < Entries``

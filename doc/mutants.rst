@@ -268,7 +268,7 @@ are reported as ``no-baseline`` and fail ``make mutants`` rather than count
 as kills. Then each row runs in turn, one after another, because their logs
 share the copy's build folder. Each copy is a make job of its own
 (``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
-``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
+``mutant-fp``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
 ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short
 unit tests), so ``make -j`` runs the copies in parallel next to the other CI
 targets. The programs of the top-level rows, the debug programs and ROM and
@@ -714,13 +714,13 @@ Rows M59 to M104
 
 The first 20 of the new rows were run one at a time, each in a copy of its
 own, before the copies were shared (see "History of the table"). After the
-table was checked against the RTL and the second draw, we ran the copies of
-``unit-pipe``, ``unit-lsu`` and ``mutant-fp`` through ``make
+table was checked against the RTL and the second draw, we ran the copy of
+every test that holds a new row through ``make
 build/mutants/results/TEST.result`` under ``/usr/bin/time``, which runs
-every row of the test, the old ones too. ``unit-lsu`` ran twice, the second
-time with the fail merge testbench and the stale swaps. Every copy passed
-its unmutated run. The rows of the other tests have verdicts from their
-first run only (marked "first run"), on the RTL before the second draw.
+every row of the test, the old ones too, and the proof of M97. ``unit-lsu``
+ran three times as its checks were added, and the table gives its last run.
+Every copy passed its unmutated run. The machine was shared with layouts and
+other members' builds at a load average of 25 to 40.
 
 .. list-table:: Verdicts of the new rows (test CPU in seconds, shared copy)
    :header-rows: 1
@@ -1023,3 +1023,36 @@ copies compile it four times (18.1 minutes). The rows themselves are cheap:
 apart from M32 (185 s), whose test runs the four-loads kernel twice, no row
 took more than 29 s.
 
+The new rows were not run in one ``make mutants``. From the copies above,
+they add to it:
+
+.. list-table:: CPU that rows M59 to M104 add to ``make mutants``
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Part
+     - CPU (s)
+     - Measured as
+   * - ``mutant-fp`` copy: build, unmutated run and its 8 rows
+     - 560
+     - the whole job under ``/usr/bin/time`` (238 s build, 128 s unmutated
+       run, 192 s rows)
+   * - 37 new rows in the other copies
+     - about 150
+     - the sum of their test CPU (unit-lsu 62 s, unit-mmu 36 s,
+       unit-pipe 35 s, the rest under 20 s)
+   * - the two new testbenches of ``unit-lsu``
+     - about 60
+     - build CPU of the ``unit-lsu`` copy, 214 s against 153 s before them
+   * - all
+     - about 770
+     -
+
+That is about 13 minutes, so ``make mutants`` should now take about 70
+minutes of CPU against the 57 measured before the new rows. The unit tests
+of ``make test`` gain the same two testbenches and the interrupt phase of the
+pipeline testbench, under a minute of CPU. The last measured ``make ci``
+took 174.6 minutes of CPU with the per-row mutant route (known issues), and
+with the shared copies and the new rows it would be about 170, well above
+the 100 minutes that CI should stay under. Neither figure was measured as a
+whole.

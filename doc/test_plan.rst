@@ -390,9 +390,9 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 48
+     - 93
      - every row of the mutant table, in one copy per test, and the
-       equivalence proof of M39
+       equivalence proofs of M39 and M97
    * - ``coverage``
      - no
      - none
@@ -636,13 +636,16 @@ its rows planted and picked at run time, and M39 is proved equivalent
 instead of simulated (mutant document, "How a mutant is run"). One
 ``make -j4 mutants`` then took 57.0 minutes of CPU against the 76.4 above:
 41.4 for the twelve copy builds, 13.1 for the unmutated runs and the rows and
-1.0 for the proof (mutant document, "Cost"). The whole of ``make ci`` has not
-been run again since. The changes that would bring the total under the
+1.0 for the proof (mutant document, "Cost"). Rows M59 to M104 of the
+share-based draw add about 13 minutes more, most of it the new ``mutant-fp``
+copy, which builds the core model a fifth time. The whole of ``make ci`` has
+not been run again since. The changes that would bring the total under the
 budget, none of them built yet:
 
-* One copy for the four top-level mutant tests, which build the same core
-  model, so that it is compiled once instead of four times (about 13.5
-  minutes of CPU less in that run).
+* One copy for the top-level mutant tests, which build the same core
+  model, so that it is compiled once instead of five times (about 13.5
+  minutes of CPU less for the four tests of that run, and about 4 more with
+  ``mutant-fp``).
 * The three-core models built with the core as a hierarchical block, so
   that its C++ is compiled once rather than for the whole three-core top.
 
