@@ -1345,7 +1345,7 @@ module mln_pipe_tb;
       if (!irq_timer && ((irq_period != 0 && $urandom_range(
               irq_period - 1
           ) == 0) || (irq_raise_cycle != 0 && cycle == irq_raise_cycle) ||
-                         (irq_raise_step != 0 && cycle >= irq_raise_cycle))) begin
+              (irq_raise_step != 0 && cycle >= irq_raise_cycle))) begin
         irq_timer <= 1'b1;
         irq_raised_cycle <= cycle;
         if (irq_raise_step != 0) irq_raise_cycle <= cycle + irq_raise_step;
@@ -1480,10 +1480,14 @@ module mln_pipe_tb;
       interrupts++;
       if (record.pc != ref_pc) fail($sformatf("interrupt epc %h, expected %h", record.pc, ref_pc));
       if (!ref_mstatus_mie || !ref_mie[7]) fail("interrupt taken while disabled");
-      if (cycle - irq_raised_cycle > irq_latency_worst) irq_latency_worst = cycle - irq_raised_cycle;
+      if (cycle - irq_raised_cycle > irq_latency_worst)
+        irq_latency_worst = cycle - irq_raised_cycle;
       if (irq_latency_limit != 0 && cycle - irq_raised_cycle > irq_latency_limit) begin
-        fail($sformatf("interrupt taken %0d cycles after the timer input rose, limit %0d",
-                       cycle - irq_raised_cycle, irq_latency_limit));
+        fail($sformatf(
+             "interrupt taken %0d cycles after the timer input rose, limit %0d",
+             cycle - irq_raised_cycle,
+             irq_latency_limit
+             ));
       end
       if (record.cause != 5'd7 || record.tval != 0 || record.insn != 0) begin
         fail("interrupt record fields");
@@ -1668,8 +1672,11 @@ module mln_pipe_tb;
     end
 
     if (count_mispredicts && event_count[HpmBranchMispredict] != mispredicts_expected) begin
-      fail($sformatf("%0d mispredicts counted, expected %0d", event_count[HpmBranchMispredict],
-                     mispredicts_expected));
+      fail($sformatf(
+           "%0d mispredicts counted, expected %0d",
+           event_count[HpmBranchMispredict],
+           mispredicts_expected
+           ));
     end
 
     ipc_x100 = (window_start_cycle != 0 && cycle > window_start_cycle) ?
