@@ -121,8 +121,10 @@ module mln_lsu_sq_tb;
       search_word = word_addr_t'((StoreBase + 8 * count) >> WordOffsetWidth);
       #1;
       for (int unsigned build = 0; build < NumBuilds; build++) begin
-        if (count < entries(build) && (!search[build].overlap || !search[build].covered ||
-                                       32'(search[build].index) != count)) begin
+        if (count < entries(
+                build
+            ) && (!search[build].overlap || !search[build].covered ||
+                  32'(search[build].index) != count)) begin
           $display("ERROR build %0d: search of store %0d found overlap %0d covered %0d index %0d",
                    build, count, search[build].overlap, search[build].covered, search[build].index);
           errors++;

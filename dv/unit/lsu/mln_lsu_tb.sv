@@ -821,8 +821,12 @@ module mln_lsu_tb;
       automatic byte unsigned mask = bytes_of(ops[w.index].size) << ops[w.index].vaddr[2:0];
       park_searches++;
       if (dut.u_park.search_mask_o != mask) begin
-        fail($sformatf("op %0d parked: store queue search of bytes %h, expected %h", w.index,
-                       dut.u_park.search_mask_o, mask));
+        fail($sformatf(
+             "op %0d parked: store queue search of bytes %h, expected %h",
+             w.index,
+             dut.u_park.search_mask_o,
+             mask
+             ));
       end
     end
   end
@@ -833,18 +837,23 @@ module mln_lsu_tb;
   int young_line_fails = 0;
   int young_line_fails_named = 0;
   int young_fails_escalated = 0;
+  bit line_fail;
+
+  assign line_fail = spec_fail.valid &&
+      (spec_fail.cause == FailSnoop || spec_fail.cause == FailEviction);
 
   always @(posedge clk) begin
-    automatic bit line_fail = spec_fail.valid &&
-        (spec_fail.cause == FailSnoop || spec_fail.cause == FailEviction);
     if (!rst_n) begin
       young_line_fails = 0;
       young_line_fails_named = 0;
     end else begin
       if (line_fail && young_line_fails_named >= 2) begin
         if (spec_fail.epoch != spec_ctl.oldest_epoch) begin
-          fail($sformatf("%s fail of the younger epoch after %0d without a commit",
-                         spec_fail.cause.name(), young_line_fails_named));
+          fail($sformatf(
+               "%s fail of the younger epoch after %0d without a commit",
+               spec_fail.cause.name(),
+               young_line_fails_named
+               ));
         end else begin
           young_fails_escalated++;
         end
@@ -1537,6 +1546,10 @@ module mln_lsu_tb;
   bit ptw_check_read = 1'b0;
   bit ptw_stale_swap = 1'b0;
   int stale_swaps = 0;
+  bit stale_swaps_on;
+
+  // A run of their own, so that the random traffic of the other runs stays
+  initial stale_swaps_on = $test$plusargs("stale_swaps");
   int ptw_read_index = 0;
   int swaps_done = 0;
   int pte_reads_done = 0;
@@ -1606,14 +1619,17 @@ module mln_lsu_tb;
         end
       end
 
-      // Reads of the walker for fetch-side misses. With the pipeline empty a
-      // fetch may also set A with a swap, and some of those expect a value
-      // that the PTE no longer holds, as when another hart has changed it
+      // Reads of the walker for fetch-side misses. With +stale_swaps and the
+      // pipeline empty, a fetch may also set A with a swap that expects a
+      // value the PTE no longer holds, as when another hart has changed it
       // since the walk. Such a swap must not write.
       if (!walk_busy && !ptw_req_valid && !ptw_sent && $urandom_range(0, 39) == 0) begin
         ptw_read_index = $urandom_range(0, PteCount - 1);
         ptw_check_read = 1'b1;
-        ptw_stale_swap = pipeline_empty && !spec_on_v && $urandom_range(0, 3) == 0;
+        ptw_stale_swap = 1'b0;
+        if (stale_swaps_on && pipeline_empty && !spec_on_v) begin
+          ptw_stale_swap = $urandom_range(0, 3) == 0;
+        end
         ptw_req_valid <= 1'b1;
         ptw_req.addr <= paddr_t'(PteBase + ptw_read_index * 8);
         ptw_req.compare_swap <= ptw_stale_swap;
@@ -1652,7 +1668,8 @@ module mln_lsu_tb;
             automatic string request = "read";
             if (ptw_stale_swap) request = "stale swap";
             fail($sformatf(
-                 "PTE %s %0d: %h, expected %h", request,
+                 "PTE %s %0d: %h, expected %h",
+                 request,
                  ptw_read_index,
                  ptw_rsp.data,
                  pte_model[ptw_read_index]
@@ -2058,7 +2075,8 @@ module mln_lsu_tb;
              late_spills);
     $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
              deferred_stores, replays_done, conflict_windows, conflict_fails);
-    $display("  %0d line fails naming the oldest epoch after two of the younger", young_fails_escalated);
+    $display("  %0d line fails naming the oldest epoch after two of the younger",
+             young_fails_escalated);
     $display("  %0d A/D swaps with a stale expected value", stale_swaps);
     $display("  %0d store queue searches of parked loads", park_searches);
     foreach (spec_fails[cause]) begin

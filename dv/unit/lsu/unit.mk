@@ -15,15 +15,19 @@ LSU_RTL := \
 
 UNIT_TESTS += unit-lsu
 
-.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail unit-lsu-sq
+.PHONY: unit-lsu unit-lsu-large unit-lsu-small unit-lsu-swap unit-lsu-late unit-lsu-fail unit-lsu-sq
 
-unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-late unit-lsu-fail unit-lsu-sq
+unit-lsu: unit-lsu-large unit-lsu-small unit-lsu-swap unit-lsu-late unit-lsu-fail unit-lsu-sq
 
 unit-lsu-large: $(LSU_BUILD)/large/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_large)
 
 unit-lsu-small: $(LSU_BUILD)/small/mln_lsu_tb
 	$< +verilator+seed+$(LSU_SEED) $(call cov_unit,lsu_small)
+
+# A/D swaps that expect a stale PTE, in a run of their own
+unit-lsu-swap: $(LSU_BUILD)/large/mln_lsu_tb
+	$< +verilator+seed+$(LSU_SEED) +stale_swaps $(call cov_unit,lsu_swap)
 
 $(LSU_BUILD)/large/mln_lsu_tb: $(LSU_RTL) rtl/lsu/mln_lsu.f dv/unit/lsu/mln_lsu_tb.sv dv/unit/lsu/mln_lsu_tb.vlt
 	@mkdir -p $(@D)
