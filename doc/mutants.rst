@@ -594,7 +594,10 @@ History of the table
        also sends, with the pipeline empty, swaps whose expected value is
        stale, as when another hart has changed the PTE since the walk. Such
        a swap must return the PTE and leave it unchanged, which the later
-       reads of the same PTE check.
+       reads of the same PTE check. The swaps change the random traffic of
+       the run, and with them in the seed-1 runs M77 and M81 survived, so
+       they run on their own with ``+stale_swaps`` (``unit-lsu-swap``, the
+       large build on seed 1 again).
    * - M88, M95
      - Survived ``unit-lsu``. M88 shifts the byte mask of the parked load's
        own store-queue search the wrong way, so a load narrower than a word
@@ -718,9 +721,12 @@ table was checked against the RTL and the second draw, we ran the copy of
 every test that holds a new row through ``make
 build/mutants/results/TEST.result`` under ``/usr/bin/time``, which runs
 every row of the test, the old ones too, and the proof of M97. ``unit-lsu``
-ran three times as its checks were added, and the table gives its last run.
+ran four times as its checks were added, and the table gives its last run.
 Every copy passed its unmutated run. The machine was shared with layouts and
-other members' builds at a load average of 25 to 40.
+other members' builds at a load average of 25 to 40. The copies of
+``mutant-spec``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug`` and
+``mutant-fpu`` hold no new row and were not run again, so their 17 rows keep
+the verdicts of the ``make -j4 mutants`` above.
 
 .. list-table:: Verdicts of the new rows (test CPU in seconds, shared copy)
    :header-rows: 1
@@ -748,14 +754,14 @@ other members' builds at a load average of 25 to 40.
      - icache
      - ``unit-fetch``
      - killed
-     -
+     - 2
      - ITLB flush check
    * - M62
      - icache
      - ``unit-fetch``
      - waived
-     -
-     -
+     - 4
+     - survived
    * - M63
      - issue
      - ``unit-pipe``
@@ -832,36 +838,36 @@ other members' builds at a load average of 25 to 40.
      - lsu
      - ``unit-lsu``
      - killed
-     - 5
+     - 3
      -
    * - M77
      - lsu
      - ``unit-lsu``
-     - survived
-     - 8
+     - killed
+     - 4
      -
    * - M78
      - lsu
      - ``unit-lsu``
      - killed
-     - 6
+     - 8
      -
    * - M79
      - lsu
      - ``unit-lsu``
      - killed
-     - 6
+     - 9
      - fail merge testbench
    * - M80
      - lsu
      - ``unit-lsu``
      - killed
-     - 2
+     - 1
      -
    * - M81
      - lsu
      - ``unit-lsu``
-     - survived
+     - killed
      - 6
      -
    * - M82
@@ -880,19 +886,19 @@ other members' builds at a load average of 25 to 40.
      - lsu
      - ``unit-lsu``
      - killed
-     - 4
+     - 2
      -
    * - M85
      - lsu
      - ``unit-lsu``
      - killed
-     - 2
+     - 8
      - stale A/D swaps
    * - M86
      - lsu
      - ``unit-lsu``
      - killed
-     - 3
+     - 2
      -
    * - M87
      - lsu
@@ -922,7 +928,7 @@ other members' builds at a load average of 25 to 40.
      - lsu
      - ``unit-lsu``
      - killed
-     - 1
+     - 2
      - urgency check
    * - M92
      - lsu
@@ -934,19 +940,19 @@ other members' builds at a load average of 25 to 40.
      - lsu
      - ``unit-lsu``
      - killed
-     - 2
+     - 1
      -
    * - M94
      - lsu
      - ``unit-lsu``
      - killed
-     - 3
+     - 4
      -
    * - M95
      - lsu
      - ``unit-lsu``
      - killed
-     - 6
+     - 9
      - full-queue search
    * - M96
      - mmu
@@ -958,7 +964,7 @@ other members' builds at a load average of 25 to 40.
      - mmu
      - ``proof``
      - equivalent
-     -
+     - 15
      -
    * - M98
      - mmu
@@ -1037,15 +1043,15 @@ they add to it:
      - 560
      - the whole job under ``/usr/bin/time`` (238 s build, 128 s unmutated
        run, 192 s rows)
-   * - 37 new rows in the other copies
-     - about 150
-     - the sum of their test CPU (unit-lsu 62 s, unit-mmu 36 s,
-       unit-pipe 35 s, the rest under 20 s)
-   * - the two new testbenches of ``unit-lsu``
-     - about 60
+   * - 36 new rows in the other copies, and the proof of M97
+     - about 170
+     - the sum of their test CPU (``unit-lsu`` 67 s, ``unit-mmu`` 36 s,
+       ``unit-pipe`` 35 s, the proof 15 s, the rest under 10 s)
+   * - the two new testbenches of ``unit-lsu`` and its swap run
+     - about 70
      - build CPU of the ``unit-lsu`` copy, 214 s against 153 s before them
    * - all
-     - about 770
+     - about 800
      -
 
 That is about 13 minutes, so ``make mutants`` should now take about 70

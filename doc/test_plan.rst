@@ -355,8 +355,10 @@ Every make target that runs tests, with its number of runs:
        run on the design, after the SoftFloat vectors are made and checked
    * - ``unit-lsu``
      - yes
-     - 5
-     - both builds, and directed cases of three parts alone: the late-mark
+     - 6
+     - both builds, the large build again with A/D swaps that expect a
+       stale PTE (``unit-lsu-swap``), and directed cases of three parts
+       alone: the late-mark
        queue (``unit-lsu-late``: a queue pushed past full, a parked load that
        defers in its lookup cycle), the fail merge (``unit-lsu-fail``: the
        younger epoch's fail limit) and the store queue (``unit-lsu-sq``: the
