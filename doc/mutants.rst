@@ -266,7 +266,8 @@ A copy first runs its test with no mutant selected, and that run must pass.
 A failure there means the copy no longer behaves as the design, so its rows
 are reported as ``no-baseline`` and fail ``make mutants`` rather than count
 as kills. Then each row runs in turn, one after another, because their logs
-share the copy's build folder. Each copy is a make job of its own
+share the copy's build folder. A copy whose rows were all killed is removed
+afterwards, and any other copy is kept for its logs. Each copy is a make job of its own
 (``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
 ``mutant-fp``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
 ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short
@@ -726,7 +727,10 @@ Every copy passed its unmutated run. The machine was shared with layouts and
 other members' builds at a load average of 25 to 40. The copies of
 ``mutant-spec``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug`` and
 ``mutant-fpu`` hold no new row and were not run again, so their 17 rows keep
-the verdicts of the ``make -j4 mutants`` above.
+the verdicts of the ``make -j4 mutants`` above. A trial of the 36 unit-test
+rows of the first draw in shared copies of the tree before the new checks
+gave the same survivors (M62, M63, M79, M85, M88 and M95), and M79 and M88
+survived in copies of their own as well, so both routes agree.
 
 .. list-table:: Verdicts of the new rows (test CPU in seconds, shared copy)
    :header-rows: 1
