@@ -725,9 +725,11 @@ every row of the test, the old ones too, and the proof of M97. ``unit-lsu``
 ran four times as its checks were added, and the table gives its last run.
 Every copy passed its unmutated run. The machine was shared with layouts and
 other members' builds at a load average of 25 to 40. The copies of
-``mutant-spec``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug`` and
-``mutant-fpu`` hold no new row and were not run again, so their 17 rows keep
-the verdicts of the ``make -j4 mutants`` above. A trial of the 36 unit-test
+``mutant-spec``, ``mutant-top``, ``mutant-debug`` and ``mutant-fpu``, which
+hold no new row, were then run the same way, and all of their 16 rows were
+killed, and so was M32 in the copy of ``mutant-mlp``. With M39 and M97
+proved and M62 waived, every one of the 93 rows passes ``run.py --summary``,
+but not from one ``make mutants`` run. A trial of the 36 unit-test
 rows of the first draw in shared copies of the tree before the new checks
 gave the same survivors (M62, M63, M79, M85, M88 and M95), and M79 and M88
 survived in copies of their own as well, so both routes agree.
