@@ -262,6 +262,19 @@ Weaknesses and open points
 
    * - Item
      - Reason
+   * - Mutant M62 is waived
+     - It changes only which of the legal I-cache ways a fill replaces,
+       which the design document leaves free, so no check written from the
+       specification can catch it (mutant document, "Rows waived"). It is
+       the one waiver of the table, against the two allowed.
+   * - Mutant shares are rounded down
+     - Every unit holds at least its share of the 93 rows rounded down, but
+       five units hold less than their exact share of the logic lines: the
+       LSU 22 rows against 22.65, the issue stage 17 against 17.48, the
+       privilege unit 8 against 8.76, the FPU 6 against 6.38 and the bus
+       interface 3 against 3.86. The shares of all units add up to the
+       table, so some unit is always below its exact share unless every
+       share is a whole number.
    * - An ITLB flush that misses the last entry is not caught
      - A probe mutation of the flush loop in ``mln_itlb.sv`` that leaves
        the last of the 32 entries out of every flush (``index < Entries``

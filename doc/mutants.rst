@@ -1,27 +1,192 @@
 Mutants
 =======
 
-Forty-eight one-line faults are planted in copies of the RTL to check that the
+Ninety-three one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
 How the table is made
 ---------------------
 
-``dv/mutants/draw.py`` reads every RTL file of the units, keeps the lines that
-one of its fixed operators applies to and splits them into control lines
-(conditions, valid, ready, state, stall, flush and similar) and datapath lines.
-It shuffles each group with ``shuf`` from a fixed random source and takes half
-of the rows from each. A control line gets the first logical operator that
-applies to it (``&&`` and ``||`` swapped, ``==`` and ``!=`` swapped, a ``!``
-dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first arithmetic
-or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``, ``<`` to
-``<=``, ``>=`` to ``>``, shifts reversed), starting from an offset that depends
-on the line. Existing rows are never drawn again, and later draws only add
-rows with new IDs. New rows are drawn with ``make mutant-draw``, for example
-``make mutant-draw MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``,
-which adds rows for the units named (each with the test that must catch its
-faults) until the table holds the count given.
+``dv/mutants/draw.py`` gives each unit a share of the table that follows its
+share of the RTL. It counts the logic lines of every unit's module files
+(``rtl/<unit>/*.sv`` without the packages): lines that are not blank, not a
+comment, not an assertion macro and not inside an ```ifdef`` or ```ifndef``
+block, which hold the RAM macro mapping and simulation-only checks. For a
+table of N rows, every unit must hold at least its share of N rounded down,
+and every unit named in the draw gets at least one new row. Rows left over go
+to the named units with the largest remainder. Rounding down is as far as a
+rule can go for every unit at once, because the shares of the lines and of
+the rows both add up to one, so one unit above its exact share leaves another
+below. If the count given is too small for this, the script names the
+smallest count that fits.
+
+Within a unit the script keeps the lines that one of its fixed operators
+applies to and splits them into control lines and datapath lines. A control
+line is an ``if`` or ``case`` line, or one with a name or a part of a name
+(after an underscore) that starts with a control word: valid, ready, state,
+stall, hold, flush, kill, busy, grant, pending, fire, done, full, empty,
+advance, take, retire, trap, lock, commit, restore, fail, squash, replay, hit
+or mark. Every other line is a datapath line. Half of the new rows are control
+rows. A unit's rows are split evenly, and the odd row of a unit goes to
+control first in a unit that holds a focus pattern, then in ``shuf`` order
+until half are control. Each focus pattern (``MUTANT_DRAW_FOCUS``, which the
+script reads from the environment, holds file patterns such as
+``rtl/lsu/mln_lsu_sq.sv``) takes one control row from its own lines. The
+lines of each kind are shuffled with ``shuf`` from a fixed random source and
+taken in that order. A control line gets the first logical operator
+that applies to it (``&&`` and ``||`` swapped, ``==`` and ``!=`` swapped, a
+``!`` dropped, a ``1'b0`` or ``1'b1`` flipped), a datapath line the first
+arithmetic or bitwise one (``+`` and ``-``, ``&`` and ``|``, ``^`` to ``|``,
+``<`` to ``<=``, ``>=`` to ``>``, shifts reversed), starting from an offset
+that depends on the line. A line whose text repeats in its file is not drawn,
+because the runner finds a line by its text, and neither is a line that an
+earlier row mutates. Existing rows are never drawn again, and later draws
+only add rows with new IDs. Rows drawn before the share rule (M01 to M58)
+were drawn by unit and test, for example with ``make mutant-draw
+MUTANT_DRAW_UNITS=fpu=mutant-fpu MUTANT_DRAW_COUNT=44``.
+
+Two draws made rows M59 to M104. The first brought the table from 49 to 93
+rows, with focus on speculation control, the register state, the store queue
+and the mark logic of the LSU::
+
+   make mutant-draw MUTANT_DRAW_COUNT=93 \
+     MUTANT_DRAW_UNITS=decode=unit-decode,icache=unit-fetch,issue=unit-pipe,lsu=unit-lsu,mmu=unit-mmu,priv=unit-priv,regstate=unit-pipe,spec=unit-spec \
+     MUTANT_DRAW_FOCUS='rtl/spec/*.sv,rtl/regstate/*.sv,rtl/lsu/mln_lsu_sq.sv,rtl/lsu/mln_lsu_marks.sv'
+
+Before any of its rows was run again, the table was checked against the RTL
+as it then stood. Nine rows had moved and got their new line numbers, and the
+line of M74 was gone, so M74 left the table. That left the issue stage with
+15 rows, two short of its share of 93, so the second draw added M103 and
+M104 for it::
+
+   make mutant-draw MUTANT_DRAW_COUNT=93 MUTANT_DRAW_UNITS=issue=unit-pipe
+
+The table below gives the logic lines of the RTL as counted by the second
+draw. Rows before are M01 to M58, of which 48 are left.
+
+.. list-table:: Rows per unit against the unit's share of the logic lines
+   :header-rows: 1
+   :widths: 16 16 12 16 14 14 12
+
+   * - Unit
+     - Logic lines
+     - Share
+     - Share of 93 rows
+     - Rows before
+     - Rows added
+     - Rows
+   * - biu
+     - 787
+     - 4.2 %
+     - 3.86
+     - 3
+     - 0
+     - 3
+   * - common
+     - 153
+     - 0.8 %
+     - 0.75
+     - 1
+     - 0
+     - 1
+   * - decode
+     - 683
+     - 3.6 %
+     - 3.35
+     - 1
+     - 2
+     - 3
+   * - exu
+     - 827
+     - 4.4 %
+     - 4.06
+     - 6
+     - 0
+     - 6
+   * - fetch
+     - 1,179
+     - 6.2 %
+     - 5.79
+     - 6
+     - 0
+     - 6
+   * - fpu
+     - 1,299
+     - 6.9 %
+     - 6.38
+     - 6
+     - 0
+     - 6
+   * - icache
+     - 1,294
+     - 6.8 %
+     - 6.35
+     - 4
+     - 2
+     - 6
+   * - issue
+     - 3,559
+     - 18.8 %
+     - 17.48
+     - 3
+     - 14
+     - 17
+   * - lsu
+     - 4,613
+     - 24.4 %
+     - 22.65
+     - 2
+     - 20
+     - 22
+   * - mmu
+     - 1,248
+     - 6.6 %
+     - 6.13
+     - 2
+     - 4
+     - 6
+   * - priv
+     - 1,783
+     - 9.4 %
+     - 8.76
+     - 7
+     - 1
+     - 8
+   * - regstate
+     - 656
+     - 3.5 %
+     - 3.22
+     - 3
+     - 1
+     - 4
+   * - spec
+     - 857
+     - 4.5 %
+     - 4.21
+     - 4
+     - 1
+     - 5
+   * - all
+     - 18,938
+     - 100 %
+     - 93
+     - 48
+     - 45
+     - 93
+
+Every unit holds at least its share rounded down. Of the 45 new rows 23 are
+control rows, and 47 of the 93 rows in the table are. The new control rows
+reach speculation control (M102), the register state (M101), the store queue
+(M76) and the mark logic of the LSU (M77). The unit named in the draw gives a
+row its test, and before the table was committed a row whose line the unit
+test cannot reach was given a top-level test: the eight rows in the FP part
+of the issue stage (M64 to M66, M68 to M71 and M104) name ``mutant-fp``,
+because the integer pipeline testbench issues no FP instructions.
+``mutant-fp`` runs every FP program of the suite (the 20 in
+``dv/tests/cases/fp``) on the large build, each under the exclusive policy at
+fixed latency and under the simultaneous one with random latency and snoops,
+with the cover points that the suite requires of it.
 
 ``dv/mutants/mutants.tsv`` is the table: ID, unit, file, line, kind, operator,
 old text, new text, and the test that must catch the fault. Units with a smoke
@@ -104,7 +269,7 @@ as kills. Then each row runs in turn, one after another, because their logs
 share the copy's build folder. A copy whose rows were all killed is removed
 afterwards, and any other copy is kept for its logs. Each copy is a make job of its own
 (``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
-``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
+``mutant-fp``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
 ``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short
 unit tests), so ``make -j`` runs the copies in parallel next to the other CI
 targets. The programs of the top-level rows, the debug programs and ROM and
@@ -168,6 +333,41 @@ bitwuzla proves the miter at depth 2. The large build does not elaborate the
 line, and its two configurations are proved as well. To check that the miter
 can fail, we ran it once on a mutation of the read NA output (``&&`` to
 ``||``), and every configuration failed at step 1.
+
+M97 resets the walker's flag that names an L2 TLB entry for the next fill
+to one instead of zero. The walker clears the
+flag when it takes its first job, and the L2 TLB reads it only with a fill,
+which only a job can make. ``python3 dv/mutants/equivalence/prove.py M97``
+applies the row to a copy of the walker, runs it beside the original from
+reset on the same inputs (``mln_walker_miter.sv``) and proves by k-induction
+(SymbiYosys, ``smtbmc bitwuzla``, depth 4) that every output matches, and the
+named entry too whenever a fill is made. The miter also asserts that every
+other register matches and that the flags differ only while the walker is
+idle, which makes the proof inductive. The same miter fails its induction on
+a mutant that drops the flag after an A/D update. We used SymbiYosys and not
+eqy because eqy proves each partition between matched registers from equal
+register values, which is exactly what a changed reset value breaks, so an
+eqy pass would prove nothing here.
+
+Rows waived
+~~~~~~~~~~~
+
+One row is waived, against the two that the project allows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M62
+     - It reverses the direction in which the I-cache looks for a victim
+       from the rotating pointer. That matters only when the pointer names a
+       way that a fill in flight to the same set holds, and then the mutant
+       takes the way below instead of the way above. Both are ways that no
+       fill holds, so only the line replaced changes, never a fetched
+       instruction or a fault. The design document does not fix the victim
+       among the legal ways, so no check from it can catch the row.
 
 History of the table
 --------------------
@@ -294,10 +494,125 @@ History of the table
        gone and the row left the table. No row was drawn in its place. The
        lines of M14, M20, M32 and M35 moved and their numbers were updated.
 
+   * - M59 to M102
+     - Drawn by unit share with focus on the store queue, the mark logic,
+       speculation control and the register state (see above), 22 control
+       and 22 datapath rows, and committed before any run. The earlier draws
+       had left the LSU (2 rows against a share of 22.8 of 93), the issue
+       stage, the MMU, decode, the I-cache and the privilege unit below their
+       share. The regstate row names ``unit-pipe``, whose testbench runs the
+       integer register state, and not the top-level ``mutant-spec``.
+   * - M61
+     - Survived ``unit-fetch``. It turns the ITLB's address flush into one
+       that also removes every entry of the flushed ASID or, with all ASIDs
+       named, every entry. That is allowed for ``sfence.vma`` but throws away
+       the translations of the other pages. The fetch testbench now tracks
+       which pages the ITLB holds from the walks and flushes it sees, and a
+       walk for a page that an address flush of another page had to keep is
+       an error, until 32 pages are held and the ITLB may have replaced one.
+       The check kills M61 on seeds 1 and 3 of ``unit-fetch``.
+   * - M62
+     - Survived ``unit-fetch`` and is waived (see above).
+   * - M97
+     - Survived ``unit-mmu`` and is proved equivalent (see above).
+   * - M98
+     - Survived ``unit-mmu``. It steps the walk cache's round-robin pointer
+       backwards, so once the walk cache is full its second replacement
+       takes the newest of the old paths instead of the second oldest. The
+       MMU testbench gained a directed case that fills the eight entries with
+       four cold walks under unused root slots, makes a fifth, and checks
+       that a walk beside the fourth slot still reads only its leaf and one
+       beside the first reads three PTEs. It kills M98.
+   * - M63, M65
+     - Survived ``unit-pipe``. M65 lets an FP op take an integer operand
+       from an in-flight result that is not yet in a register, which only FP
+       instructions reach, so its test is now ``mutant-fp``. M63 makes W
+       treat any valid slot 0 as one that has already performed its access,
+       so an interrupt waits for a cycle in which slot 0 of W is empty.
+       Results stay right and only the interrupt latency grows, which the
+       pipeline testbench did not bound (see M63 below).
+   * - M87, M91
+     - Survived ``unit-lsu``. Both change the index of the store-queue entry
+       half way round from the head, whose state tells the drain that more
+       than half of the queue is in use and that it should ask for the
+       arrays first. The wrong index only changes when the drain wins the
+       arrays, never a result. The LSU testbench now checks in every cycle
+       that this urgency is set exactly while more than half of the entries
+       are in use, wherever the head is. The check kills both rows in the
+       large build and M87 in the small one too.
    * - M39
      - Its waiver was replaced by an equivalence proof of the register
        state control (see "Rows proved equivalent"), so the row no longer
        runs the programs of ``mutant-spec``.
+   * - M74, M103, M104
+     - M74's line left the design when W came to form the sequence number
+       after each slot ahead of the slot selects, so the row left the table.
+       The issue stage then held 15 rows against 17 due, and the second draw
+       added M103 and M104 (see "How the table is made"). M104 is in the FP
+       flags of the issue stage and names ``mutant-fp``. The lines of M67,
+       M72, M73, M82 to M85, M94 and M102 had moved and got their new
+       numbers.
+   * - M63
+     - The pipeline testbench gained a phase that raises the timer interrupt
+       every 211 cycles in the dependent add pair kernel, which makes no
+       memory access, so nothing may hold the interrupt back at W (design
+       document, "Pipeline"). Each interrupt must be taken within
+       8 cycles of the timer input. The timer input is registered once, W
+       takes the interrupt in its next cycle that is not a shadow cycle, and
+       the limit leaves room for one shadow cycle and the trace. The
+       unmutated design takes every one of the 19 interrupts within 2
+       cycles. Under M63 the first interrupt waited 3,263 cycles, until the
+       kernel ended, which also breaks the 512-cycle limit of the
+       specification.
+   * - M103
+     - It resets the registered E1 kill to one, so the pipeline counts a
+       mispredict in its first cycle, when nothing is there to kill. The
+       bypass and IPC phases of the pipeline testbench, whose fetch
+       prediction is fixed, now count the retired branches and jumps that
+       the prediction sent elsewhere than the reference and check that the
+       mispredict event counts exactly those (15 and 1). M103 counts one
+       more in each.
+   * - M79
+     - Survived ``unit-lsu``. It keeps the fail merge from ever naming the
+       oldest epoch after two snoop or eviction fails of the younger epoch
+       without a commit (design document, "Speculative-read and alias
+       bits"), so a
+       contended line could starve the older epoch's replay. The random
+       traffic of the LSU testbench gives the younger epoch three such fails
+       in a row almost never, so ``unit-lsu`` now also runs a testbench of
+       the fail merge alone (``unit-lsu-fail``). Its directed cases check
+       that the third such fail names the oldest epoch, that a commit or a
+       cycle without speculation starts the count again, and that alias
+       fails and fails of the oldest epoch do not count. It kills M79. The
+       LSU testbench also checks the rule in its random traffic.
+   * - M83, M85
+     - M83 makes the walker irrevocable for every walk, not only for an A/D
+       swap, which would hold an interrupt back behind a walk that it is
+       allowed to cancel. The LSU testbench now checks that a plain PTE
+       read in flight never makes the walker irrevocable. M85 lets an A/D
+       swap write the PTE even when it no longer holds the expected value.
+       The testbench's swaps always expected the right value, so it now
+       also sends, with the pipeline empty, swaps whose expected value is
+       stale, as when another hart has changed the PTE since the walk. Such
+       a swap must return the PTE and leave it unchanged, which the later
+       reads of the same PTE check. The swaps change the random traffic of
+       the run, and with them in the seed-1 runs M77 and M81 survived, so
+       they run on their own with ``+stale_swaps`` (``unit-lsu-swap``, the
+       large build on seed 1 again).
+   * - M88, M95
+     - Survived ``unit-lsu``. M88 shifts the byte mask of the parked load's
+       own store-queue search the wrong way, so a load narrower than a word
+       at a non-zero offset would miss a store that it must forward from
+       when it looks its line up again. The LSU testbench now checks, in
+       every cycle that a parked load asks for the arrays, that its search
+       asks for exactly the bytes the load reads. M95 treats the store at
+       the age mark of the previous lap as younger, which only matters when
+       a load searches a full store queue: its mark is then the tail, which
+       is the head of the next lap, and the oldest store is missed. The LSU
+       testbench never searched a full queue, so ``unit-lsu`` now also runs
+       a testbench of the store queue alone (``unit-lsu-sq``) that fills the
+       queue of each build and checks that every search finds its own
+       store, the one at the head too.
 
 Results
 -------
@@ -398,13 +713,314 @@ same trial on the header of the flush loop (``index < Entries`` to
 ``index < Entries - 1``), which the script cannot rewrite, ran in a copy of
 its own as intended. It survived ``unit-fetch`` (see the known issues).
 
-The 36 rows of a later draw (M59 to M102) whose tests are unit tests, which
-are not in this table yet, were planted in the same way in trial copies of
-the seven unit tests of this tree, together with the rows above
-(``run.py --table`` on that draw's table). Every copy built and passed its
-unmutated run, and no row fell back. M74's line is not in this tree, 29 rows
-were killed, and M62, M63, M79, M85, M88 and M95 survived. M79 and M88 were
-also run in copies of their own, the earlier route, and survived there too.
+Rows M59 to M104
+^^^^^^^^^^^^^^^^
+
+The first 20 of the new rows were run one at a time, each in a copy of its
+own, before the copies were shared (see "History of the table"). After the
+table was checked against the RTL and the second draw, we ran the copy of
+every test that holds a new row through ``make
+build/mutants/results/TEST.result`` under ``/usr/bin/time``, which runs
+every row of the test, the old ones too, and the proof of M97. ``unit-lsu``
+ran four times as its checks were added, and the table gives its last run.
+Every copy passed its unmutated run. The machine was shared with layouts and
+other members' builds at a load average of 25 to 40. The copies of
+``mutant-spec``, ``mutant-top``, ``mutant-debug`` and ``mutant-fpu``, which
+hold no new row, were then run the same way, and all of their 16 rows were
+killed, and so was M32 in the copy of ``mutant-mlp``. With M39 and M97
+proved and M62 waived, every one of the 93 rows passes ``run.py --summary``,
+but not from one ``make mutants`` run. A trial of the 36 unit-test
+rows of the first draw in shared copies of the tree before the new checks
+gave the same survivors (M62, M63, M79, M85, M88 and M95), and M79 and M88
+survived in copies of their own as well, so both routes agree.
+
+.. list-table:: Verdicts of the new rows (test CPU in seconds, shared copy)
+   :header-rows: 1
+   :widths: 8 10 14 12 10 46
+
+   * - Row
+     - Unit
+     - Test
+     - Verdict
+     - CPU
+     - Note
+   * - M59
+     - decode
+     - ``unit-decode``
+     - killed
+     - 2
+     -
+   * - M60
+     - decode
+     - ``unit-decode``
+     - killed
+     - 5
+     -
+   * - M61
+     - icache
+     - ``unit-fetch``
+     - killed
+     - 2
+     - ITLB flush check
+   * - M62
+     - icache
+     - ``unit-fetch``
+     - waived
+     - 4
+     - survived
+   * - M63
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 4
+     - interrupt latency check
+   * - M64
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 61
+     -
+   * - M65
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 3
+     -
+   * - M66
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 3
+     -
+   * - M67
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 21
+     -
+   * - M68
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 2
+     -
+   * - M69
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 16
+     -
+   * - M70
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 36
+     -
+   * - M71
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 34
+     -
+   * - M72
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 1
+     -
+   * - M73
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 1
+     -
+   * - M75
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 2
+     -
+   * - M76
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 3
+     -
+   * - M77
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 4
+     -
+   * - M78
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 8
+     -
+   * - M79
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 9
+     - fail merge testbench
+   * - M80
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M81
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 6
+     -
+   * - M82
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M83
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - walker irrevocable check
+   * - M84
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 2
+     -
+   * - M85
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 8
+     - stale A/D swaps
+   * - M86
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 2
+     -
+   * - M87
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 2
+     - urgency check
+   * - M88
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     - parked search check
+   * - M89
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M90
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M91
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 2
+     - urgency check
+   * - M92
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M93
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 1
+     -
+   * - M94
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 4
+     -
+   * - M95
+     - lsu
+     - ``unit-lsu``
+     - killed
+     - 9
+     - full-queue search
+   * - M96
+     - mmu
+     - ``unit-mmu``
+     - killed
+     - 30
+     -
+   * - M97
+     - mmu
+     - ``proof``
+     - equivalent
+     - 15
+     -
+   * - M98
+     - mmu
+     - ``unit-mmu``
+     - killed
+     - 5
+     - walk-cache check
+   * - M99
+     - mmu
+     - ``unit-mmu``
+     - killed
+     - 1
+     -
+   * - M100
+     - priv
+     - ``unit-priv``
+     - killed
+     - 1
+     -
+   * - M101
+     - regstate
+     - ``unit-pipe``
+     - killed
+     - 1
+     -
+   * - M102
+     - spec
+     - ``unit-spec``
+     - killed
+     - 1
+     -
+   * - M103
+     - issue
+     - ``unit-pipe``
+     - killed
+     - 5
+     - mispredict count check
+   * - M104
+     - issue
+     - ``mutant-fp``
+     - killed
+     - 37
+     -
+
+Of the 45 new rows, 43 are killed, M97 is proved equivalent and M62 is
+waived. Nine of the kills come from checks added for rows that survived
+their first run (M61, M63, M79, M85, M87, M88, M91, M95 and M98, see
+"History of the table"), and M83 and M103 from checks that were added after
+reading the rows and before their run (the walker's irrevocable flag and the
+mispredict count).
 
 Cost
 ----
@@ -419,3 +1035,36 @@ copies compile it four times (18.1 minutes). The rows themselves are cheap:
 apart from M32 (185 s), whose test runs the four-loads kernel twice, no row
 took more than 29 s.
 
+The new rows were not run in one ``make mutants``. From the copies above,
+they add to it:
+
+.. list-table:: CPU that rows M59 to M104 add to ``make mutants``
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Part
+     - CPU (s)
+     - Measured as
+   * - ``mutant-fp`` copy: build, unmutated run and its 8 rows
+     - 560
+     - the whole job under ``/usr/bin/time`` (238 s build, 128 s unmutated
+       run, 192 s rows)
+   * - 36 new rows in the other copies, and the proof of M97
+     - about 170
+     - the sum of their test CPU (``unit-lsu`` 67 s, ``unit-mmu`` 36 s,
+       ``unit-pipe`` 35 s, the proof 15 s, the rest under 10 s)
+   * - the two new testbenches of ``unit-lsu`` and its swap run
+     - about 70
+     - build CPU of the ``unit-lsu`` copy, 214 s against 153 s before them
+   * - all
+     - about 800
+     -
+
+That is about 13 minutes, so ``make mutants`` should now take about 70
+minutes of CPU against the 57 measured before the new rows. The unit tests
+of ``make test`` gain the same two testbenches and the interrupt phase of the
+pipeline testbench, under a minute of CPU. The last measured ``make ci``
+took 174.6 minutes of CPU with the per-row mutant route (known issues), and
+with the shared copies and the new rows it would be about 170, well above
+the 100 minutes that CI should stay under. Neither figure was measured as a
+whole.

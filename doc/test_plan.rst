@@ -361,10 +361,14 @@ Every make target that runs tests, with its number of runs:
        run on the design, after the SoftFloat vectors are made and checked
    * - ``unit-lsu``
      - yes
-     - 3
-     - both builds, and the directed cases of the late-mark queue alone
-       (``unit-lsu-late``: a queue pushed past full, a parked load that
-       defers in its lookup cycle)
+     - 6
+     - both builds, the large build again with A/D swaps that expect a
+       stale PTE (``unit-lsu-swap``), and directed cases of three parts
+       alone: the late-mark
+       queue (``unit-lsu-late``: a queue pushed past full, a parked load that
+       defers in its lookup cycle), the fail merge (``unit-lsu-fail``: the
+       younger epoch's fail limit) and the store queue (``unit-lsu-sq``: the
+       search of a full queue in both builds)
    * - ``unit-mmu``, ``unit-ram``
      - yes
      - 2 each
@@ -394,9 +398,9 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 48
+     - 93
      - every row of the mutant table, in one copy per test, and the
-       equivalence proof of M39
+       equivalence proofs of M39 and M97
    * - ``coverage``
      - no
      - none

@@ -14,6 +14,7 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: mutants mutant-draw mutant-inputs
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
+.PHONY: mutant-fp mutant-fp-build
 .PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
 
 # One make target per job of run.py, longest first, so that make -j runs them
@@ -43,15 +44,18 @@ FORCE:
 # files at the same time.
 MUTANT_SW = $(MUTANT_DIR)/sw
 MUTANT_PROGRAMS = $(sort $(MUTANT_TOP_CASES) $(MUTANT_SPEC_CASES))
-MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)))
+MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.$(suffix)) \
+                         $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.$(suffix)))
 MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 MUTANT_DEBUG = $(MUTANT_DIR)/tb/debug
-MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=build/sw/$(notdir $(file))) \
+MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=$(patsubst $(MUTANT_SW)/%,build/sw/%,$(file))) \
                --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS)) --seed $(MUTANT_DEBUG)=$(TB_DEBUG_BUILD)
 
 mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
 	  $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.hex) $(MUTANT_PROGRAMS:%=$(MUTANT_SW)/%.commits)
+	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW)/fp SW_CASES_DIR=$(TB_FP_DIR) SW_FP=1 \
+	  $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.hex) $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.commits)
 	@$(MAKE) --no-print-directory -s TB_BUILD=$(MUTANT_DIR)/tb $(MUTANT_DEBUG)/rom/debug_rom.hex \
 	  $(MUTANT_DEBUG_CASES:%=$(MUTANT_DEBUG)/%.hex)
 
@@ -73,7 +77,8 @@ mutant-draw:
 # Builds alone, so that a mutant that does not compile is told apart from one that is killed
 unit-decode-build: $(DECODE_BUILD)/mln_decode_tb
 unit-fetch-build: $(FETCH_BUILD)/large/mln_fetch_tb $(FETCH_BUILD)/small/mln_fetch_tb
-unit-lsu-build: $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb
+unit-lsu-build: $(LSU_BUILD)/large/mln_lsu_tb $(LSU_BUILD)/small/mln_lsu_tb $(LSU_BUILD)/late/mln_lsu_late_tb \
+                $(LSU_BUILD)/fail/mln_lsu_fail_merge_tb $(LSU_BUILD)/sq/mln_lsu_sq_tb
 unit-mmu-build: $(MMU_BUILD)/pmp/mln_pmp_tb $(MMU_BUILD)/mmu/mln_mmu_tb
 unit-pipe-build: $(PIPE_BUILD)/tb/mln_pipe_tb
 unit-priv-build: $(PRIV_BUILD)/tb/mln_priv_tb
@@ -106,6 +111,22 @@ mutant-spec: mutant-spec-build
 	    $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$$policy || exit 1; \
 	  done; \
 	done
+
+# Top-level check of the FP part of the issue stage, which the integer pipeline
+# testbench does not reach: FP programs of the suite on the large build, under
+# the exclusive policy at fixed latency and under the simultaneous one with
+# random latency and snoops, each with the cover points that the suite requires
+MUTANT_FP_CASES := $(TB_FP_NAMES)
+
+mutant-fp-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_FP_CASES:%=$(TB_FP_BUILD)/%.hex) \
+                 $(MUTANT_FP_CASES:%=$(TB_FP_BUILD)/%.commits)
+
+mutant-fp: mutant-fp-build
+	@$(foreach name,$(MUTANT_FP_CASES), \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=1 LATENCY=fixed SNOOP_RATE=0 POLICY=exclusive TB_PROGRAMS=$(TB_FP_BUILD) \
+	    TB_ARGS="$(TB_FP_COVER_$(name)_exclusive)" && \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=simultaneous TB_PROGRAMS=$(TB_FP_BUILD) \
+	    TB_ARGS="$(TB_FP_COVER_$(name)_simultaneous)" && ) true
 
 # Top-level check of debug mode and the triggers: every self-checking debug and
 # trigger program with the testbench's debug module and ROM under the exclusive

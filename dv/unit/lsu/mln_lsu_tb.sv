@@ -812,6 +812,62 @@ module mln_lsu_tb;
     end
   end
 
+  // A parked load looks its line up again with a store queue search of its
+  // own, which must ask for exactly the bytes that the load reads
+  int park_searches = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && w.valid && w_parked_q && dut.u_park.req_o) begin
+      automatic byte unsigned mask = bytes_of(ops[w.index].size) << ops[w.index].vaddr[2:0];
+      park_searches++;
+      if (dut.u_park.search_mask_o != mask) begin
+        fail($sformatf(
+             "op %0d parked: store queue search of bytes %h, expected %h",
+             w.index,
+             dut.u_park.search_mask_o,
+             mask
+             ));
+      end
+    end
+  end
+
+  // After two snoop or eviction fails of the younger epoch without a commit,
+  // the next such fail must name the oldest epoch. The LSU names a fail one
+  // cycle before it shows it, so a fail counts from the cycle after it shows.
+  int young_line_fails = 0;
+  int young_line_fails_named = 0;
+  int young_fails_escalated = 0;
+  bit line_fail;
+
+  assign line_fail = spec_fail.valid &&
+      (spec_fail.cause == FailSnoop || spec_fail.cause == FailEviction);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      young_line_fails = 0;
+      young_line_fails_named = 0;
+    end else begin
+      if (line_fail && young_line_fails_named >= 2) begin
+        if (spec_fail.epoch != spec_ctl.oldest_epoch) begin
+          fail($sformatf(
+               "%s fail of the younger epoch after %0d without a commit",
+               spec_fail.cause.name(),
+               young_line_fails_named
+               ));
+        end else begin
+          young_fails_escalated++;
+        end
+      end
+      young_line_fails_named = young_line_fails;
+      if (spec_ctl.commit || spec_ctl.mode == ModeNonSpeculative) begin
+        young_line_fails = 0;
+        young_line_fails_named = 0;
+      end else if (line_fail && spec_fail.epoch != spec_ctl.oldest_epoch) begin
+        young_line_fails++;
+      end
+    end
+  end
+
   // Deferred stores wait for their replay, which the window ends with
   typedef struct {
     int  index;
@@ -1488,6 +1544,12 @@ module mln_lsu_tb;
   longint unsigned walk_page = 0;
   bit ptw_sent = 1'b0;
   bit ptw_check_read = 1'b0;
+  bit ptw_stale_swap = 1'b0;
+  int stale_swaps = 0;
+  bit stale_swaps_on;
+
+  // A run of their own, so that the random traffic of the other runs stays
+  initial stale_swaps_on = $test$plusargs("stale_swaps");
   int ptw_read_index = 0;
   int swaps_done = 0;
   int pte_reads_done = 0;
@@ -1557,19 +1619,33 @@ module mln_lsu_tb;
         end
       end
 
-      // Reads of the walker for fetch-side misses
+      // Reads of the walker for fetch-side misses. With +stale_swaps and the
+      // pipeline empty, a fetch may also set A with a swap that expects a
+      // value the PTE no longer holds, as when another hart has changed it
+      // since the walk. Such a swap must not write.
       if (!walk_busy && !ptw_req_valid && !ptw_sent && $urandom_range(0, 39) == 0) begin
         ptw_read_index = $urandom_range(0, PteCount - 1);
         ptw_check_read = 1'b1;
+        ptw_stale_swap = 1'b0;
+        if (stale_swaps_on && pipeline_empty && !spec_on_v) begin
+          ptw_stale_swap = $urandom_range(0, 3) == 0;
+        end
         ptw_req_valid <= 1'b1;
         ptw_req.addr <= paddr_t'(PteBase + ptw_read_index * 8);
-        ptw_req.compare_swap <= 1'b0;
-        ptw_req.expected <= '0;
-        ptw_req.swap_data <= '0;
+        ptw_req.compare_swap <= ptw_stale_swap;
+        ptw_req.expected <= ptw_stale_swap ? ~pte_model[ptw_read_index] : '0;
+        ptw_req.swap_data <= ptw_stale_swap ? pte_model[ptw_read_index] ^ 64'h100 : '0;
+        if (ptw_stale_swap) stale_swaps++;
       end
 
       if (ptw_sent && ptw_req.compare_swap && !irrevocable) begin
         fail("walker swap in flight without lsu_irrevocable_o");
+      end
+
+      // An interrupt may cancel a plain PTE read, so only a swap makes the
+      // walker irrevocable
+      if (ptw_sent && !ptw_req.compare_swap && dut.u_ptw.irrevocable_o) begin
+        fail("walker read in flight with the walker irrevocable");
       end
 
       if (ptw_req_valid && ptw_req_ready) begin
@@ -1589,8 +1665,11 @@ module mln_lsu_tb;
           ptw_check_read = 1'b0;
           pte_reads_done++;
           if (ptw_rsp.data != pte_model[ptw_read_index]) begin
+            automatic string request = "read";
+            if (ptw_stale_swap) request = "stale swap";
             fail($sformatf(
-                 "PTE read %0d: %h, expected %h",
+                 "PTE %s %0d: %h, expected %h",
+                 request,
                  ptw_read_index,
                  ptw_rsp.data,
                  pte_model[ptw_read_index]
@@ -1996,6 +2075,10 @@ module mln_lsu_tb;
              late_spills);
     $display("  %0d deferred stores, %0d replays, %0d conflict windows, %0d of them failed by an eviction",
              deferred_stores, replays_done, conflict_windows, conflict_fails);
+    $display("  %0d line fails naming the oldest epoch after two of the younger",
+             young_fails_escalated);
+    $display("  %0d A/D swaps with a stale expected value", stale_swaps);
+    $display("  %0d store queue searches of parked loads", park_searches);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);
     end
