@@ -62,6 +62,12 @@ M104 for it::
 
    make mutant-draw MUTANT_DRAW_COUNT=93 MUTANT_DRAW_UNITS=issue=unit-pipe
 
+Later the DQ came to keep its second append position in a flop, so the line
+of M40 (the append position sum) left the design and M40 left the table. A
+third draw added M105 for speculation control in its place::
+
+   make mutant-draw MUTANT_DRAW_COUNT=93 MUTANT_DRAW_UNITS=spec=unit-spec
+
 The table below gives the logic lines of the RTL as counted by the second
 draw. Rows before are M01 to M58, of which 48 are left.
 
@@ -552,6 +558,11 @@ History of the table
        flags of the issue stage and names ``mutant-fp``. The lines of M67,
        M72, M73, M82 to M85, M94 and M102 had moved and got their new
        numbers.
+   * - M40, M105, M35
+     - M40's line left the design when each DQ came to keep its tail plus
+       one in a flop, so the row left the table and the third draw added
+       M105 for speculation control (see "How the table is made"). M35's
+       line moved with the new flag logic of the DQ and got its new number.
    * - M63
      - The pipeline testbench gained a phase that raises the timer interrupt
        every 211 cycles in the dependent add pair kernel, which makes no
@@ -1014,6 +1025,12 @@ survived in copies of their own as well, so both routes agree.
      - killed
      - 37
      -
+   * - M105
+     - spec
+     - ``unit-spec``
+     - killed
+     - 1
+     - drawn after M40 left the table
 
 Of the 45 new rows, 43 are killed, M97 is proved equivalent and M62 is
 waived. Nine of the kills come from checks added for rows that survived
