@@ -116,27 +116,21 @@ Targets not met
        the next empty flags").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
-     - Not met when last measured whole. One ``make -j8 -k ci`` of
-       revision f504820 on a fresh clone with an empty HOME and an empty
-       compiler cache took 2,936 s and 174.6 minutes of CPU (162.9 user,
-       11.7 system) while two layouts and a whole-core synthesis shared the
-       machine. The 49 mutant rows took 76 minutes, the Verilator builds 33,
-       the suite runs 28 and the three-core models 16. Since then the models
-       are built without the compiler cache and the mutant rows' output
-       grouping, link one shared copy of Verilator's run-time library, and
-       the pipeline and privilege-unit testbenches and the program
-       generator compile at ``-O0``,
-       and the per-run scripts no longer start through the Python wrapper.
-       Reckoned from the savings measured after these changes (test plan,
-       section "CI time"), everything but the mutant rows and coverage takes
-       about 82 minutes, and no whole ``make ci`` was run on them. The three-core
-       models cannot yet be built with the core as a hierarchical block,
-       because Verilator 5.052 refuses it while the testbench package holds
-       timed code. On a 2-core machine the run needs at least half its CPU
-       time in wall time, which was not measured. Nothing that CI ran was
-       moved out of it. The six random-latency runs of
-       ``spec_take_replay_store`` are in ``make tb-sweep`` rather than CI,
-       because each takes about three minutes of CPU.
+     - Not met. One ``.ci/run`` of revision 2272ede on a fresh clone with an
+       empty HOME (``make -j8 ci``, the layouts stopped for the run) passed in
+       1,246 s of wall time and 124.1 minutes of CPU (118.5 user, 5.5
+       system), against 174.6 minutes for revision f504820. The mutant rows
+       took 37.7 minutes (18.2 of them the shared copy of the core model,
+       with 9.1 for its unmutated runs of the five top-level tests), the
+       suite runs 29.0, the Verilator builds of the tree 19.0, the
+       three-core models and their programs 17.0 and their runs 4.0, the
+       generated programs 5.0, the formal proofs 3.8 and the elaboration
+       2.5 (test plan, section "CI time"). Coverage is not a part of
+       ``make ci``; it would add about 18 minutes. On a 2-core machine the
+       run needs at least 62 minutes of wall time, which was not measured.
+       Nothing that CI ran was moved out of it to fit. The six random-latency
+       runs of ``spec_take_replay_store`` are in ``make tb-sweep`` rather
+       than CI, because each takes about three minutes of CPU.
 
 The performance targets were met with the registered flush merged
 (``make target-mlp target-ipc target-redirect``, in the last ``make test``
@@ -163,8 +157,8 @@ runs of the program), but ``make coverage`` has not been run again.
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 16 runs: 10 that fail in ``make test``
-(``make -j8 -k ci`` of revision f504820, where every other suite run passed)
+``dv/tb/known_failures.txt`` lists 15 runs: the 9 that fail in ``make test``
+(``.ci/run`` of revision 2272ede, where the other 635 suite runs passed)
 and the six runs of ``spec_take_replay_store`` in ``make tb-sweep``, which
 were run alone. Six are runs of the
 flush programs (testbench document, section "Flush programs") that did not

@@ -629,7 +629,58 @@ Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. One ``make -j4 mutants`` of revision ec11325, from an empty
+run. In the ``.ci/run`` of revision 2272ede all 93 rows ran in their shared
+copies, none in a copy of its own: 90 were killed by their named tests, M39
+and M97 were proved equivalent, and M62 survived and is waived. Every copy
+passed its unmutated run. The top-level tests (``mutant-top``,
+``mutant-mlp``, ``mutant-spec``, ``mutant-debug`` and ``mutant-fp``) now
+share one copy of the core model, so it is built once.
+
+.. list-table:: Jobs of ``make mutants`` in the ``.ci/run`` of revision 2272ede (CPU seconds)
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Job
+     - CPU
+     - Of which
+   * - ``core``
+     - 1,092
+     - build 223, unmutated runs of the five tests 543, its 26 rows the rest
+   * - ``unit-lsu``
+     - 238
+     - build 143
+   * - ``unit-mmu``
+     - 168
+     - build 116
+   * - ``unit-pipe``
+     - 164
+     - build 90
+   * - ``unit-fetch``
+     - 162
+     - build 126
+   * - ``unit-decode``
+     - 124
+     - build 100
+   * - ``mutant-fpu``
+     - 107
+     - build 44
+   * - ``unit-spec``
+     - 80
+     - build 61
+   * - M39 proof
+     - 54
+     -
+   * - ``unit-priv``
+     - 52
+     - build 44
+   * - M97 proof
+     - 16
+     -
+
+The eleven jobs took 2,259 s of CPU, or 37.7 minutes. The figures below are
+from the earlier runs that led to this arrangement.
+
+One ``make -j4 mutants`` of revision ec11325, from an empty
 ``build/mutants``, ran all 48 rows of the table: 47 were killed and M39 was
 proved equivalent, no row fell back to a copy of its own, and every copy
 passed its unmutated run, so the target passed. The shared machine had a

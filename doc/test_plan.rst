@@ -448,6 +448,56 @@ time plus the tail, and on two cores about half.
 Almost all of the CPU goes to three things: compiling the Verilator models,
 simulating the top-level and multi-core programs, and the mutant rows.
 
+The last whole run was one ``.ci/run`` of revision 2272ede on a fresh clone
+with an empty HOME, with nothing else running on the 8-core machine. It
+passed in 1,246 s of wall time and took 124.1 minutes of CPU (118.5 user,
+5.5 system), over the budget. The parts below come from the recipe times of
+that run.
+
+.. list-table:: ``.ci/run`` of revision 2272ede, CPU minutes
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Part
+     - Recipes
+     - CPU
+   * - Mutant copies and proofs (``make mutants``): the core copy 18.2
+       (build 3.7, unmutated runs of the five top-level tests 9.1, rows
+       5.4), the eight unit copies 18.3, the two proofs 1.2
+     - 11
+     - 37.7
+   * - Suite runs (``make tb-suite``)
+     - 636
+     - 29.0
+   * - Verilator builds and lint of the tree: the two core models 6.5,
+       the unit testbenches, the other models and the lint runs 12.5
+     - 25
+     - 19.0
+   * - Three-core models and their programs (``make mc-suite-inputs``)
+     - 1
+     - 17.0
+   * - Programs, QEMU references and other short recipes
+     - 773
+     - 5.4
+   * - Generated programs (``build/gen``)
+     - 2
+     - 5.0
+   * - Multi-core runs (``make mc-suite``)
+     - 23
+     - 4.0
+   * - Formal proofs (``make formal``)
+     - 1
+     - 3.8
+   * - Elaboration (``make elab``)
+     - 3
+     - 2.5
+
+The largest parts that could still go without dropping a check are the
+unmutated runs of the core copy (each row's failing program could be run
+unmutated instead of the whole test), the three-core models, whose
+Verilator output repeats the core's code for each of the three instances,
+and the two core builds that the copies and the tree each make.
+
 How the models are built
 ^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -158,7 +158,8 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -270 ps on revision d7166b0 (the issue stage's thread select into the FMA front, and the privilege mode through the W decision into decode, the register states and speculation control; -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
-| `make -j8 -k ci` on a fresh clone of revision f504820 with an empty HOME and an empty compiler cache, 8 cores | 2,936 s and 174.6 minutes of CPU (162.9 user, 11.7 system), with two layouts and a whole-core synthesis sharing the machine; 229 minutes in the last `.ci/run` before the mutant rows reused the tree's builds (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
+| Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 93 rows: 90 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
+| `.ci/run` on a fresh clone of revision 2272ede with an empty HOME, 8 cores | passed in 1,246 s and 124.1 minutes of CPU (118.5 user, 5.5 system); 174.6 minutes at revision f504820 (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
