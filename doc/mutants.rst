@@ -214,12 +214,16 @@ speculation fail where it should not. The table was committed before any run.
 How a mutant is run
 -------------------
 
-Every test of the table gets one copy of the tree in ``build/mutants/TEST``,
-and every row of that test is planted in it as an alternative of the
-statement that holds the row's line. The copy picks one alternative at time
-0 from the environment variable ``MLN_MUTANT``, which holds the row's number
-(32 for M32). Its models are therefore built once, with ``make TEST-build``,
-and the test is run once per row. With no number set, the copy runs the
+Every model that a test of the table runs gets one copy of the tree in
+``build/mutants/COPY``, and every row of the tests that run that model is
+planted in it as an alternative of the statement that holds the row's line.
+The top-level tests (``mutant-top``, ``mutant-mlp``, ``mutant-spec``,
+``mutant-debug`` and ``mutant-fp``) all run the large core model and share
+the copy ``core``, and every unit test has a copy of its own. The copy picks
+one alternative at time 0 from the environment variable ``MLN_MUTANT``,
+which holds the row's number (32 for M32). Its models are therefore built
+once, with ``make TEST-build`` for each of its tests, and each row runs its
+own test. With no number set, the copy runs the
 design unchanged. The design itself carries no alternative and no switch,
 only the copies do.
 

@@ -399,8 +399,9 @@ Every make target that runs tests, with its number of runs:
    * - ``mutants``
      - yes
      - 93
-     - every row of the mutant table, in one copy per test, and the
-       equivalence proofs of M39 and M97
+     - every row of the mutant table, in one copy per model (the top-level
+       tests share the copy of the core), and the equivalence proofs of M39
+       and M97
    * - ``coverage``
      - no
      - none
@@ -755,10 +756,11 @@ not given.
      - ``make mc-suite``
      - 3.5
      - 3.2
-   * - Mutant rows, 49 rows with their copies' builds and tests
+   * - Mutant rows, 49 rows before and 93 after, with their copies' builds
+       and tests
      - ``make mutants``
      - 76.4
-     - not measured
+     - 37.7 (``.ci/run`` of revision 2272ede)
    * - Elaboration, lint and the formal proofs
      - ``make elab lint formal``
      - 2.9, 0.7 and 4.1

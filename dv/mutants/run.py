@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Run the mutant rows of the table against their tests.
 
-Every test gets one copy of the tree in which each of its rows is planted as
-an alternative of the row's statement, picked at time 0 by the number in
-MLN_MUTANT (M32 is 32, none or empty is the unmutated design). The copy's
-models are built once, the test runs once unmutated, which must pass, and then
-once per row. A row whose statement cannot be rewritten safely gets a copy of
+Every model gets one copy of the tree in which each row of the tests that
+run it is planted as an alternative of the row's statement, picked at time 0
+by the number in MLN_MUTANT (M32 is 32, none or empty is the unmutated
+design). The copy's models are built once, each test runs once unmutated,
+which must pass, and then each row runs its own test. A row whose statement cannot be rewritten safely gets a copy of
 its own with the line replaced, and a row listed as equivalent is proved by
 equivalence/prove.py instead of simulated.
 
@@ -497,8 +497,8 @@ def run_proof(row, timeout, results):
 
 
 def jobs(rows, waivers):
-    """Make jobs: one per test with a copy, one per row with a copy of its
-    own, one per proof, longest first."""
+    """Make jobs: one per shared copy, one per row with a copy of its own,
+    one per proof, longest first."""
     proofs = [row["id"] for row in rows if waivers.get(row["id"], {}).get("kind") == "equivalent"]
     tests = {}
     for row in rows:
