@@ -4284,11 +4284,44 @@ the routed database, with buffers, tap and fill cells.
      - 102
      - 3.4
 
-``regstate_int_slice`` was started in the same way and stopped in detailed
-routing after 73 minutes, at 6.5 GB, when the machine ran out of memory, so it
-has no result. A second run from revision b0c8179 had spent more than three
-hours in detailed routing when these figures were written, with no result
-yet. ``pmp`` has not finished a run.
+``regstate_int_slice`` stopped in detailed routing once, at 6.5 GB, when
+the machine ran out of memory. A second run from revision b0c8179 routed it
+in 233 minutes (the row below, from ``make pnr-table``) with every net
+routed and no router violation, but it misses setup at the slow corner by
+7.8 ps on 11 endpoints. Its worst path is the read port from
+``read_addr_i`` to ``read_data_o``, an input-to-output path through the
+slice's read multiplexer that lies wholly between the two port budgets, so
+the slice fails. The unit was not changed since that revision. ``pmp`` has
+not finished a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 8 8 8 8 8 6 7 7 8
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Run time (min)
+     - Peak memory (GB)
+   * - regstate_int_slice
+     - 54434
+     - 2861
+     - 0.42
+     - -7.8
+     - 34.0
+     - 236.7
+     - 44.9
+     - 0
+     - 0
+     - 233
+     - 6.9
 
 Synthesis after the registered flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -49,10 +49,11 @@ Features not yet built
        corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
        ``mmu_walk_cache``, ``fpu_to_int`` and ``fpu_divsqrt``, and all four
        pass (``make pnr-table``, implementation document, section "Layout
-       results"). ``regstate_int_slice`` ran out of memory in detailed
-       routing beside two other layouts once, and a second run had spent
-       more than three hours in detailed routing without a result when these
-       figures were written. ``pmp`` has not finished. The other units and sub-units, the top levels of the
+       results"). ``regstate_int_slice`` is routed with no router violation
+       but misses setup at the slow corner by 7.8 ps, on the read port from
+       ``read_addr_i`` to ``read_data_o``, which lies wholly between the two
+       port budgets. ``mmu_l2tlb`` was in detailed routing when these figures
+       were written, and ``pmp`` has not finished. The other units and sub-units, the top levels of the
        split units, the small build, the flow's finish stage, DRC and LVS
        have not been run. ``make gls`` has run on the synthesized netlist of
        the whole core, not on a routed netlist.
