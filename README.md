@@ -125,8 +125,9 @@ control part and four identical 16-bit slices, laid out as
 abstracts that `make abstract` writes from their layouts. The largest unit is
 `icache_top` at 34,646 cells (`make synth-unit`). The BIU, the MMU's walk
 cache and the FPU's conversion and divide units have been laid out and pass
-(`make pnr-table`); the other units and the top levels have not (known
-issues).
+(`make pnr-table`). The integer register-state slice is routed but misses
+setup at the slow corner by 7.8 ps on its read port; the other units and the
+top levels have not been laid out (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
