@@ -373,10 +373,6 @@ Weaknesses and open points
      - Five records and one I-cache miss at 0x87FF_FF00 come before the
        program, so cycle counts differ slightly from runs before the stub.
        The targets measure between counter reads and are not affected.
-   * - Two programs have no policy ratio yet
-     - ``spec_alias_pointer_store`` and ``spec_late_queue_full`` came after
-       the last complete run of ``make policy-ratio``, so the test plan's
-       table of ratios leaves them out.
    * - Forced fails depend on timing
      - A forced-fail run snoops the program's line after a speculative
        record. A run in which no snoop met an epoch would pass without a

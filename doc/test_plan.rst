@@ -1260,7 +1260,7 @@ Speculation against speculation off
 large build at fixed latency under the three policies and flags a program
 where a speculating policy takes more than 1.25 times the cycles of
 speculation off (testbench document, section "Policy ratio"). Its last run,
-``make -j4 policy-ratio`` on revision f504820, finished all 114 programs under
+``make -j6 policy-ratio`` on revision 2272ede, finished all 116 programs under
 all three policies, flagged none and left no ratio without a figure. The
 largest ratios are those of ``mem_error_loads`` (1.073 exclusive, 1.100
 simultaneous), whose loads of erroring lines end every epoch they open.
@@ -1459,23 +1459,17 @@ checkpoint is taken when replay of the only open epoch starts.
      - 5,230
      - 0.228
    * - ``flush_shadow_branch``
-     - 27,455
-     - 27,454
-     - 1.000
-     - 27,454
-     - 1.000
+     - 46,483
+     - 46,535
+     - 1.001
+     - 46,535
+     - 1.001
    * - ``flush_shadow_bus``
-     - 58,235
-     - 60,295
-     - 1.035
-     - 60,301
-     - 1.035
-   * - ``flush_shadow_csr``
-     - 13,941
-     - 13,954
-     - 1.001
-     - 13,954
-     - 1.001
+     - 70,181
+     - 70,787
+     - 1.009
+     - 70,791
+     - 1.009
    * - ``flush_shadow_defer_pair``
      - 30,871
      - 8,224
@@ -1489,11 +1483,11 @@ checkpoint is taken when replay of the only open epoch starts.
      - 25,457
      - 1.000
    * - ``flush_shadow_store``
-     - 28,355
-     - 28,790
-     - 1.015
-     - 28,790
-     - 1.015
+     - 37,289
+     - 37,700
+     - 1.011
+     - 37,700
+     - 1.011
    * - ``illegal_insn``
      - 5,243
      - 5,249
@@ -1729,11 +1723,11 @@ checkpoint is taken when replay of the only open epoch starts.
      - 18,300
      - 0.480
    * - ``review_t2_io_behind_trap``
-     - 6,485
-     - 6,501
-     - 1.002
-     - 6,501
-     - 1.002
+     - 7,649
+     - 7,678
+     - 1.004
+     - 7,678
+     - 1.004
    * - ``review_t3_take_replay``
      - 51,491
      - 32,165
@@ -1741,11 +1735,11 @@ checkpoint is taken when replay of the only open epoch starts.
      - 32,289
      - 0.627
    * - ``review_t4_snoop_young``
-     - 16,281
-     - 4,673
-     - 0.287
-     - 4,463
-     - 0.274
+     - 17,720
+     - 5,722
+     - 0.323
+     - 5,959
+     - 0.336
    * - ``rvc_all``
      - 3,363
      - 3,363
@@ -1813,11 +1807,11 @@ checkpoint is taken when replay of the only open epoch starts.
      - 7,747
      - 0.997
    * - ``spec_scout_load_fault``
-     - 5,105
-     - 4,561
-     - 0.893
-     - 5,166
-     - 1.012
+     - 6,832
+     - 6,292
+     - 0.921
+     - 6,809
+     - 0.997
    * - ``spec_snoop_replay``
      - 12,673
      - 4,010
@@ -1962,3 +1956,21 @@ checkpoint is taken when replay of the only open epoch starts.
      - 0.652
      - 33,396
      - 0.654
+   * - ``spec_alias_pointer_store``
+     - 5,979
+     - 6,016
+     - 1.006
+     - 6,031
+     - 1.009
+   * - ``spec_late_queue_full``
+     - 10,252
+     - 9,692
+     - 0.945
+     - 9,686
+     - 0.945
+   * - ``spec_take_replay_gap``
+     - 92,024
+     - 43,739
+     - 0.475
+     - 43,427
+     - 0.472

@@ -150,7 +150,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Deferred mispredict to first correct-path fetch, restart at the committed PC | 5.00 cycles (96 redirects; small build 5.00 over 257) | at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Streaming write-back program `mem_writeback_256k`, cycles from reset to the finisher write with speculation off, exclusive and simultaneous | 222,009, 172,678 and 167,978 (ratios 0.778 and 0.757) | none (the target flags a ratio above 1.25) | `make policy-ratio` |
-| Every directed program under each speculating policy against speculation off | 114 programs, none flagged (largest 1.100, `mem_error_loads` under the simultaneous policy) | none (the target flags a ratio above 1.25) | `make policy-ratio` |
+| Every directed program under each speculating policy against speculation off | 116 programs on revision 2272ede, none flagged (largest 1.100, `mem_error_loads` under the simultaneous policy) | none (the target flags a ratio above 1.25) | `make policy-ratio` |
 | Committed stores to 512 missing lines, speculation off: cycles per line and fills in flight on average | 33.5 cycles, 6.98 fills | none | `make measure-store-stream` |
 | Worst interrupt latency in the latency tests | 5 cycles | at most 512 | `make tb-suite` (`irq_latency` and `spec_irq_reexecute` runs) |
 | Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 195 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
