@@ -4283,6 +4283,18 @@ the routed database, with buffers, tap and fill cells.
      - 0
      - 102
      - 3.4
+   * - mmu_l2tlb
+     - 54835
+     - 6279
+     - 0.41
+     - 58.9
+     - 71.1
+     - 747.3
+     - 15.8
+     - 0
+     - 0
+     - 184
+     - 7.0
 
 ``regstate_int_slice`` stopped in detailed routing once, at 6.5 GB, when
 the machine ran out of memory. A second run from revision b0c8179 routed it
@@ -4291,8 +4303,10 @@ routed and no router violation, but it misses setup at the slow corner by
 7.8 ps on 11 endpoints. Its worst path is the read port from
 ``read_addr_i`` to ``read_data_o``, an input-to-output path through the
 slice's read multiplexer that lies wholly between the two port budgets, so
-the slice fails. The unit was not changed since that revision. ``pmp`` has
-not finished a run.
+the slice fails. The unit was not changed since that revision. ``mmu_l2tlb``
+was laid out from revision d7166b0 and passes, with its worst setup path at
+the slow corner from the hit-set flops to ``hit_entry_o`` (+58.9 ps).
+``pmp`` has not finished a run.
 
 .. list-table::
    :header-rows: 1

@@ -47,13 +47,12 @@ Features not yet built
    * - Layout of every unit
      - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
        corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
-       ``mmu_walk_cache``, ``fpu_to_int`` and ``fpu_divsqrt``, and all four
-       pass (``make pnr-table``, implementation document, section "Layout
+       ``mmu_walk_cache``, ``mmu_l2tlb``, ``fpu_to_int`` and ``fpu_divsqrt``,
+       and all five pass (``make pnr-table``, implementation document, section "Layout
        results"). ``regstate_int_slice`` is routed with no router violation
        but misses setup at the slow corner by 7.8 ps, on the read port from
        ``read_addr_i`` to ``read_data_o``, which lies wholly between the two
-       port budgets. ``mmu_l2tlb`` was in detailed routing when these figures
-       were written, and ``pmp`` has not finished. The other units and sub-units, the top levels of the
+       port budgets. ``mmu_l2tlb`` passes, and ``pmp`` has not finished. The other units and sub-units, the top levels of the
        split units, the small build, the flow's finish stage, DRC and LVS
        have not been run. ``make gls`` has run on the synthesized netlist of
        the whole core, not on a routed netlist.

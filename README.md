@@ -124,7 +124,8 @@ control part and four identical 16-bit slices, laid out as
 `regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
 abstracts that `make abstract` writes from their layouts. The largest unit is
 `icache_top` at 34,646 cells (`make synth-unit`). The BIU, the MMU's walk
-cache and the FPU's conversion and divide units have been laid out and pass
+cache and L2 TLB and the FPU's conversion and divide units have been laid out
+and pass
 (`make pnr-table`). The integer register-state slice is routed but misses
 setup at the slow corner by 7.8 ps on its read port; the other units and the
 top levels have not been laid out (known issues).
