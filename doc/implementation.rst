@@ -3036,6 +3036,59 @@ cycle counts as on revision ded839f. The room check did not change, so no
 append is refused that was accepted before, and ``make policy-ratio`` was
 not run.
 
+Whole-core synthesis of 2272ede
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on revision 2272ede, with the tag positions and next empty
+flags below, the bypass tree, the FP writer copy and the registered interrupt
+request, gives 797,660 cells (77,664 flops) and 108 macros, and -280.7 ps
+worst setup slack before placement. The privilege mode no longer starts the
+paths into the W decision. Those now start at the epoch-open flag of
+speculation control and pass through the W decision into the issue stage's
+hold and the decode buffer, the register states and the DQ head loads.
+
+.. list-table:: ``make synth`` at 2272ede, worst setup slack per unit
+   :header-rows: 1
+   :widths: 24 18 18 40
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_fetch``, ``u_icache``, ``u_exu``, ``u_lsu``, ``u_mmu``, ``u_biu``
+     - 0
+     - positive
+     -
+   * - ``u_fpu``
+     - 273
+     - -280.7
+     - privilege mode (``u_priv/u_status.priv_o[1]``) to the FMA front's
+       partial products
+   * - ``u_decode``
+     - 1,511
+     - -216.2
+     - ``u_spec/open_q[0]`` to the decode buffer
+   * - ``u_regstate_fp``
+     - 6,144
+     - -172.4
+     - ``u_spec/open_q[0]`` to the CPF
+   * - ``u_spec``
+     - 2,448
+     - -146.4
+     - ``u_spec/open_q[0]`` to the skid register of DQ 0
+   * - ``u_regstate_int``
+     - 4,656
+     - -79.6
+     - ``u_spec/open_q[0]`` to the WRF
+   * - ``u_priv``
+     - 1
+     - -58.8
+     - ``u_spec/open_q[0]`` to the FMA-issued counter
+   * - ``u_issue``
+     - 30
+     - -33.2
+     - ``u_spec/open_q[0]`` to the FP divide scoreboard
+
 Whole-core synthesis of d7166b0 and the next empty flags
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

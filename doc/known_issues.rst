@@ -111,9 +111,14 @@ Targets not met
        tail-plus-one flop (revision 82b7e7c) and the next empty flags are
        selected from flags of the current flops (revision 5f2fced), which
        takes the replay-empty path of -154 ps off the pointer compare.
-       ``make synth`` has not been run on these (implementation document,
-       "Tag positions from flops" and "Whole-core synthesis of d7166b0 and
-       the next empty flags").
+       ``make synth`` on revision 2272ede, which has these and the registered
+       interrupt request, gives -280.7 ps worst setup slack (797,660 cells),
+       from the privilege mode into the FMA front's partial products. The
+       other failing units now start at the epoch-open flag of speculation
+       control (``u_spec/open_q[0]``) and run through the W decision: decode
+       -216 ps, FP register state -172 ps, speculation control -146 ps,
+       integer register state -80 ps, privilege unit -59 ps and issue -33 ps
+       (implementation document, "Whole-core synthesis of 2272ede").
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Not met. One ``.ci/run`` of revision 2272ede on a fresh clone with an

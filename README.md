@@ -157,7 +157,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 195 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
-| Whole-core setup slack at 400 MHz, slow corner, before placement | -270 ps on revision d7166b0 (the issue stage's thread select into the FMA front, and the privilege mode through the W decision into decode, the register states and speculation control; -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Whole-core setup slack at 400 MHz, slow corner, before placement | -280.7 ps on revision 2272ede (the privilege mode into the FMA front, and the epoch-open flag through the W decision into decode, the register states and speculation control; -270 ps at d7166b0, -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 93 rows: 90 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
