@@ -3039,8 +3039,8 @@ not run.
 Whole-core synthesis of 2272ede
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` on revision 2272ede, with the tag positions and next empty
-flags below, the bypass tree, the FP writer copy and the registered interrupt
+``make synth`` on revision 2272ede, with the DQ tag positions and next empty
+flags, the bypass tree, the FP writer copy and the registered interrupt
 request, gives 797,660 cells (77,664 flops) and 108 macros, and -280.7 ps
 worst setup slack before placement. The privilege mode no longer starts the
 paths into the W decision. Those now start at the epoch-open flag of
