@@ -41,7 +41,7 @@ COPY_MAKE_VARS = []
 COPY_OF_TEST = {test: "core" for test in ("mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "mutant-fp")}
 # Copies from the longest to the shortest, so that make -j does not end on a
 # long one; a copy missing here goes last
-TEST_ORDER = ["core", "unit-pipe", "unit-lsu", "unit-fetch", "unit-mmu", "unit-decode", "unit-priv", "unit-spec",
+COPY_ORDER = ["core", "unit-pipe", "unit-lsu", "unit-fetch", "unit-mmu", "unit-decode", "unit-priv", "unit-spec",
               "mutant-fpu"]
 FIELDS = ["id", "unit", "test", "verdict", "route", "build_seconds", "test_seconds", "build_cpu", "test_cpu",
           "detail"]
@@ -504,8 +504,8 @@ def jobs(rows, waivers):
     for row in rows:
         if row["id"] not in proofs:
             tests.setdefault(COPY_OF_TEST.get(row["test"], row["test"]), []).append(row)
-    rank = {test: index for index, test in enumerate(TEST_ORDER)}
-    return sorted(tests, key=lambda test: rank.get(test, len(TEST_ORDER))) + proofs, tests
+    rank = {copy: index for index, copy in enumerate(COPY_ORDER)}
+    return sorted(tests, key=lambda copy: rank.get(copy, len(COPY_ORDER))) + proofs, tests
 
 
 def report(rows, results_dir, waivers, copies):
