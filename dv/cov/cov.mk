@@ -34,9 +34,8 @@ unit-lsu-late unit-fetch fpu-rtl-vectors fpu-rtl-reset unit-spec-large unit-spec
 
 .PHONY: coverage
 
-# A run that is a listed known failure and wrote no database is reported and not counted
+# A listed run that stopped at its expected failure wrote no database, and is reported and not counted
 coverage:
-	@known=$$(grep -v '^#' $(TB_KNOWN_FAILURES) | awk '{print $$1}' | tr '\n' ' '); \
-	newest=$$(ls -t $(RTL_SOURCES) $(COV_DIR)/coverage.vlt $(TB_COVER_BINDS) | sed -n 1p); \
+	@newest=$$(ls -t $(RTL_SOURCES) $(COV_DIR)/coverage.vlt $(TB_COVER_BINDS) | sed -n 1p); \
 	python3 $(COV_DIR)/coverage.py --out $(COV_BUILD)/report --exclusions $(COV_EXCLUSIONS) \
-	  --points $(COV_POINTS) --newer-than $$newest --known "$$known" $(COV_DATABASES)
+	  --points $(COV_POINTS) --newer-than $$newest --known $(TB_KNOWN_FAILURES) $(COV_DATABASES)

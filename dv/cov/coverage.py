@@ -2,7 +2,7 @@
 """Merge the coverage databases of make test and check them against the targets.
 
 Usage: coverage.py --out DIR --exclusions TSV --points TSV --newer-than FILE
-                   [--known RUN_LIST] DATABASE...
+                   --known KNOWN_FAILURES DATABASE...
 """
 
 import argparse
@@ -10,6 +10,9 @@ import fnmatch
 import os
 import subprocess
 import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+from mln_tb_known import is_known, read_known, read_result  # noqa: E402
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -78,25 +81,42 @@ class Exclusions:
         return False
 
 
+def stopped_as_listed(known, path):
+    """A suite run writes its database only when it reaches its verdict PASS, so a listed run that
+    failed on a missed cover point must have one."""
+    folder = os.path.dirname(path)
+    run = os.path.basename(path).rsplit(".", 1)[0]
+    if not is_known(known, run, read_result(folder, run)):
+        return False
+    try:
+        with open(os.path.join(folder, f"{run}.log"), encoding="utf-8", errors="replace") as handle:
+            return not any(line.startswith("mln_tb: PASS") for line in handle)
+    except OSError:
+        return False
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
     parser.add_argument("--newer-than", required=True)
-    parser.add_argument("--known", default="")
+    parser.add_argument("--known", required=True)
     parser.add_argument("databases", nargs="+")
     options = parser.parse_args()
 
     failures = []
-    known = set(options.known.split())
+    try:
+        known = read_known(options.known)
+    except (OSError, ValueError) as error:
+        failures.append(f"known failures not read: {error}")
+        known = {}
     reference = os.path.getmtime(options.newer_than)
     present = []
     for path in options.databases:
-        run = os.path.basename(path).rsplit(".", 1)[0]
         if not os.path.isfile(path):
-            if run in known:
-                print(f"coverage: {path} missing, not counted (listed known failure)")
+            if stopped_as_listed(known, path):
+                print(f"coverage: {path} missing, not counted (the run stopped at its listed known failure)")
             else:
                 failures.append(f"database {path} missing")
         elif os.path.getmtime(path) < reference:

@@ -206,17 +206,4 @@ mc-suite-inputs:
 	  > $(MC_SUITE)/inputs.log 2>&1 || echo "some models or programs could not be made, see $(MC_SUITE)/inputs.log"
 
 mc-suite: $(MC_SUITE_RUNS:%=$(MC_SUITE)/%.result)
-	@passed=0; failed=0; known=0; \
-	listed() { grep -v '^#' $(MC_KNOWN_FAILURES) 2>/dev/null | awk '{print $$1}' | grep -qxF "$$1"; }; \
-	for run in $(MC_SUITE_RUNS); do \
-	  line=$$(cat $(MC_SUITE)/$$run.result 2>/dev/null); \
-	  case "$$line" in \
-	    PASS*) passed=$$((passed + 1)); \
-	      if listed $$run; then echo "PASS $$run is listed in $(MC_KNOWN_FAILURES) and can be removed"; fi ;; \
-	    *) if listed $$run; then known=$$((known + 1)); \
-	       else failed=$$((failed + 1)); echo "UNEXPECTED $${line:-FAIL $$run: no result}"; fi ;; \
-	  esac; \
-	done; \
-	echo "known failures: $$known"; \
-	echo "mc-suite: $$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@$(MLN_PYTHON) $(MC_TB_DIR)/mln_tb_known.py $(MC_KNOWN_FAILURES) $(MC_SUITE) mc-suite $(MC_SUITE_RUNS)

@@ -796,8 +796,11 @@ planted-failed-drain: planted-failed-drain-build
 	tb_run_case $(TB_PLANTED_DRAIN).planted.physical planted $(TB_PLANTED_DRAIN) 1 fixed 0 exclusive +min_fails=1
 
 # -----------------------------------------------------------------------------
-# Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
+# Summary: a listed run that fails as its line expects is a known failure, any other failure is unexpected,
+# and a listed run that passes is reported for removal
 # -----------------------------------------------------------------------------
+
+TB_KNOWN = $(MLN_PYTHON) $(TB_DIR)/mln_tb_known.py $(TB_KNOWN_FAILURES)
 
 # Results are always made again, so every make test runs every program
 define tb_set
@@ -809,19 +812,7 @@ tb-$(1)-inputs:
 	  > $(TB_BUILD)/$(1)/inputs.log 2>&1 || echo "some programs could not be made, see $(TB_BUILD)/$(1)/inputs.log"
 
 tb-$(1): $$(TB_$(1)_RUNS:%=$(TB_BUILD)/$(1)/%.result)
-	@passed=0; failed=0; known=0; \
-	listed() { grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
-	for run in $$(TB_$(1)_RUNS); do \
-	  line=$$$$(cat $(TB_BUILD)/$(1)/$$$$run.result); \
-	  case "$$$$line" in \
-	    PASS*) passed=$$$$((passed + 1)); \
-	      if listed $$$$run; then echo "PASS $$$$run is listed in $(TB_KNOWN_FAILURES) and can be removed"; fi ;; \
-	    *) if listed $$$$run; then known=$$$$((known + 1)); else failed=$$$$((failed + 1)); echo "UNEXPECTED $$$$line"; fi ;; \
-	  esac; \
-	done; \
-	echo "known failures: $$$$known, listed with their reasons in $(TB_KNOWN_FAILURES)"; \
-	echo "tb-$(1): $$$$passed passed, $$$$failed failed"; \
-	test $$$$failed -eq 0
+	@$$(TB_KNOWN) $(TB_BUILD)/$(1) tb-$(1) $$(TB_$(1)_RUNS)
 endef
 
 $(eval $(call tb_set,suite))
