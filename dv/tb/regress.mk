@@ -127,10 +127,12 @@ $(TB_SUITE)/target-mlp.result: $(TB_MLP_OFF).result $(TB_MLP_ON).result
 	      verdict, ratio, on, off, mshrs, out, req }'; \
 	fi | tee $@
 
-# Latency sum over count for each restart point; the small build has no second checkpoint, so only the
-# committed-PC case applies there
+# Every redirect is held to the limit through the longest that the testbench prints for each restart
+# point, because each increment of events 19 and 21 saturates at 15. The mean comes from the counters.
+# The small build has no second checkpoint, so only the committed-PC case applies there.
 TB_REDIRECT_LARGE := $(TB_SUITE)/kernel_mispredict.large.exclusive.target.s1
 TB_REDIRECT_SMALL := $(TB_SUITE)/kernel_mispredict.small.exclusive.target.s1
+TB_REDIRECT_LIMIT := 10
 
 TB_REDIRECT = tb_redirect() { \
 	  log=$$1.log; cases=$$2; \
@@ -139,16 +141,22 @@ TB_REDIRECT = tb_redirect() { \
 	  committed_sum=$$(tb_delta $$log b05); committed_count=$$(tb_delta $$log b06); \
 	  if [ -z "$$ckpt_sum" ] || [ -z "$$ckpt_count" ] || [ -z "$$committed_sum" ] || [ -z "$$committed_count" ]; then \
 	    echo "not measured, a counter read is missing from $$log"; return 1; fi; \
-	  awk -v cs=$$ckpt_sum -v cc=$$ckpt_count -v ms=$$committed_sum -v mc=$$committed_count -v cases=$$cases 'BEGIN { \
+	  longest=$$(sed -n 's/^mln_tb: longest replayed-branch redirect \([0-9]*\) cycles to the checkpoint, \([0-9]*\) to the committed PC$$/\1 \2/p' $$log); \
+	  if [ -z "$$longest" ]; then echo "not measured, $$log gives no longest redirect"; return 1; fi; \
+	  awk -v cs=$$ckpt_sum -v cc=$$ckpt_count -v ms=$$committed_sum -v mc=$$committed_count -v cases=$$cases \
+	      -v cl=$${longest% *} -v ml=$${longest\#* } -v limit=$(TB_REDIRECT_LIMIT) 'BEGIN { \
 	    ok = 1; text = ""; \
-	    if (cases == 2) { if (cc == 0) { ok = 0; text = text "no redirect at the checkpoint counted (hpm event 20), "; } \
-	      else { text = text sprintf("%.2f cycles at the checkpoint (%d redirects), ", cs / cc, cc); if (cs > 10 * cc) ok = 0; } } \
+	    if (cases == 2 || cl > 0) { \
+	      if (cc == 0) { ok = 0; text = text "no redirect at the checkpoint counted (hpm event 20), "; } \
+	      else text = text sprintf("longest %d and mean %.2f cycles at the checkpoint (%d redirects), ", cl, cs / cc, cc); \
+	      if (cl > limit) ok = 0; } \
 	    if (mc == 0) { ok = 0; text = text "no redirect at the committed PC counted (hpm event 22)"; } \
-	    else { text = text sprintf("%.2f cycles at the committed PC (%d redirects)", ms / mc, mc); if (ms > 10 * mc) ok = 0; } \
+	    else text = text sprintf("longest %d and mean %.2f cycles at the committed PC (%d redirects)", ml, ms / mc, mc); \
+	    if (ml > limit) ok = 0; \
 	    print text; exit !ok }'; }
 
 $(TB_SUITE)/target-redirect.result: $(TB_REDIRECT_LARGE).result $(TB_REDIRECT_SMALL).result
-	@$(TB_COUNTERS); $(TB_REDIRECT); requirement="requirement: at most 10 cycles from resolving to the first correct-path fetch"; \
+	@$(TB_COUNTERS); $(TB_REDIRECT); requirement="requirement: every redirect at most $(TB_REDIRECT_LIMIT) cycles from resolving to the first correct-path fetch"; \
 	large=$$(tb_redirect $(TB_REDIRECT_LARGE) 2) && large_ok=1 || large_ok=0; \
 	small=$$(tb_redirect $(TB_REDIRECT_SMALL) 1) && small_ok=1 || small_ok=0; \
 	verdict=FAIL; if [ $$large_ok = 1 ] && [ $$small_ok = 1 ]; then verdict=PASS; fi; \
