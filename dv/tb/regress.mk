@@ -221,9 +221,9 @@ target-ipc target-mlp target-redirect measure-fetch measure-store-stream: %: $(T
 # -----------------------------------------------------------------------------
 
 # Directed programs: large build under the exclusive policy at fixed latency and under the simultaneous one
-# at random latency with snoops. Speculation off and the small build run them in the sweep. The two
-# DRAM-bound kernels run at fixed latency for their targets already. TB_FIXED_ARGS_<name> adds plusargs
-# to the fixed-latency run, such as the cover points it must reach.
+# at random latency with snoops. Their runs with speculation off and on the small build come after the
+# debug programs. The two DRAM-bound kernels run at fixed latency for their targets already.
+# TB_FIXED_ARGS_<name> adds plusargs to the fixed-latency run, such as the cover points it must reach.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
 TB_FIXED_ARGS_spec_scout_load_fault := +require_cover=cover_overflow_scout_load_fault
 $(foreach name,$(filter-out $(TB_FLUSH_NAMES),$(TB_DIRECTED)),\
@@ -470,8 +470,8 @@ TB_FP_COVER_fp_2_exclusive                := +require_fp_replay=100 +require_fp_
 TB_FP_COVER_fp_2_simultaneous             := +require_fp_replay=80 +require_fp_speculative=40 +require_fp_failed=50
 
 # Suite: directed programs on the large build under the exclusive policy and under the simultaneous one at
-# random latency with snoops, forced fails, and two generated seeds; speculation off and the small build run
-# them in the sweep
+# random latency with snoops, forced fails, and two generated seeds. Their runs with speculation off and on
+# the small build come after the debug programs.
 $(foreach name,$(TB_FP_NAMES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
@@ -706,6 +706,29 @@ $(foreach name,$(TB_FLUSH_DEBUG_NAMES),\
   $(foreach core,large small,\
     $(call tb_sweep_policies,debug,$(core),$(TB_DEBUG_BUILD),$(name),1,fixed,0,$(TB_DEBUG_ARGS))\
     $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(TB_DEBUG_ARGS))))
+
+# -----------------------------------------------------------------------------
+# Speculation off and the small build in the suite: every directed and FP program with speculation off on
+# the large build and under each policy of the small build, at fixed latency with seed 1. A program that
+# already has a fixed-latency run of seed 1 there (a target kernel, a flush or review program) keeps it.
+# -----------------------------------------------------------------------------
+
+# folder, name, core, policy
+tb_suite_once = $(if $(filter $(2).$(3).$(4).%.s1,$(TB_suite_RUNS)),,\
+                  $(call tb_add,suite,$(3),$(1),$(2),1,fixed,0,$(4),fixed))
+
+TB_SUITE_EARLIER := $(TB_suite_RUNS)
+$(foreach name,$(TB_DIRECTED),\
+  $(call tb_suite_once,$(SW_BUILD),$(name),large,off)\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_suite_once,$(SW_BUILD),$(name),small,$(policy))))
+$(foreach name,$(TB_FP_NAMES),\
+  $(call tb_suite_once,$(TB_FP_BUILD),$(name),large,off)\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_suite_once,$(TB_FP_BUILD),$(name),small,$(policy))))
+
+# The long programs of these runs go first, so that make -j does not end on one of them
+TB_SUITE_ADDED := $(filter-out $(TB_SUITE_EARLIER),$(TB_suite_RUNS))
+TB_SUITE_ADDED_LONG := $(filter $(TB_LONG_NAMES:%=%.%),$(TB_SUITE_ADDED))
+TB_suite_RUNS := $(TB_SUITE_ADDED_LONG) $(TB_SUITE_EARLIER) $(filter-out $(TB_SUITE_ADDED_LONG),$(TB_SUITE_ADDED))
 
 # -----------------------------------------------------------------------------
 # policy-ratio, outside CI: every directed program, integer and FP, under each policy of the large build at
