@@ -93,10 +93,10 @@ $(1): $(FPU_BUILD)/rtl/mln_fpu_tb fpu-reference
 	$(FPU_BUILD)/rtl/mln_fpu_tb +name=$(1) +vectors=$(FPU_VECTORS) +report=$(FPU_BUILD)/$(1).errors \
 	  $(FPU_RUN_ARGS) $(2) $(call cov_unit,$(3)) > $$$$log 2>&1 || true; \
 	grep -E '^mln_fpu_tb: ' $$$$log | tail -70; \
-	known=$$$$(grep -m1 '^$(1) ' $(FPU_KNOWN_FAILURES) || true); \
+	known=$$$$(awk -F'\t' '$$$$1 == "$(1)" { print $$$$3 }' $(FPU_KNOWN_FAILURES)); \
 	if grep -q '^mln_fpu_tb: PASS' $$$$log; then \
 	  echo "PASS $(1)$$$${known:+ (listed as a known failure: remove its line)}"; \
-	elif [ -n "$$$$known" ]; then echo "KNOWN FAIL $(1): $$$${known#$(1) }"; \
+	elif [ -n "$$$$known" ]; then echo "KNOWN FAIL $(1): $$$$known"; \
 	else echo "FAIL $(1), see $$$$log"; exit 1; fi
 endef
 
