@@ -99,7 +99,7 @@ Ordinary operation
        speculating policies of the large build and the exclusive policy of
        the small build. Without the fix it fails its first round under the
        exclusive policy, with no second checkpoint involved. It is also in
-       ``make tb-sweep``, which was not run. ``review_o3_alias_spacing``,
+       ``make tb-sweep``, where its runs pass. ``review_o3_alias_spacing``,
        ``review_o6_replay_store_load`` and ``spec_take_replay_store`` (second
        checkpoint takes during replay, written from the specification) at
        random latency with snoops on seeds 1 to 20 under both speculating
@@ -192,8 +192,9 @@ Budgets
      - The free checkpoint goes to the first low-confidence deferred branch
        and is free again when the older epoch commits. The latency is
        counted in two hpm event pairs, one per restart point.
-     - ``make target-redirect``: ``kernel_mispredict`` on both builds,
-       latency over count of each restart point from hpm events 19 to 22.
+     - ``make target-redirect``: ``kernel_mispredict`` on both builds, the
+       longest redirect of each restart point as the testbench measures it,
+       and the mean from hpm events 19 to 22.
    * - B2
      - Four independent DRAM loads per iteration: misses beyond the eighth
        defer without a request and are fetched one at a time at replay, so

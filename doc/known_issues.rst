@@ -119,6 +119,26 @@ Targets not met
        -216 ps, FP register state -172 ps, speculation control -146 ps,
        integer register state -80 ps, privilege unit -59 ps and issue -33 ps
        (implementation document, "Whole-core synthesis of 2272ede").
+   * - Deferred mispredict to first correct-path fetch within 10 cycles
+       when an older replayed load misses again
+     - Not met in review row S6 (``review_s6_remiss_redirect``) under both
+       speculating policies of the large build. A snoop removes the line of
+       a deferred load between its fill and its replay, and the load misses
+       again at W while the deferred branch behind it has already resolved
+       mispredicted in E1. In the program's plain rounds the branch is new
+       to the predictor, so the second checkpoint is taken just after it,
+       and the fail of that epoch alone must wait for the branch to retire
+       at W, which waits for the second fill. The longest redirect to the
+       checkpoint was 45 cycles, and 7 to the committed PC, in a copy of the
+       program with its own 10-cycle check raised so that every round runs
+       (large build, both speculating policies, fixed latency, seed 1, run
+       alone). The program itself stops at the first slow round with fail
+       code 4. On the small build the branch fails every epoch from E1, and
+       its longest redirect is 8 cycles. Failing the young epoch from E1
+       would need the branch's target, history and return-stack pointer at
+       resolution and a replayed branch that does not fail twice, which is
+       not a small change. ``kernel_mispredict`` meets the target (``make
+       target-redirect``, longest 5 cycles on both builds).
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Not met. One ``.ci/run`` of revision 2272ede on a fresh clone with an
@@ -133,17 +153,23 @@ Targets not met
        2.5 (test plan, section "CI time"). Coverage is not a part of
        ``make ci``; it would add about 18 minutes. On a 2-core machine the
        run needs at least 62 minutes of wall time, which was not measured.
-       Nothing that CI ran was moved out of it to fit. The six random-latency
-       runs of ``spec_take_replay_store`` are in ``make tb-sweep`` rather
-       than CI, because each takes about three minutes of CPU.
+       The suite also runs every directed and FP program with speculation
+       off and on the small build, 271 runs that the suite of 2272ede did
+       not have. Alone (``make -j2`` of their results on an idle
+       machine) they took 5.95 minutes of CPU, 2.15 of them the 96 runs on
+       the small build with speculation off. Nothing that CI ran was moved
+       out of it to fit. The six random-latency runs of
+       ``spec_take_replay_store`` are in ``make tb-sweep`` rather than CI,
+       because each takes about three minutes of CPU.
 
 The performance targets were met with the registered flush merged
 (``make target-mlp target-ipc target-redirect``, in the last ``make test``
 and ``.ci/run``). ``target-mlp`` measured a cycle ratio of 0.302 (140,978
 cycles under the exclusive policy, 466,969 with speculation off) and 7.14
 MSHRs busy on average over 128,176 cycles with a miss outstanding;
-``target-redirect`` 5.00 cycles on both builds, one more than before the
-fail was registered; ``target-ipc`` 1.947. Note that with speculation
+``target-redirect`` 5 cycles for the longest and the mean redirect on both
+builds, one more than before the fail was registered (revision bb2b09e);
+``target-ipc`` 1.947. Note that with speculation
 off the kernel took about half the cycles it took before speculation control
 was wired in (891,929 then), so the baseline of the ratio has moved.
 
@@ -162,12 +188,16 @@ runs of the program), but ``make coverage`` has not been run again.
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 15 runs: the 9 that fail in ``make test``
-(``.ci/run`` of revision 2272ede, where the other 635 suite runs passed)
-and the six runs of ``spec_take_replay_store`` in ``make tb-sweep``, which
-were run alone. Six are runs of the
-flush programs (testbench document, section "Flush programs") that did not
-reach a required cover point. Each of them matched the reference and passed
+``dv/tb/known_failures.txt`` lists 15 runs, each with the text that its
+``FAIL`` line must match: the 9 that fail in ``make test`` and six runs of
+``spec_take_replay_store`` in ``make tb-sweep``. A listed run that fails in
+any other way, for example on a reference mismatch, fails its target. The
+expected lines are those of the runs on revision fb32775. The other 635 runs
+of the suite of revision 2272ede passed in its ``.ci/run``, and the suite's
+271 runs with speculation off and on the small build pass on revision
+fb32775, run alone. Six of the listed runs are runs of the flush programs
+(testbench document, section "Flush programs") that did not reach a required
+cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
 results.
 
@@ -227,28 +257,18 @@ with 20 snoops per 1000 cycles, with the split of a replayed epoch in place
      - Reason
    * - ``review_s6_remiss_redirect`` under the speculating policies of the
        large build
-     - Review row S6, fixed only where the branch's fail restarts every
-       epoch. A snoop removes the line of a deferred load between its fill
-       and its replay, and the load misses again at W while the deferred
-       branch behind it has already resolved mispredicted in E1. In the
-       program's plain rounds the branch is new to the predictor, so the
-       second checkpoint is taken just after it, and the fail of that
-       epoch alone must wait for the branch to retire at W. Its redirect
-       waits for the second fill (an L2 hit of about 35 cycles here), past
-       the 10-cycle requirement, and the round reads a clamped latency of
-       15 from events 19 and 20. Failing that epoch from E1 would need the
-       branch's target, history and return-stack pointer at resolution and
-       a replayed branch that does not fail twice, which is not a small
-       change. The testbench prints the longest redirect of each kind at
-       the end of a run.
+     - The missed redirect target of review row S6 (see "Targets not
+       met"). Each run stops with fail code 4, the program's own check
+       that a round's redirect took more than 10 cycles.
    * - ``spec_take_replay_store`` under the simultaneous policy at fixed
        latency (seed 1), and in ``make tb-sweep`` under both speculating
        policies at random latency with snoops (seeds 21 to 23)
      - The runs match the reference and pass the store shadow, but they
        require the cover points ``cover_take_replay_store_e1`` to ``_w``,
-       none of which the program reaches on revision f504820 (see "The takes
-       of spec_take_replay_store" below). ``spec_take_replay_gap`` reaches
-       all four.
+       none of which the program reaches on revisions f504820 and fb32775
+       (see "The takes of spec_take_replay_store" below). Each run's
+       ``FAIL`` line names the first, ``cover_take_replay_store_e1``.
+       ``spec_take_replay_gap`` reaches all four.
        Before the change of design review row O6 every run of the program
        stopped at a stale replayed load.
 

@@ -72,11 +72,11 @@ Programs and checks
        after reset
      - every valid output low in reset
    * - Speculation policies
-     - every directed and generated program under speculation off, the
+     - every directed, FP and generated program under speculation off, the
        exclusive and the simultaneous policy (small build: off and exclusive),
        set through the policy stub and compared with the same reference, in
        ``make tb-sweep``; the CI suite runs every directed and FP program
-       under the exclusive and the simultaneous policy
+       under every policy of both builds
      - ``mlnspec`` read back as written in every run
    * - Speculation
      - the ``defer`` and ``serial`` generator profiles; the ``spec_`` programs
@@ -243,16 +243,15 @@ Runs
 
 ``make ci`` runs formal, lint, test, elab and mutants. In ``make test`` the top-level
 suite is a fixed-seed CI set: every directed and FP program runs on the large
-build under the exclusive and the simultaneous policy, and the bus modes,
+build under the exclusive policy and with speculation off at fixed latency and
+under the simultaneous policy at random latency with snoops, and on the small
+build under both of its policies at fixed latency. The bus modes,
 self-checking programs and target kernels run as listed in the testbench
-document (section "Suite"), some of them on the small build. The directed
-and FP programs under speculation off and on the small build, and the other
-bus modes and seeds, run in ``make tb-sweep`` outside CI. Every run that left
-the suite is a sweep run of the same name, so no check was dropped. The last
-``make tb-sweep`` passed all 2,165 runs it then had; the 71 sweep runs
-added since (the new debug, trigger and FP programs) have passed in
-the runs made when they were added, but the whole sweep has not been run again. The 153
-sweep runs of the flush programs have not been run.
+document (section "Suite"), some of them on the small build. The other bus
+modes and seeds run in ``make tb-sweep`` outside CI. ``make -j4 tb-sweep`` on
+revision fb32775 gave 2,607 passed, 0 failed and 6 known failures (the
+random-latency runs of ``spec_take_replay_store``) over its 2,613 runs, in
+54.3 minutes of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +262,7 @@ sweep runs of the flush programs have not been run.
      - ``tb-sweep``
      - Configurations in the sweep
    * - 77 directed programs
-     - 171
+     - 397
      - 1001
      - large: 3 policies x 3 bus modes; small: 2 policies x 2 bus modes
    * - 45 generated programs (9 profiles, seeds 1 to 5)
@@ -285,7 +284,7 @@ sweep runs of the flush programs have not been run.
    * - 16 FP programs and 8 generated ``fp`` seeds, with 3 programs also
        under forced fails, the FP pair and chain measurements and the
        dependent multiply-add check
-     - 50
+     - 95
      - 327
      - as for directed programs, and forced fails under every policy of both
        builds; ``make tb-fp`` runs the same 327 alone
@@ -323,8 +322,8 @@ sweep runs of the flush programs have not been run.
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)
-     - 634
-     - 2,568
+     - 915
+     - 2,613
      -
 
 Every make target that runs tests, with its number of runs:
@@ -388,7 +387,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 630
+     - 915
      - the CI set above, with the target and measurement results
    * - ``mc-suite``
      - yes
@@ -409,7 +408,7 @@ Every make target that runs tests, with its number of runs:
        (section "Coverage")
    * - ``tb-sweep``
      - no
-     - 2,262
+     - 2,613
      - the sweep above
    * - ``policy-ratio``
      - no
@@ -897,8 +896,11 @@ filters it, writes ``build/coverage/report/rtl.info`` with the tool and
 counts. ``build/coverage/report/files.txt`` lists the files by the number of
 lines not hit. A database that is missing, unreadable, or older than the newest
 RTL source, the configuration file or a cover module fails the target. A
-suite run listed in ``dv/tb/known_failures.txt`` that wrote no database is
-reported and left out.
+suite run writes its database only when it reaches its verdict ``PASS``, so
+a missing one is reported and left out only for a run listed in
+``dv/tb/known_failures.txt`` whose ``FAIL`` line matches its line there and
+whose log has no ``PASS`` verdict. A run listed for a missed cover point must
+have written its database.
 
 The databases come from every suite run and these unit-test runs: seed 1 of
 ``unit-decode``, ``unit-fu``, ``unit-priv``, ``unit-pipe`` and both parts of

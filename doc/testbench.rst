@@ -1242,7 +1242,8 @@ The files ``dv/tb/mln_tb_cover_*.sv`` are bound into the RTL of the top-level
 model only and add cover points and checks that need the design's internal
 state. One of them keeps the longest redirect of a replayed branch, for the
 restart at the checkpoint and at the committed PC, because events 19 to 22
-saturate at 15, and prints it at the end of a run::
+saturate at 15, and prints it at the end of a run that passes (a failing run
+stops at its ``$fatal`` without it)::
 
    mln_tb: longest replayed-branch redirect 0 cycles to the checkpoint, 8 to the committed PC
 
@@ -2034,7 +2035,10 @@ the suite does not end on one of them. The suite is made of these runs:
        under the simultaneous policy at random latency with 20 snoops per 1000
        cycles (seed 3). The two DRAM-bound kernels have no exclusive run of
        their own, because their target runs use that policy at fixed
-       latency.
+       latency. At fixed latency (seed 1) also with speculation off on the
+       large build and under both policies of the small build, where the
+       suite has no fixed-latency run of seed 1 of the program already (a
+       target kernel, a flush or review program).
    * - Every generated program of ``gen.mk`` (nine profiles, seeds 1 to 5)
      - large build under the exclusive policy at fixed latency (seed 1) and
        under the simultaneous policy at random latency with snoops (seed 3);
@@ -2096,25 +2100,32 @@ the suite does not end on one of them. The suite is made of these runs:
      - ``target-ipc``, ``target-mlp``, ``target-redirect``, ``measure-fetch``,
        ``measure-fp-pairs``, ``measure-store-stream``
 
-The end prints ``tb-suite: N passed, N failed``. A run named in
-``dv/tb/known_failures.txt`` (one run and its reason a line, each also in the
-known-issues list) that fails is counted as a known failure and does not fail
-the suite. A listed run that passes is reported so that its line can be
-removed. Every other failure fails ``make test``.
+The end prints ``tb-suite: N passed, N failed``. Each line of
+``dv/tb/known_failures.txt`` holds a run, its expected failure and the reason,
+separated by tabs, and each is also in the known-issues list. The expected
+failure is a Python regular expression that must match the whole text of the
+run's ``FAIL`` line after the run name, for example ``required cover point
+cover_shadow_load_mark_e2 not reached`` for
+``flush_shadow_load.large.exclusive.flush.s1``. A listed run that fails that
+way is counted as a known failure and does not fail the suite. A listed run
+that fails in any other way (a reference mismatch, an assertion, a time-out, a
+missing input) is ``UNEXPECTED`` and fails it, as every unlisted failure does.
+A listed run that passes is reported so that its line can be removed, and a
+line that cannot be read fails the suite. ``dv/tb/mln_tb_known.py`` makes this
+summary for ``tb-suite``, ``tb-sweep``, ``tb-fp``, ``tb-ratio`` and
+``mc-suite``.
 
-``make tb-sweep`` runs outside CI what the suite leaves out: every directed
-and generated program under every policy of each build, at fixed latency
-(seed 1), random latency (seed 2) and random latency with snoops (seed 3) on
-the large build and at fixed latency and with snoops on the small build, every
-FP program in the same configurations except random latency without snoops,
-and every aimed-snoop, reset, slow-write and self-checking run under every
-policy of both builds. The debug and ``trig_`` programs run under every policy
-of both builds at fixed latency (seed 1) and at random latency with snoops
-(seed 3). Every run that the suite held before it was cut to its CI set is one
-of these, under the same name (for example ``alu_int.large.off.fixed.s1`` and
-``alu_int.small.exclusive.fixed.s1``). It prints ``tb-sweep: N passed, N
-failed`` and reads the same list of known failures. The test plan gives the
-run counts.
+``make tb-sweep`` runs outside CI every directed and generated program under
+every policy of each build, at fixed latency (seed 1), random latency (seed 2)
+and random latency with snoops (seed 3) on the large build and at fixed
+latency and with snoops on the small build, every FP program in the same
+configurations except random latency without snoops, and every aimed-snoop,
+reset, slow-write and self-checking run under every policy of both builds. The
+debug and ``trig_`` programs run under every policy of both builds at fixed
+latency (seed 1) and at random latency with snoops (seed 3). A suite run and
+the sweep run of the same configuration have the same name (for example
+``alu_int.large.off.fixed.s1``). It prints ``tb-sweep: N passed, N failed``
+and reads the same list of known failures. The test plan gives the run counts.
 
 Targets
 ~~~~~~~
@@ -2144,12 +2155,13 @@ scoreboard prints for each counter read.
        (cycles with a miss outstanding)
      - at most 0.6, at least 6
    * - ``target-redirect``
-     - ``kernel_mispredict`` under the exclusive policy: latency sum over
-       count for each restart point, events 19 over 20 (at the checkpoint
-       after the branch) and 21 over 22 (at the committed PC). The large
-       build must show both cases. The small build has one checkpoint, so
-       only the committed-PC case applies.
-     - at most 10 cycles each
+     - ``kernel_mispredict`` under the exclusive policy: for each restart
+       point the longest redirect from the line that the testbench prints
+       (section "Cover points"), and the mean from events 19 over 20 (at
+       the checkpoint after the branch) and 21 over 22 (at the committed
+       PC). The large build must show both cases. The small build has one
+       checkpoint, so only the committed-PC case applies.
+     - every redirect at most 10 cycles
    * - ``measure-store-stream``
      - ``kernel_store_stream`` with speculation off: one store to each of
        512 lines that miss, then a fence that waits for the drain. Cycles

@@ -96,7 +96,7 @@ alone:
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under the two speculating policies on the large build, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
+| `make test` | unit tests, the top-level suite (a fixed-seed CI set: directed and FP programs under every policy of both builds, generated programs, debug programs with the testbench's debug module, aimed snoops and other bus modes), the multi-core suite, target measurements |
 | `make elab` | Yosys reads the whole design and checks for latches, loops and bad drivers |
 | `make coverage` | after `make test COVERAGE=1` (outside CI): merges the coverage databases of its unit and top-level runs, and checks line and branch coverage of `rtl/` over both builds and the cover points of the test plan |
 | `make mutants` | plants every row of `dv/mutants/mutants.tsv` in one copy of the tree per model (the top-level tests share one copy of the core), picked at run time, builds each copy once and runs its tests unmutated and then each row against its own test; rows that cannot change an output are proved equivalent with SymbiYosys instead |
@@ -147,8 +147,8 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 |---|---|---|---|
 | Four-loads kernel, cycles under the exclusive policy relative to off | 0.302 (140,978 and 466,969 cycles) | at most 0.6 | `make target-mlp` |
 | Four-loads kernel, MSHRs busy on average while misses are outstanding | 7.14 | at least 6 | `make target-mlp` |
-| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | 5.00 cycles (35 redirects) | at most 10 cycles | `make target-redirect` |
-| Deferred mispredict to first correct-path fetch, restart at the committed PC | 5.00 cycles (96 redirects; small build 5.00 over 257) | at most 10 cycles | `make target-redirect` |
+| Deferred mispredict to first correct-path fetch, checkpoint just after the branch | `kernel_mispredict`: longest 5 cycles, mean 5.00 (35 redirects). Missed in the review S6 case (`review_s6_remiss_redirect`, known issues), where the longest is 45 cycles | every redirect at most 10 cycles | `make target-redirect`; the S6 figure from a copy of that program with its own 10-cycle check raised, run alone |
+| Deferred mispredict to first correct-path fetch, restart at the committed PC | `kernel_mispredict`: longest 5 cycles, mean 5.00 (96 redirects); small build longest 5, mean 5.00 (257 redirects) | every redirect at most 10 cycles | `make target-redirect` |
 | IPC of the cache-resident dependent add-pair kernel | 1.947 | at least 1.7 | `make target-ipc` |
 | Streaming write-back program `mem_writeback_256k`, cycles from reset to the finisher write with speculation off, exclusive and simultaneous | 222,009, 172,678 and 167,978 (ratios 0.778 and 0.757) | none (the target flags a ratio above 1.25) | `make policy-ratio` |
 | Every directed program under each speculating policy against speculation off | 116 programs on revision 2272ede, none flagged (largest 1.100, `mem_error_loads` under the simultaneous policy) | none (the target flags a ratio above 1.25) | `make policy-ratio` |
@@ -159,6 +159,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -280.7 ps on revision 2272ede (the privilege mode into the FMA front, and the epoch-open flag through the W decision into decode, the register states and speculation control; -270 ps at d7166b0, -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
+| Every program under every policy of both builds and every bus mode of the sweep | 2,613 runs on revision fb32775: 2,607 passed, 0 failed, 6 known failures (`spec_take_replay_store` at random latency, known issues) | every run passes | `make tb-sweep` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 93 rows: 90 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
 | `.ci/run` on a fresh clone of revision 2272ede with an empty HOME, 8 cores | passed in 1,246 s and 124.1 minutes of CPU (118.5 user, 5.5 system); 174.6 minutes at revision f504820 (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
@@ -166,8 +167,8 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
 against the faster baseline; the cause has not been analysed. Every redirect
-measured took exactly five cycles, one more than before the fail was
-registered. Before the drain started the fills of the committed stores behind
+of `kernel_mispredict` takes exactly five cycles, one more than before the
+fail was registered. Before the drain started the fills of the committed stores behind
 its head, the store-stream kernel took 216.1 cycles per line with 1.01 fills in
 flight on average; those figures come from the target's kernel and arguments
 run on the earlier RTL, not from the target.
