@@ -157,7 +157,9 @@ Targets not met
        off and on the small build, 271 runs that the suite of 2272ede did
        not have. Alone (``make -j2`` of their results on an idle
        machine) they took 5.95 minutes of CPU, 2.15 of them the 96 runs on
-       the small build with speculation off. Nothing that CI ran was moved
+       the small build with speculation off, and the whole suite of 915
+       runs took 18.1 minutes in the same way (``make -j2 tb-suite`` on
+       revision af1455a). Nothing that CI ran was moved
        out of it to fit. The six random-latency runs of
        ``spec_take_replay_store`` are in ``make tb-sweep`` rather than CI,
        because each takes about three minutes of CPU.
@@ -192,10 +194,9 @@ Failing top-level runs
 ``FAIL`` line must match: the 9 that fail in ``make test`` and six runs of
 ``spec_take_replay_store`` in ``make tb-sweep``. A listed run that fails in
 any other way, for example on a reference mismatch, fails its target. The
-expected lines are those of the runs on revision fb32775. The other 635 runs
-of the suite of revision 2272ede passed in its ``.ci/run``, and the suite's
-271 runs with speculation off and on the small build pass on revision
-fb32775, run alone. Six of the listed runs are runs of the flush programs
+expected lines are those of the runs on revision fb32775. ``make -j2
+tb-suite`` on revision af1455a gave 906 passed, 0 failed and the 9 known
+failures. Six of the listed runs are runs of the flush programs
 (testbench document, section "Flush programs") that did not reach a required
 cover point. Each of them matched the reference and passed
 every bus-side check, so the failures are the programs' reach, not wrong
