@@ -127,10 +127,12 @@ $(TB_SUITE)/target-mlp.result: $(TB_MLP_OFF).result $(TB_MLP_ON).result
 	      verdict, ratio, on, off, mshrs, out, req }'; \
 	fi | tee $@
 
-# Latency sum over count for each restart point; the small build has no second checkpoint, so only the
-# committed-PC case applies there
+# Every redirect is held to the limit through the longest that the testbench prints for each restart
+# point, because each increment of events 19 and 21 saturates at 15. The mean comes from the counters.
+# The small build has no second checkpoint, so only the committed-PC case applies there.
 TB_REDIRECT_LARGE := $(TB_SUITE)/kernel_mispredict.large.exclusive.target.s1
 TB_REDIRECT_SMALL := $(TB_SUITE)/kernel_mispredict.small.exclusive.target.s1
+TB_REDIRECT_LIMIT := 10
 
 TB_REDIRECT = tb_redirect() { \
 	  log=$$1.log; cases=$$2; \
@@ -139,16 +141,22 @@ TB_REDIRECT = tb_redirect() { \
 	  committed_sum=$$(tb_delta $$log b05); committed_count=$$(tb_delta $$log b06); \
 	  if [ -z "$$ckpt_sum" ] || [ -z "$$ckpt_count" ] || [ -z "$$committed_sum" ] || [ -z "$$committed_count" ]; then \
 	    echo "not measured, a counter read is missing from $$log"; return 1; fi; \
-	  awk -v cs=$$ckpt_sum -v cc=$$ckpt_count -v ms=$$committed_sum -v mc=$$committed_count -v cases=$$cases 'BEGIN { \
+	  longest=$$(sed -n 's/^mln_tb: longest replayed-branch redirect \([0-9]*\) cycles to the checkpoint, \([0-9]*\) to the committed PC$$/\1 \2/p' $$log); \
+	  if [ -z "$$longest" ]; then echo "not measured, $$log gives no longest redirect"; return 1; fi; \
+	  awk -v cs=$$ckpt_sum -v cc=$$ckpt_count -v ms=$$committed_sum -v mc=$$committed_count -v cases=$$cases \
+	      -v cl=$${longest% *} -v ml=$${longest\#* } -v limit=$(TB_REDIRECT_LIMIT) 'BEGIN { \
 	    ok = 1; text = ""; \
-	    if (cases == 2) { if (cc == 0) { ok = 0; text = text "no redirect at the checkpoint counted (hpm event 20), "; } \
-	      else { text = text sprintf("%.2f cycles at the checkpoint (%d redirects), ", cs / cc, cc); if (cs > 10 * cc) ok = 0; } } \
+	    if (cases == 2 || cl > 0) { \
+	      if (cc == 0) { ok = 0; text = text "no redirect at the checkpoint counted (hpm event 20), "; } \
+	      else text = text sprintf("longest %d and mean %.2f cycles at the checkpoint (%d redirects), ", cl, cs / cc, cc); \
+	      if (cl > limit) ok = 0; } \
 	    if (mc == 0) { ok = 0; text = text "no redirect at the committed PC counted (hpm event 22)"; } \
-	    else { text = text sprintf("%.2f cycles at the committed PC (%d redirects)", ms / mc, mc); if (ms > 10 * mc) ok = 0; } \
+	    else text = text sprintf("longest %d and mean %.2f cycles at the committed PC (%d redirects)", ml, ms / mc, mc); \
+	    if (ml > limit) ok = 0; \
 	    print text; exit !ok }'; }
 
 $(TB_SUITE)/target-redirect.result: $(TB_REDIRECT_LARGE).result $(TB_REDIRECT_SMALL).result
-	@$(TB_COUNTERS); $(TB_REDIRECT); requirement="requirement: at most 10 cycles from resolving to the first correct-path fetch"; \
+	@$(TB_COUNTERS); $(TB_REDIRECT); requirement="requirement: every redirect at most $(TB_REDIRECT_LIMIT) cycles from resolving to the first correct-path fetch"; \
 	large=$$(tb_redirect $(TB_REDIRECT_LARGE) 2) && large_ok=1 || large_ok=0; \
 	small=$$(tb_redirect $(TB_REDIRECT_SMALL) 1) && small_ok=1 || small_ok=0; \
 	verdict=FAIL; if [ $$large_ok = 1 ] && [ $$small_ok = 1 ]; then verdict=PASS; fi; \
@@ -213,9 +221,9 @@ target-ipc target-mlp target-redirect measure-fetch measure-store-stream: %: $(T
 # -----------------------------------------------------------------------------
 
 # Directed programs: large build under the exclusive policy at fixed latency and under the simultaneous one
-# at random latency with snoops. Speculation off and the small build run them in the sweep. The two
-# DRAM-bound kernels run at fixed latency for their targets already. TB_FIXED_ARGS_<name> adds plusargs
-# to the fixed-latency run, such as the cover points it must reach.
+# at random latency with snoops. Their runs with speculation off and on the small build come after the
+# debug programs. The two DRAM-bound kernels run at fixed latency for their targets already.
+# TB_FIXED_ARGS_<name> adds plusargs to the fixed-latency run, such as the cover points it must reach.
 TB_TARGET_KERNELS := kernel_dram_loads kernel_mispredict
 TB_FIXED_ARGS_spec_scout_load_fault := +require_cover=cover_overflow_scout_load_fault
 $(foreach name,$(filter-out $(TB_FLUSH_NAMES),$(TB_DIRECTED)),\
@@ -462,8 +470,8 @@ TB_FP_COVER_fp_2_exclusive                := +require_fp_replay=100 +require_fp_
 TB_FP_COVER_fp_2_simultaneous             := +require_fp_replay=80 +require_fp_speculative=40 +require_fp_failed=50
 
 # Suite: directed programs on the large build under the exclusive policy and under the simultaneous one at
-# random latency with snoops, forced fails, and two generated seeds; speculation off and the small build run
-# them in the sweep
+# random latency with snoops, forced fails, and two generated seeds. Their runs with speculation off and on
+# the small build come after the debug programs.
 $(foreach name,$(TB_FP_NAMES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,exclusive,fixed,$(TB_FP_COVER_$(name)_exclusive))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
@@ -700,6 +708,29 @@ $(foreach name,$(TB_FLUSH_DEBUG_NAMES),\
     $(call tb_sweep_policies,debug_snoop,$(core),$(TB_DEBUG_BUILD),$(name),3,random,20,$(TB_DEBUG_ARGS))))
 
 # -----------------------------------------------------------------------------
+# Speculation off and the small build in the suite: every directed and FP program with speculation off on
+# the large build and under each policy of the small build, at fixed latency with seed 1. A program that
+# already has a fixed-latency run of seed 1 there (a target kernel, a flush or review program) keeps it.
+# -----------------------------------------------------------------------------
+
+# folder, name, core, policy
+tb_suite_once = $(if $(filter $(2).$(3).$(4).%.s1,$(TB_suite_RUNS)),,\
+                  $(call tb_add,suite,$(3),$(1),$(2),1,fixed,0,$(4),fixed))
+
+TB_SUITE_EARLIER := $(TB_suite_RUNS)
+$(foreach name,$(TB_DIRECTED),\
+  $(call tb_suite_once,$(SW_BUILD),$(name),large,off)\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_suite_once,$(SW_BUILD),$(name),small,$(policy))))
+$(foreach name,$(TB_FP_NAMES),\
+  $(call tb_suite_once,$(TB_FP_BUILD),$(name),large,off)\
+  $(foreach policy,$(TB_POLICIES_small),$(call tb_suite_once,$(TB_FP_BUILD),$(name),small,$(policy))))
+
+# The long programs of these runs go first, so that make -j does not end on one of them
+TB_SUITE_ADDED := $(filter-out $(TB_SUITE_EARLIER),$(TB_suite_RUNS))
+TB_SUITE_ADDED_LONG := $(filter $(TB_LONG_NAMES:%=%.%),$(TB_SUITE_ADDED))
+TB_suite_RUNS := $(TB_SUITE_ADDED_LONG) $(TB_SUITE_EARLIER) $(filter-out $(TB_SUITE_ADDED_LONG),$(TB_SUITE_ADDED))
+
+# -----------------------------------------------------------------------------
 # policy-ratio, outside CI: every directed program, integer and FP, under each policy of the large build at
 # fixed latency, and the cycles of each speculating policy over those of speculation off. The cycles are
 # counted from the release of reset to the finisher write. A ratio above TB_RATIO_LIMIT is flagged, and a
@@ -796,8 +827,11 @@ planted-failed-drain: planted-failed-drain-build
 	tb_run_case $(TB_PLANTED_DRAIN).planted.physical planted $(TB_PLANTED_DRAIN) 1 fixed 0 exclusive +min_fails=1
 
 # -----------------------------------------------------------------------------
-# Summary: a listed run that fails is a known failure, a listed run that passes is reported for removal
+# Summary: a listed run that fails as its line expects is a known failure, any other failure is unexpected,
+# and a listed run that passes is reported for removal
 # -----------------------------------------------------------------------------
+
+TB_KNOWN = $(MLN_PYTHON) $(TB_DIR)/mln_tb_known.py $(TB_KNOWN_FAILURES)
 
 # Results are always made again, so every make test runs every program
 define tb_set
@@ -809,19 +843,7 @@ tb-$(1)-inputs:
 	  > $(TB_BUILD)/$(1)/inputs.log 2>&1 || echo "some programs could not be made, see $(TB_BUILD)/$(1)/inputs.log"
 
 tb-$(1): $$(TB_$(1)_RUNS:%=$(TB_BUILD)/$(1)/%.result)
-	@passed=0; failed=0; known=0; \
-	listed() { grep -v '^#' $(TB_KNOWN_FAILURES) 2>/dev/null | awk '{print $$$$1}' | grep -qxF "$$$$1"; }; \
-	for run in $$(TB_$(1)_RUNS); do \
-	  line=$$$$(cat $(TB_BUILD)/$(1)/$$$$run.result); \
-	  case "$$$$line" in \
-	    PASS*) passed=$$$$((passed + 1)); \
-	      if listed $$$$run; then echo "PASS $$$$run is listed in $(TB_KNOWN_FAILURES) and can be removed"; fi ;; \
-	    *) if listed $$$$run; then known=$$$$((known + 1)); else failed=$$$$((failed + 1)); echo "UNEXPECTED $$$$line"; fi ;; \
-	  esac; \
-	done; \
-	echo "known failures: $$$$known, listed with their reasons in $(TB_KNOWN_FAILURES)"; \
-	echo "tb-$(1): $$$$passed passed, $$$$failed failed"; \
-	test $$$$failed -eq 0
+	@$$(TB_KNOWN) $(TB_BUILD)/$(1) tb-$(1) $$(TB_$(1)_RUNS)
 endef
 
 $(eval $(call tb_set,suite))
