@@ -48,7 +48,7 @@
 /* PMP: 16 entries in pmpcfg0 and pmpcfg2, 4-byte granularity */
 #define MLN_PMP_ENTRIES 16
 
-/* mhpmevent values; a value above 31 is written as MLN_HPM_NONE */
+/* mhpmevent values; a value above 35 is written as MLN_HPM_NONE */
 #define MLN_HPM_NONE                       0
 #define MLN_HPM_CYCLES_NON_SPEC            1
 #define MLN_HPM_CYCLES_SPEC                2
@@ -81,6 +81,10 @@
 #define MLN_HPM_LOAD_USE_BUBBLE            29
 #define MLN_HPM_STORE_DRAIN                30
 #define MLN_HPM_WALK                       31
+#define MLN_HPM_FP_RETIRED                 32
+#define MLN_HPM_FP_FMA_ISSUED              33
+#define MLN_HPM_FP_DIV_BUSY                34
+#define MLN_HPM_FP_REPLAYED                35
 
 /* C accessors; the CSR argument is a number or one of the names above */
 #if !defined(__ASSEMBLER__)
