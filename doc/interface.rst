@@ -106,13 +106,13 @@ parameter ``Build`` selects the large (``BuildLarge``) or small
 Clock and reset
 ---------------
 
-The core has one clock and one reset domain. While ``rst_ni`` is low, and for
-two cycles after it rises, every valid and ready output (``axi_req_o``
-``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready``, ``r_ready``, and
-``snoop_ready_o``, ``snoop_ack_o``) is low, so no transfer is accepted while the
-logic behind the port is in reset. Inputs are ignored during that time. Every
-control register is reset. RAM contents are not; every array that holds valid
-bits keeps them in flops, which are cleared by the reset.
+The core has one clock and one reset domain. While ``rst_ni`` is low, and at
+the first two rising edges of ``clk_i`` after it rises, every valid and ready
+output (``axi_req_o`` ``aw_valid``, ``w_valid``, ``ar_valid``, ``b_ready``,
+``r_ready``, and ``snoop_ready_o``, ``snoop_ack_o``) is low, so no transfer is
+accepted while the logic behind the port is in reset. Inputs are ignored during
+that time. Every control register is reset. RAM contents are not; every array
+that holds valid bits keeps them in flops, which are cleared by the reset.
 
 After reset the core fetches its first instruction from ``boot_addr_i`` in
 M mode with ``mstatus`` and the other CSRs at their reset values. A transfer
@@ -123,7 +123,9 @@ transaction; the environment must reset its side of the bus at the same time.
 Memory map and attributes
 -------------------------
 
-Physical addresses are 40 bits wide (``PaWidth``).
+Physical addresses are 40 bits wide (``PaWidth``). An access or fetch made
+without translation to an address with any of bits 63 to 40 set takes an access
+fault, with ``tval`` the whole address, and reaches no bus.
 
 .. list-table::
    :header-rows: 1
@@ -178,8 +180,9 @@ At most eight reads are outstanding, each with its own ID (0 to 7); an ID is
 reused only after the last beat of its previous read. Responses may return in
 any order across IDs. Writes use IDs 8 to 15, at most four write-back lines and
 one uncached store outstanding. ``lock`` is 0, ``cache`` is ``0011`` for
-cacheable transactions and ``0000`` for uncached ones, ``prot`` bit 2 marks
-I-cache fills and prefetches, and its other bits are 0.
+cacheable transactions and for every line fill, those of the debug module's
+range included, and ``0000`` for uncached loads and stores, ``prot`` bit 2
+marks I-cache fills and prefetches, and its other bits are 0.
 
 A read is never issued for a line that is waiting in the write-back buffer or
 whose write-back has not received its B response, because AXI does not order
@@ -224,6 +227,8 @@ The outcome where a snoop meets other work on the same line:
        has read or written the line. Then it invalidates the line. Each fill
        therefore makes progress even when every fill is snooped. Deferred
        loads do not hold the snoop: they miss again when they are replayed.
+       A replayed deferred load that waits for the line at W reads it first,
+       so the snoop can also fail that load's epoch (cause snoop).
    * - a store between its read and its write in the L1D
      - The snoop waits for the write, then invalidates; the store is in the
        write-back.
@@ -377,19 +382,22 @@ number.
      - Sequence number (see above).
    * - ``pc``, ``insn``
      - PC and instruction bits as fetched (16-bit instructions
-       zero-extended). ``insn`` is 0 for an interrupt.
+       zero-extended). ``insn`` is 0 for an interrupt and free for a fetch
+       fault, a debug entry and an ``icount`` trigger.
    * - ``priv``
      - Privilege the instruction executed in.
    * - ``rd_write``, ``rd_fp``, ``rd``, ``rd_wdata``
      - Register write. ``rd_fp`` selects the FP file, where ``f0`` is an
        ordinary register. Never set for ``x0``. An ``flw`` result is given
-       NaN-boxed, as the register holds it.
+       NaN-boxed, as the register holds it. An RVC HINT with a destination
+       other than ``x0`` (``c.slli64``, ``c.srli64``, ``c.srai64``, ``c.addi``
+       with 0) gives a write of the unchanged value.
    * - ``rd_late``
      - The write comes later in ``late`` with the same ``seq`` (integer
        divide, and FP operations whose result is written after W).
    * - ``mem_write``, ``mem_vaddr``, ``mem_size``, ``mem_wdata``
      - Memory write of a store, AMO or successful SC: virtual address, size
-       and value written.
+       and value written (the stored bytes, zero-extended to 64 bits).
    * - ``mem_paddr``
      - Physical address of every load, store, LR, SC and AMO that retires,
        as the DTLB translated it (the replayed record gives it for an op that
@@ -433,14 +441,16 @@ program order. With speculation on, the rules are these:
 A late record (``late``) gives the value of an operation that retired with
 ``rd_late`` set, with the same ``rd_fp`` and ``rd``. It arrives in the same
 cycle as the record or later, and possibly after the commit of the
-operation's epoch. No late record is given for an operation whose epoch
-failed.
+operation's epoch. It can also come before the fail of the operation's epoch
+(a divide that finishes while its epoch is still open), and then goes with the
+epoch's held records. No late record comes after the fail.
 
 ``drain`` reports every store as it is written into the L1D, and every I/O
 store once the device has answered it without an error: the physical address
 of its 8-byte word, the byte mask and the data in place. AMOs, successful SCs
 and the walker's A/D updates are reported in the same way. Only committed
-stores drain, so drain records are never speculative.
+stores drain, so drain records are never speculative. The drain record of an
+I/O store, an AMO or an SC can come before its retire record.
 
 Speculation events
 ~~~~~~~~~~~~~~~~~~
@@ -461,7 +471,10 @@ record of a failed epoch in the fail cycle is dropped with the others.
    * - ``fail``
      - The epochs set in ``fail_epochs`` failed (bit *e* for epoch *e*).
        ``epoch`` is the oldest of them. Either every open epoch fails, or, in
-       the large build, the younger one alone.
+       the large build, the younger one alone. A fail of the younger epoch
+       alone leaves it open. It restarts at its own start, or at the branch's
+       target for cause 1, without a checkpoint take, so event 5 counts takes
+       only.
    * - ``fail_cause``
      - ``fail_cause_e``: 1 mispredicted replayed branch with the checkpoint
        after it (younger epoch alone), 2 mispredicted replayed branch otherwise,
@@ -493,7 +506,8 @@ leaves one.
    * - ``mstatus``, ``sstatus``
      - UXL and SXL read 2. FS resets to Off and is set to Dirty by retired
        FP work (design document, section "FP control and status
-       registers"). MPP holds only legal modes.
+       registers"). MPP holds only legal modes. A write of 2 to MPP keeps
+       the old value, as for ``dcsr.prv``.
    * - ``mtvec``, ``stvec``
      - Direct and vectored modes. In vectored mode interrupts go to
        base + 4 x cause.
@@ -503,6 +517,11 @@ leaves one.
    * - ``pmpcfg0``, ``pmpcfg2``, ``pmpaddr0`` to ``pmpaddr15``
      - 16 entries, granularity 4 bytes, OFF, TOR, NA4 and NAPOT, lock.
        Writes to locked entries are ignored.
+   * - ``medeleg``, ``mideleg``, ``mie``, ``mcounteren``, ``scounteren``,
+       ``mcountinhibit``
+     - Writable bits: ``medeleg`` ``0xB3FF``, ``mideleg`` ``0x1_0222``,
+       ``mie`` ``0x1_0AAA``, and ``mcounteren``, ``scounteren`` and
+       ``mcountinhibit`` ``0x7FD``. Every other bit reads 0.
    * - ``mcycle``, ``minstret``, ``mhpmcounter3`` to ``mhpmcounter10``
      - 64-bit counters, stopped by ``mcountinhibit``. ``minstret`` counts
        committed instructions only: the instructions of an epoch are added
@@ -561,7 +580,8 @@ Trap values
      - 0
 
 Every load, store, AMO, LR and SC that is not naturally aligned raises an
-address-misaligned exception. Hardware sets the A and D bits of page-table
+address-misaligned exception. ``wfi`` in U mode is an illegal instruction
+whatever ``mstatus.TW`` holds. Hardware sets the A and D bits of page-table
 entries.
 
 Performance events
