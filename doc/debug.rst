@@ -135,7 +135,9 @@ In debug mode
   that the debug module's code always runs in M and the privilege after the
   halt is set only through ``dcsr.prv``.
 * With ``dcsr.stopcount`` set, ``mcycle``, ``minstret`` and the hpm counters
-  stop. The ``dret`` itself is not counted.
+  stop. Each instruction counts by the value of ``stopcount`` before it, so
+  the CSR write that sets it is counted and the one that clears it is not.
+  The ``dret`` itself is not counted.
 * ``dcsr.mprven`` reads 0, so loads and stores are made with M privilege
   and without translation, whatever ``mstatus.MPRV`` and ``MPP`` hold.
   ``mstatus`` keeps its value. We tie ``mprven`` to 0 because the ROM reaches

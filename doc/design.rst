@@ -70,7 +70,10 @@ Units
        port.
 
 ``mln_core`` instantiates the units and the reset synchronizer and nothing
-else. Shared types live in ``mln_pkg`` with the build parameters.
+else. The clock-gate wrapper ``mln_clock_gate``, which no unit uses, latches
+``enable_i`` ORed with ``test_enable_i`` while ``clk_i`` is low and gates
+``clk_i`` with the latch. Shared types live in ``mln_pkg`` with the build
+parameters.
 
 Builds
 ------

@@ -51,7 +51,8 @@ from any other mode is dropped without a trap. ``dmode`` itself can be set
 only by a write made in debug mode.
 
 A ``tdata1`` write with a type other than 3 or 6, or type 3 on triggers 1 to
-3, gives type 15. Type 15 keeps ``dmode`` and reads every other field as 0.
+3, gives type 15. Type 15 takes ``dmode`` from the write, under the
+debug-mode rule above, as the other types do, and reads every other field as 0.
 
 ``mcontrol6`` fields
 ~~~~~~~~~~~~~~~~~~~~
