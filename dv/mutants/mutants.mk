@@ -84,6 +84,11 @@ unit-pipe-build: $(PIPE_BUILD)/tb/mln_pipe_tb
 unit-priv-build: $(PRIV_BUILD)/tb/mln_priv_tb
 unit-spec-build: $(SPEC_BUILD)/large/mln_spec_tb $(SPEC_BUILD)/small/mln_spec_tb
 
+# The top-level tests run only the runs named in MUTANT_ONLY when it is set.
+# The runner uses it to repeat a failing run unmutated.
+MUTANT_ONLY ?=
+mutant_wanted = $(if $(MUTANT_ONLY),$(filter $(1),$(MUTANT_ONLY)),yes)
+
 # Top-level check for units without a smoke test of their own: bus traffic with
 # random latency, reordering and snoops
 MUTANT_TOP_CASES := ldst_forward lrsc_amo io_uncached vm_sv39 c_checksum
@@ -92,9 +97,8 @@ mutant-top-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_TOP_CASES:%=$(SW_BUILD)
                   $(MUTANT_TOP_CASES:%=$(SW_BUILD)/%.commits)
 
 mutant-top: mutant-top-build
-	@for name in $(MUTANT_TOP_CASES); do \
-	  $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=off || exit 1; \
-	done
+	@$(foreach name,$(MUTANT_TOP_CASES),$(if $(call mutant_wanted,$(name).large.off.random.s3), \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=off &&)) true
 
 # Top-level check of the speculation logic: deferral, replay, commit and fail
 # under both speculating policies, with random latency and snoops
@@ -106,11 +110,9 @@ mutant-spec-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_SPEC_CASES:%=$(SW_BUIL
                    $(MUTANT_SPEC_CASES:%=$(SW_BUILD)/%.commits)
 
 mutant-spec: mutant-spec-build
-	@for name in $(MUTANT_SPEC_CASES); do \
-	  for policy in exclusive simultaneous; do \
-	    $(MAKE) -s tb-run NAME=$$name SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$$policy || exit 1; \
-	  done; \
-	done
+	@$(foreach name,$(MUTANT_SPEC_CASES),$(foreach policy,exclusive simultaneous, \
+	  $(if $(call mutant_wanted,$(name).large.$(policy).random.s3), \
+	    $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=$(policy) &&))) true
 
 # Top-level check of the FP part of the issue stage, which the integer pipeline
 # testbench does not reach: FP programs of the suite on the large build, under
@@ -123,10 +125,12 @@ mutant-fp-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_FP_CASES:%=$(TB_FP_BUILD
 
 mutant-fp: mutant-fp-build
 	@$(foreach name,$(MUTANT_FP_CASES), \
-	  $(MAKE) -s tb-run NAME=$(name) SEED=1 LATENCY=fixed SNOOP_RATE=0 POLICY=exclusive TB_PROGRAMS=$(TB_FP_BUILD) \
-	    TB_ARGS="$(TB_FP_COVER_$(name)_exclusive)" && \
-	  $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=simultaneous TB_PROGRAMS=$(TB_FP_BUILD) \
-	    TB_ARGS="$(TB_FP_COVER_$(name)_simultaneous)" && ) true
+	  $(if $(call mutant_wanted,$(name).large.exclusive.fixed.s1), \
+	    $(MAKE) -s tb-run NAME=$(name) SEED=1 LATENCY=fixed SNOOP_RATE=0 POLICY=exclusive TB_PROGRAMS=$(TB_FP_BUILD) \
+	      TB_ARGS="$(TB_FP_COVER_$(name)_exclusive)" &&) \
+	  $(if $(call mutant_wanted,$(name).large.simultaneous.random.s3), \
+	    $(MAKE) -s tb-run NAME=$(name) SEED=3 LATENCY=random SNOOP_RATE=20 POLICY=simultaneous \
+	      TB_PROGRAMS=$(TB_FP_BUILD) TB_ARGS="$(TB_FP_COVER_$(name)_simultaneous)" &&)) true
 
 # Top-level check of debug mode and the triggers: every self-checking debug and
 # trigger program with the testbench's debug module and ROM under the exclusive
@@ -143,9 +147,12 @@ mutant-debug: mutant-debug-build
 	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(TB_DEBUG_BUILD)/$$name.hex \
 	    +commits=none +seed=1 +latency=fixed +snoop_rate=0 +policy=$$policy +verilator+seed+1 \
 	    +verilator+rand+reset+2 +verilator+coverage+file+$${log%.log}.cover "$$@" ) > $$log 2>&1 || true; \
-	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$name under $$policy, see $$log"; exit 1; }; }; \
-	$(foreach name,$(MUTANT_DEBUG_CASES),debug_run $(name) exclusive $(call tb_debug_args,$(name)); ) \
-	$(foreach name,$(TB_DEBUG_SPECULATIVE),debug_run $(name) simultaneous $(call tb_debug_args,$(name)); ) \
+	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$name.large.$$policy.debug.s1: see $$log"; exit 1; }; \
+	  echo "PASS $$name.large.$$policy.debug.s1"; }; \
+	$(foreach name,$(MUTANT_DEBUG_CASES),$(if $(call mutant_wanted,$(name).large.exclusive.debug.s1), \
+	  debug_run $(name) exclusive $(call tb_debug_args,$(name)); )) \
+	$(foreach name,$(TB_DEBUG_SPECULATIVE),$(if $(call mutant_wanted,$(name).large.simultaneous.debug.s1), \
+	  debug_run $(name) simultaneous $(call tb_debug_args,$(name)); )) \
 	echo "PASS mutant-debug"
 
 # Speculation must still pay off: the four-loads kernel under the exclusive

@@ -4,13 +4,14 @@
 Every model gets one copy of the tree in which each row of the tests that
 run it is planted as an alternative of the row's statement, picked at time 0
 by the number in MLN_MUTANT (M32 is 32, none or empty is the unmutated
-design). The copy's models are built once, each test runs once unmutated,
-which must pass, and then each row runs its own test. A row whose statement cannot be rewritten safely gets a copy of
-its own with the line replaced, and a row listed as equivalent is proved by
+design). The copy's models are built once and each row runs its own test.
+A row whose statement cannot be rewritten safely gets a copy of its own with
+the line replaced, and a row listed as equivalent is proved by
 equivalence/prove.py instead of simulated.
 
-A mutant is killed when its test fails. A build error or a wall-clock
-time-out is not a kill, and a row whose line is gone is reported, not run.
+A mutant is killed when its test fails and the run that failed passes on the
+same copy with no mutant selected. A build error or a wall-clock time-out is
+not a kill, and a row whose line is gone is reported, not run.
 The summary exits non-zero when any row is neither killed nor proved and the
 waiver list does not name it.
 """
@@ -57,6 +58,9 @@ LABEL = re.compile(r"^((?:default|[\w']+(?:::\w+)*)(?:\s*,\s*[\w']+(?:::\w+)*)*)
 BOUNDARY_WORD = re.compile(r"\b(begin|end|else|endcase|endfunction|endgenerate)(\s*:\s*\w+)?$")
 LABEL_ALONE = re.compile(r"^(default|[\w']+(::\w+)*)\s*:$")
 LVALUE = re.compile(r"^\{?[\w.]+(\s*,\s*[\w.]+)*\}?$")
+# The first failing run of a top-level test, and the targets in make's error lines
+FAIL_LABEL = re.compile(r"^FAIL ([\w.+-]+)(?::|$)", re.MULTILINE)
+MAKE_ERROR = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^\]]*?: ([\w.-]+)\] Error", re.MULTILINE)
 
 
 def load_rows(table, units):
@@ -352,7 +356,7 @@ def children_cpu():
     return usage.ru_utime + usage.ru_stime
 
 
-def make(work, target, timeout, mutant=0):
+def make(work, target, timeout, mutant=0, variables=()):
     """Run make in the copy. Returns (status, output, wall, cpu), status None
     on a time-out."""
     env = dict(BUILD_ENV)
@@ -361,7 +365,8 @@ def make(work, target, timeout, mutant=0):
     start, cpu = time.monotonic(), children_cpu()
     # The make runs in a session of its own, so that a time-out ends the
     # simulations below it too
-    process = subprocess.Popen(["make", "-s", target] + COPY_MAKE_VARS, cwd=work, env=env, stdout=subprocess.PIPE,
+    process = subprocess.Popen(["make", "-s", target] + COPY_MAKE_VARS + list(variables), cwd=work, env=env,
+                               stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
         output, _ = process.communicate(timeout=timeout)
@@ -416,9 +421,27 @@ def run_own(row, root, timeout, seeds, results):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def failed_run(test, output):
+    """How to repeat only the failing part of a test: the make target and
+    variables, and the line that its passing output must hold, or None. The
+    top-level tests print FAIL LABEL for the run that failed and take
+    MUTANT_ONLY=LABEL to run only that one. A unit test that is made of
+    targets named TEST-PART names the part that failed in make's error line."""
+    label = FAIL_LABEL.search(output)
+    if label:
+        return test, [f"MUTANT_ONLY={label.group(1)}"], f"PASS {label.group(1)}"
+    parts = [part for part in MAKE_ERROR.findall(output) if part.startswith(test + "-")]
+    if parts:
+        return parts[0], [], None
+    return None
+
+
 def run_copy(name, rows, root, timeout, seeds, results):
-    """One copy for the rows of the tests that share its models: build, run
-    each test unmutated, then each row against its own test."""
+    """One copy for the rows of the tests that share its models: build, then
+    each row against its own test. A kill counts only once the run that
+    failed has passed unmutated on the copy, so the failure is the mutant's.
+    A part of a test is repeated alone where the test says which part
+    failed, and the whole test otherwise, at most once per part."""
     files, fallbacks = plan_copy(rows)
     shared = [row for row in rows if row["id"] not in fallbacks]
     tests = list(dict.fromkeys(row["test"] for row in rows))
@@ -448,24 +471,44 @@ def run_copy(name, rows, root, timeout, seeds, results):
             fallbacks.update({row["id"]: ("own", "the shared copy did not build") for row in shared})
             shared = []
         else:
-            baseline, failed = zero, []
-            for test in tests:
-                status, output, *step = make(work, test, timeout)
-                baseline = add(baseline, step)
-                if status != 0:
-                    failed.append(f"{test}: {output[-300:]}")
-            summary.write_text(result_line(name, "-", ",".join(tests), "failed" if failed else "passed", "copy",
-                                           build, baseline, " ".join(failed)))
+            baseline, failed, known = zero, [], {}
+
+            def unmutated(target, variables, expect):
+                """Run a test or a part of it unmutated, once; returns its make
+                status and whether it passed."""
+                nonlocal baseline
+                key = (target, *variables)
+                if key not in known:
+                    status, output, *step = make(work, target, timeout, variables=variables)
+                    baseline = add(baseline, step)
+                    passed = status == 0 and (expect is None or re.search(rf"^{re.escape(expect)}\b", output,
+                                                                          re.MULTILINE) is not None)
+                    known[key] = (status, passed)
+                    if status != 0:
+                        failed.append(f"{' '.join(key)}: {output[-300:]}")
+                return known[key]
+
+            def confirm(row, output):
+                """Whether the failure of the row's test is the mutant's."""
+                part = failed_run(row["test"], output)
+                if part is not None:
+                    status, passed = unmutated(*part)
+                    if passed or status != 0:
+                        return passed
+                # The test ran but did not run the part alone, so the whole test runs
+                return unmutated(row["test"], [], None)[1]
+
             verdicts = []
             for row in shared:
-                if not failed:
-                    status, output, *test_run = make(work, row["test"], timeout, number(row))
-                    verdict, detail = test_verdict(status, output)
-                else:
-                    verdict, detail, test_run = "no-baseline", "the unmutated copy failed its test", zero
+                status, output, *test_run = make(work, row["test"], timeout, number(row))
+                verdict, detail = test_verdict(status, output)
+                if verdict == "killed" and not confirm(row, output):
+                    verdict, detail = "no-baseline", "the run that failed fails unmutated too"
                 verdicts.append(verdict)
                 (results / f"{row['id']}.result").write_text(
                     result_line(row["id"], row["unit"], row["test"], verdict, "shared", zero, test_run, detail))
+            summary.write_text(result_line(name, "-", ",".join(tests), "failed" if failed else "passed", "copy",
+                                           build, baseline, " ".join(failed)))
 
             # A copy is kept for its logs only when a row needs a look
             if all(verdict == "killed" for verdict in verdicts):
