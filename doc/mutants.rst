@@ -272,16 +272,27 @@ same one, and a file without a module to hold the selection. When a shared
 copy does not build, every row of it falls back in the same way. The summary
 lists the rows that ran in a copy of their own.
 
-A copy first runs its test with no mutant selected, and that run must pass.
-A failure there means the copy no longer behaves as the design, so its rows
-are reported as ``no-baseline`` and fail ``make mutants`` rather than count
-as kills. Then each row runs in turn, one after another, because their logs
-share the copy's build folder. A copy whose rows were all killed is removed
-afterwards, and any other copy is kept for its logs. Each copy is a make job of its own
-(``build/mutants/results/TEST.result``), longest test first (``mutant-spec``,
-``mutant-fp``, ``mutant-mlp``, ``mutant-top``, ``mutant-debug``, ``unit-lsu``,
-``unit-spec``, ``mutant-fpu``, ``unit-fetch``, ``unit-pipe``, then the short
-unit tests), so ``make -j`` runs the copies in parallel next to the other CI
+Each row runs its own test in turn, one after another, because their logs
+share the copy's build folder. A failing test is a kill only once the run
+that failed has passed on the same copy with no mutant selected, because the
+failure is then the mutant's and not the copy's. The runner repeats only
+that run. The top-level tests print ``FAIL LABEL`` for their first failing
+run (``ldst_forward.large.off.random.s3``, for example) and run only the
+runs named in ``MUTANT_ONLY``, so the runner calls ``make mutant-top
+MUTANT_ONLY=LABEL`` unmutated and needs ``PASS LABEL`` in its output. A unit
+test made of parts (``unit-lsu-small`` of ``unit-lsu``) repeats the part
+that make's error line names. Any other failure, ``mutant-mlp``'s cycle
+ratio for example, repeats the whole test. A run or test is repeated at most
+once per copy. If the repeated run fails too, the copy does not behave as
+the design there, and the row is reported as ``no-baseline`` and fails
+``make mutants`` rather than count as a kill. A row that survives needs no
+unmutated run, since it fails the target anyway. A copy whose rows were all
+killed is removed afterwards, and any other copy is kept for its logs. Each
+copy is a make job of its own (``build/mutants/results/COPY.result``), the
+longest first (``core``, ``unit-pipe``, ``unit-lsu``, ``unit-fetch``,
+``unit-mmu``, ``unit-decode``, ``unit-priv``, ``unit-spec``,
+``mutant-fpu``, then the proofs), so ``make -j`` runs the copies in parallel
+next to the other CI
 targets. The programs of the top-level rows, the debug programs and ROM and
 the FPU vectors do not depend on the RTL, so the first job to start makes
 them in ``build/mutants`` while the others wait, and every copy gets them
@@ -306,7 +317,7 @@ own.
        within ``MUTANT_TIMEOUT`` seconds of wall-clock time (1800 by
        default). Neither is a kill.
    * - ``no-baseline``
-     - The unmutated run of the shared copy failed.
+     - The test failed, and the run that failed fails unmutated too.
    * - ``gone``
      - The row's line is no longer in its file.
    * - ``not-proved``
@@ -314,9 +325,9 @@ own.
 
 Only ``killed`` and ``equivalent`` pass. A row that is neither and is not
 waived in ``dv/mutants/waivers.tsv`` fails the target, and so does a row
-that writes no result and a copy whose unmutated run failed. The summary
-prints one line per copy with its build time, its build CPU and its
-unmutated run, and one line per row with its verdict, its route (``shared``,
+that writes no result and a copy with an unmutated run that failed. The
+summary prints one line per copy with its build time, its build CPU and the
+seconds of its unmutated runs, and one line per row with its verdict, its route (``shared``,
 ``own`` or ``proof``) and the seconds of its build and its test.
 
 Rows proved equivalent
