@@ -441,63 +441,112 @@ CI time
 
 CI gives ``.ci/run`` two hours, and a later CI machine may have only two
 cores, so we budget ``make ci`` by its CPU time rather than by wall time.
-The budget is 100 minutes of CPU with coverage and formal included (about 8
-minutes each when they join), which leaves about 84 minutes for what CI runs
-now. On the 8-core machine the wall time is then about an eighth of the CPU
-time plus the tail, and on two cores about half.
+The budget is 100 minutes of CPU with coverage and formal included. What CI
+runs now must stay within 85 minutes, which leaves room for the directed
+runs and the speculation-off and small-build runs that are still to join
+(about 8 minutes). On the 8-core machine the wall time is then about an
+eighth of the CPU time plus the tail, and on two cores about half.
 
 Almost all of the CPU goes to three things: compiling the Verilator models,
 simulating the top-level and multi-core programs, and the mutant rows.
 
-The last whole run was one ``.ci/run`` of revision 2272ede on a fresh clone
-with an empty HOME, with nothing else running on the 8-core machine. It
-passed in 1,246 s of wall time and took 124.1 minutes of CPU (118.5 user,
-5.5 system), over the budget. The parts below come from the recipe times of
-that run.
+The last measured runs were two ``make -j4 ci`` from an empty ``build/``
+with an empty HOME, one of revision d0953a9 and one of revision 549436d,
+which judges each mutant kill by its failing run alone (see "How a mutant is
+run" in the mutant document). Each ran under ``/usr/bin/time -v`` with a
+shell wrapper, kept outside the tree, that recorded the CPU time of every
+recipe. The machine was shared with other work, at a light load during both
+runs. Both passed: 635 suite runs and 9 listed known failures, 23
+multi-core runs, and 92 of the 93 mutant rows killed or proved with M62
+waived.
 
-.. list-table:: ``.ci/run`` of revision 2272ede, CPU minutes
+.. list-table:: ``make -j4 ci``, CPU minutes (user plus system)
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 52 16 16 16
 
    * - Part
      - Recipes
-     - CPU
-   * - Mutant copies and proofs (``make mutants``): the core copy 18.2
-       (build 3.7, unmutated runs of the five top-level tests 9.1, rows
-       5.4), the eight unit copies 18.3, the two proofs 1.2
-     - 11
-     - 37.7
+     - d0953a9
+     - 549436d
+   * - Mutant copy of the core: build 1.4, unmutated runs 3.9 before and
+       0.9 after, and its rows
+     - 1
+     - 7.8
+     - 4.7
+   * - The eight unit copies and ``mutant-fpu``
+     - 8
+     - 6.7
+     - 6.7
+   * - The two equivalence proofs, and the mutant programs and vectors
+     - 13
+     - 1.1
+     - 1.1
    * - Suite runs (``make tb-suite``)
      - 636
-     - 29.0
-   * - Verilator builds and lint of the tree: the two core models 6.5,
-       the unit testbenches, the other models and the lint runs 12.5
-     - 25
-     - 19.0
+     - 12.1
+     - 12.3
+   * - The two core models of the suite
+     - 2
+     - 2.4
+     - 2.4
+   * - Unit testbenches, the generator and the other models
+     - 19
+     - 4.7
+     - 4.7
+   * - Unit test runs
+     - 41
+     - 1.1
+     - 1.1
    * - Three-core models and their programs (``make mc-suite-inputs``)
      - 1
-     - 17.0
-   * - Programs, QEMU references and other short recipes
-     - 773
-     - 5.4
-   * - Generated programs (``build/gen``)
-     - 2
-     - 5.0
+     - 6.3
+     - 6.2
    * - Multi-core runs (``make mc-suite``)
      - 23
-     - 4.0
-   * - Formal proofs (``make formal``)
-     - 1
-     - 3.8
-   * - Elaboration (``make elab``)
+     - 1.7
+     - 1.8
+   * - Suite programs and QEMU references (``make tb-suite-inputs``) and
+       the generated FP programs
      - 3
-     - 2.5
+     - 1.9
+     - 1.9
+   * - Formal proofs, elaboration and lint
+     - 11
+     - 2.8
+     - 2.8
+   * - Short recipes
+     - 722
+     - 0.3
+     - 0.3
+   * - All recipes
+     -
+     - 49.0
+     - 46.0
+   * - ``make -j4 ci`` under ``/usr/bin/time``
+     -
+     - 49.3
+     - 46.4
 
-The largest parts that could still go without dropping a check are the
-unmutated runs of the core copy (each row's failing program could be run
-unmutated instead of the whole test), the three-core models, whose
-Verilator output repeats the core's code for each of the three instances,
-and the two core builds that the copies and the tree each make.
+The run of 549436d took 692 s of wall time and 46.4 minutes of CPU (44.4
+user, 1.9 system), and the run of d0953a9 715 s and 49.3 minutes. Only the
+core copy's unmutated runs changed. They fell from 235 s to 56 s of CPU,
+because a killed row now repeats only the run that failed, once per run,
+instead of every copy running its five top-level tests in full.
+
+The earlier ``.ci/run`` of revision 2272ede with ``make -j8 ci`` took 124.1
+minutes of CPU for the same work, with nothing else running. Its recipes
+took about 2.7 times the CPU of the same recipes here (the core copy's
+build 223 s against 82 s, the run-time library 35 s against 13 s), so CPU
+time on this machine depends strongly on how many jobs run at once, and the
+figures of that run cannot be compared with these part by part. A run at
+``-j8`` of the current tree was not measured. We reckon the 2-core machine
+from the ``-j4`` figures, where the budget is met with room to spare.
+
+The largest parts left are the suite runs, the three-core models and the
+mutant copies' builds. The three-core models build in 6.2 minutes and run
+in 1.8. Their C++ stays at ``-O1``, because ``-O0`` made the core model run
+seven to nine times longer in earlier trials, which would cost more than
+the whole build.
 
 How the models are built
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -645,7 +694,11 @@ their programs (nine small images) almost none. Verilator does not inline
 ``mln_core`` into the three-core top, but it still writes the core's
 evaluation code once per instance (64, 56 and 56 functions for cores 0, 1
 and 2), so the core's class is 66.5 MB of C++ against 27 MB for the whole
-single-core testbench model.
+single-core testbench model. Of one large three-core build, Verilator's own
+work takes 28 s of CPU and the C++ compile 154 s (measured alone on a quiet
+machine). The copies per instance do not come from the constant hart IDs:
+with the hart ID driven from a variable set at time 0, Verilator wrote the
+same 131 files and 70 MB of C++.
 
 Building ``mln_core`` as a hierarchical block (``hier_block`` in a
 configuration file and ``--hierarchical``), so that its C++ is compiled once
@@ -656,7 +709,7 @@ package's classes wait on delays. A two-module example with one timed
 class in a package fails the same way, and passes without it. The
 hierarchical build needs either a Verilator that accepts this or a
 testbench whose timed code is not in package scope, and neither was done
-here. The two models differ in their build parameter, so neither can stand
+here. The same build of revision 549436d still fails with that message. The two models differ in their build parameter, so neither can stand
 in for the other.
 
 Suite and programs

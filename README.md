@@ -161,7 +161,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
 | Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 93 rows: 90 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
-| `.ci/run` on a fresh clone of revision 2272ede with an empty HOME, 8 cores | passed in 1,246 s and 124.1 minutes of CPU (118.5 user, 5.5 system); 174.6 minutes at revision f504820 (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
+| `make ci` with `make -j4` of revision 549436d from an empty build folder with an empty HOME, 8 cores, shared machine | passed in 692 s and 46.4 minutes of CPU (44.4 user, 1.9 system), against 49.3 minutes for revision d0953a9 in the same conditions (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `make ci` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
 before speculation control was built (891,929), so the ratio is measured
