@@ -1495,7 +1495,11 @@ and global pages. It sets A and D with a compare-and-swap in the L1D, only for
 the oldest instruction (or for a fetch with the pipeline empty). PMP is checked
 on the physical address in E2 for loads and stores, in F1 for fetch on a
 predicted physical page with the result used in F2 (see Front end), and on
-every page-table read. The I-cache checks against its own copy of the PMP
+every page-table read. The privilege unit hands every unit the PMP registers
+as they are, in debug mode too, and the LSU and the I-cache let debug-mode
+accesses pass on their own. A page-table read is always checked as an S-mode
+read against those registers, because a walk only ever serves an access made
+outside debug mode. The I-cache checks against its own copy of the PMP
 registers, privilege and debug mode, registered one cycle earlier. A lookup
 made in the cycle that this state changes is answered with a replay and
 checked again, so the first fetch after a trap, a return or a PMP write can be
@@ -1507,13 +1511,26 @@ alone to keep the check within its port budget.
 The MMU gets its own copy of the registered flush on ``flush_i``. In the
 shadow cycle the DTLB lookup in E2 belongs to a killed slot, so it starts no
 walk (and with it no A/D update and no change to the L2 TLB's entries or
-replacement state), keeps the walk fault it holds for the next lookup and
-counts no DTLB miss. The request in E1 of that cycle is not registered at
-all. A walk that started before goes on and fills the TLBs. In the decision
-cycle the E2 lookup belongs to an instruction younger than the flush point.
-It may start a walk, which only fills the TLBs, and never one with an A/D
-update, because that instruction is not the oldest. It may also drop the kept
-fault, which only costs a second walk at the next lookup.
+replacement state) and counts no DTLB miss. The request in E1 of that cycle
+is not registered at all. In the decision cycle the E2 lookup belongs to an
+instruction younger than the flush point. It may start a walk, which only
+fills the TLBs, and never one with an A/D update, because that instruction is
+not the oldest. It may also drop the kept fault, which only costs a second
+walk at the next lookup.
+
+A flush kills every access that could still use a walk, so the DTLB drops the
+fault it keeps in the shadow cycle and marks an unfinished job cancelled
+(``walk_cancel_o``, held until the walk ends). A cancelled walk goes on as a
+prefetch. It can fill the L2 TLB, the walk cache and the DTLB, but the DTLB
+keeps no fault from it, and the walker starts no A/D update for it. When the
+access is made again it walks again or hits the entry that the prefetch
+filled. For example, a debug halt taken while a load's walk waits for a PTE
+fill leaves nothing that the load sees after ``dret``, even if the debug
+program has changed a PTE in the meantime. The ITLB does the same for a
+fetch walk whose fetch has been redirected (``cancelled_q``). Note that a
+compare-and-swap that the walker decides in the cycle in which W takes an
+interrupt is still made, because the cancel reaches the walker from the
+registered flush and not from W.
 
 The privilege unit gets its copy on ``flush_i`` too. In the shadow cycle it
 acts on no request from W (trap, ``mret``, ``sret``, ``dret``, CSR access),
@@ -1654,6 +1671,11 @@ These cover points complete the table in "Cover points of the flush":
    * - ``cover_shadow_dtlb_miss``
      - ``mln_mmu_dtlb``
      - A DTLB lookup in a shadow cycle that would have started a walk.
+   * - ``cover_walk_cancelled``
+     - ``mln_mmu_walker``
+     - A data walk waiting for a PTE read in the shadow cycle of the flush
+       that kills its access. A trap, an interrupt or a debug halt reaches
+       it, and under speculation a fail or a squash can too.
    * - ``cover_shadow_irq_arrives``
      - ``mln_priv``
      - An enabled interrupt that becomes pending in a shadow cycle.

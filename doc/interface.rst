@@ -286,6 +286,15 @@ Requests that meet on one address
        walk, or a fetch waiting for the I-cache or ITLB
      - The interrupt is taken at that instruction, which does not execute;
        the fill completes as a prefetch.
+   * - a trap, interrupt or debug halt that cancels a load, store or fetch
+       whose page-table walk has not ended
+     - The walk completes as a prefetch. It may fill the TLBs, but a fault
+       it finds is dropped. A load's or store's walk makes no A/D update
+       that it had not decided by the cycle in which the trap is taken.
+       When the instruction is
+       executed again it walks again or uses the filled entry, so it traps
+       only if its own translation faults. Page-table reads are checked as
+       S-mode reads against the PMP registers, in debug mode too.
    * - a pending interrupt while the core is speculative
      - Every open epoch fails, and the interrupt is taken at the first
        instruction that had not committed, which does not execute.

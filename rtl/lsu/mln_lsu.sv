@@ -243,6 +243,7 @@ module mln_lsu #(
   paddr_t                           pmp_addr;
   logic                       [4:0] pmp_size_bytes;
   access_e                          pmp_access;
+  logic                             pmp_match_allow;
   logic                             pmp_allow;
 
   mln_pmp u_pmp (
@@ -251,8 +252,11 @@ module mln_lsu #(
       .size_bytes_i(pmp_size_bytes),
       .access_i    (pmp_access),
       .priv_i      (csr_ctx_i.data_priv),
-      .allow_o     (pmp_allow)
+      .allow_o     (pmp_match_allow)
   );
+
+  // PMP does not apply in debug mode
+  assign pmp_allow = pmp_match_allow || csr_ctx_i.debug_mode;
 
   mln_lsu_pipe #(
       .Cfg(Cfg)
@@ -735,7 +739,7 @@ module mln_lsu #(
 
   assign unused_context = ^{csr_ctx_i.priv, csr_ctx_i.satp, csr_ctx_i.sum, csr_ctx_i.mxr,
                             csr_ctx_i.tvm, csr_ctx_i.tw, csr_ctx_i.tsr, csr_ctx_i.fs,
-                            csr_ctx_i.policy, csr_ctx_i.debug_mode, csr_ctx_i.single_issue};
+                            csr_ctx_i.policy, csr_ctx_i.single_issue};
 
   mln_lsu_fail_merge u_fail_merge (
       .clk_i      (clk_i),

@@ -35,6 +35,7 @@ module mln_mmu (
   logic         data_walk_valid;
   logic         data_walk_ready;
   walk_job_t    data_walk_job;
+  logic         data_walk_cancel;
   logic         data_walk_done;
   walk_result_t data_walk_result;
   logic         dtlb_miss;
@@ -59,6 +60,7 @@ module mln_mmu (
       .walk_valid_o    (data_walk_valid),
       .walk_ready_i    (data_walk_ready),
       .walk_job_o      (data_walk_job),
+      .walk_cancel_o   (data_walk_cancel),
       .walk_done_i     (data_walk_done),
       .walk_result_i   (data_walk_result),
       .miss_o          (dtlb_miss)
@@ -144,6 +146,7 @@ module mln_mmu (
       .data_valid_i             (data_walk_valid),
       .data_ready_o             (data_walk_ready),
       .data_job_i               (data_walk_job),
+      .data_cancel_i            (data_walk_cancel),
       .data_done_o              (data_walk_done),
       .data_result_o            (data_walk_result),
       .instr_valid_i            (walk_req_valid_i),

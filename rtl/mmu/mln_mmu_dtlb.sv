@@ -8,9 +8,11 @@
 // job at a time to the walker, and a walk fault answers only the next lookup,
 // because faulting translations are never cached. The translation controls
 // are registered on the way in, a cycle behind the CSRs, which is safe because
-// every write to them is serializing. In the shadow cycle of a flush the
-// lookup in E2 belongs to a killed slot, so it starts no walk and leaves the
-// kept fault alone, and the request in E1 is not registered.
+// every write to them is serializing. A pipeline flush kills every access
+// that could still use the walk, so in its shadow cycle the lookup in E2
+// starts no walk, the kept fault is dropped, the request in E1 is not
+// registered and an unfinished job is marked cancelled. A cancelled job goes
+// on as a prefetch that can only fill the TLBs.
 module mln_mmu_dtlb (
     input  logic                      clk_i,
     input  logic                      rst_ni,
@@ -31,6 +33,7 @@ module mln_mmu_dtlb (
     output logic                      walk_valid_o,
     input  logic                      walk_ready_i,
     output mln_mmu_pkg::walk_job_t    walk_job_o,
+    output logic                      walk_cancel_o,
     input  logic                      walk_done_i,
     input  mln_mmu_pkg::walk_result_t walk_result_i,
     output logic                      miss_o
@@ -187,20 +190,25 @@ module mln_mmu_dtlb (
   // Walk job
   logic      walk_wait_q;
   logic      walk_accepted_q;
+  logic      cancelled_q;
   walk_job_t job_q;
   logic      retry_q;
   logic      new_job;
+  logic      job_cancelled;
 
   assign new_job = lookup_q && !shadow_i && start_walk && !walk_wait_q;
+  assign job_cancelled = walk_wait_q && (shadow_i || cancelled_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_wait_q <= 1'b0;
       walk_accepted_q <= 1'b0;
+      cancelled_q <= 1'b0;
       job_q <= '0;
       retry_q <= 1'b0;
     end else begin
       retry_q <= walk_done_i;
+      cancelled_q <= job_cancelled && !walk_done_i;
       if (walk_done_i) begin
         walk_wait_q <= 1'b0;
         walk_accepted_q <= 1'b0;
@@ -223,6 +231,7 @@ module mln_mmu_dtlb (
 
   assign walk_valid_o = walk_wait_q && !walk_accepted_q;
   assign walk_job_o = job_q;
+  assign walk_cancel_o = job_cancelled;
   assign retry_o = retry_q;
   assign miss_o = new_job;
 
@@ -290,19 +299,23 @@ module mln_mmu_dtlb (
   end
 
   // Fault record
+  logic record_fault;
+
+  assign record_fault = walk_done_i && !walk_result_i.discarded && !job_cancelled &&
+      (walk_result_i.page_fault || walk_result_i.access_fault);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_valid_q <= 1'b0;
       record_vpn_q <= '0;
       record_page_fault_q <= 1'b0;
       record_access_fault_q <= 1'b0;
-    end else if (walk_done_i && !walk_result_i.discarded &&
-                 (walk_result_i.page_fault || walk_result_i.access_fault)) begin
+    end else if (record_fault) begin
       record_valid_q <= 1'b1;
       record_vpn_q <= walk_result_i.entry.vpn;
       record_page_fault_q <= walk_result_i.page_fault;
       record_access_fault_q <= walk_result_i.access_fault;
-    end else if (flush_valid_i || (lookup_q && !shadow_i)) begin
+    end else if (flush_valid_i || shadow_i || lookup_q) begin
       record_valid_q <= 1'b0;
     end
   end
@@ -319,8 +332,13 @@ module mln_mmu_dtlb (
   // Shadow cycle
   `MLN_ASSERT(no_walk_from_shadow, shadow_i |-> !new_job && !miss_o, clk_i, rst_ni)
   `MLN_ASSERT(no_lookup_after_shadow, shadow_i |=> !lookup_q, clk_i, rst_ni)
-  `MLN_ASSERT(shadow_keeps_fault, shadow_i && !flush_valid_i && !walk_done_i |=> $stable(
-              record_valid_q), clk_i, rst_ni)
+  `MLN_ASSERT(shadow_drops_fault, shadow_i |=> !record_valid_q, clk_i, rst_ni)
+
+  // Cancelled jobs
+  `MLN_ASSERT(no_record_when_cancelled, walk_done_i && job_cancelled |=> !record_valid_q, clk_i,
+              rst_ni)
+  `MLN_ASSERT(cancel_with_job, walk_cancel_o |-> walk_wait_q, clk_i, rst_ni)
+  `MLN_ASSERT(cancel_held, walk_cancel_o && !walk_done_i |=> walk_cancel_o, clk_i, rst_ni)
   `MLN_COVER(cover_shadow_dtlb_miss, shadow_i && lookup_q && start_walk && !walk_wait_q, clk_i,
              rst_ni)
 

@@ -6,7 +6,9 @@
 // TLB once per page size and on a miss walk from the deepest walk-cache hit,
 // reading each PTE through the L1D after a PMP check. A and D are set by a
 // compare-and-swap of the leaf, and a failed compare walks again. A flush
-// during a job drops its result, and an instruction job then starts over.
+// during a job drops its result, and an instruction job then starts over. A
+// data job whose access the pipeline has cancelled runs on as a prefetch and
+// starts no A/D update.
 module mln_mmu_walker (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -19,6 +21,7 @@ module mln_mmu_walker (
     input  logic                           data_valid_i,
     output logic                           data_ready_o,
     input  mln_mmu_pkg::walk_job_t         data_job_i,
+    input  logic                           data_cancel_i,
     output logic                           data_done_o,
     output mln_mmu_pkg::walk_result_t      data_result_o,
     input  logic                           instr_valid_i,
@@ -189,6 +192,13 @@ module mln_mmu_walker (
   );
   assign pte_needs_ad = ad_update_needed(pte.accessed, pte.dirty, job_q.access);
 
+  // A/D update allowed for this job
+  logic data_cancelled;
+  logic update_allowed;
+
+  assign data_cancelled = (job_q.source == SourceData) && data_cancel_i;
+  assign update_allowed = job_q.ad_allowed && !data_cancelled;
+
   // L2 TLB hit
   logic hit_permitted;
   logic hit_needs_ad;
@@ -301,7 +311,7 @@ module mln_mmu_walker (
           result_access_fault_d = 1'b1;
           discard_d = (job_q.source == SourceData);
         end else if ((probe_step_q >= probe_step_t'(ProbeLatency)) && l2_hit_i) begin
-          if (hit_permitted && hit_needs_ad && job_q.ad_allowed) begin
+          if (hit_permitted && hit_needs_ad && update_allowed) begin
             state_d = WalkStart;
             walk_started_o = 1'b1;
             replace_valid_d = 1'b1;
@@ -381,7 +391,7 @@ module mln_mmu_walker (
           end else if (pte_too_wide) begin
             result_page_fault_d   = !pte_permitted;
             result_access_fault_d = pte_permitted;
-          end else if (pte_permitted && pte_needs_ad && job_q.ad_allowed) begin
+          end else if (pte_permitted && pte_needs_ad && update_allowed) begin
             state_d = WalkCasRequest;
             leaf_pte_d = pte;
             result_entry_d = pte_entry;
@@ -531,6 +541,14 @@ module mln_mmu_walker (
               (state_q == WalkFinish) |-> !(result_page_fault_q && result_access_fault_q), clk_i,
               rst_ni)
   `MLN_ASSERT(level_legal, level_q != pt_level_e'(2'd3), clk_i, rst_ni)
+
+  // Cancelled data jobs
+  `MLN_ASSERT(no_update_when_cancelled,
+              data_cancelled && (state_q != WalkCasRequest) |-> (state_d != WalkCasRequest), clk_i,
+              rst_ni)
+  `MLN_COVER(cover_walk_cancelled,
+             data_cancel_i && !$past(data_cancel_i) && (job_q.source == SourceData) &&
+                 (state_q == WalkPteWait), clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(outputs_known, {ptw_req_valid_o, data_done_o, instr_rsp_valid_o, l2_fill_valid_o
                     }, clk_i, rst_ni)

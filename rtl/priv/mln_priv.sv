@@ -389,16 +389,6 @@ module mln_priv #(
       .frm_o        (frm_o)
   );
 
-  // PMP does not apply in debug mode, where loads and stores run as M
-  pmp_state_t context_pmp;
-
-  always_comb begin
-    context_pmp = pmp;
-    if (debug_mode) begin
-      context_pmp.cfg = '0;
-    end
-  end
-
   // Context for the other units
   assign csr_ctx_o = '{
           priv: priv,
@@ -413,7 +403,7 @@ module mln_priv #(
           policy: (debug_mode || debug_step || count_active) ? PolicyOff : policy,
           debug_mode: debug_mode,
           single_issue: count_active,
-          pmp: context_pmp
+          pmp: pmp
       };
 
   // Interface checks

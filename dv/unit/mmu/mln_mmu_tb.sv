@@ -102,6 +102,7 @@ module mln_mmu_tb;
   int unsigned shadow_kills = 0;
   int unsigned shadow_misses = 0;
   int unsigned shadow_counted = 0;
+  int unsigned walks_cancelled = 0;
   int unsigned hold_checks = 0;
   int unsigned itlb_checks = 0;
   int unsigned itlb_accepted = 0;
@@ -1076,6 +1077,7 @@ module mln_mmu_tb;
     walk_cache_directed();
     walk_cache_replacement_directed();
     flush_during_read_directed();
+    cancel_during_read_directed();
     replace_directed();
   endtask
 
@@ -1200,6 +1202,104 @@ module mln_mmu_tb;
     memory.write(new_table_addr + 1 * 8, leaf | (64'h9b004 << 10));
     edit_during_read(pointer_vaddr, pointer_addr, pointer_addr, pointer_pte(new_table_addr),
                      64'h9b004000);
+  endtask
+
+  // The access of a walk is killed by a flush while the walk waits for its
+  // root PTE, and the context then becomes that of debug mode until the walk
+  // has ended. A walk ending in debug mode must leave nothing that the same
+  // access sees when it is made again.
+  task automatic cancel_walk(longint unsigned vaddr, access_e access, bit ad_allowed,
+                             bit pmp_off);
+    dtlb_rsp_t rsp;
+    csr_ctx_t saved = csr_ctx;
+    flush_now(1'b1, 1'b1, 0, 0);
+    ptw_force_delay = 12;
+    ptw_watch_addr  = roots[1] + vpn_index(vaddr, 2) * 8;
+    ptw_watch_hit   = 0;
+    lookup_once(vaddr, access, ad_allowed, rsp);
+    if (rsp.hit) fail($sformatf("cold lookup %h hit", vaddr));
+    for (int waited = 0; !ptw_watch_hit && waited < 200; waited++) begin
+      @(negedge clk);
+      ptw_negedge();
+    end
+    if (!ptw_watch_hit) fail($sformatf("walk of %h never read its root PTE", vaddr));
+    ptw_force_delay = 0;
+    ptw_watch_addr = '1;
+
+    // Shadow cycle of the halt, then debug mode
+    @(negedge clk);
+    ptw_negedge();
+    shadow = 1'b1;
+    walks_cancelled++;
+    @(negedge clk);
+    ptw_negedge();
+    shadow = 1'b0;
+    csr_ctx.priv = PrivM;
+    csr_ctx.data_priv = PrivM;
+    csr_ctx.debug_mode = 1'b1;
+    if (pmp_off) csr_ctx.pmp.cfg = '0;
+    for (int waited = 0; !dtlb_retry && waited < 400; waited++) begin
+      @(negedge clk);
+      ptw_negedge();
+    end
+    if (!dtlb_retry) fail($sformatf("cancelled walk of %h never ended", vaddr));
+    repeat (3) begin
+      @(negedge clk);
+      ptw_negedge();
+    end
+
+    // dret
+    csr_ctx = saved;
+  endtask
+
+  task automatic cancel_during_read_directed();
+    longint unsigned load_vaddr = make_vaddr(20, 1, 1, 0);
+    longint unsigned store_vaddr = make_vaddr(21, 1, 1, 0);
+    longint unsigned load_leaf_addr;
+    longint unsigned store_leaf_addr;
+    bit [63:0] pte;
+    dtlb_rsp_t rsp;
+    bit mapped;
+
+    mapping_space = 1;
+    mapped = map_page(roots[1], 2, load_vaddr, 0,
+                      PteValid | PteRead | PteAccessed | PteDirty | (64'h9e001 << 10),
+                      RegionNormal, load_leaf_addr);
+    mapped &= map_page(roots[1], 2, store_vaddr, 0,
+                       PteValid | PteRead | PteWrite | (64'h9e002 << 10), RegionNormal,
+                       store_leaf_addr);
+    if (!mapped) fail("cancelled-walk pages could not be mapped");
+    set_context(1, PrivS, PrivS, 1'b0, 1'b0);
+
+    // The next PTE read is judged while PMP reads as all entries off
+    cancel_walk(load_vaddr, AccessRead, 1'b0, 1'b1);
+    translate(load_vaddr, AccessRead, 1'b0, rsp);
+    if (rsp.page_fault || rsp.access_fault || rsp.paddr != 40'h9e001000) begin
+      fail($sformatf(
+           "load after a cancelled walk: faults %b%b, paddr %h, expected 9e001000",
+           rsp.page_fault,
+           rsp.access_fault,
+           rsp.paddr
+           ));
+    end
+
+    // The store was the oldest, but it is gone before the leaf is read
+    cancel_walk(store_vaddr, AccessWrite, 1'b1, 1'b0);
+    pte = memory.read(store_leaf_addr);
+    if (pte[6] || pte[7]) fail($sformatf("cancelled store walk updated its PTE to %h", pte));
+    translate(store_vaddr, AccessWrite, 1'b1, rsp);
+    pte = memory.read(store_leaf_addr);
+    if (rsp.page_fault || rsp.access_fault || rsp.ad_needed || rsp.paddr != 40'h9e002000 ||
+        !pte[6] || !pte[7]) begin
+      fail($sformatf(
+           "store after a cancelled walk: faults %b%b%b, paddr %h, PTE %h",
+           rsp.page_fault,
+           rsp.access_fault,
+           rsp.ad_needed,
+           rsp.paddr,
+           pte
+           ));
+    end
   endtask
 
   // The walk cache shortens walks, keeps address spaces apart, and loses a
@@ -1409,6 +1509,7 @@ module mln_mmu_tb;
              hpm_dtlb_miss, hpm_itlb_miss, hpm_walk, stale_ad_count);
     $display("mln_mmu_tb: %0d lookups killed by a shadow cycle, %0d of them missing in it",
              shadow_kills, shadow_misses);
+    $display("mln_mmu_tb: %0d walks cancelled while reading a PTE", walks_cancelled);
     for (int reason = 0; reason < NumReasons; reason++) begin
       automatic reason_e named = reason_e'(reason);
       $display("mln_mmu_tb:   %-20s data %6d  instr %6d", named.name(), reason_count[reason],
