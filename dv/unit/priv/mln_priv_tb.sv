@@ -1097,6 +1097,7 @@ module mln_priv_tb;
   task automatic test_debug();
     xlen_t first;
     xlen_t second;
+    pmp_state_t pmp_before_halt;
 
     // Outside debug mode the debug CSRs do not exist, and dcsr resets to M
     check("not in debug mode", ctx.debug_mode, 1'b0);
@@ -1110,6 +1111,7 @@ module mln_priv_tb;
     csr_write(Mstatus, '0);
     csr_write(Mcause, 64'h11);
     csr_write(Mepc, 64'h22);
+    pmp_before_halt = ctx.pmp;
     debug_req = 1'b1;
     @(negedge clk);
     @(negedge clk);
@@ -1120,7 +1122,8 @@ module mln_priv_tb;
     check("in debug mode", ctx.debug_mode, 1'b1);
     check("debug mode runs in M", ctx.priv, PrivM);
     check("no speculation in debug mode", ctx.policy, PolicyOff);
-    check("no PMP in debug mode", 64'(ctx.pmp.cfg == '0), 64'd1);
+    // Walks of cancelled accesses are still judged by the real PMP state
+    check("PMP registers kept in debug mode", 64'(ctx.pmp == pmp_before_halt), 64'd1);
     check("request ignored while halted", irq_pending, 1'b0);
     debug_req = 1'b0;
     expect_csr("mlnspec keeps its value", Mlnspec, 64'd1);
@@ -1178,7 +1181,7 @@ module mln_priv_tb;
     csr_write(Dcsr, DcsrStep | 64'd0);
     do_dret(64'h8000_2000);
     check("dret leaves debug mode", ctx.debug_mode, 1'b0);
-    check("PMP back after dret", 64'(ctx.pmp.cfg != '0), 64'd1);
+    check("PMP registers after dret", 64'(ctx.pmp == pmp_before_halt), 64'd1);
     check("dret to U", ctx.priv, PrivU);
     check("step armed", debug_step, 1'b1);
     check("no speculation in a step", ctx.policy, PolicyOff);
