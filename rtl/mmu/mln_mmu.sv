@@ -204,6 +204,10 @@ module mln_mmu (
   end
 
   `MLN_ASSERT_HANDSHAKE(walk_req, walk_req_valid_i, walk_req_ready_o, walk_req_i, clk_i, rst_ni)
+
+  // Debug mode runs without translation, so its entry cancelled any walk that ends in it
+  `MLN_ASSERT(debug_walk_cancelled, csr_ctx_i.debug_mode && data_walk_done |-> data_walk_cancel,
+              clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(ptw_req, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(outputs_known, {dtlb_retry_o, walk_req_ready_o, walk_rsp_valid_o,
                                     ptw_req_valid_o}, clk_i, rst_ni)
