@@ -1525,9 +1525,11 @@ prefetch. It can fill the L2 TLB, the walk cache and the DTLB, but the DTLB
 keeps no fault from it, and the walker starts no A/D update for it. When the
 access is made again it walks again or hits the entry that the prefetch
 filled. For example, a debug halt taken while a load's walk waits for a PTE
-fill leaves nothing that the load sees after ``dret``, even if the debug
-program has changed a PTE in the meantime. The ITLB does the same for a
-fetch walk whose fetch has been redirected (``cancelled_q``). Note that a
+fill leaves no fault behind, and after ``dret`` the load translates as it
+would have without the halt. The ITLB likewise drops the fault
+of a fetch walk whose fetch has been redirected (``cancelled_q``). Such a
+walk can still set A, which the privileged architecture allows for a
+speculative access, and a fetch never sets D. Note that a
 compare-and-swap that the walker decides in the cycle in which W takes an
 interrupt is still made, because the cancel reaches the walker from the
 registered flush and not from W.
