@@ -314,8 +314,9 @@ module mln_itlb (
   `MLN_ASSERT_HANDSHAKE(walk_req, walk_req_valid_o, walk_req_ready_i, walk_req_o, clk_i, rst_ni)
   `MLN_ASSERT(one_walk, walk_start_i |-> walk_idle_o, clk_i, rst_ni)
   `MLN_ASSERT(response_expected, walk_rsp_valid_i |-> busy_q, clk_i, rst_ni)
-  `MLN_ASSERT(debug_walk_cancelled, walk_rsp_valid_i && csr_ctx_i.debug_mode |-> cancelled_q ||
-              cancel_i || stale_q, clk_i, rst_ni)
+  `MLN_ASSERT(debug_walk_cancelled,
+              walk_rsp_valid_i && csr_ctx_i.debug_mode |-> cancelled_q || cancel_i || stale_q,
+              clk_i, rst_ni)
   `MLN_ASSERT(single_hit, lookup_i |-> $onehot0(match), clk_i, rst_ni)
 
 endmodule

@@ -546,9 +546,8 @@ module mln_mmu_walker (
   `MLN_ASSERT(no_update_when_cancelled,
               data_cancelled && (state_q != WalkCasRequest) |-> (state_d != WalkCasRequest), clk_i,
               rst_ni)
-  `MLN_COVER(cover_walk_cancelled,
-             data_cancel_i && !$past(data_cancel_i) && (job_q.source == SourceData) &&
-                 (state_q == WalkPteWait), clk_i, rst_ni)
+  `MLN_COVER(cover_walk_cancelled, data_cancel_i && !$past(data_cancel_i)
+             && (job_q.source == SourceData) && (state_q == WalkPteWait), clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(outputs_known, {ptw_req_valid_o, data_done_o, instr_rsp_valid_o, l2_fill_valid_o
                     }, clk_i, rst_ni)
