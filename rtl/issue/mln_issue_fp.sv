@@ -515,6 +515,9 @@ module mln_issue_fp (
   // A divide that read an NA operand was never sent and leaves W by deferring
   assign divide_drop = w_divide[divide_slot] && rd_write_i[divide_slot] && rd_na_i[divide_slot];
 
+  logic   divide_speculative;
+  epoch_t divide_epoch;
+
   // The integer divider writes its late value in the same cycle, so wait for
   // the one trace record
   mln_issue_scoreboard #(
@@ -535,8 +538,7 @@ module mln_issue_fp (
       .retire_epoch_i      (record_epoch_i[divide_slot]),
       .retire_seq_i        (w_i[divide_slot].seq),
       .retire_recorded_i   (record_i[divide_slot]),
-      .fail_i              (spec_ctl_i.fail),
-      .fail_epochs_i       (spec_ctl_i.fail_epochs),
+      .spec_ctl_i          (spec_ctl_i),
       .rsp_valid_i         (fpu_div_rsp_valid_i),
       .rsp_ready_o         (fpu_div_rsp_ready_o),
       .port_busy_i         ({1'b1, w_write || w_merge || int_div_writing_i}),
@@ -547,6 +549,8 @@ module mln_issue_fp (
       .rd_o                (divide_rd),
       .rd_write_o          (divide_rd_write),
       .behind_o            (divide_behind),
+      .speculative_o       (divide_speculative),
+      .epoch_o             (divide_epoch),
       .tag_o               (divide_tag_o),
       .seq_o               (divide_seq_o),
       .completing_o        (divide_completing),
@@ -598,21 +602,7 @@ module mln_issue_fp (
 
   // Flags of the divide go to the epoch it retired in, or straight to fflags
   // once that epoch has committed
-  logic divide_speculative_q;
-  epoch_t divide_epoch_q;
   logic divide_flags;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      divide_speculative_q <= 1'b0;
-      divide_epoch_q <= '0;
-    end else if (divide_retire) begin
-      divide_speculative_q <= record_speculative_i[divide_slot];
-      divide_epoch_q <= record_epoch_i[divide_slot];
-    end else if (spec_ctl_i.commit && spec_ctl_i.commit_epoch == divide_epoch_q) begin
-      divide_speculative_q <= 1'b0;
-    end
-  end
 
   assign divide_flags = divide_completing && divide_recorded && !divide_discarded;
 
@@ -647,7 +637,7 @@ module mln_issue_fp (
         now_dirty = now_dirty || slot_work[slot];
       end
     end
-    if (divide_flags && !divide_speculative_q) begin
+    if (divide_flags && !divide_speculative) begin
       now_valid = 1'b1;
       now_flags = now_flags | fpu_div_rsp_i.flags;
       now_dirty = now_dirty || fpu_div_rsp_i.flags != '0;
@@ -670,7 +660,7 @@ module mln_issue_fp (
           epoch_dirty_next[epoch] = epoch_dirty_next[epoch] || slot_work[slot];
         end
       end
-      if (divide_flags && divide_speculative_q && divide_epoch_q == epoch_t'(epoch)) begin
+      if (divide_flags && divide_speculative && divide_epoch == epoch_t'(epoch)) begin
         epoch_flags_next[epoch] = epoch_flags_next[epoch] | fpu_div_rsp_i.flags;
         epoch_dirty_next[epoch] = epoch_dirty_next[epoch] || fpu_div_rsp_i.flags != '0;
       end
@@ -738,12 +728,10 @@ module mln_issue_fp (
 
   // Only a few fields of the responses are needed here
   logic unused_fields;
-  assign unused_fields = ^{fpu_pipe_rsp_i.tag, fpu_div_rsp_i.tag, spec_ctl_i.mode,
-                           spec_ctl_i.oldest_epoch, spec_ctl_i.current_epoch,
-                           replay_entry_i.uop, replay_entry_i.sq_index, replay_entry_i.sq_age,
-                           replay_entry_i.poisoned, replay_entry_i.poison_cause,
-                           replay_entry_i.seq, replay_entry_i.mshr_wait,
-                           replay_entry_i.mshr_index};
+  assign unused_fields = ^{fpu_pipe_rsp_i.tag, fpu_div_rsp_i.tag, replay_entry_i.uop,
+                           replay_entry_i.sq_index, replay_entry_i.sq_age, replay_entry_i.poisoned,
+                           replay_entry_i.poison_cause, replay_entry_i.seq,
+                           replay_entry_i.mshr_wait, replay_entry_i.mshr_index};
 
   `MLN_ASSERT(w_fp_writer_mirrored,
               !shadow_i |-> w_fp_writer_q.writer == w_fp_writer_now.writer &&
@@ -754,6 +742,9 @@ module mln_issue_fp (
   `MLN_ASSERT(divider_idle_at_send, fpu_div_valid_o |-> fpu_div_ready_i, clk_i, rst_ni)
   `MLN_ASSERT(replay_from_slot0, behind_i |-> !take_i[1], clk_i, rst_ni)
   `MLN_ASSERT(replay_alone, behind_i |-> !fp_o[1], clk_i, rst_ni)
+  `MLN_COVER(cover_fp_divide_retire_at_commit,
+             divide_retire && record_speculative_i[divide_slot] && spec_ctl_i.commit &&
+             spec_ctl_i.commit_epoch == record_epoch_i[divide_slot], clk_i, rst_ni)
   `MLN_ASSERT(one_divide_retired, divide_retire |-> !(retire_i[0] && w_divide[0] && retire_i[1] &&
               w_divide[1]), clk_i, rst_ni)
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_result_check

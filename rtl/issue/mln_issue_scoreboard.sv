@@ -29,8 +29,7 @@ module mln_issue_scoreboard #(
     input mln_pkg::epoch_t     retire_epoch_i,
     input mln_pkg::seq_t       retire_seq_i,
     input logic                retire_recorded_i,
-    input logic                fail_i,
-    input mln_pkg::epoch_mask_t fail_epochs_i,
+    input mln_pkg::spec_ctl_t  spec_ctl_i,
 
     // Divider response and the W write ports it may borrow
     input  logic                                   rsp_valid_i,
@@ -44,6 +43,8 @@ module mln_issue_scoreboard #(
     output mln_pkg::reg_index_t rd_o,
     output logic                rd_write_o,
     output logic                behind_o,
+    output logic                speculative_o,
+    output mln_pkg::epoch_t     epoch_o,
     output mln_pkg::na_tag_t    tag_o,
     output mln_pkg::seq_t       seq_o,
     output logic                completing_o,
@@ -61,8 +62,10 @@ module mln_issue_scoreboard #(
   mln_pkg::na_tag_t tag_q;
   mln_pkg::seq_t seq_q;
   logic speculative_q;
+  logic speculative_d;
   logic recorded_q;
   mln_pkg::epoch_t epoch_q;
+  mln_pkg::epoch_t epoch_d;
   logic dropped;
   logic discard;
 
@@ -71,6 +74,8 @@ module mln_issue_scoreboard #(
   assign rd_o = rd_q;
   assign rd_write_o = rd_write_q && (!HasZero || rd_q != '0) && !discard_q;
   assign behind_o = behind_q;
+  assign speculative_o = speculative_q;
+  assign epoch_o = epoch_q;
   assign tag_o = tag_q;
   assign seq_o = seq_q;
 
@@ -90,10 +95,25 @@ module mln_issue_scoreboard #(
   // when its epoch fails; a rewind of the DQ does not reach it
   // A fail in the cycle the divide retires catches it too, with the epoch it
   // retires in
-  assign discard = fail_i && ((retired_q && (speculative_q || behind_q) && fail_epochs_i[epoch_q]) ||
-      (div_retire_i && (retire_speculative_i || behind_q) && fail_epochs_i[retire_epoch_i]));
+  assign discard = spec_ctl_i.fail &&
+      ((retired_q && (speculative_q || behind_q) && spec_ctl_i.fail_epochs[epoch_q]) ||
+       (div_retire_i && (retire_speculative_i || behind_q) && spec_ctl_i.fail_epochs[retire_epoch_i]));
   assign discarded_o = discard_q;
   assign recorded_o = recorded_q;
+
+  // Epoch of the retired divide. The commit of that epoch is applied after
+  // the capture, because a divide can retire in its epoch's commit cycle.
+  always_comb begin
+    speculative_d = speculative_q;
+    epoch_d = epoch_q;
+    if (div_retire_i) begin
+      speculative_d = retire_speculative_i;
+      epoch_d = retire_epoch_i;
+    end
+    if (spec_ctl_i.commit && spec_ctl_i.commit_epoch == epoch_d) begin
+      speculative_d = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -123,18 +143,24 @@ module mln_issue_scoreboard #(
         discard_q     <= 1'b0;
       end else begin
         if (div_retire_i) begin
-          retired_q     <= 1'b1;
-          speculative_q <= retire_speculative_i;
-          epoch_q       <= retire_epoch_i;
-          seq_q         <= retire_seq_i;
-          recorded_q    <= retire_recorded_i;
+          retired_q  <= 1'b1;
+          seq_q      <= retire_seq_i;
+          recorded_q <= retire_recorded_i;
         end
         if (discard) begin
           discard_q <= 1'b1;
         end
       end
+      speculative_q <= speculative_d;
+      epoch_q       <= epoch_d;
     end
   end
+
+  // A retired divide that still counts as speculative names an open epoch
+  logic epoch_open;
+
+  assign epoch_open = spec_ctl_i.mode != mln_pkg::ModeNonSpeculative &&
+      (epoch_q == spec_ctl_i.oldest_epoch || epoch_q == spec_ctl_i.current_epoch);
 
   `MLN_ASSERT(one_divide, div_issue_i |-> !outstanding_q, clk_i, rst_ni)
   `MLN_ASSERT(retire_outstanding, div_retire_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
@@ -142,5 +168,8 @@ module mln_issue_scoreboard #(
   `MLN_ASSERT(no_flush_after_retire, divider_flush_o |-> !retired_q, clk_i, rst_ni)
   `MLN_COVER(cover_shadow_late_failed_epoch, completing_o && discard, clk_i, rst_ni)
   `MLN_ASSERT(drop_before_retire, drop_i |-> outstanding_q && !retired_q, clk_i, rst_ni)
+  `MLN_ASSERT(speculative_epoch_open,
+              outstanding_q && retired_q && speculative_q && !discard_q && !discard |-> epoch_open,
+              clk_i, rst_ni)
 
 endmodule

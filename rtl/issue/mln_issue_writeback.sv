@@ -138,6 +138,9 @@ module mln_issue_writeback (
   end
   assign exu_div_send_o = advance_i && (e1_div[0] || e1_div[1]);
 
+  logic unused_div_speculative;
+  mln_pkg::epoch_t unused_div_epoch;
+
   mln_issue_scoreboard u_scoreboard (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -154,8 +157,7 @@ module mln_issue_writeback (
       .retire_epoch_i      (record_epoch_i[div_retire_slot]),
       .retire_seq_i        (w_i[div_retire_slot].seq),
       .retire_recorded_i   (record_i[div_retire_slot]),
-      .fail_i              (spec_ctl_i.fail),
-      .fail_epochs_i       (spec_ctl_i.fail_epochs),
+      .spec_ctl_i          (spec_ctl_i),
       .rsp_valid_i         (exu_div_rsp_valid_i),
       .rsp_ready_o         (exu_div_rsp_ready_o),
       .port_busy_i         (rd_write_i | merge_i),
@@ -166,6 +168,8 @@ module mln_issue_writeback (
       .rd_o                (div_rd),
       .rd_write_o          (div_rd_write),
       .behind_o            (div_behind),
+      .speculative_o       (unused_div_speculative),
+      .epoch_o             (unused_div_epoch),
       .tag_o               (div_tag),
       .seq_o               (div_seq_o),
       .completing_o        (div_completing_o),
@@ -218,10 +222,9 @@ module mln_issue_writeback (
   assign div_rd_write_o = div_rd_write;
   assign div_behind_o = div_behind;
 
-  logic unused_fields;
-  assign unused_fields = ^{spec_ctl_i.mode, spec_ctl_i.oldest_epoch, spec_ctl_i.current_epoch,
-                           spec_ctl_i.commit, spec_ctl_i.commit_epoch};
-
   `MLN_ASSERT(no_send_after_flush, shadow_i |-> !exu_div_send_o, clk_i, rst_ni)
+  `MLN_COVER(cover_int_divide_retire_at_commit,
+             (|div_retire) && record_speculative_i[div_retire_slot] && spec_ctl_i.commit &&
+             spec_ctl_i.commit_epoch == record_epoch_i[div_retire_slot], clk_i, rst_ni)
 
 endmodule
