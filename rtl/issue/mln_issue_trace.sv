@@ -42,7 +42,7 @@ module mln_issue_trace (
   for (genvar slot = 0; slot < mln_pipe_pkg::NumSlots; slot++) begin : gen_record
     logic writes_rd;
     logic is_div;
-    logic is_memory;
+    logic is_access;
     logic is_store;
 
     assign writes_rd = w_entry_i[slot].uop.rd_write &&
@@ -50,10 +50,11 @@ module mln_issue_trace (
     assign is_div = w_entry_i[slot].uop.unit == mln_pkg::UnitDiv ||
         (w_entry_i[slot].uop.unit == mln_pkg::UnitFpu && !w_entry_i[slot].uop.exception.valid &&
          w_entry_i[slot].uop.fpu_op inside {mln_pkg::FpuDiv, mln_pkg::FpuSqrt});
-    assign is_memory = mln_pipe_pkg::is_memory(
-        w_entry_i[slot].uop.unit, w_entry_i[slot].uop.exception.valid
+    // Fences leave the LSU with the DTLB's last translation, which is not theirs
+    assign is_access = mln_pipe_pkg::is_access(
+        w_entry_i[slot].uop.unit, w_entry_i[slot].uop.exception.valid, w_entry_i[slot].uop.lsu_op
     );
-    assign is_store = is_memory && w_entry_i[slot].mem_write;
+    assign is_store = is_access && w_entry_i[slot].mem_write;
 
     always_comb begin
       record[slot]             = '0;
@@ -81,7 +82,7 @@ module mln_issue_trace (
         record[slot].rd        = writes_rd ? w_entry_i[slot].uop.rd : '0;
         record[slot].rd_wdata  = writes_rd && !is_div ? rd_value_i[slot] : '0;
         record[slot].mem_write = is_store;
-        record[slot].mem_paddr = is_memory ? w_entry_i[slot].mem_paddr : '0;
+        record[slot].mem_paddr = is_access ? w_entry_i[slot].mem_paddr : '0;
         if (is_store) begin
           record[slot].mem_vaddr = w_entry_i[slot].mem_vaddr;
           record[slot].mem_size  = w_entry_i[slot].uop.mem_size;

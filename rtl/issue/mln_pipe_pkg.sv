@@ -146,6 +146,13 @@ package mln_pipe_pkg;
     return unit == mln_pkg::UnitLsu && !exception;
   endfunction
 
+  // A memory op that reads or writes memory, so not a fence
+  function automatic logic is_access(mln_pkg::unit_e unit, logic exception,
+                                     mln_pkg::lsu_op_e lsu_op);
+    return is_memory(unit, exception) && lsu_op inside {
+        mln_pkg::LsuLoad, mln_pkg::LsuStore, mln_pkg::LsuLr, mln_pkg::LsuSc, mln_pkg::LsuAmo};
+  endfunction
+
   // A store of the behind thread, with its stage's own valid
   function automatic logic is_replayed_store(logic valid, logic behind, mln_pkg::unit_e unit,
                                               mln_pkg::lsu_op_e lsu_op);
