@@ -586,7 +586,13 @@ module mln_lsu_e3_control (
   `MLN_ASSERT(lookup_result_present, (e3_valid_i && (e3_state_i == E3Lookup)) |-> lookup_mine,
               clk_i, rst_ni)
   `MLN_ASSERT(oldest_never_poisoned, (e3_valid_i && lsu_oldest_i) |-> !poison_i, clk_i, rst_ni)
-  `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_i && started) |-> lsu_oldest_i, clk_i, rst_ni)
+  // In the shadow cycle of a trap the arrays can still grant an ordered AMO,
+  // LR or SC. The kill stops it, so only started_o must come from the oldest.
+  `MLN_ASSERT(serializing_only_when_oldest, (e3_valid_i && started_o) |-> lsu_oldest_i, clk_i,
+              rst_ni)
+  `MLN_COVER(cover_serializing_shadow_kill,
+             e3_valid_i && e3_kill_i && started && (e3_i.op inside {LsuLr, LsuSc, LsuAmo}), clk_i,
+             rst_ni)
   `MLN_ASSERT(side_effects_never_killed,
               e3_kill_i |-> !((e3_state_i == E3Write) || uncached_wanted || started_o || amo_write_o),
               clk_i, rst_ni)
