@@ -699,9 +699,9 @@ module mln_lsu_tb;
   // A load parked at W holds W until the LSU hands over its data
   assign w_stop = w_hold_q || w_parked_q;
   assign exec_hold = random_hold_q || (w.valid && w_stop);
-  assign lsu_oldest = e3.valid && !w.valid && !spec_on_v;
   // W decides in one cycle and the LSU sees the flush from a flop in the next,
-  // the shadow cycle, in which W holds nothing
+  // the shadow cycle, in which W holds nothing and the E3 op is not the oldest
+  assign lsu_oldest = e3.valid && !w.valid && !spec_on_v && !flush_q;
   assign trap_now = w.valid && !w_stop && w_rsp.exception.valid && !flush_q;
   // The W op retires and the instruction paired behind it traps
   assign younger_trap_now = younger_trap_q && w.valid && !w_stop && !w_rsp.exception.valid &&
