@@ -449,6 +449,9 @@ E1 mispredict.
      - ``mln_issue_scoreboard``
      - A divide completing in a shadow cycle whose registered fail names its
        epoch.
+   * - ``cover_serializing_shadow_kill``
+     - ``mln_lsu_e3_control``
+     - An LR, SC or AMO granted the arrays in E3 in a shadow cycle.
    * - ``cover_young_fail_head_buffered``
      - ``mln_spec``
      - A fail of epoch 1 alone registered while the head buffer of DQ 0
@@ -1382,8 +1385,13 @@ uncached request, no reservation and no fail request. ``lsu_rsp_o.valid`` is
 low. Array reads are still asked for and granted, because a flush gate in
 front of the arbiter would lie on the path through the array address and the
 store-queue search; the L1D marks such a read as dropped when it grants it,
-and its hit then leaves the PLRU bits alone. The E3 state machine never sees
-the flush either. A fail needs no kill of its own, because the registered fail
+and its hit then leaves the PLRU bits alone. This includes the lookup of an
+LR, SC or AMO whose ``ordered_q`` was set in the decision cycle of an
+interrupt or halt. The arrays can grant it, locked for an SC or AMO, but
+``started_o`` stays low, and E3 is empty in the next cycle, so nothing renews
+the lock and it ends. The assertion ``serializing_only_when_oldest`` therefore
+checks ``started_o``, and ``cover_serializing_shadow_kill`` marks the case.
+The E3 state machine never sees the flush either. A fail needs no kill of its own, because the registered fail
 in ``spec_ctl_i`` always comes with ``flush_i``; in the LSU it only releases
 the store-queue entries, read bits and MSHR demands of the failed epochs.
 
@@ -2100,5 +2108,11 @@ divide whose epoch fails, even in the cycle it retires, still takes its
 result from the divider but writes nothing. As for the integer divide, a checkpoint waits for an older divide
 that has not written yet, and a replayed divide holds the commit of its epoch
 until it has merged. Its flags go to the epoch it retired in, or straight to
-``fflags`` if that epoch has committed by then. A CSR instruction issues only
+``fflags`` if that epoch has committed by then. A divide that retires in the
+commit cycle of its epoch is committed with it, so the scoreboard applies the
+commit after it takes the retire record. ``cover_fp_divide_retire_at_commit``
+in ``mln_issue_fp`` and ``cover_int_divide_retire_at_commit`` in
+``mln_issue_writeback`` mark that cycle, and the assertion
+``speculative_epoch_open`` checks that a retired divide still marked
+speculative names an open epoch. A CSR instruction issues only
 once no FP divide is outstanding, so it always sees these flags.

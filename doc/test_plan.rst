@@ -126,8 +126,10 @@ Programs and checks
        ``fp_commit_inflight`` (review O1 with an FP consumer),
        ``fp_divide_miss`` (a miss right behind a divide),
        ``fp_divide_flags_sweep`` (divide flags at the commit or fail of
-       their epoch), ``review_o4_fp_pair`` and the ``fp`` profile, each under
-       every policy, some with forced fails; ``measure-fp-pairs`` for pairing
+       their epoch), ``fp_divide_commit_flags`` (a divide retired in its
+       epoch's commit cycle), ``review_o4_fp_pair`` and the ``fp`` profile,
+       each under every policy, some with forced fails; ``measure-fp-pairs``
+       for pairing
      - FP load miss taking a checkpoint; FP op deferred and replayed; NA FP
        operand at issue; FP op paired with an integer op; divide result
        written after younger instructions retire; divide in flight at a

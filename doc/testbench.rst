@@ -478,6 +478,14 @@ forced-fail runs snoop (section "Snoops").
        At fixed latency the divide's late write then lands from 29 cycles
        before to 31 cycles after the commit or fail of its epoch, the same
        cycle included. The flags are read after every round.
+   * - ``fp_divide_commit_flags``
+     - A division by zero and an inexact square root run ahead behind a
+       deferred add, read from ``fflags`` in every round. A delay loop of 94
+       to 101 iterations and 0 to 15 dependent adds, with an FP move just in
+       front of the divide, sweep the divide's retire across the replay and
+       commit of its epoch. At fixed latency under the simultaneous policy
+       a few of the 128 rounds retire the divide in the commit cycle, and
+       that run must reach ``cover_fp_divide_retire_at_commit``.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
@@ -503,6 +511,7 @@ The suite runs each program on the large build under each policy (the
 simultaneous one at random latency with snoops, seed 3) and on the small
 build under the exclusive policy, ``review_o4_fp_pair`` and
 ``fp_commit_inflight`` also under the simultaneous policy at fixed latency,
+``fp_divide_commit_flags`` the same way with its cover point required,
 and ``fp_epoch_flags``,
 ``fp_divsqrt_fail`` and ``review_o4_fp_pair`` with forced fails
 (``+snoop_speculative=200 +min_fails=1``) on the large build under the

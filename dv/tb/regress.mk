@@ -469,6 +469,9 @@ $(foreach name,$(TB_FP_NAMES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),3,random,20,simultaneous,snoop,$(TB_FP_COVER_$(name)_simultaneous)))
 $(foreach name,review_o4_fp_pair fp_commit_inflight,\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),1,fixed,0,simultaneous,fixed))
+# A divide's speculative retire in its epoch's commit cycle, which the fixed latency puts in a few rounds
+$(call tb_add,suite,large,$(TB_FP_BUILD),fp_divide_commit_flags,1,fixed,0,simultaneous,fixed,$\
+  +require_cover=cover_fp_divide_retire_at_commit)
 $(foreach name,$(TB_FP_FORCED_FAIL_CASES),\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),12,fixed,0,exclusive,forced_fail,$(TB_FP_FORCED_FAIL_ARGS))\
   $(call tb_add,suite,large,$(TB_FP_BUILD),$(name),13,random,0,simultaneous,forced_fail,$(TB_FP_FORCED_FAIL_ARGS)))
