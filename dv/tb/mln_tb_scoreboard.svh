@@ -99,6 +99,14 @@ class mln_tb_scoreboard;
     return insn[6:0] == 7'h2F;
   endfunction
 
+  // Loads, stores, LR, SC and AMOs, 32-bit and compressed. Quadrants 0 and 2 of RVC hold loads and stores
+  // in every funct3 but 000 and 100.
+  static function bit is_memory_access(bit [31:0] insn);
+    if (insn[1:0] == 2'b01) return 0;
+    if (insn[1:0] != 2'b11) return insn[15:13] != 3'b000 && insn[15:13] != 3'b100;
+    return insn[6:0] inside {7'h03, 7'h07, 7'h23, 7'h27, 7'h2F};
+  endfunction
+
   static function bit stores_to(trace_retire_t record, paddr_t word, bit [7:0] mask, bit offset_only = 0);
     if (!record.mem_write || record.trap) return 0;
     if (offset_only ? record.mem_paddr[11:3] != word[11:3] : record.mem_paddr[PaWidth-1:3] != word[PaWidth-1:3])
@@ -215,6 +223,9 @@ class mln_tb_scoreboard;
   // A speculative record waits for the commit or fail of its epoch; any other record is final
   local function void accept(trace_retire_t record);
     last_retire_cycle = mln_tb_report::cycle;
+    if (record.mem_paddr != '0 && (record.trap || !is_memory_access(record.insn)))
+      mismatch($sformatf("physical address %h on a %s", record.mem_paddr,
+                         record.trap ? "trap record" : "record that accesses no memory"), record, "", next_entry + 1);
     if (options.policy == "off" && (record.speculative || record.behind || record.epoch != 0)) begin
       mismatch("speculative record with speculation off", record, "", next_entry + 1);
       return;
