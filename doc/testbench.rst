@@ -388,6 +388,10 @@ U-mode.
      - Loads of every size to three error regions fault precisely: the
        destination is kept, older misses retire, younger stores and ALU ops do
        not, and a load behind an always-taken branch never faults.
+   * - ``trace_fence_paddr``
+     - ``fence``, ``fence.i`` and ``sfence.vma`` right behind loads, stores,
+       an AMO and a PTE store, in M-mode and in S-mode under Sv39. The
+       scoreboard requires ``mem_paddr`` 0 on their records.
 
 Note that QEMU answers byte and halfword accesses to the CLINT with an access
 fault and reads each UART register on its own, returning it in the low byte
@@ -478,6 +482,12 @@ forced-fail runs snoop (section "Snoops").
        At fixed latency the divide's late write then lands from 29 cycles
        before to 31 cycles after the commit or fail of its epoch, the same
        cycle included. The flags are read after every round.
+   * - ``fp_divide_flags_commit_sweep``
+     - A missing ``ld`` whose line comes from the L2, a deferred ``addi``, 0
+       to 63 filler ``addi``, then ``fdiv.d`` by zero and an inexact
+       ``fsqrt.d`` run ahead, so that the divide retires across the replay
+       and commit of the epoch. ``fflags`` must read 0x09 in every round.
+       Requires ``cover_fp_divide_retire_at_commit`` when speculating.
    * - ``fp_int_pairs``
      - A loop of 16 independent FP ops, each next to an integer op, between
        two reads of ``mcycle`` and ``minstret``. ``measure-fp-pairs`` prints
@@ -1130,7 +1140,8 @@ failed epochs are kept as well (the latest 64), because the re-execution of a
 failed epoch usually stores the same value to the same word, and a drain of
 the failed store would otherwise look like an early drain of the new one
 (section "Bus-side checks"). Every store record must also give a physical
-address with the page offset of its virtual one.
+address with the page offset of its virtual one. A record that is no load, store, LR,
+SC or AMO, and every trap record, must give ``mem_paddr`` 0.
 
 Two differences from the reference are legal and are let through. The
 interface specification lets a snoop that has waited 128 cycles clear an LR
@@ -1634,6 +1645,12 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
    * - ``debug_halt_walk``
      - Requests raised 0 to 360 cycles into an S-mode load whose Sv39 walk
        reads three cold levels from DRAM, with ``dcsr.prv`` S.
+   * - ``debug_halt_walk_cancel``
+     - Requests raised 0 to 640 cycles into an S-mode load, a store to the
+       CLINT through an Sv39 page and a fetch, each walking from a warm root
+       line to a middle-level line in DRAM, with an empty script. Each access
+       must complete after ``dret`` without a trap. Requires
+       ``cover_walk_cancelled``.
    * - ``debug_halt_latency``
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still
@@ -1999,6 +2016,11 @@ direction, an interrupt taken at a chosen instruction) are in
      - A steady loop of CSR writes with interrupts enabled and
        ``+irq_flush=1``. Each of 32 interrupts is taken once.
      - ``cover_shadow_interrupt``
+   * - ``selfcheck/amo_irq_shadow``
+     - External interrupts raised 1 to 64 cycles after the delayed-raise
+       write, in front of ``amoadd.d``, ``lr.d`` and ``sc.d``. Each round must
+       add exactly one to the AMO word and to the LR/SC word.
+     - ``cover_serializing_shadow_kill``
    * - ``debug/flush_shadow_halt``
      - A steady loop of CSR writes with HALT_ON event 4. Each of 24 halts is
        entered once with the cause of a halt request.

@@ -402,6 +402,19 @@ tb_flush_runs = $(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core
 $(foreach name,$(TB_FLUSH_NAMES),$(call tb_flush_runs,$(SW_BUILD),$(name)))
 $(foreach name,$(TB_FLUSH_SELFCHECK_NAMES),$(call tb_flush_runs,$(TB_SELFCHECK_BUILD),$(name)))
 
+# Halt during a walk, FP flags at commit, fence trace addresses and interrupts in front of AMOs: every policy
+# of both builds at fixed latency, where the swept spacing is exact. The cover points need speculation only
+# for the divide. The debug ROM path is spelled out because TB_DEBUG_ARGS is set further down.
+TB_CORNER_DEBUG_ARGS := +debug_rom=$(TB_DEBUG_BUILD)/rom/debug_rom.hex +timeout=1000000
+$(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
+  $(call tb_add,suite,$(core),$(TB_DEBUG_BUILD),debug_halt_walk_cancel,1,fixed,0,$(policy),debug,$\
+    $(TB_CORNER_DEBUG_ARGS) +require_cover=cover_walk_cancelled)\
+  $(call tb_add,suite,$(core),$(TB_FP_BUILD),fp_divide_flags_commit_sweep,1,fixed,0,$(policy),corner,$\
+    $(if $(filter off,$(policy)),,+require_cover=cover_fp_divide_retire_at_commit))\
+  $(call tb_add,suite,$(core),$(SW_BUILD),trace_fence_paddr,1,fixed,0,$(policy),corner)\
+  $(call tb_add,suite,$(core),$(TB_SELFCHECK_BUILD),amo_irq_shadow,1,fixed,0,$(policy),fixed,$\
+    +require_cover=cover_serializing_shadow_kill)))
+
 # -----------------------------------------------------------------------------
 # Sweep of make tb-sweep, outside CI: every program under every policy of each build, at fixed latency,
 # random latency and random latency with snoops (small build: fixed and with snoops), and every bus mode
