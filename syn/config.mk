@@ -76,6 +76,16 @@ mln_subunit_name = $(or $(mln_module_$(1)),$(if $(filter regstate_%,$(1)),mln_re
 mln_subunit_path = $(if $(filter regstate_%,$(1)),$(call mln_regstate_path,$(call mln_subunit_part,$(1))),u_$(call mln_subunit_part,$(1)))
 mln_subunit_top = $(if $(2),mln_$(call mln_subunit_unit,$(1)),mln_core.u_$(call mln_subunit_unit,$(1)))
 mln_subunit_module = $(call mln_subunit_name,$(1))$$$(call mln_subunit_top,$(1),$(2)).$(call mln_subunit_path,$(1))
+
+# Layout units as <unit>=<instance> for make budgets. The PMP checkers share
+# one layout, and so do the four slices of a register state.
+mln_subunit_budget = $(if $(filter %/pmp,$(1)),pmp,$(call mln_subunit_unit,$(1))_$(patsubst slice%,slice,$(call mln_subunit_part,$(1))))
+MLN_BUDGET_UNITS = $(foreach unit,$(MLN_UNITS),$(unit)=u_$(unit)) \
+  $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_budget,$(subunit))=u_$(call mln_subunit_unit,$(subunit))/$(call mln_subunit_path,$(subunit)))
+
+# The SDC reads the unit's port budgets by this name
+export MLN_UNIT
+
 ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \
   $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_module,$(subunit)))

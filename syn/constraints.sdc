@@ -4,16 +4,54 @@
 create_clock -name clk_i -period 2500 [get_ports clk_i]
 
 # Port budgets
-# The AXI slave, the L2 snoop source and the interrupt sources are registered
-# on clk_i outside the core, so each side of a port gets 1000 ps of the cycle.
-# The minimum values are the outside flop's clock-to-output delay on inputs
-# and a 50 ps hold requirement on outputs.
+# The core's ports get 1000 ps on each side from the AXI slave, the L2 snoop
+# source and the interrupt sources, which are registered on clk_i. A layout
+# unit gets the budgets that make budgets wrote into unit_budgets.tcl from the
+# whole-core netlist. There a boundary between two units is placed along the
+# path through it in proportion to the delay on each side, so the driver's
+# output delay and the receiver's input delay add up to at least the period.
+# Every port of either gets one hold budget, so a boundary meets hold when
+# the units on both sides meet theirs.
+set hold_budget 50
 set data_inputs [all_inputs -no_clocks]
+set unit [expr {[info exists ::env(MLN_UNIT)] ? $::env(MLN_UNIT) : ""}]
 
-set_input_delay -clock clk_i -max 1000 $data_inputs
-set_input_delay -clock clk_i -min 100 $data_inputs
-set_output_delay -clock clk_i -max 1000 [all_outputs]
-set_output_delay -clock clk_i -min -50 [all_outputs]
+if {$unit eq ""} {
+  if {[current_design] ne "mln_core"} {
+    error "[current_design] is not the core: set MLN_UNIT to pick its port budgets"
+  }
+  set_input_delay -clock clk_i -max 1000 $data_inputs
+  set_output_delay -clock clk_i -max 1000 [all_outputs]
+} else {
+  source [file join [file dirname [info script]] unit_budgets.tcl]
+  set budget_unit [regsub {_top$} $unit {}]
+  if {![dict exists $mln_port_budgets $budget_unit]} {
+    error "no port budgets for $budget_unit in unit_budgets.tcl: run make budgets"
+  }
+  set budgets [dict get $mln_port_budgets $budget_unit]
+  foreach port [concat $data_inputs [all_outputs]] {
+    set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+    if {![dict exists $budgets $name]} {
+      error "no port budget for $budget_unit $name in unit_budgets.tcl: run make budgets"
+    }
+  }
+  dict for {name delay} $budgets {
+    set ports [get_ports -quiet $name]
+    if {[llength $ports] == 0} {
+      set ports [get_ports -quiet "$name\[*\]"]
+    }
+    if {[llength $ports] == 0} {
+      error "unit_budgets.tcl names port $name, which $budget_unit does not have"
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -clock clk_i -max $delay $ports
+    } else {
+      set_output_delay -clock clk_i -max $delay $ports
+    }
+  }
+}
+set_input_delay -clock clk_i -min $hold_budget $data_inputs
+set_output_delay -clock clk_i -min [expr {-$hold_budget}] [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

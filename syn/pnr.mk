@@ -50,7 +50,7 @@ synth-unit:
 	$(SYNTH_UNIT_FLOW) $(SYNTH_UNIT_NETLIST)
 	MLN_LIBS="$$($(SYNTH_UNIT_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  MLN_TOP="$$($(SYNTH_UNIT_FLOW) print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" MLN_NETLIST=$(SYNTH_UNIT_NETLIST) \
-	  MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc MLN_REPORT=$(SYNTH_UNIT_REPORT) \
+	  MLN_UNIT=$(PNR_UNIT) MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc MLN_REPORT=$(SYNTH_UNIT_REPORT) \
 	  $(STA) -no_init -no_splash -threads $(PNR_JOBS) -exit $(SYN_ROOT)/syn/unit_report.tcl \
 	  > $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log 2>&1 || (tail -20 $(SYNTH_UNIT_DIR)/$(PNR_NAME)_sta.log; exit 1)
 	for section in $(SYNTH_UNIT_SECTIONS); do \

@@ -20,7 +20,7 @@ SYN_SECTIONS := "Cells and area per unit" "Cells per sub-unit" "Macros" "Setup s
 
 include $(SYN_ROOT)/syn/pnr.mk
 
-.PHONY: synth
+.PHONY: synth budgets
 
 synth:
 	mkdir -p $(SYN_DIR)
@@ -35,3 +35,17 @@ synth:
 	  grep -qx "== $$section" $(SYN_REPORT) || { echo "missing report section: $$section"; exit 1; }; \
 	done
 	cat $(SYN_REPORT)
+
+# Port budgets of the layout units from the whole-core netlist in SYN_DIR.
+# The file names the revision of the tree that holds SYN_DIR.
+BUDGETS := $(SYN_ROOT)/syn/unit_budgets.tcl
+
+budgets:
+	test -s $(SYN_RESULTS)/1_2_yosys.v || { echo "no netlist in $(SYN_DIR): run make synth first"; exit 1; }
+	MLN_LIBS="$$($(SYN_FLOW) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MLN_BUDGET_UNITS="$$($(SYN_FLOW) print-MLN_BUDGET_UNITS | sed -n 's/^MLN_BUDGET_UNITS: //p')" \
+	  MLN_REVISION=$$(git -C $(SYN_DIR) describe --always --dirty --abbrev=7) \
+	  MLN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MLN_SDC=$(SYN_ROOT)/syn/constraints.sdc MLN_BUDGETS=$(BUDGETS) \
+	  $(STA) -no_init -no_splash -threads $(SYN_JOBS) -exit $(SYN_ROOT)/syn/budgets.tcl \
+	  > $(SYN_DIR)/budgets.log 2>&1 || (tail -20 $(SYN_DIR)/budgets.log; exit 1)
+	grep "^boundaries checked" $(SYN_DIR)/budgets.log
