@@ -83,8 +83,9 @@ mln_subunit_budget = $(if $(filter %/pmp,$(1)),pmp,$(call mln_subunit_unit,$(1))
 MLN_BUDGET_UNITS = $(foreach unit,$(MLN_UNITS),$(unit)=u_$(unit)) \
   $(foreach subunit,$(MLN_SUBUNITS),$(call mln_subunit_budget,$(subunit))=u_$(call mln_subunit_unit,$(subunit))/$(call mln_subunit_path,$(subunit)))
 
-# The SDC reads the unit's port budgets by this name
+# The SDC reads the port budgets of unit MLN_UNIT from MLN_BUDGETS
 export MLN_UNIT
+export MLN_BUDGETS = $(MLN_ROOT)/syn/unit_budgets.tcl
 
 ifeq ($(MLN_UNIT),)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(MLN_UNITS),mln_$(unit)$$mln_core.u_$(unit)) \

@@ -23,7 +23,13 @@ if {$unit eq ""} {
   set_input_delay -clock clk_i -max 1000 $data_inputs
   set_output_delay -clock clk_i -max 1000 [all_outputs]
 } else {
-  source [file join [file dirname [info script]] unit_budgets.tcl]
+  # The flow reads a copy of this file in its results folder, so it names the
+  # budget file in MLN_BUDGETS
+  if {[info exists ::env(MLN_BUDGETS)]} {
+    source $::env(MLN_BUDGETS)
+  } else {
+    source [file join [file dirname [info script]] unit_budgets.tcl]
+  }
   set budget_unit [regsub {_top$} $unit {}]
   if {![dict exists $mln_port_budgets $budget_unit]} {
     error "no port budgets for $budget_unit in unit_budgets.tcl: run make budgets"
