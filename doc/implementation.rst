@@ -301,8 +301,8 @@ synthesis, 54,256 instances after placement with buffers, tap and fill
 cells). Every net is routed and the router reports no violation, but the unit
 fails setup at the slow corner by 3 ps on one path from input to output,
 ``dc_fill_req_i`` to ``dc_fill_req_ready_o``. That path is combinational
-through the BIU's read-request arbitration, and the SDC leaves it 500 ps
-between the two port budgets. Hold is met at both corners.
+through the BIU's read-request arbitration, and the SDC of that run left it
+500 ps between two fixed port budgets of 1,000 ps. Hold is met at both corners.
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +379,7 @@ from placement or from the global routes.
 In both the worst setup path is ``dc_writeback_i`` to
 ``dc_writeback_ready_o``. It runs combinationally from the request through the
 line compares against the AR register and both fill buffers, and gets the
-500 ps that the two port budgets leave, so it is the path to watch in detailed
+500 ps that the fixed port budgets of that run left, so it is the path to watch in detailed
 routing. Global routing took 58 minutes on a loaded machine. The layout had
 not finished detailed routing when these figures were taken, so there is no
 routed result, router violation count or report from ``syn/pnr_report.tcl``
@@ -681,15 +681,19 @@ serves the core and every layout unit.
    * - Clock ``clk_i``
      - 2,500 ps
      - 400 MHz, core and bus.
-   * - Input delay, every input but the clock
-     - max 1,000 ps, min 100 ps
-     - The L2, the AXI slave, the interrupt sources and, for a unit, the
-       neighbouring units register their outputs on ``clk_i``. The minimum
-       is their clock-to-output delay.
-   * - Output delay, every output
-     - max 1,000 ps, min -50 ps
-     - The receiver gets the same share of the cycle, with a 50 ps hold
-       requirement.
+   * - Input and output delay, core ports
+     - max 1,000 ps
+     - The L2, the AXI slave and the interrupt sources register their side
+       of every core port on ``clk_i`` and take 1,000 ps of the cycle.
+   * - Input and output delay, unit ports
+     - max from ``syn/unit_budgets.tcl``
+     - The receiver's input delay and the driver's output delay on one
+       boundary add up to at least 2,500 ps (see Port budgets of the units).
+   * - Hold, every port
+     - input min 50 ps, output min -50 ps
+     - One value on both sides of a boundary. A receiver assumes no input
+       changes within 50 ps of the edge, and a driver holds every output
+       that long.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      -
@@ -714,6 +718,98 @@ serves the core and every layout unit.
 A unit's port budget stands for the unit on the other side. A path that
 crosses two units therefore shows twice, once in each unit's layout, and only
 the synthesis of the whole core times it from flop to flop.
+
+Port budgets of the units
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fixed share per port does not add up. With 1,000 ps on each side, the
+driving unit may spend 1,500 ps from its flop to the port and the receiver
+another 1,500 ps from the port to its flop, and a unit with no flop on the
+path (``issue_operands``, or the BIU from ``dc_writeback_i`` to
+``dc_writeback_ready_o``) would get a third share on top. So we take the
+budgets from the whole-core netlist instead. ``make budgets`` reads the
+netlist that ``make synth`` wrote in ``SYN_DIR`` with the core's SDC and runs
+``syn/budgets.tcl``. For every bit of every port of every layout-unit
+instance it takes the latest arrival ``a`` and the earliest required time
+``r`` over the loads on the far side of the pin, and places the boundary at
+
+   b = a x T / (a + T - r), with T = 2,500 ps,
+
+so that the cycle is split in proportion to the delay on each side, and every
+unit on a path gets the same scale of its own delay. The receiver then gets
+an input delay of ``b`` and the driver an output delay of ``T - b``. For
+example, the BIU's ``dc_writeback_ready_o`` arrives at 469 ps and its
+earliest load in ``lsu_seq`` needs it by 2,440 ps, so ``b`` is 2,215 ps and
+the BIU gets 285 ps of output delay against 2,216 ps of input delay for
+``lsu_seq``.
+
+Some rules keep the sum within the period where the formula alone would not.
+
+* A bus port takes its worst bit: an input the latest ``b``, an output the
+  earliest. A unit with several instances (``pmp``, the register-state
+  slices) takes the worst over them, and ``<unit>_top`` takes the ports of
+  ``<unit>``.
+* A point is clamped to between 250 ps and 2,250 ps, because layout adds a
+  port buffer and wire to every port path that synthesis does not see.
+* A core port is a fixed point. An input driven by one gets the core's
+  1,000 ps, and an output that drives one gets at most 1,500 ps.
+* A pin with no timed path in the core gets half the cycle, and a bus takes
+  only its timed bits.
+* Delays are rounded up to whole picoseconds.
+
+The script checks every timed boundary between two units that do not contain
+each other and stops if the output delay of the driver and the input delay
+of the receiver add up to less than the period. On the synthesis of revision
+d0953a9 it checked 33,094 boundaries. Three examples from
+``syn/unit_budgets.tcl``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Path
+     - Driver output delay (ps)
+     - Receiver input delay (ps)
+     - Shares of the units (ps)
+   * - ``lsu_seq`` ``writeback_o`` to BIU ``dc_writeback_i``
+     - 2,012
+     - 1,690
+     - 488 + 810
+   * - ``lsu_seq`` ``writeback_valid_o`` to BIU ``dc_writeback_valid_i``,
+       through the BIU to ``dc_writeback_ready_o`` and back to
+       ``lsu_seq`` ``writeback_ready_i``
+     - 1,539, then 285
+     - 962, then 2,216
+     - 961 + 1,253 + 284
+   * - BIU ``dc_writeback_ready_o`` to ``lsu_seq`` ``writeback_ready_i``
+     - 285
+     - 2,216
+     - 2,215 + 284
+
+The second row is the BIU's feed-through path, whose share is what is left
+between its input delay and its output delay (2,500 - 962 - 285 ps). The
+shares there add up to 2,498 ps, and the bus rule is why the first row gets
+less than the whole cycle.
+
+The file ``syn/unit_budgets.tcl`` is generated and committed, and names the
+revision whose netlist it came from. ``constraints.sdc`` sources it (from
+``MLN_BUDGETS``, which ``syn/config.mk`` sets, because the flow reads a copy
+of the SDC in its results folder) whenever ``MLN_UNIT`` is set, and stops
+with an error for a unit that is not in the file, a port of the unit without
+a budget, or a budget for a port that the unit does not have. A change of a
+unit's ports therefore needs ``make synth`` and ``make budgets`` again. The
+budgets follow the netlist they came from, so a path that fails in the whole
+core (as some did on d0953a9, see Whole-core synthesis of 2272ede) fails in
+its units too, each by its share.
+
+The ``make synth-unit`` figures in the synthesis sections below were taken
+under the earlier fixed budgets of 1,000 ps on each side of every port,
+where an input-to-output path got 500 ps.
+
+Hold works the same way on every port, core ports included. Both sides of a
+boundary use 50 ps, so if both units meet hold, the boundary does too. The
+value is the output hold requirement that the units had before, so the
+outputs of the units laid out earlier met it.
 
 Synthesis of the front end and the MMU
 --------------------------------------
@@ -4257,6 +4353,18 @@ Paths from the inputs
 
 Layout results
 ~~~~~~~~~~~~~~
+
+The layouts in the tables below were made under the earlier fixed budgets
+of 1,000 ps on each side of every port, which do not add up to the cycle, so
+they do not show that a unit meets its share of the current budgets (see
+Port budgets of the units). Under the current budgets ``make pnr
+PNR_UNIT=biu PNR_DIR=/work/layout/biu PNR_JOBS=2`` on revision c3cda2e
+stopped in clock-tree synthesis. Hold repair reached the flow's buffer limit
+after 4,557 buffers, with 3,237 endpoints failing hold (worst -114 ps, at the
+write buffer's data flops from ``dc_writeback_i``), and setup after the
+clock tree was -131 ps on the registered output ``ic_fill_beat_valid_o``,
+whose share is the 250 ps floor. No other unit has been laid out under the
+current budgets to the end.
 
 ``make pnr-table PNR_TABLE_UNITS="biu mmu_walk_cache fpu_to_int fpu_divsqrt"``
 gives one row per unit from the flow's own reports (``syn/pnr_table.py`` reads

@@ -27,35 +27,36 @@ Features not yet built
        ``regstate_fp``) still lay out the whole unit. No ``<unit>_top``
        has been laid out, and neither ``make abstract`` nor the layout of
        a top level with its sub-units as macros has been run.
-   * - Port budgets of split units
-     - ``exu_top`` now meets its port budgets (worst +227 ps, ``make
-       synth-unit``) with the late ALU's operands and the W copies in the
-       unit. ``issue_top`` misses by 4 ps on revision d7166b0, from
-       ``replay_entry_i`` to ``lsu_req_o`` (24 ps in a later run whose
-       change does not touch that path), and the replay's operand override now reaches
-       ``exu_issue_entry_o`` with 38 ps to spare (-5 ps when last run, and
-       -170 ps before the thread select moved to a flop). ``issue_operands`` misses
-       by 37 ps from ``uop_i`` through the bypass select, which has no flop
-       and lies wholly between the two port budgets (214 ps before the select
-       became a tree of two-way merges). ``issue_fp`` misses by 83 ps from
-       ``issue_uop_i`` through the FP destination compare to ``operand_o``
-       (99 ps before its copy of the W writer). ``issue_retire`` missed by
-       574 ps when last run. Their layouts will fail setup on those paths.
-       None of these units has a flop on the path, so closing them needs a
-       register of the issuing pair's sources, or of the select, in the unit
-       (implementation document, "Bypass tree and the FP writer copy").
+   * - Port budgets of the units
+     - The budgets come from the whole-core netlist of revision d0953a9
+       (``make budgets``, implementation document, "Port budgets of the
+       units") and add up to at most the cycle on all 33,094 timed
+       boundaries. Three weaknesses showed in the first runs. A bus port
+       takes its worst bit, and a packed struct mixes early and late
+       fields, so the latest field sets the input delay of the whole port
+       and early fields with long paths behind them miss. ``make
+       synth-unit`` misses from the inputs by up to -2,099 ps (``issue``),
+       -1,802 ps (``lsu_pipe``), -1,559 ps (``mmu_walker``) and -1,471 ps
+       (``issue_fp``), against at most -281 ps in the whole core, so most
+       of these misses come from the bus rule and not from the logic.
+       Budgets per bit range would remove them. The clock tree's insertion
+       delay is not in the budgets, so a registered output with a share
+       near the 250 ps floor misses after clock-tree synthesis (BIU
+       ``ic_fill_beat_valid_o``, -131 ps). The hold budget of 50 ps is
+       below the insertion delay of a unit's clock tree, so the BIU's
+       hold repair ran out of buffers (3,237 endpoints, worst -114 ps).
    * - Layout of every unit
-     - ``make pnr`` has laid out ``biu`` (+43.3 ps worst setup at the slow
-       corner, from ``dc_writeback_i`` to ``dc_writeback_ready_o``),
-       ``mmu_walk_cache``, ``mmu_l2tlb``, ``fpu_to_int`` and ``fpu_divsqrt``,
-       and all five pass (``make pnr-table``, implementation document, section "Layout
-       results"). ``regstate_int_slice`` is routed with no router violation
-       but misses setup at the slow corner by 7.8 ps, on the read port from
-       ``read_addr_i`` to ``read_data_o``, which lies wholly between the two
-       port budgets. ``mmu_l2tlb`` passes, and ``pmp`` has not finished. The other units and sub-units, the top levels of the
-       split units, the small build, the flow's finish stage, DRC and LVS
-       have not been run. ``make gls`` has run on the synthesized netlist of
-       the whole core, not on a routed netlist.
+     - No unit has been laid out to the end under the current port budgets.
+       ``make pnr PNR_UNIT=biu`` stopped in clock-tree synthesis on hold
+       repair (see Port budgets of the units). ``mmu_walk_cache`` was
+       started on revision c3cda2e in ``/work/layout/mmu_walk_cache``. The
+       results of ``make pnr-table`` in the implementation document
+       ("Layout results") were made under the earlier fixed budgets of
+       1,000 ps per side, which did not add up to the cycle, and no longer
+       show that a unit meets timing. The other units and sub-units, the top
+       levels of the split units, the small build, the flow's finish stage,
+       DRC and LVS have not been run. ``make gls`` has run on the
+       synthesized netlist of the whole core, not on a routed netlist.
 
 Targets not met
 ---------------

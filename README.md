@@ -123,12 +123,10 @@ control part and four identical 16-bit slices, laid out as
 `regstate_int_control`, `regstate_int_slice`, `regstate_fp_control` and
 `regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
 abstracts that `make abstract` writes from their layouts. The largest unit is
-`icache_top` at 34,646 cells (`make synth-unit`). The BIU, the MMU's walk
-cache and L2 TLB and the FPU's conversion and divide units have been laid out
-and pass
-(`make pnr-table`). The integer register-state slice is routed but misses
-setup at the slow corner by 7.8 ps on its read port; the other units and the
-top levels have not been laid out (known issues).
+`icache_top` at 34,646 cells (`make synth-unit`). The port budgets of a unit
+come from the whole-core netlist (`make budgets`). No unit has yet been laid
+out to the end under them; the earlier layouts were made under fixed budgets
+that did not add up to the cycle (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
