@@ -193,9 +193,15 @@ runs of the program), but ``make coverage`` has not been run again.
 Failing top-level runs
 ----------------------
 
-``dv/tb/known_failures.txt`` lists 15 runs, each with the text that its
-``FAIL`` line must match: the 9 that fail in ``make test`` and six runs of
-``spec_take_replay_store`` in ``make tb-sweep``. A listed run that fails in
+``dv/tb/known_failures.txt`` lists 17 runs, each with the text that its
+``FAIL`` line must match: the 11 that fail in ``make test`` and six runs of
+``spec_take_replay_store`` in ``make tb-sweep``. Two of the 11 are the
+exclusive-policy runs of ``fp_divide_flags_commit_sweep`` on both builds,
+which match the reference but do not reach
+``cover_fp_divide_retire_at_commit``: with the ahead thread stopped during
+replay no round of the sweep retires the divide in the cycle its epoch
+commits, so the commit-cycle flags are shown by the simultaneous runs of
+that program and of ``fp_divide_commit_flags`` only. A listed run that fails in
 any other way, for example on a reference mismatch, fails its target. The
 expected lines are those of the runs on revision fb32775. ``make -j2
 tb-suite`` on revision af1455a gave 906 passed, 0 failed and the 9 known
@@ -305,6 +311,14 @@ Weaknesses and open points
        document, "Results"), so the fetch test does not check that a flush
        reaches every entry. The probe is not a row of the mutant table, and
        no test has been added for it.
+   * - Unit-test known failures matched by name
+     - The full runs of the speculation-control unit test and the two
+       ``fpu-rtl`` runs still excuse a listed run whatever it fails on. No
+       run is listed for them.
+   * - CI CPU time depends on the job count
+     - The same recipes took about 2.7 times the CPU with eight jobs at once
+       (``make -j8 ci`` of revision 2272ede) as with four (``make -j4 ci``),
+       so the CPU figure of a run on a 2-core machine has not been measured.
    * - A store cancelled by an interrupt can still set D
      - The walker learns that a data walk is cancelled from the registered
        flush, one cycle after W takes the interrupt or debug halt. W waits
