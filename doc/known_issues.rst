@@ -148,6 +148,10 @@ Targets not met
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Met for what CI runs now, with coverage still outside it.
+       One ``.ci/run`` (``make -j8 ci``) of revision 025a1ae on a fresh clone
+       with an empty HOME passed in 634 s of wall time and 82.7 minutes of
+       CPU (79.8 user, 2.9 system), with the 271 speculation-off and
+       small-build runs and the 25 new directed runs in the suite.
        ``make -j4 ci`` of revision 549436d from an empty ``build/`` with an
        empty HOME passed in 692 s of wall time and 46.4 minutes of CPU
        (44.4 user, 1.9 system), against 49.3 minutes for revision d0953a9 in
