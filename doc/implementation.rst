@@ -687,13 +687,19 @@ serves the core and every layout unit.
        of every core port on ``clk_i`` and take 1,000 ps of the cycle.
    * - Input and output delay, unit ports
      - max from ``syn/unit_budgets.tcl``
-     - The receiver's input delay and the driver's output delay on one
-       boundary add up to at least 2,500 ps (see Port budgets of the units).
-   * - Hold, every port
-     - input min 50 ps, output min -50 ps
-     - One value on both sides of a boundary. A receiver assumes no input
-       changes within 50 ps of the edge, and a driver holds every output
-       that long.
+     - A boundary point ``b`` per port bit, an input delay of ``b + L`` and
+       an output delay of ``T - b - L``, so that the driver's and the
+       receiver's shares of a boundary add up to at most 2,500 ps (see Port
+       budgets of the units).
+   * - Clock latency before the clock tree, units only
+     - ``L`` = 150 ps
+     - The insertion delay that the port budgets assume in every unit.
+   * - Hold, unit ports
+     - input min ``L + H``, output min ``-(L + H)``, ``H`` = 20 ps
+     - One value on both sides of a boundary.
+   * - Hold, core ports
+     - input min 20 ps, output min -20 ps
+     - The core is timed with an ideal clock of no latency.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      -
@@ -731,85 +737,99 @@ budgets from the whole-core netlist instead. ``make budgets`` reads the
 netlist that ``make synth`` wrote in ``SYN_DIR`` with the core's SDC and runs
 ``syn/budgets.tcl``. For every bit of every port of every layout-unit
 instance it takes the latest arrival ``a`` and the earliest required time
-``r`` over the loads on the far side of the pin, and places the boundary at
+``r`` over the loads on the far side of the pin, and places the boundary
+point at
 
    b = a x T / (a + T - r), with T = 2,500 ps,
 
 so that the cycle is split in proportion to the delay on each side, and every
-unit on a path gets the same scale of its own delay. The receiver then gets
-an input delay of ``b`` and the driver an output delay of ``T - b``. For
-example, the BIU's ``dc_writeback_ready_o`` arrives at 469 ps and its
-earliest load in ``lsu_seq`` needs it by 2,440 ps, so ``b`` is 2,215 ps and
-the BIU gets 285 ps of output delay against 2,216 ps of input delay for
-``lsu_seq``.
+unit on a path gets the same scale of its own delay. The point is the time
+after the flops' clock edge at which the driver hands the bit over: the
+driver gets ``b`` from its flops to the port and the receiver ``T - b`` from
+the port to its flops.
 
-Some rules keep the sum within the period where the formula alone would not.
+Each bit has its own point, so an early field of a packed struct or bus
+keeps the time that its own paths need and is not held to the latest bit of
+the port. Some rules keep the two shares of a boundary within the period.
 
-* A bus port takes its worst bit: an input the latest ``b``, an output the
-  earliest. A unit with several instances (``pmp``, the register-state
-  slices) takes the worst over them, and ``<unit>_top`` takes the ports of
-  ``<unit>``.
+* Points are kept on a 25 ps grid, an input's rounded up and an output's
+  rounded down, so the receiver's point is never earlier than the driver's.
+* A unit with several instances (``pmp``, the register-state slices) takes,
+  per bit, the latest point of an input and the earliest of an output over
+  them, and ``<unit>_top`` takes the ports of ``<unit>``.
 * A point is clamped to between 250 ps and 2,250 ps, because layout adds a
   port buffer and wire to every port path that synthesis does not see.
 * A core port is a fixed point. An input driven by one gets the core's
   1,000 ps, and an output that drives one gets at most 1,500 ps.
-* A pin with no timed path in the core gets half the cycle, and a bus takes
-  only its timed bits.
-* Delays are rounded up to whole picoseconds.
+* A bit with no timed path in the core gets half the cycle.
 
-The script checks every timed boundary between two units that do not contain
-each other and stops if the output delay of the driver and the input delay
-of the receiver add up to less than the period. On the synthesis of revision
-d0953a9 it checked 33,094 boundaries. Three examples from
-``syn/unit_budgets.tcl``:
+The script checks every timed boundary bit between two units that do not
+contain each other and stops if the receiver's point is earlier than the
+driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
+cells) it checked 33,095 boundary bits. The file lists a scalar port's point,
+and a bus port's runs of bits with one point as ``msb:lsb point``.
+
+``constraints.sdc`` turns a point into the delays. A laid-out unit's flops
+see the clock an insertion delay ``L`` after its clock port, and the budgets
+assume the same ``L`` in every unit. We take ``L`` = 150 ps: the clock-tree
+report of the walk cache's layout gave 140 to 160 ps from the clock port to
+its flops. An input is then given ``b + L`` and an output ``T - b - L``. Before
+the clock tree is built, the ideal clock takes ``L`` as its latency, so the
+unit's flops are timed from the same edge as they are after the tree, whose
+own latency then replaces it. A core port at the unit's edge counts its
+budget from the same flop clock. Two examples from ``syn/unit_budgets.tcl``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 15 15 30
 
    * - Path
-     - Driver output delay (ps)
-     - Receiver input delay (ps)
+     - Driver's point (ps)
+     - Receiver's point (ps)
      - Shares of the units (ps)
-   * - ``lsu_seq`` ``writeback_o`` to BIU ``dc_writeback_i``
-     - 2,012
-     - 1,690
-     - 488 + 810
    * - ``lsu_seq`` ``writeback_valid_o`` to BIU ``dc_writeback_valid_i``,
        through the BIU to ``dc_writeback_ready_o`` and back to
        ``lsu_seq`` ``writeback_ready_i``
-     - 1,539, then 285
-     - 962, then 2,216
-     - 961 + 1,253 + 284
-   * - BIU ``dc_writeback_ready_o`` to ``lsu_seq`` ``writeback_ready_i``
-     - 285
-     - 2,216
-     - 2,215 + 284
+     - 950, then 2,200
+     - 975, then 2,225
+     - 950 + 1,225 + 275
+   * - BIU ``ic_fill_beat_valid_o`` (a flop) to the I-cache's
+       ``fill_beat_valid_i``
+     - 250
+     - 250
+     - 250 + 2,250
 
-The second row is the BIU's feed-through path, whose share is what is left
-between its input delay and its output delay (2,500 - 962 - 285 ps). The
-shares there add up to 2,498 ps, and the bus rule is why the first row gets
-less than the whole cycle.
+The BIU's share in the first row is what is left between its input point and
+its output point (2,200 - 975 ps). The shares add up to 2,450 ps, and the
+grid takes the other 50 ps. In the second row the BIU's output delay is
+2,100 ps (2,500 - 250 - 150), so the flop's clock-to-output and the port
+buffer have 250 ps after the flop's clock edge.
 
 The file ``syn/unit_budgets.tcl`` is generated and committed, and names the
 revision whose netlist it came from. ``constraints.sdc`` sources it (from
 ``MLN_BUDGETS``, which ``syn/config.mk`` sets, because the flow reads a copy
 of the SDC in its results folder) whenever ``MLN_UNIT`` is set, and stops
-with an error for a unit that is not in the file, a port of the unit without
-a budget, or a budget for a port that the unit does not have. A change of a
-unit's ports therefore needs ``make synth`` and ``make budgets`` again. The
-budgets follow the netlist they came from, so a path that fails in the whole
-core (as some did on d0953a9, see Whole-core synthesis of 2272ede) fails in
-its units too, each by its share.
+with an error for a unit that is not in the file, a port bit of the unit
+without a point, or a point for a port bit that the unit does not have. A
+change of a unit's ports therefore needs ``make synth`` and ``make budgets``
+again. The budgets follow the netlist they came from, so a path that fails in
+the whole core (as some do on c8ff7e6, see "Timing at 400 MHz for the whole
+core" in the known issues) fails in its units too, each by its share.
+
+Hold uses one margin ``H`` = 20 ps on both sides of every boundary, core
+ports included. A driver holds every output until ``L + H`` after the clock
+port's edge (output delay min ``-(L + H)``), which its flops give by their
+clock-to-output time alone, and a receiver assumes no input changes before
+then (input delay min ``L + H``), so it needs hold buffers only where a path
+is shorter than its flops' hold time less ``H``. If both units meet their
+hold budgets, the boundary meets hold, as long as the two units' clock trees
+differ by less than what each side keeps over its budget. The skew between
+units is left to the clock tree of the chip, which has not been built.
 
 The ``make synth-unit`` figures in the synthesis sections below were taken
 under the earlier fixed budgets of 1,000 ps on each side of every port,
-where an input-to-output path got 500 ps.
-
-Hold works the same way on every port, core ports included. Both sides of a
-boundary use 50 ps, so if both units meet hold, the boundary does too. The
-value is the output hold requirement that the units had before, so the
-outputs of the units laid out earlier met it.
+where an input-to-output path got 500 ps, except those of "Unit timing under
+the port budgets".
 
 Synthesis of the front end and the MMU
 --------------------------------------

@@ -1280,7 +1280,7 @@ at random values (``--x-initial unique`` and ``+verilator+rand+reset+2``). With
 every transaction on its side of the bus, reloads RAM from the image and runs
 the program again from the start. ``mln_tb_axi_assert`` checks that no valid or
 ready output of the core (and no snoop ready or acknowledge) is high while reset
-is asserted and for two cycles after it is released.
+is asserted and at the first two rising clock edges after it is released.
 
 When the check starts depends on what the flops held before. A flop with an
 asynchronous reset takes its reset value only at an edge of its reset or of

@@ -1,4 +1,5 @@
-# Port budgets of the layout units from the timing of the whole-core netlist
+# Boundary points of the layout units' port bits from the timing of the
+# whole-core netlist. constraints.sdc turns a point into the port budgets.
 
 foreach lib $::env(MLN_LIBS) {
   read_liberty $lib
@@ -9,6 +10,8 @@ read_sdc $::env(MLN_SDC)
 
 set period [get_property [get_clocks clk_i] period]
 set floor [expr {$period / 10.0}]
+# Points are kept on a grid, an input's rounded up and an output's down
+set grid 25
 
 # Tcl reads the INF of OpenSTA as a number
 proc finite {value} {
@@ -16,7 +19,7 @@ proc finite {value} {
 }
 
 # Latest arrival and earliest required time at a leaf pin or core port, over
-# rise and fall, or nothing when no timed path passes
+# rise and fall. Either is empty where no timed path reaches or leaves the pin.
 proc pin_timing {pin} {
   global timing_cache
   set name [get_full_name $pin]
@@ -27,30 +30,36 @@ proc pin_timing {pin} {
   set required ""
   foreach edge {rise fall} {
     set edge_arrival [get_property $pin arrival_max_$edge]
-    set edge_slack [get_property $pin slack_max_$edge]
-    if {![finite $edge_arrival] || ![finite $edge_slack]} {
+    if {![finite $edge_arrival]} {
       continue
     }
-    set edge_required [expr {$edge_arrival + $edge_slack}]
     if {$arrival eq "" || $edge_arrival > $arrival} {
       set arrival $edge_arrival
     }
+    set edge_slack [get_property $pin slack_max_$edge]
+    if {![finite $edge_slack]} {
+      continue
+    }
+    set edge_required [expr {$edge_arrival + $edge_slack}]
     if {$required eq "" || $edge_required < $required} {
       set required $edge_required
     }
   }
-  set timing_cache($name) [expr {$arrival eq "" ? {} : [list $arrival $required]}]
+  set timing_cache($name) [list $arrival $required]
   return $timing_cache($name)
 }
 
 # Boundary point of one pin bit, the time at which the driving side hands the
-# signal over, and the net's driver. Only the loads on the far side of the
-# pin count. The paths through the pin split the cycle in proportion to the
-# delay on each side, so every unit on a path gets the same scale of its own
-# delay. A core port is a fixed point at its own budget.
+# signal over, and the net's driver. The arrival is the driver's, and the
+# required time the earliest over the loads on the far side of the pin. The
+# paths through the pin split the cycle in proportion to the delay on each
+# side, so every unit on a path gets the same scale of its own delay. A side
+# with no timed path counts as no delay: a bit that no timed path leaves gets
+# the latest point, and one from an untimed driver the earliest. A core port
+# is a fixed point at its own budget.
 proc boundary {pin path direction} {
   global period floor
-  set latest ""
+  set arrival ""
   set earliest ""
   set fixed ""
   set driver ""
@@ -65,8 +74,9 @@ proc boundary {pin path direction} {
     set is_driver [expr {$is_port ? [get_property $other direction] eq "input" : [$other is_driver]}]
     if {$is_driver} {
       set driver $name
-      if {$is_port && $direction eq "input"} {
-        set fixed [lindex [pin_timing $other] 0]
+      set arrival [lindex [pin_timing $other] 0]
+      if {$is_port && $direction eq "input" && $arrival ne ""} {
+        set fixed $arrival
       }
       continue
     }
@@ -74,39 +84,45 @@ proc boundary {pin path direction} {
     if {!($is_port || [$other is_load]) || $inside != ($direction eq "input")} {
       continue
     }
-    set timing [pin_timing $other]
-    if {[llength $timing] == 0} {
+    set required [lindex [pin_timing $other] 1]
+    if {$required eq ""} {
       continue
     }
-    lassign $timing arrival required
     if {$is_port} {
       set fixed $required
       continue
-    }
-    if {$latest eq "" || $arrival > $latest} {
-      set latest $arrival
     }
     if {$earliest eq "" || $required < $earliest} {
       set earliest $required
     }
   }
   $pins finish
-  if {$latest ne ""} {
-    set downstream [expr {max($period - $earliest, 0.0)}]
-    set point [expr {$latest + $downstream > 0 ? $latest * $period / ($latest + $downstream) : $period / 2.0}]
+  set timed [expr {$arrival ne "" || $earliest ne ""}]
+  if {$timed} {
+    set upstream [expr {$arrival eq "" ? 0.0 : max($arrival, 0.0)}]
+    set downstream [expr {$earliest eq "" ? 0.0 : max($period - $earliest, 0.0)}]
+    set point [expr {$upstream + $downstream > 0 ? $upstream * $period / ($upstream + $downstream) : $period / 2.0}]
     set point [expr {min(max($point, $floor), $period - $floor)}]
   }
   if {$fixed ne ""} {
-    set point [expr {$direction eq "input" || $latest eq "" ? $fixed : min($point, $fixed)}]
-  } elseif {$latest eq ""} {
+    set point [expr {$direction eq "input" || !$timed ? $fixed : min($point, $fixed)}]
+  } elseif {!$timed} {
     set point [expr {$period / 2.0}]
   }
-  return [list $point $driver [expr {$latest ne "" || $fixed ne ""}]]
+  return [list $point $driver [expr {$timed || $fixed ne ""}]]
 }
 
-# Worst timed bit of every port over the instances of a unit. An input takes
-# the latest point and an output the earliest. A port with no timed bit gets
-# half the cycle.
+# Point of every port bit over the instances of a unit, on the grid. An input
+# bit takes its latest point and an output bit its earliest, so that the
+# receiver's share and the driver's share of a boundary never overlap. A bit
+# with no timed path in any instance gets half the cycle. A scalar port is
+# bit -1.
+proc on_grid {point direction} {
+  global grid
+  set steps [expr {$point / $grid}]
+  return [expr {$grid * int($direction eq "input" ? ceil($steps) : floor($steps))}]
+}
+
 set hierarchy [dict create]
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
@@ -114,7 +130,6 @@ foreach cell [get_cells -hierarchical *] {
   }
 }
 set points [dict create]
-set untimed [dict create]
 set boundaries [dict create]
 foreach pair $::env(MLN_BUDGET_UNITS) {
   lassign [split $pair =] unit path
@@ -122,20 +137,25 @@ foreach pair $::env(MLN_BUDGET_UNITS) {
     error "no hierarchical instance $path of $unit in the netlist"
   }
   foreach pin [get_pins -of_objects [dict get $hierarchy $path]] {
-    set port [regsub {\[[0-9]+\]$} [string range [get_full_name $pin] [string length "$path/"] end] {}]
+    set name [string range [get_full_name $pin] [string length "$path/"] end]
+    if {![regexp {^(.*)\[([0-9]+)\]$} $name - port bit]} {
+      set port $name
+      set bit -1
+    }
     if {$port eq "clk_i"} {
       continue
     }
     set direction [get_property $pin direction]
     lassign [boundary $pin $path $direction] point driver timed
-    set key [list $unit $port $direction]
+    set key [list $unit $port $direction $bit]
     if {!$timed} {
       if {![dict exists $points $key]} {
-        dict set untimed $key 1
+        dict set points $key ""
       }
       continue
     }
-    if {![dict exists $points $key]} {
+    set point [on_grid $point $direction]
+    if {![dict exists $points $key] || [dict get $points $key] eq ""} {
       dict set points $key $point
     } elseif {$direction eq "input"} {
       dict set points $key [expr {max([dict get $points $key], $point)}]
@@ -143,44 +163,35 @@ foreach pair $::env(MLN_BUDGET_UNITS) {
       dict set points $key [expr {min([dict get $points $key], $point)}]
     }
     if {$driver ne ""} {
-      dict lappend boundaries $driver [list $unit $path $port $direction]
+      dict lappend boundaries $driver [list $unit $path $port $direction $bit]
     }
   }
 }
-
-dict for {key -} $untimed {
-  if {![dict exists $points $key]} {
-    dict set points $key [expr {$period / 2.0}]
+dict for {key point} $points {
+  if {$point eq ""} {
+    dict set points $key [on_grid [expr {$period / 2.0}] [lindex $key 2]]
   }
 }
 
-# Input delay is the point and output delay the rest of the cycle, both
-# rounded up, so the two shares of a boundary never exceed the period
-proc delay {points unit port direction} {
-  global period
-  set point [dict get $points [list $unit $port $direction]]
-  return [expr {int(ceil($direction eq "input" ? $point : $period - $point))}]
-}
-
 # Every timed boundary between two units that do not contain each other must
-# leave the receiver an input delay of at least the period minus the driver's
-# share
+# place the receiver's point no earlier than the driver's
 set checked 0
 dict for {driver ends} $boundaries {
   foreach from $ends {
-    lassign $from from_unit from_path from_port from_direction
+    lassign $from from_unit from_path from_port from_direction from_bit
     if {$from_direction ne "output"} {
       continue
     }
     foreach to $ends {
-      lassign $to to_unit to_path to_port to_direction
+      lassign $to to_unit to_path to_port to_direction to_bit
       if {$to_direction ne "input" || [string first "$from_path/" "$to_path/"] == 0
           || [string first "$to_path/" "$from_path/"] == 0} {
         continue
       }
-      set sum [expr {[delay $points $from_unit $from_port output] + [delay $points $to_unit $to_port input]}]
-      if {$sum < $period} {
-        error "$from_unit $from_port and $to_unit $to_port share more than the period ($sum ps of delays)"
+      set from_point [dict get $points [list $from_unit $from_port output $from_bit]]
+      set to_point [dict get $points [list $to_unit $to_port input $to_bit]]
+      if {$to_point < $from_point} {
+        error "$from_unit $from_port\[$from_bit\] at $from_point ps is later than $to_unit $to_port\[$to_bit\] at $to_point ps"
       }
       incr checked
     }
@@ -188,27 +199,67 @@ dict for {driver ends} $boundaries {
 }
 puts "boundaries checked: $checked"
 
-# One line per port, in the order of the units given
+# One line per port, in the order of the units given: the point of a scalar,
+# or runs of bits with one point as msb:lsb point, highest bits first
 set output [open $::env(MLN_BUDGETS) w]
-puts $output "# Port budgets of the layout units in ps, written by make budgets"
-puts $output "# (syn/budgets.tcl) from the whole-core netlist of revision $::env(MLN_REVISION)."
-puts $output "# Generated: do not edit. Inputs get the input delay, outputs the output delay."
+puts $output "# Boundary points of the layout units' port bits in ps, written by make"
+puts $output "# budgets (syn/budgets.tcl) from the whole-core netlist of revision"
+puts $output "# $::env(MLN_REVISION). Generated: do not edit. constraints.sdc turns a"
+puts $output "# point into the port's input or output delay."
 puts $output ""
 puts $output "set mln_budget_revision $::env(MLN_REVISION)"
-puts $output "set mln_port_budgets \{"
+puts $output "set mln_port_points \{"
 set units {}
+set lines 0
 foreach pair $::env(MLN_BUDGET_UNITS) {
   set unit [lindex [split $pair =] 0]
   if {$unit in $units} {
     continue
   }
   lappend units $unit
+  set ports [dict create]
+  dict for {key point} $points {
+    lassign $key key_unit port - bit
+    if {$key_unit eq $unit} {
+      dict set ports $port $bit $point
+    }
+  }
   puts $output "  $unit \{"
-  foreach key [lsort -index 1 [dict keys $points [list $unit *]]] {
-    lassign $key - port direction
-    puts $output [format "    %-32s %5d" $port [delay $points $unit $port $direction]]
+  foreach port [lsort [dict keys $ports]] {
+    set bits [dict get $ports $port]
+    if {[dict exists $bits -1]} {
+      set runs [dict get $bits -1]
+    } else {
+      set runs {}
+      set msb ""
+      foreach bit [lsort -integer -decreasing [dict keys $bits]] {
+        set point [dict get $bits $bit]
+        if {$msb ne "" && $point == $run_point && $bit == $lsb - 1} {
+          set lsb $bit
+          continue
+        }
+        if {$msb ne ""} {
+          lappend runs "$msb:$lsb" $run_point
+        }
+        set msb $bit
+        set lsb $bit
+        set run_point $point
+      }
+      lappend runs "$msb:$lsb" $run_point
+    }
+    if {[llength $runs] <= 8} {
+      puts $output [format "    %-32s \{%s\}" $port $runs]
+    } else {
+      puts $output "    $port \{"
+      for {set index 0} {$index < [llength $runs]} {incr index 12} {
+        puts $output "      [lrange $runs $index [expr {$index + 11}]]"
+      }
+      puts $output "    \}"
+    }
+    incr lines
   }
   puts $output "  \}"
 }
 puts $output "\}"
 close $output
+puts "ports written: $lines"

@@ -1,18 +1,27 @@
 # Timing constraints of mln_core (ASAP7 Liberty units: ps, fF)
 
-# Clock, 400 MHz for core and bus
-create_clock -name clk_i -period 2500 [get_ports clk_i]
-
-# Port budgets
+# Clock and port budgets
+# One clock, 400 MHz, for the core and its bus. The flow reads the period
+# from the line that sets clk_period.
+#
 # The core's ports get 1000 ps on each side from the AXI slave, the L2 snoop
 # source and the interrupt sources, which are registered on clk_i. A layout
-# unit gets the budgets that make budgets wrote into unit_budgets.tcl from the
-# whole-core netlist. There a boundary between two units is placed along the
-# path through it in proportion to the delay on each side, so the driver's
-# output delay and the receiver's input delay add up to at least the period.
-# Every port of either gets one hold budget, so a boundary meets hold when
-# the units on both sides meet theirs.
-set hold_budget 50
+# unit gets its budgets from the boundary points that make budgets wrote into
+# unit_budgets.tcl from the whole-core netlist, one per port bit. A boundary
+# point b is the time after the flops' clock edge at which the driving unit
+# hands a bit to the receiving unit: the receiver's input delay is b and the
+# driver's output delay the rest of the period.
+#
+# A unit's budgets count from the clock at one of its flops, the reference
+# pin, so that after clock-tree synthesis they move with the unit's own
+# insertion delay at each corner, as they would in the core, where the units
+# on both sides of a boundary hang from one balanced tree. Every unit holds
+# its outputs for the hold margin after that clock and every receiver
+# assumes no earlier change, so a boundary meets hold when both units meet
+# theirs and their trees differ by less than what each keeps over it.
+set clk_period 2500
+set hold_margin 20
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set data_inputs [all_inputs -no_clocks]
 set unit [expr {[info exists ::env(MLN_UNIT)] ? $::env(MLN_UNIT) : ""}]
 
@@ -22,6 +31,8 @@ if {$unit eq ""} {
   }
   set_input_delay -clock clk_i -max 1000 $data_inputs
   set_output_delay -clock clk_i -max 1000 [all_outputs]
+  set_input_delay -clock clk_i -min $hold_margin $data_inputs
+  set_output_delay -clock clk_i -min [expr {-$hold_margin}] [all_outputs]
 } else {
   # The flow reads a copy of this file in its results folder, so it names the
   # budget file in MLN_BUDGETS
@@ -31,33 +42,57 @@ if {$unit eq ""} {
     source [file join [file dirname [info script]] unit_budgets.tcl]
   }
   set budget_unit [regsub {_top$} $unit {}]
-  if {![dict exists $mln_port_budgets $budget_unit]} {
+  if {![dict exists $mln_port_points $budget_unit]} {
     error "no port budgets for $budget_unit in unit_budgets.tcl: run make budgets"
   }
-  set budgets [dict get $mln_port_budgets $budget_unit]
-  foreach port [concat $data_inputs [all_outputs]] {
-    set name [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
-    if {![dict exists $budgets $name]} {
-      error "no port budget for $budget_unit $name in unit_budgets.tcl: run make budgets"
+  # The reference pin is the clock pin of the first flop by name. A unit
+  # without flops counts from its clock port.
+  set flop_clocks {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      lappend flop_clocks [get_full_name $pin]
     }
   }
-  dict for {name delay} $budgets {
-    set ports [get_ports -quiet $name]
-    if {[llength $ports] == 0} {
-      set ports [get_ports -quiet "$name\[*\]"]
-    }
-    if {[llength $ports] == 0} {
-      error "unit_budgets.tcl names port $name, which $budget_unit does not have"
-    }
-    if {[get_property [lindex $ports 0] direction] eq "input"} {
-      set_input_delay -clock clk_i -max $delay $ports
+  set reference {}
+  if {[llength $flop_clocks] > 0} {
+    set reference [list -reference_pin [get_pins [lindex [lsort $flop_clocks] 0]]]
+  }
+  # A scalar port has one point, a bus port runs of bits as msb:lsb point
+  set budgeted [dict create]
+  dict for {name runs} [dict get $mln_port_points $budget_unit] {
+    if {[llength $runs] == 1} {
+      set bits [list [list $name $runs]]
     } else {
-      set_output_delay -clock clk_i -max $delay $ports
+      set bits {}
+      foreach {range point} $runs {
+        lassign [split $range :] msb lsb
+        for {set bit $lsb} {$bit <= $msb} {incr bit} {
+          lappend bits [list "$name\[$bit\]" $point]
+        }
+      }
+    }
+    foreach pair $bits {
+      lassign $pair bit_name point
+      set port [get_ports -quiet $bit_name]
+      if {[llength $port] != 1} {
+        error "unit_budgets.tcl names port bit $bit_name, which $budget_unit does not have: run make budgets"
+      }
+      dict set budgeted [get_full_name $port] 1
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay -clock clk_i {*}$reference -max $point $port
+        set_input_delay -clock clk_i {*}$reference -min $hold_margin $port
+      } else {
+        set_output_delay -clock clk_i {*}$reference -max [expr {$clk_period - $point}] $port
+        set_output_delay -clock clk_i {*}$reference -min [expr {-$hold_margin}] $port
+      }
+    }
+  }
+  foreach port [concat $data_inputs [all_outputs]] {
+    if {![dict exists $budgeted [get_full_name $port]]} {
+      error "no port budget for $budget_unit [get_full_name $port] in unit_budgets.tcl: run make budgets"
     }
   }
 }
-set_input_delay -clock clk_i -min $hold_budget $data_inputs
-set_output_delay -clock clk_i -min [expr {-$hold_budget}] [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]

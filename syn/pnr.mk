@@ -19,7 +19,7 @@ PNR_FLOW = TMPDIR=/tmp MLN_TIME_RESET=1 $(MAKE) --no-print-directory -C $(PNR_DI
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) \
   NUM_CORES=$(PNR_JOBS) MLN_UNIT=$(PNR_UNIT) MLN_ABSTRACT_MACROS=1
 
-PNR_SECTIONS := "Routing" "Timing per corner" "Worst setup path: WC" \
+PNR_SECTIONS := "Routing" "Timing per corner" "Clock latency" "Worst setup path: WC" \
   "Worst hold path: BC"
 
 # Synthesis of the unit alone, timed before placement like make synth

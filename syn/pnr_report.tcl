@@ -117,6 +117,16 @@ foreach corner $::env(CORNERS) {
   puts $report [worst_path $corner min]
 }
 
+# The port budgets count from the clock at one flop of the unit, so the
+# spread of the tree's latency is what they do not see
+section "Clock latency"
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 1
+  puts $report "corner $corner"
+  puts $report [sta::redirect_string_end]
+}
+
 section "Result"
 if {[llength $failures] == 0} {
   puts $report "result: pass"

@@ -63,7 +63,8 @@ module mln_tb_axi_assert (
     end
   end
 
-  // No valid or ready of the core while reset is asserted and for two cycles after
+  // No valid or ready of the core while reset is asserted and at the first two
+  // rising edges after its release
   `MLN_ASSERT(reset_quiet, quiet |-> !core_handshake_active, clk_i, reset_settled)
 
   always @(negedge rst_ni) begin
