@@ -687,19 +687,14 @@ serves the core and every layout unit.
        of every core port on ``clk_i`` and take 1,000 ps of the cycle.
    * - Input and output delay, unit ports
      - max from ``syn/unit_budgets.tcl``
-     - A boundary point ``b`` per port bit, an input delay of ``b + L`` and
-       an output delay of ``T - b - L``, so that the driver's and the
-       receiver's shares of a boundary add up to at most 2,500 ps (see Port
-       budgets of the units).
-   * - Clock latency before the clock tree, units only
-     - ``L`` = 150 ps
-     - The insertion delay that the port budgets assume in every unit.
-   * - Hold, unit ports
-     - input min ``L + H``, output min ``-(L + H)``, ``H`` = 20 ps
-     - One value on both sides of a boundary.
-   * - Hold, core ports
+     - A boundary point ``b`` per port bit, an input delay of ``b`` and an
+       output delay of ``T - b``, both from the clock at the unit's
+       reference pin, so that the driver's and the receiver's shares of a
+       boundary add up to at most 2,500 ps (see Port budgets of the units).
+   * - Hold, every port
      - input min 20 ps, output min -20 ps
-     - The core is timed with an ideal clock of no latency.
+     - One value on both sides of a boundary, from the reference pin in a
+       unit and from the clock port in the core.
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 4 fF
      -
@@ -736,9 +731,9 @@ path (``issue_operands``, or the BIU from ``dc_writeback_i`` to
 budgets from the whole-core netlist instead. ``make budgets`` reads the
 netlist that ``make synth`` wrote in ``SYN_DIR`` with the core's SDC and runs
 ``syn/budgets.tcl``. For every bit of every port of every layout-unit
-instance it takes the latest arrival ``a`` and the earliest required time
-``r`` over the loads on the far side of the pin, and places the boundary
-point at
+instance it takes the latest arrival ``a`` at the net's driver and the
+earliest required time ``r`` over the loads on the far side of the pin, and
+places the boundary point at
 
    b = a x T / (a + T - r), with T = 2,500 ps,
 
@@ -761,23 +756,34 @@ the port. Some rules keep the two shares of a boundary within the period.
   port buffer and wire to every port path that synthesis does not see.
 * A core port is a fixed point. An input driven by one gets the core's
   1,000 ps, and an output that drives one gets at most 1,500 ps.
-* A bit with no timed path in the core gets half the cycle.
+* Where one side of a bit has no timed path in the core, the other side
+  keeps the time it needs there, and the point is placed no further from
+  mid-cycle: ``max(a, T / 2)`` for a bit that no timed path leaves, and
+  ``min(r, T / 2)`` for a bit from an untimed driver. A unit synthesized
+  alone may still have a path on the untimed side: ``issue_fp`` alone has
+  one from ``e2_i[1684]`` to ``fpu_div_flush_o``, where the bit's load in
+  the core's netlist has no timed path. A bit with no timed path on either side gets half the cycle.
 
-The script checks every timed boundary bit between two units that do not
-contain each other and stops if the receiver's point is earlier than the
-driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
-cells) it checked 33,095 boundary bits. The file lists a scalar port's point,
+An input bit whose loads have no timed path takes at least the point of its
+driver's output, which other loads of the net may have placed later (609
+bits). The script then checks every timed boundary bit between two units
+that do not contain each other and stops if the receiver's point is earlier
+than the driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
+cells) it checked 37,885 boundary bits. The file lists a scalar port's point,
 and a bus port's runs of bits with one point as ``msb:lsb point``.
 
-``constraints.sdc`` turns a point into the delays. A laid-out unit's flops
-see the clock an insertion delay ``L`` after its clock port, and the budgets
-assume the same ``L`` in every unit. We take ``L`` = 150 ps: the clock-tree
-report of the walk cache's layout gave 140 to 160 ps from the clock port to
-its flops. An input is then given ``b + L`` and an output ``T - b - L``. Before
-the clock tree is built, the ideal clock takes ``L`` as its latency, so the
-unit's flops are timed from the same edge as they are after the tree, whose
-own latency then replaces it. A core port at the unit's edge counts its
-budget from the same flop clock. Two examples from ``syn/unit_budgets.tcl``:
+``constraints.sdc`` turns a point into the delays: an input gets an input
+delay of ``b`` and an output an output delay of ``T - b``. Both count from
+the clock at one flop of the unit, the reference pin (``-reference_pin``,
+the clock pin of the first flop by name). Before the clock tree is built
+that clock is ideal. After it, the port budgets move with the unit's own
+insertion delay at each corner, as they would in the core, where the units
+on both sides of a boundary hang from one balanced tree; in the layout of
+the walk cache (``make pnr PNR_UNIT=mmu_walk_cache``) the clock reached the
+flops after 125 to 151 ps at the slow corner and 64 to 76 ps at the fast
+one, so no single latency fits both. A unit without
+flops counts from its clock port. Two examples from
+``syn/unit_budgets.tcl``:
 
 .. list-table::
    :header-rows: 1
@@ -802,8 +808,7 @@ budget from the same flop clock. Two examples from ``syn/unit_budgets.tcl``:
 The BIU's share in the first row is what is left between its input point and
 its output point (2,200 - 975 ps). The shares add up to 2,450 ps, and the
 grid takes the other 50 ps. In the second row the BIU's output delay is
-2,100 ps (2,500 - 250 - 150), so the flop's clock-to-output and the port
-buffer have 250 ps after the flop's clock edge.
+2,250 ps, which leaves the flop's clock-to-output and the port buffer 250 ps.
 
 The file ``syn/unit_budgets.tcl`` is generated and committed, and names the
 revision whose netlist it came from. ``constraints.sdc`` sources it (from
@@ -816,15 +821,14 @@ again. The budgets follow the netlist they came from, so a path that fails in
 the whole core (as some do on c8ff7e6, see "Timing at 400 MHz for the whole
 core" in the known issues) fails in its units too, each by its share.
 
-Hold uses one margin ``H`` = 20 ps on both sides of every boundary, core
-ports included. A driver holds every output until ``L + H`` after the clock
-port's edge (output delay min ``-(L + H)``), which its flops give by their
+Hold uses one margin of 20 ps on both sides of every boundary, counted from
+the same reference pin. A driver holds every output for 20 ps after its
+clock (output delay min -20 ps), which its flops give by their
 clock-to-output time alone, and a receiver assumes no input changes before
-then (input delay min ``L + H``), so it needs hold buffers only where a path
-is shorter than its flops' hold time less ``H``. If both units meet their
-hold budgets, the boundary meets hold, as long as the two units' clock trees
-differ by less than what each side keeps over its budget. The skew between
-units is left to the clock tree of the chip, which has not been built.
+then (input delay min 20 ps). If both units meet their hold budgets, the
+boundary meets hold, as long as the clock reaches the two units' flops
+within what each side keeps over its budget. The skew between units is left
+to the clock tree of the chip, which has not been built.
 
 The ``make synth-unit`` figures in the synthesis sections below were taken
 under the earlier fixed budgets of 1,000 ps on each side of every port,

@@ -124,7 +124,14 @@ Targets not met
        control (``u_spec/open_q[0]``) and run through the W decision: decode
        -216 ps, FP register state -172 ps, speculation control -146 ps,
        integer register state -80 ps, privilege unit -59 ps and issue -33 ps
-       (implementation document, "Whole-core synthesis of 2272ede").
+       (implementation document, "Whole-core synthesis of 2272ede"). ``make
+       synth`` on revision c8ff7e6 gives -198.1 ps (797,102 cells), from the
+       shadow flag of the issue stage's flush (``u_issue/u_flush.shadow_o``)
+       into decode. The FPU follows at -179.0 ps (from ``u_spec/oldest_q``
+       into the FMA front's partial products), then speculation control
+       -108.3 ps, the FP register state -78.7 ps, the privilege unit -67.5 ps
+       and the integer register state -5.9 ps; the other units have no
+       failing path.
    * - Deferred mispredict to first correct-path fetch within 10 cycles
        when an older replayed load misses again
      - Not met in review row S6 (``review_s6_remiss_redirect``) under both

@@ -53,10 +53,11 @@ proc pin_timing {pin} {
 # signal over, and the net's driver. The arrival is the driver's, and the
 # required time the earliest over the loads on the far side of the pin. The
 # paths through the pin split the cycle in proportion to the delay on each
-# side, so every unit on a path gets the same scale of its own delay. A side
-# with no timed path counts as no delay: a bit that no timed path leaves gets
-# the latest point, and one from an untimed driver the earliest. A core port
-# is a fixed point at its own budget.
+# side, so every unit on a path gets the same scale of its own delay. Where
+# one side has no timed path in the core, the other keeps the time it needs
+# there and the bit is placed no further from mid-cycle: the unit synthesized
+# alone may still have a path on that side. A core port is a fixed point at
+# its own budget.
 proc boundary {pin path direction} {
   global period floor
   set arrival ""
@@ -98,10 +99,16 @@ proc boundary {pin path direction} {
   }
   $pins finish
   set timed [expr {$arrival ne "" || $earliest ne ""}]
-  if {$timed} {
-    set upstream [expr {$arrival eq "" ? 0.0 : max($arrival, 0.0)}]
-    set downstream [expr {$earliest eq "" ? 0.0 : max($period - $earliest, 0.0)}]
+  if {$arrival ne "" && $earliest ne ""} {
+    set upstream [expr {max($arrival, 0.0)}]
+    set downstream [expr {max($period - $earliest, 0.0)}]
     set point [expr {$upstream + $downstream > 0 ? $upstream * $period / ($upstream + $downstream) : $period / 2.0}]
+  } elseif {$arrival ne ""} {
+    set point [expr {max($arrival, $period / 2.0)}]
+  } elseif {$timed} {
+    set point [expr {min($earliest, $period / 2.0)}]
+  }
+  if {$timed} {
     set point [expr {min(max($point, $floor), $period - $floor)}]
   }
   if {$fixed ne ""} {
@@ -109,7 +116,8 @@ proc boundary {pin path direction} {
   } elseif {!$timed} {
     set point [expr {$period / 2.0}]
   }
-  return [list $point $driver [expr {$timed || $fixed ne ""}]]
+  set loose [expr {$direction eq "input" && $fixed eq "" && $arrival ne "" && $earliest eq ""}]
+  return [list $point $driver [expr {$timed || $fixed ne ""}] $loose]
 }
 
 # Point of every port bit over the instances of a unit, on the grid. An input
@@ -131,6 +139,7 @@ foreach cell [get_cells -hierarchical *] {
 }
 set points [dict create]
 set boundaries [dict create]
+set loose [dict create]
 foreach pair $::env(MLN_BUDGET_UNITS) {
   lassign [split $pair =] unit path
   if {![dict exists $hierarchy $path]} {
@@ -146,8 +155,11 @@ foreach pair $::env(MLN_BUDGET_UNITS) {
       continue
     }
     set direction [get_property $pin direction]
-    lassign [boundary $pin $path $direction] point driver timed
+    lassign [boundary $pin $path $direction] point driver timed is_loose
     set key [list $unit $port $direction $bit]
+    if {$is_loose} {
+      dict set loose $key 1
+    }
     if {!$timed} {
       if {![dict exists $points $key]} {
         dict set points $key ""
@@ -173,9 +185,30 @@ dict for {key point} $points {
   }
 }
 
-# Every timed boundary between two units that do not contain each other must
-# place the receiver's point no earlier than the driver's
+# An input bit whose loads have no timed path takes at least the point of
+# its driver's output, which other loads may have placed later. Then every
+# timed boundary between two units that do not contain each other must place
+# the receiver's point no earlier than the driver's.
 set checked 0
+set raised 0
+dict for {driver ends} $boundaries {
+  foreach from $ends {
+    lassign $from from_unit from_path from_port from_direction from_bit
+    if {$from_direction ne "output"} {
+      continue
+    }
+    set from_point [dict get $points [list $from_unit $from_port output $from_bit]]
+    foreach to $ends {
+      lassign $to to_unit to_path to_port to_direction to_bit
+      set to_key [list $to_unit $to_port input $to_bit]
+      if {$to_direction eq "input" && [dict exists $loose $to_key] && [dict get $points $to_key] < $from_point} {
+        dict set points $to_key $from_point
+        incr raised
+      }
+    }
+  }
+}
+puts "input bits raised to their driver's point: $raised"
 dict for {driver ends} $boundaries {
   foreach from $ends {
     lassign $from from_unit from_path from_port from_direction from_bit
