@@ -756,19 +756,22 @@ the port. Some rules keep the two shares of a boundary within the period.
   port buffer and wire to every port path that synthesis does not see.
 * A core port is a fixed point. An input driven by one gets the core's
   1,000 ps, and an output that drives one gets at most 1,500 ps.
-* Where one side of a bit has no timed path in the core, the other side
-  keeps the time it needs there, and the point is placed no further from
-  mid-cycle: ``max(a, T / 2)`` for a bit that no timed path leaves, and
-  ``min(r, T / 2)`` for a bit from an untimed driver. A unit synthesized
-  alone may still have a path on the untimed side: ``issue_fp`` alone has
-  one from ``e2_i[1684]`` to ``fpu_div_flush_o``, where the bit's load in
-  the core's netlist has no timed path. A bit with no timed path on either side gets half the cycle.
+* Where one side of a bit has no timed path in the core, the side with the
+  timed path keeps the time it needs there and the other side gets the
+  rest of the cycle, because the unit synthesized alone may still have a
+  path on that side. An output that no timed path leaves gets the latest
+  point, and an input whose loads no timed path leaves gets its arrival,
+  raised to its driver's output point where other loads of the net placed
+  that later. ``issue_fp`` alone, for example, has a path from
+  ``e2_i[1684]`` to ``fpu_div_flush_o``, where the bit's load in the core's
+  netlist has no timed path, and ``issue`` drives bits of
+  ``exu_issue_entry_o`` that the execution unit does not use. A bit from an
+  untimed driver is placed no later than mid-cycle, ``min(r, T / 2)``, and a
+  bit with no timed path on either side gets half the cycle.
 
-An input bit whose loads have no timed path takes at least the point of its
-driver's output, which other loads of the net may have placed later (609
-bits). The script then checks every timed boundary bit between two units
-that do not contain each other and stops if the receiver's point is earlier
-than the driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
+The script checks every timed boundary bit between two units that do not
+contain each other and stops if the receiver's point is earlier than the
+driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
 cells) it checked 37,885 boundary bits. The file lists a scalar port's point,
 and a bus port's runs of bits with one point as ``msb:lsb point``.
 

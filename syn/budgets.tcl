@@ -53,11 +53,13 @@ proc pin_timing {pin} {
 # signal over, and the net's driver. The arrival is the driver's, and the
 # required time the earliest over the loads on the far side of the pin. The
 # paths through the pin split the cycle in proportion to the delay on each
-# side, so every unit on a path gets the same scale of its own delay. Where
-# one side has no timed path in the core, the other keeps the time it needs
-# there and the bit is placed no further from mid-cycle: the unit synthesized
-# alone may still have a path on that side. A core port is a fixed point at
-# its own budget.
+# side, so every unit on a path gets the same scale of its own delay. An
+# output that no timed path leaves gets the latest point, and an input whose
+# loads no timed path leaves gets its arrival, raised below to its driver's
+# output point: the side with no timed path in the core gets the rest of the
+# cycle, since the unit synthesized alone may still have a path there. A bit
+# from an untimed driver is placed no later than mid-cycle. A core port is a
+# fixed point at its own budget.
 proc boundary {pin path direction} {
   global period floor
   set arrival ""
@@ -104,7 +106,7 @@ proc boundary {pin path direction} {
     set downstream [expr {max($period - $earliest, 0.0)}]
     set point [expr {$upstream + $downstream > 0 ? $upstream * $period / ($upstream + $downstream) : $period / 2.0}]
   } elseif {$arrival ne ""} {
-    set point [expr {max($arrival, $period / 2.0)}]
+    set point [expr {$direction eq "output" ? $period : $arrival}]
   } elseif {$timed} {
     set point [expr {min($earliest, $period / 2.0)}]
   }
