@@ -739,7 +739,7 @@ places the boundary point at
 
 so that the cycle is split in proportion to the delay on each side, and every
 unit on a path gets the same scale of its own delay. The point is the time
-after the flops' clock edge at which the driver hands the bit over: the
+after the flops' clock edge at which the driver hands the bit over, so the
 driver gets ``b`` from its flops to the port and the receiver ``T - b`` from
 the port to its flops.
 
@@ -748,7 +748,7 @@ keeps the time that its own paths need and is not held to the latest bit of
 the port. Some rules keep the two shares of a boundary within the period.
 
 * Points are kept on a 25 ps grid, an input's rounded up and an output's
-  rounded down, so the receiver's point is never earlier than the driver's.
+  rounded down, which keeps the order of the two points of a boundary.
 * A unit with several instances (``pmp``, the register-state slices) takes,
   per bit, the latest point of an input and the earliest of an output over
   them, and ``<unit>_top`` takes the ports of ``<unit>``.
@@ -756,37 +756,37 @@ the port. Some rules keep the two shares of a boundary within the period.
   port buffer and wire to every port path that synthesis does not see.
 * A core port is a fixed point. An input driven by one gets the core's
   1,000 ps, and an output that drives one gets at most 1,500 ps.
-* Where one side of a bit has no timed path in the core, the side with the
-  timed path keeps the time it needs there and the other side gets the
-  rest of the cycle, because the unit synthesized alone may still have a
-  path on that side. An output that no timed path leaves gets the latest
-  point, and an input whose loads no timed path leaves gets its arrival,
-  raised to its driver's output point where other loads of the net placed
-  that later. ``issue_fp`` alone, for example, has a path from
-  ``e2_i[1684]`` to ``fpu_div_flush_o``, where the bit's load in the core's
-  netlist has no timed path, and ``issue`` drives bits of
+* Where one side of a bit has no timed path in the core, the other side
+  keeps the time it needs there, because the unit synthesized alone may
+  still have a path on the untimed side. An output that no timed path
+  leaves gets the latest point. An input whose loads no timed path leaves
+  gets its arrival, raised to its driver's output point where other loads
+  of the net placed that later. ``issue_fp`` alone, for example, has a path
+  from ``e2_i[1684]`` to ``fpu_div_flush_o``, where the bit's load in the
+  core's netlist has no timed path, and ``issue`` drives bits of
   ``exu_issue_entry_o`` that the execution unit does not use. A bit from an
-  untimed driver is placed no later than mid-cycle, ``min(r, T / 2)``, and a
-  bit with no timed path on either side gets half the cycle.
+  untimed driver is placed at ``min(r, T / 2)``, and a bit with no timed
+  path on either side in any instance gets half the cycle.
 
-The script checks every timed boundary bit between two units that do not
-contain each other and stops if the receiver's point is earlier than the
-driver's. On the synthesis of revision c8ff7e6 (``make synth``, 797,102
-cells) it checked 37,885 boundary bits. The file lists a scalar port's point,
+The script checks every boundary bit between two units that do not contain
+each other and stops if the receiver's point is earlier than the driver's.
+On the synthesis of revision c8ff7e6 (``make synth``, 797,102 cells) it
+checked 39,078 boundary bits. Two output bits wired back to an input of
+their own unit are counted and not checked. The file lists a scalar port's point,
 and a bus port's runs of bits with one point as ``msb:lsb point``.
 
-``constraints.sdc`` turns a point into the delays: an input gets an input
-delay of ``b`` and an output an output delay of ``T - b``. Both count from
-the clock at one flop of the unit, the reference pin (``-reference_pin``,
-the clock pin of the first flop by name). Before the clock tree is built
-that clock is ideal. After it, the port budgets move with the unit's own
-insertion delay at each corner, as they would in the core, where the units
-on both sides of a boundary hang from one balanced tree; in the layout of
-the walk cache (``make pnr PNR_UNIT=mmu_walk_cache``) the clock reached the
-flops after 125 to 151 ps at the slow corner and 64 to 76 ps at the fast
-one, so no single latency fits both. A unit without
-flops counts from its clock port. Two examples from
-``syn/unit_budgets.tcl``:
+``constraints.sdc`` gives an input the input delay ``b`` and an output the
+output delay ``T - b``. Both count from the clock at one flop of the unit,
+the reference pin (``-reference_pin`` on the clock pin of the first flip-flop
+by name). Before the clock tree is built that clock is ideal. After it, the
+port budgets move with the unit's own insertion delay at each corner, as they
+would in the core, where the units on both sides of a boundary hang from one
+balanced tree. In the layout of the walk cache (``make pnr
+PNR_UNIT=mmu_walk_cache``) the clock reached the flops after 125 to 151 ps at
+the slow corner and 64 to 76 ps at the fast one, so no single latency would
+fit both corners. A unit without flops (``pmp``, which has no clock port)
+counts from the ideal clock edge. Two examples from ``syn/unit_budgets.tcl``
+follow.
 
 .. list-table::
    :header-rows: 1
@@ -824,12 +824,11 @@ again. The budgets follow the netlist they came from, so a path that fails in
 the whole core (as some do on c8ff7e6, see "Timing at 400 MHz for the whole
 core" in the known issues) fails in its units too, each by its share.
 
-Hold uses one margin of 20 ps on both sides of every boundary, counted from
-the same reference pin. A driver holds every output for 20 ps after its
-clock (output delay min -20 ps), which its flops give by their
-clock-to-output time alone, and a receiver assumes no input changes before
-then (input delay min 20 ps). If both units meet their hold budgets, the
-boundary meets hold, as long as the clock reaches the two units' flops
+Hold uses one margin on both sides of every boundary, counted from the same
+reference pin. A driver holds every output for 20 ps after its clock, which
+its flops give by their clock-to-output time alone, and a receiver assumes
+no input changes before then. If both units meet their hold budgets, the
+boundary meets hold as long as the clock reaches the flops of the two units
 within what each side keeps over its budget. The skew between units is left
 to the clock tree of the chip, which has not been built.
 

@@ -49,17 +49,10 @@ proc pin_timing {pin} {
   return $timing_cache($name)
 }
 
-# Boundary point of one pin bit, the time at which the driving side hands the
-# signal over, and the net's driver. The arrival is the driver's, and the
-# required time the earliest over the loads on the far side of the pin. The
-# paths through the pin split the cycle in proportion to the delay on each
-# side, so every unit on a path gets the same scale of its own delay. An
-# output that no timed path leaves gets the latest point, and an input whose
-# loads no timed path leaves gets its arrival, raised below to its driver's
-# output point: the side with no timed path in the core gets the rest of the
-# cycle, since the unit synthesized alone may still have a path there. A bit
-# from an untimed driver is placed no later than mid-cycle. A core port is a
-# fixed point at its own budget.
+# Boundary point of one pin bit and the net's driver. The cycle is split in
+# proportion to the delay on each side of the pin. A side with no timed path
+# in the core gets what the other side leaves, because the unit alone may
+# still have a path there.
 proc boundary {pin path direction} {
   global period floor
   set arrival ""
@@ -118,21 +111,19 @@ proc boundary {pin path direction} {
   } elseif {!$timed} {
     set point [expr {$period / 2.0}]
   }
-  set loose [expr {$direction eq "input" && $fixed eq "" && $arrival ne "" && $earliest eq ""}]
+  set loose [expr {$direction eq "input" && $fixed eq "" && $earliest eq ""}]
   return [list $point $driver [expr {$timed || $fixed ne ""}] $loose]
 }
 
-# Point of every port bit over the instances of a unit, on the grid. An input
-# bit takes its latest point and an output bit its earliest, so that the
-# receiver's share and the driver's share of a boundary never overlap. A bit
-# with no timed path in any instance gets half the cycle. A scalar port is
-# bit -1.
+# Inputs round up and outputs down
 proc on_grid {point direction} {
   global grid
   set steps [expr {$point / $grid}]
   return [expr {$grid * int($direction eq "input" ? ceil($steps) : floor($steps))}]
 }
 
+# Points per unit and bit (a scalar port is bit -1). Over several instances
+# an input takes the latest point and an output the earliest.
 set hierarchy [dict create]
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
@@ -162,6 +153,9 @@ foreach pair $::env(MLN_BUDGET_UNITS) {
     if {$is_loose} {
       dict set loose $key 1
     }
+    if {$driver ne ""} {
+      dict lappend boundaries $driver [list $unit $path $port $direction $bit]
+    }
     if {!$timed} {
       if {![dict exists $points $key]} {
         dict set points $key ""
@@ -176,9 +170,6 @@ foreach pair $::env(MLN_BUDGET_UNITS) {
     } else {
       dict set points $key [expr {min([dict get $points $key], $point)}]
     }
-    if {$driver ne ""} {
-      dict lappend boundaries $driver [list $unit $path $port $direction $bit]
-    }
   }
 }
 dict for {key point} $points {
@@ -187,11 +178,12 @@ dict for {key point} $points {
   }
 }
 
-# An input bit whose loads have no timed path takes at least the point of
-# its driver's output, which other loads may have placed later. Then every
-# timed boundary between two units that do not contain each other must place
-# the receiver's point no earlier than the driver's.
+# An input bit whose loads have no timed path takes its driver's point
+# where other loads of the net placed that later. Then no receiver may have
+# an earlier point than its driver across two units. A unit's output wired
+# back to its own input is counted, not checked.
 set checked 0
+set looped 0
 set raised 0
 dict for {driver ends} $boundaries {
   foreach from $ends {
@@ -219,8 +211,14 @@ dict for {driver ends} $boundaries {
     }
     foreach to $ends {
       lassign $to to_unit to_path to_port to_direction to_bit
-      if {$to_direction ne "input" || [string first "$from_path/" "$to_path/"] == 0
-          || [string first "$to_path/" "$from_path/"] == 0} {
+      if {$to_direction ne "input"} {
+        continue
+      }
+      if {$to_path eq $from_path} {
+        incr looped
+        continue
+      }
+      if {[string first "$from_path/" "$to_path/"] == 0 || [string first "$to_path/" "$from_path/"] == 0} {
         continue
       }
       set from_point [dict get $points [list $from_unit $from_port output $from_bit]]
@@ -233,6 +231,7 @@ dict for {driver ends} $boundaries {
   }
 }
 puts "boundaries checked: $checked"
+puts "outputs wired back to their own unit, not checked: $looped"
 
 # One line per port, in the order of the units given: the point of a scalar,
 # or runs of bits with one point as msb:lsb point, highest bits first

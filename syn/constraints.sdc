@@ -1,24 +1,15 @@
 # Timing constraints of mln_core (ASAP7 Liberty units: ps, fF)
 
 # Clock and port budgets
-# One clock, 400 MHz, for the core and its bus. The flow reads the period
-# from the line that sets clk_period.
+# The flow reads the period from the line that sets clk_period. The core's
+# ports get 1000 ps on each side from the AXI slave, the L2 snoop source and
+# the interrupt sources, which register them on clk_i.
 #
-# The core's ports get 1000 ps on each side from the AXI slave, the L2 snoop
-# source and the interrupt sources, which are registered on clk_i. A layout
-# unit gets its budgets from the boundary points that make budgets wrote into
-# unit_budgets.tcl from the whole-core netlist, one per port bit. A boundary
-# point b is the time after the flops' clock edge at which the driving unit
-# hands a bit to the receiving unit: the receiver's input delay is b and the
-# driver's output delay the rest of the period.
-#
-# A unit's budgets count from the clock at one of its flops, the reference
-# pin, so that after clock-tree synthesis they move with the unit's own
-# insertion delay at each corner, as they would in the core, where the units
-# on both sides of a boundary hang from one balanced tree. Every unit holds
-# its outputs for the hold margin after that clock and every receiver
-# assumes no earlier change, so a boundary meets hold when both units meet
-# theirs and their trees differ by less than what each keeps over it.
+# A layout unit takes a boundary point b per port bit from unit_budgets.tcl
+# (make budgets), with an input delay of b and an output delay of the rest of
+# the period. Both count from the clock at one of the unit's flops, so after
+# clock-tree synthesis they move with the unit's own insertion delay at each
+# corner. One hold margin serves both sides of every boundary.
 set clk_period 2500
 set hold_margin 20
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
@@ -45,8 +36,7 @@ if {$unit eq ""} {
   if {![dict exists $mln_port_points $budget_unit]} {
     error "no port budgets for $budget_unit in unit_budgets.tcl: run make budgets"
   }
-  # The reference pin is the clock pin of the first flop by name. A unit
-  # without flops counts from its clock port.
+  # Reference pin, the clock pin of the first flop by name
   set flop_clocks {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
     if {[string match *DFF* [get_property [get_cells -of_objects $pin] ref_name]]} {
