@@ -273,6 +273,9 @@ extracts parasitics with the platform's OpenRCX rules and writes
    * - ``Timing per corner``
      - Worst and total negative setup and hold slack, and the failing
        endpoints, at the slow (``WC``) and fast (``BC``) corners.
+   * - ``Clock latency``
+     - The least and greatest latency from the clock port to the unit's
+       flops at each corner, whose spread the port budgets do not see.
    * - ``Worst setup path``, ``Worst hold path``
      - The worst path of each kind at each corner in full.
    * - ``Result``
@@ -293,97 +296,20 @@ same ``PNR_DIR`` and writes its LEF and a Liberty timing model per corner.
 stops before the flow starts if an abstract is missing. No top level has been
 laid out yet, so this path through the flow has not been run.
 
-Layout of the bus interface
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Fill buffers of the bus interface
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr PNR_UNIT=biu NUM_CORES=2`` laid out ``mln_biu`` (18,452 cells after
-synthesis, 54,256 instances after placement with buffers, tap and fill
-cells). Every net is routed and the router reports no violation, but the unit
-fails setup at the slow corner by 3 ps on one path from input to output,
-``dc_fill_req_i`` to ``dc_fill_req_ready_o``. That path is combinational
-through the BIU's read-request arbitration, and the SDC of that run left it
-500 ps between two fixed port budgets of 1,000 ps. Hold is met at both corners.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 18 18 18 18
-
-   * - Corner
-     - Setup WNS (ps)
-     - Setup TNS (ps)
-     - Failing setup endpoints
-     - Worst hold slack (ps)
-   * - Slow (``WC``)
-     - -3.3
-     - -3.3
-     - 1
-     - 35.9
-   * - Fast (``BC``)
-     - 267.8
-     - 0
-     - 0
-     - 36.4
-
-The run took 3 hours 7 minutes on two threads, 2 hours 32 minutes of it in
-detailed routing, which needed four iterations and peaked at 6.8 GB of
-memory. Global routing took 22 minutes and everything before it 10 minutes.
-
-That layout was of the earlier RTL. The fill requests of both caches now
-enter two-entry buffers in ``mln_biu`` whose ready is the negation of the full
-flag, so ``dc_fill_req_ready_o`` and ``ic_fill_req_ready_o`` come from flops
-and the paths from the requests to their readies are gone. Two entries let a
-request in every cycle while the read path takes one out, so the throughput is
-unchanged, and a fill waits one more cycle before AR. A write-back whose line
-matches a fill in either buffer is held back like one behind the AR register.
-Uncached read requests still get their ready from the arbitration in the same
-cycle.
-
-The I-cache buffer was checked with ``make tb-run`` on the large build under
-all three policies: ``smoke``, ``fence_i_smc``, ``fe_smc_alias``,
-``fetch_loop``, ``io_uncached``, ``dcache_evict_reread``, ``lrsc_snooped``,
-``kernel_dram_loads`` and ``mem_writeback_256k``, each with fixed latency
-(seed 1) and with random latency and 20 snoops per 1,000 cycles (seed 3), and
-``smoke`` and ``io_uncached`` with a reset at cycle 700 (seed 4). All 60 runs
-pass.
-
-``make synth-unit PNR_UNIT=biu`` on this revision gives 18,732 cells and
-3,070 flops. ``ic_fill_req_ready_o`` now comes from the buffer's count flop
-with 1,296 ps of slack. The worst paths are ``dc_writeback_i`` to
-``dc_writeback_ready_o`` (161 ps, 5 ps less than before the I-cache buffer's
-line compares joined it) and the AXI response to ``dc_uncached_req_ready_o``
-(225 ps). Flop-to-flop paths keep 1,804 ps.
-
-``make pnr PNR_UNIT=biu NUM_CORES=2`` was started on this revision.
-Synthesis gave 18,732 cells (2,678 um\ :sup:`2`), and after clock-tree
-synthesis the design area was 3,140 um\ :sup:`2` at 47% utilization. These
-are the flow's own reports before detailed routing, with parasitics estimated
-from placement or from the global routes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24 24
-
-   * - Stage
-     - Worst setup slack (ps)
-     - Failing setup endpoints
-     - Hold violations
-   * - After clock-tree synthesis
-     - 62.6
-     - 0
-     - 0
-   * - After global routing
-     - 48.7
-     - 0
-     - 0
-
-In both the worst setup path is ``dc_writeback_i`` to
-``dc_writeback_ready_o``. It runs combinationally from the request through the
-line compares against the AR register and both fill buffers, and gets the
-500 ps that the fixed port budgets of that run left, so it is the path to watch in detailed
-routing. Global routing took 58 minutes on a loaded machine. The layout had
-not finished detailed routing when these figures were taken, so there is no
-routed result, router violation count or report from ``syn/pnr_report.tcl``
-for this revision yet.
+The fill requests of both caches enter two-entry buffers in ``mln_biu``
+whose ready is the negation of the full flag, so ``dc_fill_req_ready_o`` and
+``ic_fill_req_ready_o`` come from flops and no path runs from a request to
+its ready. Two entries let a request in every cycle while the read path takes
+one out, so the throughput is that of a single register, and a fill waits one
+more cycle before AR. A write-back whose line matches a fill in either buffer
+is held back like one behind the AR register. Uncached read requests still
+get their ready from the arbitration in the same cycle, and
+``dc_writeback_i`` to ``dc_writeback_ready_o`` stays combinational through
+the line compares against the AR register and both fill buffers. The BIU's
+layout is in Layout results.
 
 RAM macros
 ----------
@@ -836,6 +762,294 @@ The ``make synth-unit`` figures in the synthesis sections below were taken
 under the earlier fixed budgets of 1,000 ps on each side of every port,
 where an input-to-output path got 500 ps, except those of "Unit timing under
 the port budgets".
+
+Unit timing under the port budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit PNR_UNIT=<unit>`` on all 42 layout units, under the
+budgets of the committed ``syn/unit_budgets.tcl``, gives the table below
+(revisions e938260 to dea5a80, whose budgets, SDC and RTL are the same for
+each unit). Flop-to-flop paths meet in every unit. 22 units miss from their
+inputs or to their outputs. The misses are of three kinds.
+
+* Paths that fail in the whole core fail in their units by their share. The
+  multiply-add front (-146.2 ps, -179.0 ps in the core), decode and
+  speculation control are of this kind.
+* A path from input to output can get less than it needs where the unit
+  synthesized alone has a path that the core's netlist does not time the
+  same way. In the core, ``fpu_div_flush_o`` of ``issue_fp`` arrives at
+  1,331 ps, before ``rd_write_i[1]`` at 1,381 ps, so the core has no timed
+  path between the two, but the unit alone does (-329.2 ps). The read ports
+  of the register-state slices (-159.2 ps FP, -34.9 ps integer) are paths of
+  this kind too, between an address point and a data point that other
+  paths placed.
+* The 2,250 ps clamp takes time from a path through a unit near the end of
+  the cycle. ``debug_entry_i`` to ``trace_retire_o[461]`` of ``issue`` takes
+  266 ps in the core and gets 50 ps between its points (-227.6 ps).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 11 11 11 40
+
+   * - Unit
+     - Cells
+     - Flop to flop (ps)
+     - From inputs (ps)
+     - To outputs (ps)
+     - Worst failing path
+   * - ``fetch``
+     - 39,062
+     - 937.2
+     - 62.3
+     - 62.3
+     -
+   * - ``icache``
+     - 56,503
+     - 1242.6
+     - 93.9
+     - 106.7
+     -
+   * - ``icache_top``
+     - 34,646
+     - 1603.9
+     - 121.5
+     - 87.9
+     -
+   * - ``pmp``
+     - 22,157
+     - none
+     - 76.3
+     - 76.3
+     -
+   * - ``decode``
+     - 11,923
+     - 1907.6
+     - -50.4
+     - -27.5
+     - ``issue_take_i[0]`` to ``issue_uop_o[164]/D``
+   * - ``issue``
+     - 55,129
+     - 49.9
+     - -227.6
+     - -227.6
+     - ``debug_entry_i`` to ``trace_retire_o[461]``
+   * - ``issue_top``
+     - 33,937
+     - 1723.4
+     - -227.6
+     - -227.6
+     - ``debug_entry_i`` to ``trace_retire_o[461]``
+   * - ``issue_fp``
+     - 6,054
+     - 1848.7
+     - -329.2
+     - -329.2
+     - ``rd_write_i[1]`` to ``fpu_div_flush_o``
+   * - ``issue_retire``
+     - 7,673
+     - 1811.5
+     - -154.6
+     - -154.6
+     - ``w_i[1911]`` to ``csr_req_o[0]``
+   * - ``issue_operands``
+     - 7,572
+     - none
+     - -40.8
+     - -40.8
+     - ``div_completing_i`` to ``fpu_ready_o[1]``
+   * - ``exu``
+     - 51,004
+     - 1222.6
+     - 37.5
+     - 112.5
+     -
+   * - ``exu_top``
+     - 22,177
+     - 1238.5
+     - 81.0
+     - 262.9
+     -
+   * - ``exu_multiplier``
+     - 25,379
+     - 1738.8
+     - 271.6
+     - 822.6
+     -
+   * - ``exu_divider``
+     - 6,648
+     - 1469.8
+     - -48.2
+     - 112.5
+     - ``flush_i`` to ``dividend_q[11]/D``
+   * - ``regstate_int``
+     - 95,837
+     - 1749.4
+     - -79.5
+     - -79.5
+     - ``read_addr_i[1]`` to ``read_data_o[30]``
+   * - ``regstate_int_control``
+     - 8,469
+     - 2066.7
+     - 7.5
+     - 7.6
+     -
+   * - ``regstate_int_slice``
+     - 21,930
+     - 2226.8
+     - -34.9
+     - -34.9
+     - ``read_addr_i[1]`` to ``read_data_o[0]``
+   * - ``regstate_fp``
+     - 76,586
+     - 1800.4
+     - -107.1
+     - -107.1
+     - ``read_addr_i[5]`` to ``read_data_o[102]``
+   * - ``regstate_fp_control``
+     - 5,500
+     - 2120.0
+     - -11.6
+     - -11.6
+     - ``merge_tag_i[1]`` to ``cpf_merge_select_o[0]``
+   * - ``regstate_fp_slice``
+     - 17,785
+     - 2310.4
+     - -159.2
+     - -159.2
+     - ``read_addr_i[10]`` to ``read_data_o[45]``
+   * - ``fpu_top``
+     - 2,875
+     - 2152.4
+     - -15.4
+     - -15.4
+     - ``div_flush_i`` to ``div_rsp_valid_o``
+   * - ``fpu_fma_front``
+     - 31,996
+     - 2303.7
+     - -146.2
+     - 140.5
+     - ``req_i[123]`` to ``partial_o[320]/D``
+   * - ``fpu_fma_back``
+     - 16,386
+     - 1010.5
+     - 161.7
+     - 140.4
+     -
+   * - ``fpu_divsqrt``
+     - 8,373
+     - 1108.5
+     - 126.0
+     - 119.5
+     -
+   * - ``fpu_to_int``
+     - 3,039
+     - 1655.1
+     - 24.6
+     - 1266.3
+     -
+   * - ``spec``
+     - 36,224
+     - 307.4
+     - -89.4
+     - -89.4
+     - ``branch_fail_i[0]`` to ``fail_redirect_o[0]``
+   * - ``lsu``
+     - 194,692
+     - 313.6
+     - 142.1
+     - 1.1
+     -
+   * - ``lsu_top``
+     - 5,414
+     - 1786.7
+     - 249.7
+     - 13.9
+     -
+   * - ``lsu_pipe``
+     - 14,438
+     - 1290.4
+     - -54.5
+     - -54.5
+     - ``exec_hold_i`` to ``sq_write_o``
+   * - ``lsu_sq``
+     - 42,791
+     - 1424.7
+     - -34.8
+     - -34.8
+     - ``bypass_valid_i`` to ``search_o[9]``
+   * - ``lsu_sq_data``
+     - 33,424
+     - 2270.4
+     - 108.6
+     - 157.2
+     -
+   * - ``lsu_mshr``
+     - 26,910
+     - 1798.5
+     - 47.6
+     - 47.6
+     -
+   * - ``lsu_dcache``
+     - 24,606
+     - 1103.7
+     - -8.5
+     - -8.5
+     - ``seq_low_req_i`` to ``seq_grant_o``
+   * - ``lsu_marks``
+     - 16,375
+     - 2277.6
+     - -4.2
+     - -4.2
+     - ``probe_epochs_i[0]`` to ``probe_alias_o``
+   * - ``lsu_seq``
+     - 8,367
+     - 1661.1
+     - -94.8
+     - -94.8
+     - ``full_valid_i`` to ``high_req_o``
+   * - ``mmu_top``
+     - 151
+     - none
+     - none
+     - none
+     -
+   * - ``mmu_dtlb``
+     - 18,588
+     - 1532.8
+     - 46.5
+     - 100.4
+     -
+   * - ``mmu_l2tlb``
+     - 15,435
+     - 1239.1
+     - 119.0
+     - 800.7
+     -
+   * - ``mmu_walker``
+     - 20,432
+     - 1483.3
+     - -15.8
+     - -15.8
+     - ``flush_valid_i`` to ``instr_rsp_valid_o``
+   * - ``mmu_walk_cache``
+     - 3,836
+     - 1880.7
+     - 96.1
+     - 531.9
+     -
+   * - ``priv``
+     - 26,614
+     - 1575.7
+     - -43.8
+     - -54.3
+     - ``u_status.priv_o[1]/QN`` to ``csr_ctx_o[738]``
+   * - ``biu``
+     - 19,776
+     - 1826.0
+     - 239.5
+     - 131.9
+     -
+
 
 Synthesis of the front end and the MMU
 --------------------------------------
@@ -4380,31 +4594,15 @@ Paths from the inputs
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts in the tables below were made under the earlier fixed budgets
-of 1,000 ps on each side of every port, which do not add up to the cycle, so
-they do not show that a unit meets its share of the current budgets (see
-Port budgets of the units). Under the current budgets ``make pnr
-PNR_UNIT=biu PNR_DIR=/work/layout/biu PNR_JOBS=2`` on revision c3cda2e
-stopped in clock-tree synthesis. Hold repair reached the flow's buffer limit
-after 4,557 buffers, with 3,237 endpoints failing hold (worst -114 ps, at the
-write buffer's data flops from ``dc_writeback_i``), and setup after the
-clock tree was -131 ps on the registered output ``ic_fill_beat_valid_o``,
-whose share is the 250 ps floor. No other unit has been laid out under the
-current budgets to the end.
-
-``make pnr-table PNR_TABLE_UNITS="biu mmu_walk_cache fpu_to_int fpu_divsqrt"``
-gives one row per unit from the flow's own reports (``syn/pnr_table.py`` reads
+The units below were laid out under the per-bit port budgets of
+``syn/unit_budgets.tcl`` with ``make pnr PNR_UNIT=<unit>
+PNR_DIR=<folder> PNR_JOBS=<n>``, one folder per unit, from revisions
+e938260 to dea5a80. The budgets, the SDC and the RTL of each of these units
+are the same in all of them. Other layouts and syntheses shared the machine
+during every run. The table is ``make pnr-table`` on each folder, which reads
 the report that ``make pnr`` writes, the flow's metrics and the run time and
-peak memory that each step logs). Every unit was laid out with ``make pnr
-PNR_JOBS=2``. The BIU and the walk cache come from the RTL of the main line
-before the registered flush, which changes neither unit, and the two FPU
-sub-units from revision b0c8179, whose FPU is the current one. Other layouts
-and builds shared the machine during every run. Every net is routed, the
-router reports no violation, and setup and hold are met at both corners, so
-every unit listed passes. The BIU's worst setup path is still
-``dc_writeback_i`` to ``dc_writeback_ready_o`` (+43.3 ps), a path from input
-to output through its write-back arbitration. Cells count every instance of
-the routed database, with buffers, tap and fill cells.
+peak memory that each step logs. Cells count every instance of the routed
+database, with buffers, tap and fill cells.
 
 .. list-table::
    :header-rows: 1
@@ -4422,107 +4620,62 @@ the routed database, with buffers, tap and fill cells.
      - Unrouted
      - Run time (min)
      - Peak memory (GB)
-   * - biu
-     - 58036
-     - 3107
-     - 0.47
-     - 43.3
-     - 41.7
-     - 291.4
-     - 36.2
-     - 0
-     - 0
-     - 171
-     - 6.8
    * - mmu_walk_cache
-     - 10433
-     - 549
+     - 10427
+     - 552
      - 0.42
-     - 792.6
-     - 12.3
-     - 1176.8
-     - 42.2
+     - 31.0
+     - 21.7
+     - 169.2
+     - 19.2
      - 0
      - 0
-     - 24
+     - 22
      - 1.9
-   * - fpu_to_int
-     - 7580
-     - 371
-     - 0.41
-     - 279.5
-     - 37.0
-     - 975.9
-     - 48.9
-     - 0
-     - 0
-     - 25
-     - 1.7
    * - fpu_divsqrt
-     - 19952
-     - 961
+     - 19884
+     - 955
      - 0.41
-     - 304.0
-     - 25.9
-     - 1279.7
-     - 44.0
+     - 50.9
+     - 21.5
+     - 175.9
+     - 17.0
      - 0
      - 0
-     - 102
-     - 3.4
-   * - mmu_l2tlb
-     - 54835
-     - 6279
-     - 0.41
-     - 58.9
-     - 71.1
-     - 747.3
-     - 15.8
+     - 49
+     - 2.9
+   * - fpu_to_int
+     - 8005
+     - 407
+     - 0.45
+     - -20.7
+     - 71.7
+     - 202.8
+     - 43.5
      - 0
      - 0
-     - 184
-     - 7.0
+     - 22
+     - 1.8
 
-``regstate_int_slice`` stopped in detailed routing once, at 6.5 GB, when
-the machine ran out of memory. A second run from revision b0c8179 routed it
-in 233 minutes (the row below, from ``make pnr-table``) with every net
-routed and no router violation, but it misses setup at the slow corner by
-7.8 ps on 11 endpoints. Its worst path is the read port from
-``read_addr_i`` to ``read_data_o``, an input-to-output path through the
-slice's read multiplexer that lies wholly between the two port budgets, so
-the slice fails. The unit was not changed since that revision. ``mmu_l2tlb``
-was laid out from revision d7166b0 and passes, with its worst setup path at
-the slow corner from the hit-set flops to ``hit_entry_o`` (+58.9 ps).
-``pmp`` has not finished a run.
+Every net of these units is routed and the router reports no violation.
+The walk cache and the divider and square root meet setup and hold at both
+corners. The clock reached the walk cache's flops after 125 to 151 ps at the slow
+corner and 64 to 76 ps at the fast one, and the divider's and square root's
+after 111 to 138 ps and 62 to 76 ps.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 8 8 8 8 8 8 8 6 7 7 8
+``fpu_to_int`` misses setup at the slow corner by 20.7 ps on one endpoint,
+from ``req_i[171]`` (boundary point 1,525 ps) to ``s1_q[0]``, a chain of 35
+cells in the first stage, which
+``make synth-unit`` gave 24.6 ps of slack before placement. The input's
+delay counts from the reference pin, whose clock arrives 7.7 ps after that
+of ``s1_q[0]``. A second run with the flow's ABC speed script for this unit
+alone (``ABC_AREA=0`` on the make command line) made the miss worse,
+-89.1 ps on the same endpoint with 6,495 cells, so the area script stays.
 
-   * - Unit
-     - Cells
-     - Area (um2)
-     - Utilization
-     - Setup WC (ps)
-     - Hold WC (ps)
-     - Setup BC (ps)
-     - Hold BC (ps)
-     - DRC
-     - Unrouted
-     - Run time (min)
-     - Peak memory (GB)
-   * - regstate_int_slice
-     - 54434
-     - 2861
-     - 0.42
-     - -7.8
-     - 34.0
-     - 236.7
-     - 44.9
-     - 0
-     - 0
-     - 233
-     - 6.9
+The layouts of ``biu``, ``mmu_l2tlb`` and ``regstate_int_slice`` under these
+budgets were started and had not finished, so they have no row. The top
+levels of the split units and the other units and sub-units have not been
+laid out, and neither the flow's finish stage, DRC nor LVS has been run.
 
 Synthesis after the registered flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -22,46 +22,42 @@ Features not yet built
        "Cost").
    * - Top levels of split units are not laid out
      - Every layout unit is under 40,000 cells after ``make synth-unit``,
-       the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,880). The whole-unit targets
+       the largest now being ``icache_top`` at 34,646 (``issue_top`` 33,937). The whole-unit targets
        (``issue``, ``exu``, ``icache``, ``lsu``, ``regstate_int``,
        ``regstate_fp``) still lay out the whole unit. No ``<unit>_top``
        has been laid out, and neither ``make abstract`` nor the layout of
        a top level with its sub-units as macros has been run.
    * - Port budgets of the units
-     - The budgets come from the whole-core netlist of revision d0953a9
+     - The budgets come from the whole-core netlist of revision c8ff7e6
        (``make budgets``, implementation document, "Port budgets of the
-       units") and add up to at most the cycle on all 33,094 timed
-       boundaries. Three weaknesses showed in the first runs. A bus port
-       takes its worst bit, and a packed struct mixes early and late
-       fields, so the latest field sets the input delay of the whole port
-       and early fields with long paths behind them miss. ``make
-       synth-unit`` misses from the inputs by up to -2,099 ps (``issue``),
-       -1,802 ps (``lsu_pipe``), -1,559 ps (``mmu_walker``) and -1,471 ps
-       (``issue_fp``), against at most -281 ps in the whole core, so most
-       of these misses come from the bus rule and not from the logic.
-       Budgets per bit range would remove them. The clock tree's insertion
-       delay is not in the budgets, so a registered output with a share
-       near the 250 ps floor misses after clock-tree synthesis (BIU
-       ``ic_fill_beat_valid_o``, -131 ps). The hold budget of 50 ps is
-       below the insertion delay of a unit's clock tree, so the BIU's
-       hold repair ran out of buffers (3,237 endpoints, worst -114 ps).
-       The budget file was generated before the walker and the DTLB gained
-       their cancel ports, so ``make synth-unit`` and ``make pnr`` of
-       ``mmu_walker``, ``mmu_dtlb`` and the units that contain them stop on
-       the missing ports until ``make budgets`` is run on a whole-core
-       synthesis of the current revision.
+       units"), one boundary point per port bit, and the receiver's point
+       is never earlier than the driver's on any of the 39,078 boundary bits
+       checked. ``make synth-unit`` on all 42 units meets flop to flop
+       everywhere, but 22 units miss from an input or to an output, by up
+       to -329.2 ps (implementation document, "Unit timing under the port
+       budgets"). Some of these paths fail in the whole core too. Others
+       are paths from input to output that the unit alone has and the
+       core's netlist does not time the same way, or that the 2,250 ps
+       clamp leaves too little. A split in proportion to delay cannot serve
+       two paths through one bit whose needs add up to more than the
+       cycle, so no choice of points removes every miss. The budgets count
+       from one flop's clock, so the spread of a unit's own tree (10 to
+       17 ps at the slow corner in the units laid out) is not in them, and
+       the skew between units is left to the chip's clock tree. Two output
+       bits wired back to an input of their own unit are not checked. A
+       change of a unit's ports needs ``make synth`` and ``make budgets``
+       again.
    * - Layout of every unit
-     - No unit has been laid out to the end under the current port budgets.
-       ``make pnr PNR_UNIT=biu`` stopped in clock-tree synthesis on hold
-       repair (see Port budgets of the units). ``mmu_walk_cache`` stopped
-       in detailed routing at 50% with 35 violations and was not run again. The
-       results of ``make pnr-table`` in the implementation document
-       ("Layout results") were made under the earlier fixed budgets of
-       1,000 ps per side, which did not add up to the cycle, and no longer
-       show that a unit meets timing. The other units and sub-units, the top
-       levels of the split units, the small build, the flow's finish stage,
-       DRC and LVS have not been run. ``make gls`` has run on the
-       synthesized netlist of the whole core, not on a routed netlist.
+     - Under the current port budgets ``mmu_walk_cache`` and
+       ``fpu_divsqrt`` pass layout at both corners (``make pnr``,
+       implementation document, "Layout results"). ``fpu_to_int`` misses
+       setup at the slow corner by -20.7 ps on one endpoint after two
+       runs, the second with the flow's ABC speed script (-89.1 ps). The
+       layouts of ``biu``, ``mmu_l2tlb`` and ``regstate_int_slice`` had not
+       finished. The other units and sub-units, the top levels of the split
+       units, the small build, the flow's finish stage, DRC and LVS have
+       not been run. ``make gls`` has run on the synthesized netlist of the
+       whole core, not on a routed netlist.
 
 Targets not met
 ---------------

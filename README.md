@@ -104,6 +104,7 @@ alone:
 | `make formal` | runs the SymbiYosys proofs (store queue and NA bookkeeping in full, NA through speculation control bounded to depth 10) and their simulation, at most two tasks at once, in 286 s of CPU with `make -j2 formal` |
 | `make tb-sweep` | every program under every policy of both builds and every bus mode, more seeds (outside CI; `make tb-fp` runs its FP part alone) |
 | `make synth` | synthesizes the large build on ASAP7 with the platform's RAM macros (outside CI) |
+| `make budgets` | writes the port budgets of the layout units, `syn/unit_budgets.tcl`, from the netlist of `make synth` (outside CI) |
 | `make synth-unit PNR_UNIT=<unit>` | synthesizes one layout unit alone (outside CI) |
 | `make pnr PNR_UNIT=<unit>` | places and routes one layout unit (outside CI) |
 | `make abstract PNR_UNIT=<unit>` | writes the macro views of a routed sub-unit for the layout of its `<unit>_top` (outside CI) |
@@ -124,9 +125,10 @@ control part and four identical 16-bit slices, laid out as
 `regstate_fp_slice`. A `<unit>_top` places its sub-units as macros from the
 abstracts that `make abstract` writes from their layouts. The largest unit is
 `icache_top` at 34,646 cells (`make synth-unit`). The port budgets of a unit
-come from the whole-core netlist (`make budgets`). No unit has yet been laid
-out to the end under them; the earlier layouts were made under fixed budgets
-that did not add up to the cycle (known issues).
+come from the whole-core netlist (`make budgets`), one boundary point per port
+bit, so that the two units on a boundary share one cycle. Under them
+`mmu_walk_cache` and `fpu_divsqrt` are laid out and meet timing at both
+corners, and `fpu_to_int` misses setup by 20.7 ps (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
@@ -155,7 +157,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Worst halt-request latency to debug entry in the suite's debug runs (160 entries, `debug_priority_spec` left out because it raises its requests while halted) | 195 cycles | at most 512 | `make tb-suite` (`debug_` runs) |
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
-| Whole-core setup slack at 400 MHz, slow corner, before placement | -280.7 ps on revision 2272ede (the privilege mode into the FMA front, and the epoch-open flag through the W decision into decode, the register states and speculation control; -270 ps at d7166b0, -888 ps at 69ea1f5 and -1,594 ps before the registered flush), fetch, I-cache, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Whole-core setup slack at 400 MHz, slow corner, before placement | -198.1 ps on revision c8ff7e6 (the shadow flag of the issue stage's flush into decode, then the FPU at -179.0 ps and speculation control at -108.3 ps; -280.7 ps at 2272ede), fetch, I-cache, issue stage, execution unit, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Every program under every policy of both builds and every bus mode of the sweep | 2,613 runs on revision fb32775: 2,607 passed, 0 failed, 6 known failures (`spec_take_replay_store` at random latency, known issues) | every run passes | `make tb-sweep` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
