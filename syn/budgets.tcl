@@ -10,7 +10,7 @@ read_sdc $::env(MLN_SDC)
 
 set period [get_property [get_clocks clk_i] period]
 set floor [expr {$period / 10.0}]
-# Points are kept on a grid, an input's rounded up and an output's down
+# Grid of the points
 set grid 25
 
 # Tcl reads the INF of OpenSTA as a number
