@@ -4620,6 +4620,18 @@ database, with buffers, tap and fill cells.
      - Unrouted
      - Run time (min)
      - Peak memory (GB)
+   * - biu
+     - 54891
+     - 2831
+     - 0.43
+     - 29.5
+     - 27.8
+     - 126.4
+     - 19.9
+     - 0
+     - 0
+     - 90
+     - 6.9
    * - mmu_walk_cache
      - 10427
      - 552
@@ -4632,6 +4644,18 @@ database, with buffers, tap and fill cells.
      - 0
      - 22
      - 1.9
+   * - mmu_l2tlb
+     - 54006
+     - 6225
+     - 0.41
+     - -16.7
+     - 40.9
+     - 115.8
+     - 15.9
+     - 0
+     - 0
+     - 112
+     - 7.3
    * - fpu_divsqrt
      - 19884
      - 955
@@ -4658,10 +4682,20 @@ database, with buffers, tap and fill cells.
      - 1.8
 
 Every net of these units is routed and the router reports no violation.
-The walk cache and the divider and square root meet setup and hold at both
-corners. The clock reached the walk cache's flops after 125 to 151 ps at the slow
-corner and 64 to 76 ps at the fast one, and the divider's and square root's
-after 111 to 138 ps and 62 to 76 ps.
+The BIU, the walk cache and the divider and square root meet setup and hold
+at both corners. The BIU's worst check at the slow corner is the recovery of
+a write-buffer flop from ``rst_ni`` (+29.5 ps). The clock reached
+the flops at the slow corner after 161 to 208 ps in the BIU, 163 to 282 ps in
+the L2 TLB, 125 to 151 ps in the walk cache and 111 to 138 ps in the divider
+and square root, and at the fast corner after 90 to 117, 103 to 163, 64 to 76
+and 62 to 76 ps.
+
+``mmu_l2tlb`` misses setup at the slow corner by 16.7 ps on 28 endpoints
+(-214.2 ps in all). The worst path runs from ``flush_vpn_i[13]`` (boundary
+point 1,875 ps) through 10 cells to ``valid_q[872]``, one of the valid bits
+that a flush by address compares against, where ``make synth-unit`` gave
+the unit's inputs 119.0 ps of slack before placement. The L2 TLB was laid out
+once under these budgets.
 
 ``fpu_to_int`` misses setup at the slow corner by 20.7 ps on one endpoint,
 from ``req_i[171]`` (boundary point 1,525 ps) to ``s1_q[0]``, a chain of 35
@@ -4672,8 +4706,8 @@ of ``s1_q[0]``. A second run with the flow's ABC speed script for this unit
 alone (``ABC_AREA=0`` on the make command line) made the miss worse,
 -89.1 ps on the same endpoint with 6,495 cells, so the area script stays.
 
-The layouts of ``biu``, ``mmu_l2tlb`` and ``regstate_int_slice`` under these
-budgets were started and had not finished, so they have no row. The top
+The layout of ``regstate_int_slice`` under these budgets was stopped in
+global routing to free memory for the others, so it has no row. The top
 levels of the split units and the other units and sub-units have not been
 laid out, and neither the flow's finish stage, DRC nor LVS has been run.
 
