@@ -698,8 +698,8 @@ The script checks every boundary bit between two units that do not contain
 each other and stops if the receiver's point is earlier than the driver's.
 On the synthesis of revision c8ff7e6 (``make synth``, 797,102 cells) it
 checked 39,078 boundary bits. Two output bits wired back to an input of
-their own unit are counted and not checked. The file lists a scalar port's point,
-and a bus port's runs of bits with one point as ``msb:lsb point``.
+their own unit are counted and not checked. The file lists a scalar port's
+point, and a bus port's runs of bits with one point as ``msb:lsb point``.
 
 ``constraints.sdc`` gives an input the input delay ``b`` and an output the
 output delay ``T - b``. Both count from the clock at one flop of the unit,
