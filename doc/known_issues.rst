@@ -154,11 +154,16 @@ Targets not met
        target-redirect``, longest 5 cycles on both builds).
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
-     - Met for what CI runs now, with coverage still outside it.
-       One ``.ci/run`` (``make -j8 ci``) of revision 025a1ae on a fresh clone
-       with an empty HOME passed in 634 s of wall time and 82.7 minutes of
-       CPU (79.8 user, 2.9 system), with the 271 speculation-off and
-       small-build runs and the 25 new directed runs in the suite.
+     - Not met on every machine. One ``.ci/run`` (``make -j8 ci``) of
+       revision 025a1ae on a fresh clone with an empty HOME passed in 634 s
+       of wall time and 82.7 minutes of CPU (79.8 user, 2.9 system). The
+       same tests, on a slower 8-core machine (2.0 GHz Xeon) with nothing
+       else running, took 951 s and 119.9 minutes of CPU for revision
+       4d85b8f, and 55 minutes 23 s of wall time and 108.9 minutes of CPU
+       (104.7 user, 4.2 system) for revision 96d87b8 when held to two of its
+       cores with ``taskset -c 0,1``, so that ``.ci/run`` ran ``make -j2
+       ci``. Both passed. A 2-core machine of that speed stays within CI's
+       two hours, but the CPU figure is over the 100 minutes.
        ``make -j4 ci`` of revision 549436d from an empty ``build/`` with an
        empty HOME passed in 692 s of wall time and 46.4 minutes of CPU
        (44.4 user, 1.9 system), against 49.3 minutes for revision d0953a9 in
@@ -167,8 +172,7 @@ Targets not met
        programs 6.2 and the other Verilator builds 7.1 (test plan, section
        "CI time"). The ``make -j8 ci`` of revision 2272ede took 124.1
        minutes for the same work, because the same recipes took about 2.7
-       times the CPU with eight jobs at once. A ``-j8`` run of the current
-       tree and a run on a 2-core machine were not measured. Coverage is
+       times the CPU with eight jobs at once. Coverage is
        not a part of ``make ci``. Nothing that CI ran was moved out of it to
        fit. The six random-latency runs of ``spec_take_replay_store`` are in
        ``make tb-sweep`` rather than CI, because each takes about three
@@ -326,10 +330,11 @@ Weaknesses and open points
      - The full runs of the speculation-control unit test and the two
        ``fpu-rtl`` runs still excuse a listed run whatever it fails on. No
        run is listed for them.
-   * - CI CPU time depends on the job count
+   * - CI CPU time depends on the job count and the machine
      - The same recipes took about 2.7 times the CPU with eight jobs at once
-       (``make -j8 ci`` of revision 2272ede) as with four (``make -j4 ci``),
-       so the CPU figure of a run on a 2-core machine has not been measured.
+       (``make -j8 ci`` of revision 2272ede) as with four (``make -j4 ci``).
+       On the slower machine of the last runs, two jobs took 108.9 minutes
+       of CPU against 119.9 with eight (see "CI time" above).
    * - A store cancelled by an interrupt can still set D
      - The walker learns that a data walk is cancelled from the registered
        flush, one cycle after W takes the interrupt or debug halt. W waits
