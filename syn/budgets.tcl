@@ -179,9 +179,10 @@ dict for {key point} $points {
 }
 
 # An input bit whose loads have no timed path takes its driver's point
-# where other loads of the net placed that later. Then no receiver may have
-# an earlier point than its driver across two units. A unit's output wired
-# back to its own input is counted, not checked.
+# where other loads of the net placed that later. No receiver may then have
+# an earlier point than its driver across two units. A raise only moves a
+# receiver later, so each pair is checked right after its own raise. A
+# unit's output wired back to its own input is counted, not checked.
 set checked 0
 set looped 0
 set raised 0
@@ -194,25 +195,13 @@ dict for {driver ends} $boundaries {
     set from_point [dict get $points [list $from_unit $from_port output $from_bit]]
     foreach to $ends {
       lassign $to to_unit to_path to_port to_direction to_bit
-      set to_key [list $to_unit $to_port input $to_bit]
-      if {$to_direction eq "input" && [dict exists $loose $to_key] && [dict get $points $to_key] < $from_point} {
-        dict set points $to_key $from_point
-        incr raised
-      }
-    }
-  }
-}
-puts "input bits raised to their driver's point: $raised"
-dict for {driver ends} $boundaries {
-  foreach from $ends {
-    lassign $from from_unit from_path from_port from_direction from_bit
-    if {$from_direction ne "output"} {
-      continue
-    }
-    foreach to $ends {
-      lassign $to to_unit to_path to_port to_direction to_bit
       if {$to_direction ne "input"} {
         continue
+      }
+      set to_key [list $to_unit $to_port input $to_bit]
+      if {[dict exists $loose $to_key] && [dict get $points $to_key] < $from_point} {
+        dict set points $to_key $from_point
+        incr raised
       }
       if {$to_path eq $from_path} {
         incr looped
@@ -221,8 +210,7 @@ dict for {driver ends} $boundaries {
       if {[string first "$from_path/" "$to_path/"] == 0 || [string first "$to_path/" "$from_path/"] == 0} {
         continue
       }
-      set from_point [dict get $points [list $from_unit $from_port output $from_bit]]
-      set to_point [dict get $points [list $to_unit $to_port input $to_bit]]
+      set to_point [dict get $points $to_key]
       if {$to_point < $from_point} {
         error "$from_unit $from_port\[$from_bit\] at $from_point ps is later than $to_unit $to_port\[$to_bit\] at $to_point ps"
       }
@@ -230,6 +218,7 @@ dict for {driver ends} $boundaries {
     }
   }
 }
+puts "input bits raised to their driver's point: $raised"
 puts "boundaries checked: $checked"
 puts "outputs wired back to their own unit, not checked: $looped"
 
