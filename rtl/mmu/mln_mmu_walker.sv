@@ -199,6 +199,15 @@ module mln_mmu_walker (
   assign data_cancelled = (job_q.source == SourceData) && data_cancel_i;
   assign update_allowed = job_q.ad_allowed && !data_cancelled;
 
+  // The cancel of a trap that W takes in the cycle in which we decide a swap
+  // comes in the next cycle, before the swap is offered, so we withdraw it
+  // there and end the job as a prefetch. An offer once made is held, because
+  // the LSU holds off interrupts and halts from the offer on.
+  logic swap_offered_q;
+  logic swap_withdrawn;
+
+  assign swap_withdrawn = (state_q == WalkCasRequest) && !update_allowed && !swap_offered_q;
+
   // L2 TLB hit
   logic hit_permitted;
   logic hit_needs_ad;
@@ -405,7 +414,11 @@ module mln_mmu_walker (
       end
 
       WalkCasRequest: begin
-        if (ptw_req_ready_i) begin
+        if (swap_withdrawn) begin
+          state_d = WalkFinish;
+          result_ad_needed_d = 1'b1;
+          fill_needed_d = 1'b1;
+        end else if (ptw_req_ready_i) begin
           state_d = WalkCasWait;
         end
       end
@@ -449,6 +462,7 @@ module mln_mmu_walker (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WalkIdle;
+      swap_offered_q <= 1'b0;
       job_q <= '0;
       instr_first_q <= 1'b0;
       discard_q <= 1'b0;
@@ -468,6 +482,7 @@ module mln_mmu_walker (
       replace_way_q <= '0;
     end else begin
       state_q <= state_d;
+      swap_offered_q <= ptw_req_valid_o && ptw_req_o.compare_swap && !ptw_req_ready_i;
       job_q <= job_d;
       instr_first_q <= instr_first_d;
       discard_q <= discard_d;
@@ -520,7 +535,8 @@ module mln_mmu_walker (
       };
 
   // Page-table port
-  assign ptw_req_valid_o = (state_q == WalkPteRequest) || (state_q == WalkCasRequest);
+  assign ptw_req_valid_o = (state_q == WalkPteRequest) ||
+      ((state_q == WalkCasRequest) && !swap_withdrawn);
   assign ptw_req_o = '{
           addr: pte_addr,
           compare_swap: state_q == WalkCasRequest,
@@ -546,6 +562,10 @@ module mln_mmu_walker (
   `MLN_ASSERT(no_update_when_cancelled,
               data_cancelled && (state_q != WalkCasRequest) |-> (state_d != WalkCasRequest), clk_i,
               rst_ni)
+  `MLN_ASSERT(no_new_swap_when_cancelled,
+              data_cancelled && !swap_offered_q |-> !(ptw_req_valid_o && ptw_req_o.compare_swap),
+              clk_i, rst_ni)
+  `MLN_COVER(cover_walk_swap_withdrawn, swap_withdrawn, clk_i, rst_ni)
   `MLN_COVER(cover_walk_cancelled, data_cancel_i && !$past(data_cancel_i)
              && (job_q.source == SourceData) && (state_q == WalkPteWait), clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(state_known, state_q, clk_i, rst_ni)
