@@ -1540,10 +1540,19 @@ fill leaves no fault behind, and after ``dret`` the load translates as it
 would have without the halt. The ITLB likewise drops the fault
 of a fetch walk whose fetch has been redirected (``cancelled_q``). Such a
 walk can still set A, which the privileged architecture allows for a
-speculative access, and a fetch never sets D. Note that a
-compare-and-swap that the walker decides in the cycle in which W takes an
-interrupt is still made, because the cancel reaches the walker from the
-registered flush and not from W.
+speculative access, and a fetch never sets D.
+
+A store's D update must be exact, so an interrupt or halt may never cancel a
+store after its update has been made. The walker decides a compare-and-swap in
+the cycle in which the leaf PTE arrives and offers it to the LSU in the next
+cycle. The cancel of a flush that W decides in the same cycle as the swap
+reaches the walker in that next cycle, because it comes from the registered
+flush, so the walker withdraws the swap instead of offering it and ends the
+job as a prefetch. From the offer until the answer the LSU raises
+``lsu_irrevocable_o``, and W takes no interrupt or halt while it is high. The
+store waits for its walk in E3, where an irrevocable cycle marks the slot
+performed, so after the update it completes before any interrupt is taken. A
+store that a trap cancels during its walk thus leaves its PTE as it was.
 
 The privilege unit gets its copy on ``flush_i`` too. In the shadow cycle it
 acts on no request from W (trap, ``mret``, ``sret``, ``dret``, CSR access),
@@ -1689,6 +1698,11 @@ These cover points complete the table in "Cover points of the flush":
      - A data walk waiting for a PTE read in the shadow cycle of the flush
        that kills its access. A trap, an interrupt or a debug halt reaches
        it, and under speculation a fail or a squash can too.
+   * - ``cover_walk_swap_withdrawn``
+     - ``mln_mmu_walker``
+     - A compare-and-swap that the walker decided for a data walk and
+       withdraws before offering it, because an interrupt or halt taken in
+       the cycle of the decision cancelled the access.
    * - ``cover_shadow_irq_arrives``
      - ``mln_priv``
      - An enabled interrupt that becomes pending in a shadow cycle.

@@ -294,12 +294,14 @@ Requests that meet on one address
    * - a trap, interrupt or debug halt that cancels a load, store or fetch
        whose page-table walk has not ended
      - The walk completes as a prefetch. It may fill the TLBs, but a fault
-       it finds is dropped. A load's or store's walk makes no A/D update
-       that it had not decided by the cycle in which the trap is taken.
-       When the instruction is
-       executed again it walks again or uses the filled entry, so it traps
-       only if its own translation faults. Page-table reads are checked as
-       S-mode reads against the PMP registers, in debug mode too.
+       it finds is dropped, and it makes no A/D update after the trap. An
+       interrupt or debug halt that meets a store at the end of its walk is
+       either taken in front of the store, whose PTE then keeps D clear, or
+       taken after the store has completed. Which of the two happens is
+       free. When the instruction is executed again it walks again or uses
+       the filled entry, so it traps only if its own translation faults.
+       Page-table reads are checked as S-mode reads against the PMP
+       registers, in debug mode too.
    * - a pending interrupt while the core is speculative
      - Every open epoch fails, and the interrupt is taken at the first
        instruction that had not committed, which does not execute.

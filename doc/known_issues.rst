@@ -335,16 +335,6 @@ Weaknesses and open points
        (``make -j8 ci`` of revision 2272ede) as with four (``make -j4 ci``).
        On the slower machine of the last runs, two jobs took 108.9 minutes
        of CPU against 119.9 with eight (see "CI time" above).
-   * - A store cancelled by an interrupt can still set D
-     - The walker learns that a data walk is cancelled from the registered
-       flush, one cycle after W takes the interrupt or debug halt. W waits
-       only for an update that the LSU accepted before that cycle, so a
-       compare-and-swap of the leaf that the walker had decided but the LSU
-       had not yet taken is still made, and D can be set for a store that
-       does not retire then. The privileged architecture asks for exact D
-       updates. Closing the window needs W to count a walker update that
-       has been decided as irrevocable. Found by reading the design, and no
-       test reaches it.
    * - Size of ``mln_issue.sv``
      - After the split the file has 980 lines, about 700 of them neither
        blank nor comments after the port list. About 400 of those are the
