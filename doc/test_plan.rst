@@ -51,9 +51,11 @@ Programs and checks
      - each exception cause; delegated and non-delegated; vectored mode
    * - Virtual memory
      - directed Sv39 programs with each page size; page-table edits with
-       ``sfence.vma``; A/D updates
+       ``sfence.vma``; A/D updates; interrupts swept across the A/D swap of a
+       store's walk, with D read in the handler (``ad_store_irq_sweep``)
      - each page-fault condition; walk-cache hit; ASID flush keeping global
-       pages
+       pages; a store's swap withdrawn for an interrupt
+       (``cover_walk_swap_withdrawn``)
    * - PMP
      - directed TOR, NA4, NAPOT and lock cases
      - fetch, load, store and page-table access denied

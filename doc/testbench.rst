@@ -1455,6 +1455,25 @@ of 0 means the trap was taken in the first cycle the input was high. A latency
 above ``+irq_latency_max`` or an interrupt that is never taken fails the run,
 and each latency is printed in the log.
 
+``ad_store_irq_sweep`` checks that a store's D update is exact. In S-mode, an
+``sd`` writes a 4 KiB page whose leaf PTE has V, R and W set and D clear, in
+one section with A clear and in another with A set. Before each round the
+PTE is reset, ``sfence.vma`` empties the TLBs and the cold flush sends every
+line to DRAM, after which the root and middle table lines are loaded again.
+The store's walk therefore waits for its leaf line from DRAM and ends in an
+A/D swap. Right in front of the store, a write to 0x0020_0004 raises the
+machine external interrupt 236 to 258 cycles after its B response, one cycle
+later in each round. At fixed latency the leaf line's first beat arrives 241
+cycles after that response on the large build and 239 on the small one, and
+an input first sampled high 11 or 12 cycles after the beat meets the swap. The
+handler loads the leaf PTE right after reading ``mcause``. With ``mepc`` at
+the store, D must be clear, and with ``mepc`` behind it, D must be set. The
+handler then clears the level register and returns, the store runs, and the
+round checks the stored data and that A and D are set. Each section must take
+at least one interrupt in front of the store and one behind it, so a window
+that no longer straddles the swap fails. A failing check writes its code plus
+the round's delay to the finisher (0x1000 for D set in front of the store).
+
 Debug module
 ~~~~~~~~~~~~
 
@@ -2119,6 +2138,9 @@ the suite does not end on one of them. The suite is made of these runs:
      - ``irq_latency``, ``spec_irq_reexecute`` and ``store_fill_error`` on
        the large build under the exclusive and simultaneous policies and on
        the small build under the exclusive one
+   * - ``ad_store_irq_sweep``
+     - every policy of both builds at fixed latency (seed 1), each requiring
+       ``cover_walk_swap_withdrawn``
    * - Debug and trigger programs
      - 19 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
