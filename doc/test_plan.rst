@@ -154,16 +154,17 @@ Programs and checks
    * - Debug mode
      - the ``debug_`` programs with the testbench's debug module (testbench
        document, section "Debug module"): halts during cold misses, during
-       re-execution and during a cold page walk, with the latency of every
-       requested halt measured; steps through a loop, a trap, an ``ecall``
-       and a pending interrupt; ``ebreak`` in each mode; ``stopcount``;
-       snoops and drains while halted; debug CSR protection; a halt request
-       against an ``ebreak``, a trigger and a step; ``mret`` and ``sret`` in
-       debug mode
+       re-execution, during a cold page walk and at the end of a store's walk
+       that sets D, with the latency of every requested halt measured; steps
+       through a loop, a trap, an ``ecall`` and a pending interrupt;
+       ``ebreak`` in each mode; ``stopcount``; snoops and drains while
+       halted; debug CSR protection; a halt request against an ``ebreak``, a
+       trigger and a step; ``mret`` and ``sret`` in debug mode
      - halt request in each mode of the mode machine; every ``dcsr.cause``;
        halt request against ``ebreak``, trigger and step, and step against
        ``ebreak`` and trigger; step over a trap; exception in the program
-       buffer; halt latency at most 512 cycles
+       buffer; halt latency at most 512 cycles; D still clear at a halt in
+       front of the store whose walk would set it
    * - Triggers
      - ``debug_trigger_*`` and ``debug_icount`` (self-checking, halting or
        trapping), ``debug_trigger_ref`` (action 0, compared with QEMU); the

@@ -1680,6 +1680,17 @@ because QEMU matches any access that overlaps the eight bytes at ``tdata2``.
        line to a middle-level line in DRAM, with an empty script. Each access
        must complete after ``dret`` without a trap. Requires
        ``cover_walk_cancelled``.
+   * - ``debug_halt_store_dirty``
+     - 24 requests raised one cycle apart across the end of an S-mode
+       store's Sv39 walk, whose leaf has D clear (A set in every other
+       round) and sits in a line that comes from DRAM, so that the walk ends
+       with an A/D swap. At each halt the script reads ``dpc`` and the leaf.
+       A halt with ``dpc`` at the store must find D clear, one behind it D
+       set, and after each round the store's data and D are in memory. At
+       least one halt must come in front of the store, and each round prints
+       a letter (``f`` in front, ``F`` in front with D set, ``b`` behind).
+       Runs under every policy of both builds at fixed latency and requires
+       ``cover_walk_swap_withdrawn``.
    * - ``debug_halt_latency``
      - Requests during four dependent cold misses, 24 divides, ``wfi``, an
        uncached read, and eight committed stores to cold lines still

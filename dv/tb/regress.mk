@@ -423,10 +423,13 @@ $(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
   $(call tb_add,suite,$(core),$(TB_SELFCHECK_BUILD),amo_irq_shadow,1,fixed,0,$(policy),fixed,$\
     +require_cover=cover_serializing_shadow_kill)))
 
-# Interrupts swept across a store's A/D swap, at fixed latency under every policy of both builds
+# Interrupts and halts swept across the A/D swap of a store's walk, at fixed latency under every policy of
+# both builds
 $(foreach core,large small,$(foreach policy,$(TB_POLICIES_$(core)),\
   $(call tb_add,suite,$(core),$(TB_SELFCHECK_BUILD),ad_store_irq_sweep,1,fixed,0,$(policy),fixed,$\
-    +require_cover=cover_walk_swap_withdrawn)))
+    +require_cover=cover_walk_swap_withdrawn)\
+  $(call tb_add,suite,$(core),$(TB_DEBUG_BUILD),debug_halt_store_dirty,1,fixed,0,$(policy),debug,$\
+    $(TB_CORNER_DEBUG_ARGS) +require_cover=cover_walk_swap_withdrawn)))
 
 # -----------------------------------------------------------------------------
 # Sweep of make tb-sweep, outside CI: every program under every policy of each build, at fixed latency,
