@@ -324,11 +324,16 @@ random-latency runs of ``spec_take_replay_store``) over its 2,613 runs, in
      - 1
      - 0
      - the simultaneous policy at fixed latency
+   * - ``ad_store_irq_sweep`` and ``debug_halt_store_dirty``, an interrupt
+       and a halt swept across the A/D swap of a store's walk
+     - 10
+     - 0
+     - every policy of both builds at fixed latency
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)
-     - 915
-     - 2,613
+     - 955
+     - 2,652
      -
 
 Every make target that runs tests, with its number of runs:
@@ -392,7 +397,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 915
+     - 955
      - the CI set above, with the target and measurement results
    * - ``mc-suite``
      - yes
@@ -413,7 +418,7 @@ Every make target that runs tests, with its number of runs:
        (section "Coverage")
    * - ``tb-sweep``
      - no
-     - 2,613
+     - 2,652
      - the sweep above
    * - ``policy-ratio``
      - no
