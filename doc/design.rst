@@ -1548,9 +1548,14 @@ the cycle in which the leaf PTE arrives and offers it to the LSU in the next
 cycle. The cancel of a flush that W decides in the same cycle as the swap
 reaches the walker in that next cycle, because it comes from the registered
 flush, so the walker withdraws the swap instead of offering it and ends the
-job as a prefetch. From the offer until the answer the LSU raises
-``lsu_irrevocable_o``, and W takes no interrupt or halt while it is high. The
-store waits for its walk in E3, where an irrevocable cycle marks the slot
+job as a prefetch. The LSU raises ``lsu_irrevocable_o`` from the first cycle
+in which the walker holds the swap (``compare_swap`` of the page-table
+request, which it reads without valid) until the answer, and W takes no
+interrupt or halt while it is high. The flag is therefore also high in the
+cycle of a withdrawal, which is always a shadow cycle in which W takes
+nothing anyway, and it comes from the walker's state flop rather than through
+the cancel logic, which would lengthen W's interrupt decision. The store
+waits for its walk in E3, where an irrevocable cycle marks the slot
 performed, so after the update it completes before any interrupt is taken. A
 store that a trap cancels during its walk thus leaves its PTE as it was.
 

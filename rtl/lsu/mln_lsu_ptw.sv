@@ -192,10 +192,11 @@ module mln_lsu_ptw #(
   assign ptw_rsp_o = rsp_q;
   assign guard_o.valid = guard_q;
   assign guard_o.line = line;
-  // The walker can withdraw a swap until this port takes it, so the swap is
-  // irrevocable from the cycle in which it is offered until its answer
-  assign irrevocable_o = (ptw_req_valid_i && ptw_req_i.compare_swap) ||
-                         (req_q.compare_swap && (state_q != PtwIdle));
+  // The walker raises compare_swap from the cycle after it decides a swap and
+  // withdraws a swap only in a shadow cycle, where W takes nothing, so we
+  // count it as irrevocable without waiting for valid. That keeps the
+  // walker's cancel logic off W's interrupt decision.
+  assign irrevocable_o = ptw_req_i.compare_swap || (req_q.compare_swap && (state_q != PtwIdle));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

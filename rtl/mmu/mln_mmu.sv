@@ -209,6 +209,11 @@ module mln_mmu (
   `MLN_ASSERT(debug_walk_cancelled, csr_ctx_i.debug_mode && data_walk_done |-> data_walk_cancel,
               clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(ptw_req, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o, clk_i, rst_ni)
+
+  // The LSU counts a held swap as irrevocable before its offer, which is safe
+  // because one is withdrawn only in a shadow cycle
+  `MLN_ASSERT(swap_withdrawn_in_shadow, ptw_req_o.compare_swap && !ptw_req_valid_o |-> flush_i,
+              clk_i, rst_ni)
   `MLN_ASSERT_KNOWN(outputs_known, {dtlb_retry_o, walk_req_ready_o, walk_rsp_valid_o,
                                     ptw_req_valid_o}, clk_i, rst_ni)
 

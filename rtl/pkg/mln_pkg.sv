@@ -637,7 +637,8 @@ package mln_pkg;
     logic       ad_needed;
   } dtlb_rsp_t;
 
-  // Page-table access through the L1D port
+  // Page-table access through the L1D port. compare_swap is high while the
+  // walker holds a decided swap, offered or not, and is read without valid.
   typedef struct packed {
     paddr_t addr;
     logic   compare_swap;
