@@ -56,6 +56,15 @@ Programs and checks
      - each page-fault condition; walk-cache hit; ASID flush keeping global
        pages; a store's swap withdrawn for an interrupt
        (``cover_walk_swap_withdrawn``)
+   * - Exact D update
+     - ``unit-mmu``: a store's walk cancelled in the cycle of its leaf's
+       answer, in the next cycle and after its swap is offered, and random
+       cancels of waiting data walks; ``unit-lsu``: ``lsu_irrevocable_o``
+       from the offer of a walker swap to its answer, with an interrupt
+       request in the first cycle of every offer (testbench document,
+       "A/D swaps of cancelled stores")
+     - swap withdrawn for a cancelled store; interrupt request held off by
+       an offered swap
    * - PMP
      - directed TOR, NA4, NAPOT and lock cases
      - fetch, load, store and page-table access denied

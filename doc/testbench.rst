@@ -2508,6 +2508,66 @@ the largest C++, but its task copies come to about 0.3 MB, and the rest is its
 decode tables and models, which are each called once. The other unit
 testbenches keep their module-level functions.
 
+A/D swaps of cancelled stores
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The D update of a store must be exact, and the MMU and LSU testbenches check
+the two halves of that rule at their units' ports.
+
+``mln_mmu_tb`` follows the DTLB's data job from the ports. A job waits from a
+lookup that misses outside a shadow cycle until the cycle before its
+``dtlb_retry_o``, and a shadow cycle (``flush_i`` high) in that time cancels it
+until it ends. The walker must not offer a swap for a data job that is already
+cancelled in the first cycle of the offer, and the check of every A/D update
+that the page-table port takes fails such a swap. A swap offered before the
+cancel must be held until it is taken. While an instruction job is in the
+walker, the swap is that job's and the rule does not apply.
+
+The directed case ``cancel_at_leaf_directed`` walks a store that may update A
+and D to a cold 4 KiB leaf with D clear, and places the shadow cycle relative
+to the cycle in which the leaf's PTE is answered. From the shadow cycle until
+the walk ends, the context is that of the trap handler (M-mode, or debug mode
+for one of the cases). Swaps raced by another writer are turned off for the
+case. Then the store is looked up again in S-mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 18 30
+
+   * - Shadow cycle
+     - Swap of the cancelled walk
+     - PTE when the walk has ended
+     - Store looked up again
+   * - The cycle of the leaf's answer
+     - never decided
+     - unchanged
+     - walks again, sets A and D with one swap
+   * - The next cycle, with the swap decided and not yet offered (once for
+       an interrupt, once for a halt)
+     - withdrawn
+     - unchanged
+     - walks again, sets A and D with one swap
+   * - A cycle later, with the swap offered while the port's ready was low
+     - held and taken
+     - A and D set
+     - translates without ``ad_needed``
+
+The two withdrawals of the directed case are counted on the "swaps
+withdrawn" line of the run, and a run with none fails. The random traffic
+also cancels a waiting data walk in about one cycle of 200, and the access is
+looked up again after its retry, so the rule is checked on random walks as
+well.
+
+In ``mln_lsu_tb`` ``lsu_irrevocable_o`` must be high in every cycle in which the
+walker model offers a swap (valid with ``compare_swap``, the cycle of the
+handshake included) and from then until the swap's answer. Like the walker,
+the model holds ``compare_swap`` high only while it has a swap to offer, and
+``lsu_irrevocable_o`` of the page-table port must be low whenever the model
+neither holds a swap nor waits for the answer of one. The walker model
+raises an interrupt request in the first cycle of every swap it offers, and the
+run fails if ``interrupt_now`` takes an interrupt while a swap is offered or in
+flight. The requests held off by a swap are counted, and a run with none fails.
+
 Bus-side checks
 ---------------
 

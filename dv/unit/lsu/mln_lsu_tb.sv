@@ -655,6 +655,8 @@ module mln_lsu_tb;
   bit flush_q = 1'b0;
   int flush_restart_q = 0;
   bit interrupt_q = 1'b0;
+  bit swap_interrupt_q = 1'b0;
+  bit ptw_swap_sent_q = 1'b0;
   bit younger_trap_q = 1'b0;
   logic [31:0] offset_q;
   int retired = 0;
@@ -693,6 +695,7 @@ module mln_lsu_tb;
   logic trap_now;
   logic younger_trap_now;
   logic interrupt_now;
+  logic walker_swap;
   logic commit_kind;
 
   assign hold = exec_hold || lsu_stall;
@@ -710,8 +713,13 @@ module mln_lsu_tb;
   logic w_performed_q;
   logic w_performed_next;
 
-  assign interrupt_now = interrupt_q && !irrevocable && !(w.valid && w_performed_q) && !trap_now &&
-      !younger_trap_now && rst_n && !spec_on_v && !flush_q;
+  // The walker cannot withdraw a swap it has offered, so from the offer to
+  // the answer lsu_irrevocable_o must hold interrupts off. Like the walker,
+  // the model keeps compare_swap high only while it holds a swap.
+  assign walker_swap = (ptw_req_valid && ptw_req.compare_swap) || ptw_swap_sent_q;
+  assign interrupt_now = (interrupt_q || swap_interrupt_q) && !irrevocable &&
+      !(w.valid && w_performed_q) && !trap_now && !younger_trap_now && rst_n && !spec_on_v &&
+      !flush_q;
   assign flush_now = trap_now || younger_trap_now || interrupt_now || fail_now;
   assign flush = flush_q;
 
@@ -1552,6 +1560,7 @@ module mln_lsu_tb;
   initial stale_swaps_on = $test$plusargs("stale_swaps");
   int ptw_read_index = 0;
   int swaps_done = 0;
+  int swap_interrupts = 0;
   int pte_reads_done = 0;
 
   always @(posedge clk) begin
@@ -1559,10 +1568,14 @@ module mln_lsu_tb;
       dtlb_rsp <= '0;
       dtlb_retry <= 1'b0;
       ptw_req_valid <= 1'b0;
+      ptw_req <= '0;
+      swap_interrupt_q <= 1'b0;
+      ptw_swap_sent_q <= 1'b0;
       walk_busy = 1'b0;
       ptw_sent  = 1'b0;
     end else begin
       dtlb_retry <= 1'b0;
+      swap_interrupt_q <= 1'b0;
 
       // Lookups
       if (dtlb_req_valid) begin
@@ -1616,6 +1629,8 @@ module mln_lsu_tb;
           ptw_req.compare_swap <= 1'b1;
           ptw_req.expected <= pte_model[index];
           ptw_req.swap_data <= pte_model[index] | 64'h80;
+          // An interrupt asks to be taken in the cycle of the offer
+          swap_interrupt_q <= issuing;
         end
       end
 
@@ -1635,21 +1650,31 @@ module mln_lsu_tb;
         ptw_req.compare_swap <= ptw_stale_swap;
         ptw_req.expected <= ptw_stale_swap ? ~pte_model[ptw_read_index] : '0;
         ptw_req.swap_data <= ptw_stale_swap ? pte_model[ptw_read_index] ^ 64'h100 : '0;
+        swap_interrupt_q <= issuing && ptw_stale_swap;
         if (ptw_stale_swap) stale_swaps++;
       end
 
-      if (ptw_sent && ptw_req.compare_swap && !irrevocable) begin
+      if (ptw_req_valid && ptw_req.compare_swap && !irrevocable) begin
+        fail("walker swap offered without lsu_irrevocable_o");
+      end
+      if (ptw_swap_sent_q && !irrevocable) begin
         fail("walker swap in flight without lsu_irrevocable_o");
+      end
+      if (walker_swap && (interrupt_q || swap_interrupt_q)) begin
+        swap_interrupts++;
+        if (interrupt_now) fail("interrupt taken while a walker swap is offered or in flight");
       end
 
       // An interrupt may cancel a plain PTE read, so only a swap makes the
       // walker irrevocable
-      if (ptw_sent && !ptw_req.compare_swap && dut.u_ptw.irrevocable_o) begin
-        fail("walker read in flight with the walker irrevocable");
+      if (!ptw_req.compare_swap && !ptw_swap_sent_q && dut.u_ptw.irrevocable_o) begin
+        fail("walker irrevocable with no swap held or in flight");
       end
 
       if (ptw_req_valid && ptw_req_ready) begin
         ptw_req_valid <= 1'b0;
+        ptw_swap_sent_q <= ptw_req.compare_swap;
+        ptw_req.compare_swap <= 1'b0;
         ptw_sent = 1'b1;
       end
 
@@ -1658,6 +1683,7 @@ module mln_lsu_tb;
           fail("walker response without a request");
         end
         ptw_sent = 1'b0;
+        ptw_swap_sent_q <= 1'b0;
         if (ptw_rsp.access_fault) begin
           fail("walker access fault on page-table memory");
         end
@@ -2052,8 +2078,9 @@ module mln_lsu_tb;
     if (device_log.size() != 0) begin
       fail($sformatf("%0d device accesses without an op", device_log.size()));
     end
-    if (sc_success == 0 || swaps_done == 0 || pte_reads_done == 0 || shadow_stores == 0 ||
-        shadow_loads == 0 || shadow_snoops == 0 || shadow_fills == 0 || fills_ahead == 0) begin
+    if (sc_success == 0 || swaps_done == 0 || swap_interrupts == 0 || pte_reads_done == 0 ||
+        shadow_stores == 0 || shadow_loads == 0 || shadow_snoops == 0 || shadow_fills == 0 ||
+        fills_ahead == 0) begin
       fail("a feature was never exercised");
     end
 
@@ -2078,6 +2105,7 @@ module mln_lsu_tb;
     $display("  %0d line fails naming the oldest epoch after two of the younger",
              young_fails_escalated);
     $display("  %0d A/D swaps with a stale expected value", stale_swaps);
+    $display("  %0d interrupt requests held off by a walker swap", swap_interrupts);
     $display("  %0d store queue searches of parked loads", park_searches);
     foreach (spec_fails[cause]) begin
       $display("  fail %s: %0d", cause.name(), spec_fails[cause]);

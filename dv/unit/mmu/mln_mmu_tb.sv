@@ -103,6 +103,9 @@ module mln_mmu_tb;
   int unsigned shadow_misses = 0;
   int unsigned shadow_counted = 0;
   int unsigned walks_cancelled = 0;
+  int unsigned leaf_cancels = 0;
+  int unsigned swaps_withdrawn = 0;
+  int unsigned random_cancels = 0;
   int unsigned hold_checks = 0;
   int unsigned itlb_checks = 0;
   int unsigned itlb_accepted = 0;
@@ -431,10 +434,18 @@ module mln_mmu_tb;
   bit              [63:0] ptw_early_data;
   int unsigned            ptw_reads = 0;
   int                     ptw_force_delay = 0;
+  bit                     ptw_interfere = 1;
   longint unsigned        ptw_watch_addr = '1;
   bit                     ptw_watch_hit = 0;
   ptw_req_t               ptw_pending;
   int                     ptw_delay;
+
+  // The DTLB's data job and its cancel, followed from the ports
+  bit                     data_lookup_q = 0;
+  bit                     data_walk_waiting = 0;
+  bit                     data_walk_cancelled = 0;
+  bit                     swap_offered = 0;
+  bit                     swap_offer_cancelled = 0;
 
   // Data and instruction requesters, as seen by the checks
   typedef enum int {
@@ -476,10 +487,33 @@ module mln_mmu_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       ptw_busy = 1'b0;
+      data_lookup_q = 1'b0;
+      data_walk_waiting = 1'b0;
+      data_walk_cancelled = 1'b0;
+      swap_offered = 1'b0;
+      swap_offer_cancelled = 1'b0;
       if (ptw_req_valid || walk_req_ready || walk_rsp_valid || dtlb_retry) begin
         fail("a valid or ready output is high during reset");
       end
     end else begin
+      automatic bit waiting = data_walk_waiting && !dtlb_retry;
+
+      // A data job waits from its missed lookup until the cycle before its
+      // retry, and a shadow cycle in that time cancels it until it ends. No
+      // swap may be offered for it from then on, but one offered earlier is
+      // held. While an instruction job is in the walker, a swap is its own.
+      data_walk_cancelled = waiting && (data_walk_cancelled || shadow);
+      if (ptw_req_valid && ptw_req.compare_swap && !swap_offered) begin
+        swap_offer_cancelled = data_walk_cancelled && !itlb_accepted_flag;
+      end
+      swap_offered = ptw_req_valid && ptw_req.compare_swap && !ptw_req_ready;
+      if (data_lookup_q && !shadow && !dtlb_rsp.hit && !waiting) begin
+        waiting = 1'b1;
+        data_walk_cancelled = 1'b0;
+      end
+      data_walk_waiting = waiting;
+      data_lookup_q = dtlb_req_valid && !shadow;
+
       if (ptw_req_valid && ptw_req_ready) begin
         bit partial;
         if (ptw_busy) fail("second page-table request while one is outstanding");
@@ -507,6 +541,10 @@ module mln_mmu_tb;
                  itlb_op.vpn,
                  itlb_op.ad_allowed
                  ));
+          end
+          if (swap_offer_cancelled) begin
+            fail($sformatf("A/D update at %h for a data walk cancelled before the swap was offered",
+                           ptw_req.addr));
           end
           cas_count++;
         end
@@ -536,7 +574,7 @@ module mln_mmu_tb;
           ptw_rsp.data = {$urandom, $urandom};
         end else if (ptw_pending.compare_swap) begin
           bit [63:0] old;
-          if ($urandom_range(0, 4) == 0) begin
+          if ($urandom_range(0, 4) == 0 && ptw_interfere) begin
             memory.write(addr, memory.read(addr) ^ PteSoftware);
             cas_interfered++;
           end
@@ -774,6 +812,7 @@ module mln_mmu_tb;
   bit lookup_in_flight = 0;
 
   task automatic data_negedge();
+    data_state_e waited = data_state;
     lookup_in_flight = dtlb_req_valid;
     dtlb_req_valid   = 1'b0;
     dtlb_req_vaddr   = {$urandom, $urandom};
@@ -809,7 +848,15 @@ module mln_mmu_tb;
 
     case (data_state)
       DataWaitRetry: begin
-        if (dtlb_retry) present_data();
+        if (dtlb_retry) begin
+          present_data();
+        end else if (waited == DataWaitRetry && !directed_phase &&
+                     $urandom_range(0, 199) == 0) begin
+          // A trap after the lookup cycle cancels the access, which runs
+          // again after the retry
+          shadow = 1'b1;
+          random_cancels++;
+        end
       end
       DataHold: begin
         if (data_op.wait_cycles == 0) begin
@@ -1078,6 +1125,7 @@ module mln_mmu_tb;
     walk_cache_replacement_directed();
     flush_during_read_directed();
     cancel_during_read_directed();
+    cancel_at_leaf_directed();
     replace_directed();
   endtask
 
@@ -1302,6 +1350,137 @@ module mln_mmu_tb;
     end
   endtask
 
+  // The oldest store walks to a leaf with D clear, and W takes an interrupt
+  // (or a halt) in front of it. The shadow cycle of that trap comes in the
+  // cycle of the leaf's answer (offset 0), in the next cycle, when the swap
+  // has been decided but not yet offered (offset 1), or a cycle later, when
+  // the swap has been offered and the port has not taken it (offset 2). Up
+  // to the offer the swap must be dropped and the PTE left as it was, and an
+  // offer once made must be held and taken.
+  task automatic cancel_at_leaf(longint unsigned slot, bit accessed, int offset, bit halt);
+    longint unsigned vaddr = make_vaddr(slot, 1, 1, 0);
+    longint unsigned paddr = (64'h9f000 + slot) << 12;
+    longint unsigned leaf_addr;
+    dtlb_rsp_t rsp;
+    csr_ctx_t saved;
+    bit [63:0] original;
+    bit [63:0] pte;
+    int unsigned swaps;
+    int unsigned reads;
+    bit answered = 0;
+
+    mapping_space = 1;
+    if (!map_page(roots[1], 2, vaddr, 0,
+                  PteValid | PteRead | PteWrite | (accessed ? PteAccessed : 0) | (paddr >> 2),
+                  RegionNormal, leaf_addr)) begin
+      fail($sformatf("leaf-cancel page %h could not be mapped", vaddr));
+    end
+    set_context(1, PrivS, PrivS, 1'b0, 1'b0);
+    saved = csr_ctx;
+
+    // A swap that meets another writer would walk again, so none is raced here
+    ptw_interfere = 0;
+    flush_now(1'b1, 1'b1, 0, 0);
+    original = memory.read(leaf_addr);
+    swaps = cas_count;
+    lookup_once(vaddr, AccessWrite, 1'b1, rsp);
+    if (rsp.hit) fail($sformatf("cold store lookup %h hit", vaddr));
+    for (int waited = 0; !answered && waited < 400; waited++) begin
+      @(negedge clk);
+      ptw_negedge();
+      answered = ptw_rsp_valid && !ptw_pending.compare_swap &&
+          longint'(ptw_pending.addr) == leaf_addr;
+    end
+    if (!answered) fail($sformatf("store walk of %h never read its leaf", vaddr));
+
+    // Shadow cycle of the trap
+    if (offset > 0) begin
+      @(negedge clk);
+      ptw_negedge();
+      if (!(ptw_req_valid && ptw_req.compare_swap)) begin
+        fail($sformatf("store walk of %h decided no swap at its leaf", vaddr));
+      end
+    end
+    if (offset > 1) begin
+      ptw_req_ready = 1'b0;
+      @(negedge clk);
+      ptw_negedge();
+      if (!(ptw_req_valid && ptw_req.compare_swap)) begin
+        fail($sformatf("offered swap of %h was not held", vaddr));
+      end
+    end
+    shadow = 1'b1;
+    leaf_cancels++;
+    @(negedge clk);
+    ptw_negedge();
+    shadow = 1'b0;
+    csr_ctx.priv = PrivM;
+    csr_ctx.data_priv = PrivM;
+    csr_ctx.debug_mode = halt;
+    for (int waited = 0; !dtlb_retry && waited < 400; waited++) begin
+      @(negedge clk);
+      ptw_negedge();
+    end
+    if (!dtlb_retry) fail($sformatf("cancelled store walk of %h never ended", vaddr));
+    repeat (3) begin
+      @(negedge clk);
+      ptw_negedge();
+    end
+
+    // What the handler reads
+    pte = memory.read(leaf_addr);
+    if (offset < 2) begin
+      if (cas_count != swaps || pte != original) begin
+        fail($sformatf(
+             "store cancelled at leaf offset %0d: %0d swaps, PTE %h -> %h",
+             offset,
+             cas_count - swaps,
+             original,
+             pte
+             ));
+      end else if (offset == 1) begin
+        swaps_withdrawn++;
+      end
+    end else if (cas_count != swaps + 1 || pte != (original | PteAccessed | PteDirty)) begin
+      fail($sformatf(
+           "store cancelled at leaf offset 2, after its offer: %0d swaps, PTE %h -> %h",
+           cas_count - swaps,
+           original,
+           pte
+           ));
+    end
+
+    // Return, and the store runs again
+    csr_ctx = saved;
+    reads = ptw_reads;
+    swaps = cas_count;
+    translate(vaddr, AccessWrite, 1'b1, rsp);
+    pte = memory.read(leaf_addr);
+    if (rsp.page_fault || rsp.access_fault || rsp.ad_needed || longint'(rsp.paddr) != paddr ||
+        pte != (original | PteAccessed | PteDirty) ||
+        (offset < 2 && (ptw_reads == reads || cas_count != swaps + 1))) begin
+      fail($sformatf(
+           "rerun store, leaf offset %0d: faults %b%b%b, paddr %h, PTE %h, %0d reads, %0d swaps",
+           offset,
+           rsp.page_fault,
+           rsp.access_fault,
+           rsp.ad_needed,
+           rsp.paddr,
+           pte,
+           ptw_reads - reads,
+           cas_count - swaps
+           ));
+    end
+    ptw_interfere = 1;
+  endtask
+
+  task automatic cancel_at_leaf_directed();
+    cancel_at_leaf(22, 1'b0, 0, 1'b0);
+    cancel_at_leaf(23, 1'b0, 1, 1'b0);
+    cancel_at_leaf(24, 1'b1, 1, 1'b1);
+    cancel_at_leaf(25, 1'b1, 2, 1'b0);
+  endtask
+
   // The walk cache shortens walks, keeps address spaces apart, and loses a
   // path on an address flush (more than sfence.vma asks for).
   task automatic walk_cache_directed();
@@ -1509,7 +1688,9 @@ module mln_mmu_tb;
              hpm_dtlb_miss, hpm_itlb_miss, hpm_walk, stale_ad_count);
     $display("mln_mmu_tb: %0d lookups killed by a shadow cycle, %0d of them missing in it",
              shadow_kills, shadow_misses);
-    $display("mln_mmu_tb: %0d walks cancelled while reading a PTE", walks_cancelled);
+    $display("mln_mmu_tb: %0d walks cancelled while reading a PTE, %0d at the leaf, %0d at random",
+             walks_cancelled, leaf_cancels, random_cancels);
+    $display("mln_mmu_tb: %0d swaps withdrawn", swaps_withdrawn);
     for (int reason = 0; reason < NumReasons; reason++) begin
       automatic reason_e named = reason_e'(reason);
       $display("mln_mmu_tb:   %-20s data %6d  instr %6d", named.name(), reason_count[reason],
@@ -1531,6 +1712,7 @@ module mln_mmu_tb;
     if (pointer_edits == 0) fail("no pointer edits");
     if (flush_in_walk == 0) fail("no flush during a walk");
     if (resets_done != 1) fail("no reset in mid-traffic");
+    if (swaps_withdrawn == 0) fail("no swap withdrawn after a cancel");
     if (shadow_misses == 0) fail("no DTLB miss in a shadow cycle");
     if (shadow_counted != 0) fail("DTLB miss counted in a shadow cycle");
     // ITLB misses are counted by the I-cache
