@@ -201,12 +201,14 @@ module mln_mmu_walker (
 
   // The cancel of a trap that W takes in the cycle in which we decide a swap
   // comes in the next cycle, before the swap is offered, so we withdraw it
-  // there and end the job as a prefetch. An offer once made is held, because
-  // the LSU holds off interrupts and halts from the offer on.
+  // there and end the job as a prefetch. An offer once made is held. The LSU
+  // takes compare_swap into W's interrupt decision, so the request state has
+  // a flop of its own for it.
+  logic swap_request_q;
   logic swap_offered_q;
   logic swap_withdrawn;
 
-  assign swap_withdrawn = (state_q == WalkCasRequest) && !update_allowed && !swap_offered_q;
+  assign swap_withdrawn = swap_request_q && !update_allowed && !swap_offered_q;
 
   // L2 TLB hit
   logic hit_permitted;
@@ -463,6 +465,7 @@ module mln_mmu_walker (
     if (!rst_ni) begin
       state_q <= WalkIdle;
       swap_offered_q <= 1'b0;
+      swap_request_q <= 1'b0;
       job_q <= '0;
       instr_first_q <= 1'b0;
       discard_q <= 1'b0;
@@ -483,6 +486,7 @@ module mln_mmu_walker (
     end else begin
       state_q <= state_d;
       swap_offered_q <= ptw_req_valid_o && ptw_req_o.compare_swap && !ptw_req_ready_i;
+      swap_request_q <= state_d == WalkCasRequest;
       job_q <= job_d;
       instr_first_q <= instr_first_d;
       discard_q <= discard_d;
@@ -535,11 +539,10 @@ module mln_mmu_walker (
       };
 
   // Page-table port
-  assign ptw_req_valid_o = (state_q == WalkPteRequest) ||
-      ((state_q == WalkCasRequest) && !swap_withdrawn);
+  assign ptw_req_valid_o = (state_q == WalkPteRequest) || (swap_request_q && !swap_withdrawn);
   assign ptw_req_o = '{
           addr: pte_addr,
-          compare_swap: state_q == WalkCasRequest,
+          compare_swap: swap_request_q,
           expected: xlen_t'(leaf_pte_q),
           swap_data: xlen_t'(swap_pte)
       };
@@ -557,6 +560,7 @@ module mln_mmu_walker (
               (state_q == WalkFinish) |-> !(result_page_fault_q && result_access_fault_q), clk_i,
               rst_ni)
   `MLN_ASSERT(level_legal, level_q != pt_level_e'(2'd3), clk_i, rst_ni)
+  `MLN_ASSERT(swap_request_in_state, swap_request_q == (state_q == WalkCasRequest), clk_i, rst_ni)
 
   // Cancelled data jobs
   `MLN_ASSERT(no_update_when_cancelled,
