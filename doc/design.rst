@@ -1553,8 +1553,8 @@ in which the walker holds the swap (``compare_swap`` of the page-table
 request, which it reads without valid) until the answer, and W takes no
 interrupt or halt while it is high. The flag is therefore also high in the
 cycle of a withdrawal, which is always a shadow cycle in which W takes
-nothing anyway, and it comes from the walker's state flop rather than through
-the cancel logic, which would lengthen W's interrupt decision. The store
+nothing anyway, and it comes straight from a flop of the walker rather than
+through the cancel logic, which would lengthen W's interrupt decision. The store
 waits for its walk in E3, where an irrevocable cycle marks the slot
 performed, so after the update it completes before any interrupt is taken. A
 store that a trap cancels during its walk thus leaves its PTE as it was.

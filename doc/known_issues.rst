@@ -48,6 +48,19 @@ Features not yet built
        bits wired back to an input of their own unit are not checked. A
        change of a unit's ports needs ``make synth`` and ``make budgets``
        again.
+   * - The port budgets predate the walker's swap flag through the LSU
+     - The LSU counts a swap as irrevocable from ``compare_swap`` of the
+       walker's page-table request, which gives ``lsu_top`` a path from
+       ``ptw_req_i[128]`` to ``lsu_irrevocable_o`` that the netlist of
+       c8ff7e6 did not have. Under the committed budgets (input point
+       1,875 ps, output point 250 ps) ``make synth-unit PNR_UNIT=lsu_top``
+       misses on it by -1,693.0 ps. In the whole core the path has -1.6 ps
+       (see "Timing at 400 MHz for the whole core"). ``make budgets`` on the
+       netlist of revision 21f11a7 would fix the points of that path, but
+       it also moves points of four laid-out units by up to 75 ps, tighter
+       on some bits: one bit of ``biu``, ten of ``fpu_to_int``, and more of
+       ``mmu_l2tlb`` and ``mmu_walk_cache``. The budgets are therefore kept
+       until those units are laid out again.
    * - Layout of every unit
      - Under the current port budgets ``biu``, ``mmu_walk_cache`` and
        ``fpu_divsqrt`` pass layout at both corners (``make pnr``,
@@ -125,13 +138,19 @@ Targets not met
        -216 ps, FP register state -172 ps, speculation control -146 ps,
        integer register state -80 ps, privilege unit -59 ps and issue -33 ps
        (implementation document, "Whole-core synthesis of 2272ede"). ``make
-       synth`` on revision c8ff7e6 gives -198.1 ps (797,102 cells), from the
+       synth`` on revision 21f11a7 gives -186.1 ps (797,470 cells), from the
        shadow flag of the issue stage's flush (``u_issue/u_flush.shadow_o``)
-       into decode. The FPU follows at -179.0 ps (from ``u_spec/oldest_q``
+       into decode. The FPU follows at -182.0 ps (from ``u_spec/oldest_q``
        into the FMA front's partial products), then speculation control
-       -108.3 ps, the FP register state -78.7 ps, the privilege unit -67.5 ps
-       and the integer register state -5.9 ps; the other units have no
-       failing path.
+       -100.9 ps, the FP register state -66.8 ps and the privilege unit
+       -55.5 ps; the other units have no failing path. On revision c8ff7e6
+       the same target gave -198.1 ps, and a change elsewhere in the RTL
+       moves these figures by some tens of picoseconds, because the mapping
+       of unchanged units changes with it. The walker's swap flag reaches
+       W's interrupt decision through ``lsu_irrevocable_o`` from a flop of
+       its own, and its worst path there has -1.6 ps. The worst path
+       through that output (-73.9 ps) starts at the LSU's own E3 flop, as
+       before.
    * - Deferred mispredict to first correct-path fetch within 10 cycles
        when an older replayed load misses again
      - Not met in review row S6 (``review_s6_remiss_redirect``) under both
