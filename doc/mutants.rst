@@ -639,6 +639,19 @@ History of the table
        a testbench of the store queue alone (``unit-lsu-sq``) that fills the
        queue of each build and checks that every search finds its own
        store, the one at the head too.
+   * - M81
+     - It marks every waiting entry of the late-mark queue lost, with the
+       sequencer's cause of that cycle, in every cycle in which the mode is
+       not speculative, whether its line was removed or not. When the mode
+       turns speculative, each such load then fails the epoch instead of
+       getting its late mark, and a load whose line was removed can fail
+       with a later cycle's cause. The random traffic of the LSU testbench
+       reaches this only on some seeds, so the late-mark queue testbench
+       (``unit-lsu-late``) now has two loads wait through a snoop
+       of one line and an eviction of another while the mode is not
+       speculative, and checks that only the snooped load fails the epoch,
+       with the snoop as cause, and that the other gets one late mark for
+       the current epoch. It kills M81.
 
 Results
 -------
@@ -952,7 +965,7 @@ survived in copies of their own as well, so both routes agree.
      - ``unit-lsu``
      - killed
      - 6
-     -
+     - late-mark queue testbench
    * - M82
      - lsu
      - ``unit-lsu``

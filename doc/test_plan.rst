@@ -384,7 +384,10 @@ Every make target that runs tests, with its number of runs:
        stale PTE (``unit-lsu-swap``), and directed cases of three parts
        alone: the late-mark
        queue (``unit-lsu-late``: a queue pushed past full, a parked load that
-       defers in its lookup cycle), the fail merge (``unit-lsu-fail``: the
+       defers in its lookup cycle, and two waiting loads when the mode turns
+       speculative, of which only the one whose line was snooped away fails
+       the epoch, with the snoop as cause, and the other gets its late mark),
+       the fail merge (``unit-lsu-fail``: the
        younger epoch's fail limit) and the store queue (``unit-lsu-sq``: the
        search of a full queue in both builds)
    * - ``unit-mmu``, ``unit-ram``

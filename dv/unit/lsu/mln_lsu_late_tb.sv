@@ -1,4 +1,4 @@
-// Late-mark queue: directed cases of a full queue and of a parked load that defers
+// Late-mark queue: directed cases of a full queue, a deferring parked load and a checkpoint
 
 `include "mln_assert.svh"
 
@@ -6,7 +6,11 @@
 // In the first case three loads need an entry before any of them leaves, the
 // mode then turns speculative, and the line of the first load is removed. The
 // epoch must fail. In the second case the parked load looks its line up in the
-// cycle it leaves W deferred, and no late mark may follow.
+// cycle it leaves W deferred, and no late mark may follow. In the third case
+// two loads wait in the queue while the mode is not speculative, the sequencer
+// snoops the line of one away and then evicts a line that neither read. When
+// the mode turns speculative, the snooped load must fail the epoch with the
+// snoop as cause, and the other must get its late mark and never fail it.
 module mln_lsu_late_tb;
 
   import mln_pkg::*;
@@ -27,6 +31,7 @@ module mln_lsu_late_tb;
   line_addr_t     line_removed_line;
   mark_req_t      late_mark;
   spec_fail_req_t fail;
+  fail_cause_e    removed_cause;
 
   always #5 clk = !clk;
 
@@ -44,7 +49,7 @@ module mln_lsu_late_tb;
       .lookup_line_i      (lookup_line),
       .line_removed_i     (line_removed),
       .line_removed_line_i(line_removed_line),
-      .removed_cause_i    (FailSnoop),
+      .removed_cause_i    (removed_cause),
       .late_mark_o        (late_mark),
       .fail_o             (fail)
   );
@@ -52,13 +57,17 @@ module mln_lsu_late_tb;
   int errors = 0;
   int fails_seen = 0;
   int marks_seen = 0;
+  spec_fail_req_t last_fail;
+  mark_req_t last_mark;
 
   always @(posedge clk) begin
     if (rst_n && fail.valid) begin
       fails_seen++;
+      last_fail = fail;
     end
     if (rst_n && late_mark.valid) begin
       marks_seen++;
+      last_mark = late_mark;
     end
   end
 
@@ -87,6 +96,7 @@ module mln_lsu_late_tb;
       park_release = leaves;
     end else begin
       pipe_candidate = request;
+      e3_leave = leaves;
     end
     @(posedge clk);
     #1 idle();
@@ -107,6 +117,7 @@ module mln_lsu_late_tb;
     spec_ctl = '0;
     lookup_line = '0;
     line_removed_line = '0;
+    removed_cause = FailSnoop;
     idle();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -141,6 +152,37 @@ module mln_lsu_late_tb;
     repeat (2) @(posedge clk);
     check(marks_seen == 0, "a parked load that deferred got a late mark");
     check(fails_seen == 0, "a parked load that deferred failed the epoch it opened");
+
+    // Loads across a checkpoint: A leaves E3 in its lookup cycle, B waits there
+    spec_ctl.mode = ModeNonSpeculative;
+    spec_ctl.current_epoch = '0;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    marks_seen = 0;
+    fails_seen = 0;
+    load(1'b0, LineA, 1'b1);
+    load(1'b0, LineB, 1'b0);
+    line_removed = 1'b1;
+    line_removed_line = LineA;
+    removed_cause = FailSnoop;
+    @(posedge clk);
+    #1 line_removed_line = LineC;
+    removed_cause = FailEviction;
+    @(posedge clk);
+    #1 idle();
+    repeat (2) @(posedge clk);
+    #1 spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    repeat (4) @(posedge clk);
+    #1 check(fails_seen == 1,
+             "a waiting load whose line was snooped away did not fail the epoch exactly once");
+    check(last_fail.epoch == spec_ctl.current_epoch && last_fail.cause == FailSnoop,
+          "the fail of a snooped line did not name the current epoch and the snoop");
+    check(marks_seen == 1, "a waiting load whose line stayed did not get exactly one late mark");
+    check(last_mark.set == set_t'(LineB) &&
+          last_mark.epochs == (epoch_mask_t'(1) << spec_ctl.current_epoch),
+          "the late mark did not name the waiting load's set and the current epoch");
 
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);
