@@ -325,6 +325,17 @@ Weaknesses and open points
 
    * - Item
      - Reason
+   * - The late-mark queue can name a stale fail cause
+     - An entry's ``lost`` flag and cause are cleared only when a new entry
+       takes its slot, and the cause of a fail (``fail_o.cause`` of
+       ``mln_lsu_late``) is taken from the first entry with ``lost`` set,
+       valid or not. After a flush, or after a lost entry has left, an
+       invalid entry can still hold a snoop as its cause, and a later fail
+       of an eviction is then reported as a snoop. Only the cause is wrong;
+       no fail is added or lost. Found by reading the design and shown with
+       a testbench outside the repository (loads A and B while not
+       speculative, A's line snooped, a flush, load C, the mode turns
+       speculative, C's line evicted); no test of the project reaches it.
    * - Mutant M62 is waived
      - It changes only which of the legal I-cache ways a fill replaces,
        which the design document leaves free, so no check written from the
