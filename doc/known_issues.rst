@@ -174,9 +174,10 @@ Targets not met
    * - CI time of about half an hour on the 8-core machine, within 100
        minutes of CPU with coverage and formal
      - Not met on every machine. One ``.ci/run`` (``make -j8 ci``) of
-       revision 025a1ae on a fresh clone with an empty HOME passed in 634 s
-       of wall time and 82.7 minutes of CPU (79.8 user, 2.9 system). The
-       same tests, on a slower 8-core machine (2.0 GHz Xeon) with nothing
+       revision 09e08e7 on a fresh clone with an empty HOME, on an 8-core
+       AMD EPYC machine with nothing else running, passed in 545 s of wall
+       time and 70.4 minutes of CPU (66.9 user, 3.5 system). Earlier tests,
+       on a slower 8-core machine (2.0 GHz Xeon) with nothing
        else running, took 951 s and 119.9 minutes of CPU for revision
        4d85b8f, and 55 minutes 23 s of wall time and 108.9 minutes of CPU
        (104.7 user, 4.2 system) for revision 96d87b8 when held to two of its
