@@ -24,6 +24,20 @@
 #define MLN_FINISH_PASS     0x5555
 #define MLN_FINISH_FAIL     0x3333
 
+// Cold flush of the testbench, which QEMU lacks, so only self-checking and debug programs use it
+#define MLN_COLD_FLUSH      0x00200008
+
+// Sv39 PTE bits
+#define MLN_PTE_V           0x01
+#define MLN_PTE_R           0x02
+#define MLN_PTE_W           0x04
+#define MLN_PTE_X           0x08
+#define MLN_PTE_U           0x10
+#define MLN_PTE_G           0x20
+#define MLN_PTE_A           0x40
+#define MLN_PTE_D           0x80
+#define MLN_PTE_LEAF        (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D)
+
 // Trap frame kept by the default handler in crt0.S
 #define MLN_TF_CAUSE        0
 #define MLN_TF_EPC          8
@@ -171,6 +185,25 @@
     addi    t5, t5, 1
     j       .Lmln_next\@
 .Lmln_done\@:
+.endm
+
+// Entry index of table to the page at the physical address in pa with flags; clobbers t0 and t1
+.macro mln_set_pte table, index, pa, flags
+    srli    t0, \pa, 12
+    slli    t0, t0, 10
+    ori     t0, t0, \flags
+    la      t1, \table
+    sd      t0, (\index * 8)(t1)
+.endm
+
+// Snoop every line out of the core and empty the L2, so the next accesses go to DRAM; clobbers t0 and t1
+.macro mln_cold_caches
+    li      t0, MLN_COLD_FLUSH
+    li      t1, 1
+    sw      t1, 0(t0)
+.Lmln_cold\@:
+    lw      t1, 0(t0)
+    bnez    t1, .Lmln_cold\@
 .endm
 
 #else

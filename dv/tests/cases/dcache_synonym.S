@@ -1,45 +1,29 @@
 // Two virtual pages that differ in bit 12 map one physical page: stores through one, loads through the other
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_G  0x20
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_RW  (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-#define LEAF_ALL (LEAF_RW | PTE_X)
+#define LEAF_RW  (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D)
+#define LEAF_ALL (LEAF_RW | MLN_PTE_X)
 
 #define PAGE_PA  0x80600000
 #define VA_EVEN  0x40000000
 #define VA_ODD   0x40001000
 #define ROUNDS   32
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
     .text
     .globl main
 main:
     // I/O and RAM as gigapages, and three levels for the two aliases
     li      t2, 0
-    set_pte pt_root, 0, t2, LEAF_RW | PTE_G
+    mln_set_pte pt_root, 0, t2, LEAF_RW | MLN_PTE_G
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL | PTE_G
+    mln_set_pte pt_root, 2, t2, LEAF_ALL | MLN_PTE_G
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     li      t2, PAGE_PA
-    set_pte pt_l0, 0, t2, LEAF_RW
-    set_pte pt_l0, 1, t2, LEAF_RW
+    mln_set_pte pt_l0, 0, t2, LEAF_RW
+    mln_set_pte pt_l0, 1, t2, LEAF_RW
 
     // Sv39 with ASID 2, then S-mode; the ecall at the end resumes in M-mode
     mln_resume_in_m back_in_m

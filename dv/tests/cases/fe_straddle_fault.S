@@ -1,15 +1,7 @@
 // Fetch faults on the second half of a 32-bit instruction
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_U  0x10
-#define PTE_G  0x20
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_ALL (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
+#define LEAF_ALL (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D)
 
 #define VA_CODE   0x40000000
 #define VA_SPLIT  (VA_CODE + 0xffe)
@@ -27,19 +19,10 @@
     .option pop
 .endm
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
 // point the second code page at page_next with these flags, then flush its address
 .macro next_page flags
     la      t2, page_next
-    set_pte pt_l0, 1, t2, \flags
+    mln_set_pte pt_l0, 1, t2, \flags
     li      t0, VA_NEXT
     sfence.vma t0, zero
 .endm
@@ -66,15 +49,15 @@
     .globl main
 main:
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL | PTE_G
+    mln_set_pte pt_root, 2, t2, LEAF_ALL | MLN_PTE_G
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     la      t2, page_split
-    set_pte pt_l0, 0, t2, PTE_V | PTE_X | PTE_A
+    mln_set_pte pt_l0, 0, t2, MLN_PTE_V | MLN_PTE_X | MLN_PTE_A
     la      t2, page_short
-    set_pte pt_l0, 2, t2, PTE_V | PTE_X | PTE_A
+    mln_set_pte pt_l0, 2, t2, MLN_PTE_V | MLN_PTE_X | MLN_PTE_A
 
     la      t0, pt_root
     srli    t0, t0, 12
@@ -93,13 +76,13 @@ main:
 in_s:
     // second page invalid, then readable only, then a user page
     run_split_fault invalid, 1, 10
-    next_page PTE_V | PTE_R | PTE_A
+    next_page MLN_PTE_V | MLN_PTE_R | MLN_PTE_A
     run_split_fault no_execute, 2, 20
-    next_page PTE_V | PTE_R | PTE_X | PTE_U | PTE_A
+    next_page MLN_PTE_V | MLN_PTE_R | MLN_PTE_X | MLN_PTE_U | MLN_PTE_A
     run_split_fault user_page, 3, 30
 
     // executable with A clear: the split instruction completes and A is set
-    next_page PTE_V | PTE_X
+    next_page MLN_PTE_V | MLN_PTE_X
     mln_resume MLN_RESUME_NONE
     li      a0, 0
     li      t3, VA_CODE + 0xff8
@@ -107,8 +90,8 @@ in_s:
     mln_check a0, 0x12 + 0x123 + 1, 40
     la      t0, pt_l0
     ld      a1, 8(t0)
-    andi    a1, a1, PTE_A | PTE_D
-    mln_check a1, PTE_A, 41
+    andi    a1, a1, MLN_PTE_A | MLN_PTE_D
+    mln_check a1, MLN_PTE_A, 41
 
     // a compressed instruction ends the page and the next fetch faults at the page start
     mln_resume_at short_fault

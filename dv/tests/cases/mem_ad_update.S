@@ -1,39 +1,22 @@
 // Hardware A and D updates in S-mode and U-mode
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_U  0x10
-#define PTE_G  0x20
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_ALL (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
-#define RW       (PTE_V | PTE_R | PTE_W)
+#define LEAF_ALL (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D)
+#define RW       (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W)
 
 #define VA_WINDOW   0x40000000
 #define USER_ALIAS  0x40000000
 #define SUM         (1 << 18)
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
 .macro window index, flags
     la      t2, pages + (\index * 4096)
-    set_pte pt_l0, \index, t2, \flags
+    mln_set_pte pt_l0, \index, t2, \flags
 .endm
 
 // fail unless the A and D bits of window PTE index are bits
 .macro expect_ad index, bits, code
     ld      t3, (\index * 8)(s7)
-    andi    t3, t3, PTE_A | PTE_D
+    andi    t3, t3, MLN_PTE_A | MLN_PTE_D
     mln_check t3, \bits, \code
 .endm
 
@@ -42,20 +25,20 @@
 main:
     // RAM at its own address for S, and again at 0xC000_0000 with U set for U-mode code
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL | PTE_G
-    set_pte pt_root, 3, t2, LEAF_ALL | PTE_U | PTE_G
+    mln_set_pte pt_root, 2, t2, LEAF_ALL | MLN_PTE_G
+    mln_set_pte pt_root, 3, t2, LEAF_ALL | MLN_PTE_U | MLN_PTE_G
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
 
     window  0, RW
     window  1, RW
-    window  2, RW | PTE_A
-    window  3, RW | PTE_U
-    window  4, RW | PTE_U
-    window  5, PTE_V | PTE_R | PTE_X | PTE_U
-    window  6, RW | PTE_U | PTE_A
+    window  2, RW | MLN_PTE_A
+    window  3, RW | MLN_PTE_U
+    window  4, RW | MLN_PTE_U
+    window  5, MLN_PTE_V | MLN_PTE_R | MLN_PTE_X | MLN_PTE_U
+    window  6, RW | MLN_PTE_U | MLN_PTE_A
     la      t0, user_leaf
     la      t1, pages + 5 * 4096
     ld      t2, 0(t0)
@@ -85,19 +68,19 @@ in_s:
 
     // a load sets A, a later store sets D
     ld      a0, 0(s0)
-    expect_ad 0, PTE_A, 1
+    expect_ad 0, MLN_PTE_A, 1
     sd      s1, 8(s0)
-    expect_ad 0, PTE_A | PTE_D, 2
+    expect_ad 0, MLN_PTE_A | MLN_PTE_D, 2
 
     // a first store sets both
     add     s0, s0, s1
     sd      s1, 0(s0)
-    expect_ad 1, PTE_A | PTE_D, 3
+    expect_ad 1, MLN_PTE_A | MLN_PTE_D, 3
 
     // a store to a page with A already set
     add     s0, s0, s1
     sw      s1, 4(s0)
-    expect_ad 2, PTE_A | PTE_D, 4
+    expect_ad 2, MLN_PTE_A | MLN_PTE_D, 4
     lw      a0, 4(s0)
     mln_check a0, 0x1000, 5
 
@@ -105,7 +88,7 @@ in_s:
     expect_ad 3, 0, 6
     expect_ad 4, 0, 7
     expect_ad 5, 0, 8
-    expect_ad 6, PTE_A, 9
+    expect_ad 6, MLN_PTE_A, 9
     mln_resume_in_m to_user
     ecall
 to_user:
@@ -133,10 +116,10 @@ in_u:
 done:
     mln_check a0, 0x66, 10
     mln_check a1, 0, 11
-    expect_ad 3, PTE_A | PTE_D, 12
-    expect_ad 4, PTE_A | PTE_D, 13
-    expect_ad 5, PTE_A, 14
-    expect_ad 6, PTE_A | PTE_D, 15
+    expect_ad 3, MLN_PTE_A | MLN_PTE_D, 12
+    expect_ad 4, MLN_PTE_A | MLN_PTE_D, 13
+    expect_ad 5, MLN_PTE_A, 14
+    expect_ad 6, MLN_PTE_A | MLN_PTE_D, 15
     csrw    satp, zero
     sfence.vma
     la      t0, pages + 4 * 4096

@@ -1,34 +1,18 @@
 // Page-table edits and each form of sfence.vma
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_G  0x20
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_RW  (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-#define LEAF_ALL (LEAF_RW | PTE_X)
+#define LEAF_RW  (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D)
+#define LEAF_ALL (LEAF_RW | MLN_PTE_X)
 
 #define VA_PAGE   0x40000000
 #define VA_GLOBAL 0x40001000
 #define ASID_A    1
 #define ASID_B    2
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
 // map index of table to data page number, without a fence
 .macro map table, index, number, flags
     la      t2, data_pages + (\number * 4096)
-    set_pte \table, \index, t2, \flags
+    mln_set_pte \table, \index, t2, \flags
 .endm
 
 .macro expect_page va, number, code
@@ -62,23 +46,23 @@ main:
 
     // space A: VA_PAGE to page 0, VA_GLOBAL global to page 2
     li      t2, 0x80000000
-    set_pte root_a, 2, t2, LEAF_ALL | PTE_G
+    mln_set_pte root_a, 2, t2, LEAF_ALL | MLN_PTE_G
     la      t2, l1_a
-    set_pte root_a, 1, t2, PTE_V
+    mln_set_pte root_a, 1, t2, MLN_PTE_V
     la      t2, l0_a
-    set_pte l1_a, 0, t2, PTE_V
+    mln_set_pte l1_a, 0, t2, MLN_PTE_V
     map     l0_a, 0, 0, LEAF_RW
-    map     l0_a, 1, 2, LEAF_RW | PTE_G
+    map     l0_a, 1, 2, LEAF_RW | MLN_PTE_G
     // the replacement table of space A maps VA_PAGE to page 1
     map     l0_spare, 0, 1, LEAF_RW
 
     // space B: VA_PAGE to page 2
     li      t2, 0x80000000
-    set_pte root_b, 2, t2, LEAF_ALL | PTE_G
+    mln_set_pte root_b, 2, t2, LEAF_ALL | MLN_PTE_G
     la      t2, l1_b
-    set_pte root_b, 1, t2, PTE_V
+    mln_set_pte root_b, 1, t2, MLN_PTE_V
     la      t2, l0_b
-    set_pte l1_b, 0, t2, PTE_V
+    mln_set_pte l1_b, 0, t2, MLN_PTE_V
     map     l0_b, 0, 2, LEAF_RW
 
     use_space root_a, ASID_A
@@ -130,16 +114,16 @@ in_s:
     expect_page s0, 3, 9
 
     // a global leaf, retargeted by address and then by a full fence
-    map     l0_a, 1, 3, LEAF_RW | PTE_G
+    map     l0_a, 1, 3, LEAF_RW | MLN_PTE_G
     sfence.vma s1, zero
     expect_page s1, 3, 10
-    map     l0_a, 1, 0, LEAF_RW | PTE_G
+    map     l0_a, 1, 0, LEAF_RW | MLN_PTE_G
     sfence.vma
     expect_page s1, 0, 11
 
     // a non-leaf edit that swaps in another level-0 table needs a fence without an address
     la      t2, l0_spare
-    set_pte l1_a, 0, t2, PTE_V
+    mln_set_pte l1_a, 0, t2, MLN_PTE_V
     sfence.vma zero, s2
     expect_page s0, 1, 12
 

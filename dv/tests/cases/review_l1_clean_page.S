@@ -3,42 +3,27 @@
 // (+snoop_line=80710000 +snoop_speculative=N)
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_ALL (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
+#define LEAF_ALL (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D)
 #define PAGES 16
 #define VA_WINDOW 0x40000000
-
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
 
     .text
     .globl main
 main:
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL
+    mln_set_pte pt_root, 2, t2, LEAF_ALL
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     // window pages: readable and writable, A set on the even ones, D clear on all
     .set index, 0
     .rept PAGES
     la      t2, pages + index * 4096
     .if index % 2
-    set_pte pt_l0, index, t2, PTE_V | PTE_R | PTE_W
+    mln_set_pte pt_l0, index, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W
     .else
-    set_pte pt_l0, index, t2, PTE_V | PTE_R | PTE_W | PTE_A
+    mln_set_pte pt_l0, index, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A
     .endif
     .set index, index + 1
     .endr
@@ -85,8 +70,8 @@ in_s:
     li      s2, PAGES
 2:
     ld      t0, 0(s0)
-    andi    t0, t0, PTE_A | PTE_D
-    mln_check t0, PTE_A | PTE_D, 1
+    andi    t0, t0, MLN_PTE_A | MLN_PTE_D
+    mln_check t0, MLN_PTE_A | MLN_PTE_D, 1
     addi    s0, s0, 8
     addi    s2, s2, -1
     bnez    s2, 2b

@@ -3,24 +3,9 @@
 // the fault traps precisely without speculation.
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_ALL (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
+#define LEAF_ALL (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D)
 
 #define VA_WINDOW 0x40000000
-
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
 
 // miss, independent work, then a jump to a page that faults; the handler resumes at label
 .macro fetch_round offset, count, target, label
@@ -42,15 +27,15 @@
 main:
     // RAM at its own address, and a window whose page 0 is readable but not executable and page 1 invalid
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL
+    mln_set_pte pt_root, 2, t2, LEAF_ALL
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     la      t2, pages
-    set_pte pt_l0, 0, t2, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
+    mln_set_pte pt_l0, 0, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D
     la      t2, pages + 4096
-    set_pte pt_l0, 1, t2, PTE_R | PTE_W | PTE_X | PTE_A | PTE_D
+    mln_set_pte pt_l0, 1, t2, MLN_PTE_R | MLN_PTE_W | MLN_PTE_X | MLN_PTE_A | MLN_PTE_D
 
     la      t0, pt_root
     srli    t0, t0, 12

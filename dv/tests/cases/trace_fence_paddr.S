@@ -1,14 +1,6 @@
 // Fences right behind memory ops, whose retire records must carry no physical address
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
-
 #define DATA_PA 0x80100000
 
     .text
@@ -36,12 +28,12 @@ main:
     la      t1, pt_root
     srli    t0, t2, 12
     slli    t0, t0, 10
-    ori     t0, t0, PTE_LEAF
+    ori     t0, t0, MLN_PTE_LEAF
     sd      t0, 0(t1)
     li      t2, 0x80000000
     srli    t0, t2, 12
     slli    t0, t0, 10
-    ori     t0, t0, PTE_LEAF
+    ori     t0, t0, MLN_PTE_LEAF
     sd      t0, 16(t1)
     la      t0, pt_root
     srli    t0, t0, 12

@@ -1,16 +1,8 @@
 // Sv39 in S-mode: 4 KiB, 2 MiB and 1 GiB pages, page faults, A/D updates and sfence.vma
 #include "mln_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_U  0x10
-#define PTE_G  0x20
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define LEAF_RW  (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-#define LEAF_ALL (LEAF_RW | PTE_X)
+#define LEAF_RW  (MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D)
+#define LEAF_ALL (LEAF_RW | MLN_PTE_X)
 
 #define MEGA_PA  0x80400000
 #define VA_MEGA  0x40000000
@@ -18,15 +10,6 @@
 #define VA_MISALIGNED_MEGA 0x40400000
 #define SUM      (1 << 18)
 #define MXR      (1 << 19)
-
-// pte table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
 
     .text
     .globl main
@@ -51,28 +34,28 @@ main:
 
     // root: I/O and RAM as gigapages, and a pointer for 0x4000_0000
     li      t2, 0
-    set_pte pt_root, 0, t2, LEAF_RW
+    mln_set_pte pt_root, 0, t2, LEAF_RW
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, LEAF_ALL | PTE_G
+    mln_set_pte pt_root, 2, t2, LEAF_ALL | MLN_PTE_G
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
 
     // level 1: one megapage, one table, one megapage with a misaligned PPN
-    set_pte pt_l1, 0, s2, LEAF_RW
+    mln_set_pte pt_l1, 0, s2, LEAF_RW
     la      t2, pt_l0
-    set_pte pt_l1, 1, t2, PTE_V
+    mln_set_pte pt_l1, 1, t2, MLN_PTE_V
     li      t2, MEGA_PA + 0x1000
-    set_pte pt_l1, 2, t2, LEAF_RW
+    mln_set_pte pt_l1, 2, t2, LEAF_RW
 
     // level 0
-    set_pte pt_l0, 0, s0, LEAF_RW
-    set_pte pt_l0, 1, s1, PTE_V | PTE_R | PTE_A
-    set_pte pt_l0, 2, s0, LEAF_RW | PTE_U
-    set_pte pt_l0, 4, s3, PTE_V | PTE_X | PTE_A
-    set_pte pt_l0, 5, s4, PTE_V | PTE_R | PTE_W
-    set_pte pt_l0, 6, s4, PTE_V | PTE_W | PTE_A | PTE_D
+    mln_set_pte pt_l0, 0, s0, LEAF_RW
+    mln_set_pte pt_l0, 1, s1, MLN_PTE_V | MLN_PTE_R | MLN_PTE_A
+    mln_set_pte pt_l0, 2, s0, LEAF_RW | MLN_PTE_U
+    mln_set_pte pt_l0, 4, s3, MLN_PTE_V | MLN_PTE_X | MLN_PTE_A
+    mln_set_pte pt_l0, 5, s4, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W
+    mln_set_pte pt_l0, 6, s4, MLN_PTE_V | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D
     la      t2, vm_code
-    set_pte pt_l0, 7, t2, PTE_V | PTE_R | PTE_X | PTE_A
+    mln_set_pte pt_l0, 7, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_X | MLN_PTE_A
 
     // satp with ASID 1, then S-mode
     la      t0, pt_root
@@ -166,12 +149,12 @@ after_fetch:
     add     t3, s5, t0
     ld      a0, 0(t3)
     ld      a1, 40(s7)
-    andi    a1, a1, PTE_A | PTE_D
-    mln_check a1, PTE_A, 20
+    andi    a1, a1, MLN_PTE_A | MLN_PTE_D
+    mln_check a1, MLN_PTE_A, 20
     sd      a0, 8(t3)
     ld      a1, 40(s7)
-    andi    a1, a1, PTE_A | PTE_D
-    mln_check a1, PTE_A | PTE_D, 21
+    andi    a1, a1, MLN_PTE_A | MLN_PTE_D
+    mln_check a1, MLN_PTE_A | MLN_PTE_D, 21
 
     // retarget a page, and make it visible with sfence.vma of that address and ASID
     ld      a0, 0(s5)

@@ -5,17 +5,6 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define COLD_FLUSH  0x00200008
-
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
-
 // Every halt checks dcsr and resumes
 .macro halt_in cycles, count
     dbg_action DBG_READ_CSR, CSR_DCSR
@@ -46,7 +35,7 @@ main:
     li      t1, 0x5afe
     sd      t1, 0(t0)
 
-    cold_caches
+    mln_cold_caches
     halt_in 60
     ld      a0, 0(s2)
     ld      a0, 0(a0)
@@ -76,7 +65,7 @@ main:
 
     // committed stores that drain one write-allocate fill at a time; the halt is taken at the wait
     // loop behind them
-    cold_caches
+    mln_cold_caches
     la      s3, store_lines
     li      a2, 0x77
     halt_in 30

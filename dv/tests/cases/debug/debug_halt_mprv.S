@@ -4,22 +4,8 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_U  0x10
-#define PTE_A  0x40
-#define PTE_D  0x80
 #define MPRV   (1 << 17)
 #define MPP    (3 << 11)
-
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
 
     .text
     .globl main
@@ -28,10 +14,10 @@ main:
     li      t1, 0x600d
     sd      t1, 0(s0)
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
-    set_pte pt_l0, 0, s0, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
+    mln_set_pte pt_l0, 0, s0, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_U | MLN_PTE_A | MLN_PTE_D
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60

@@ -3,16 +3,6 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define COLD_FLUSH  0x00200008
-
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
-
 #define VA_DATA   0x40000000
 #define DATA_PA   0x80800000
 
@@ -25,36 +15,18 @@
 #define CODE_CLEAN     6
 #define CODE_DIRTY     100
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
-
     .text
     .globl main
 main:
     // identity gigapages for I/O and RAM, and three levels for the page at VA_DATA
     li      t2, 0
-    set_pte pt_root, 0, t2, PTE_LEAF
+    mln_set_pte pt_root, 0, t2, MLN_PTE_LEAF
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, PTE_LEAF
+    mln_set_pte pt_root, 2, t2, MLN_PTE_LEAF
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60
@@ -75,10 +47,10 @@ round:
     // leaf with D clear, and A set in odd rounds
     srli    t0, s0, 12
     slli    t0, t0, 10
-    ori     t0, t0, PTE_V | PTE_R | PTE_W
+    ori     t0, t0, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W
     andi    t2, s6, 1
     beqz    t2, leaf_ready
-    ori     t0, t0, PTE_A
+    ori     t0, t0, MLN_PTE_A
 leaf_ready:
     sd      t0, 0(s5)
     sfence.vma
@@ -89,7 +61,7 @@ leaf_ready:
     dbg_action DBG_RESUME, 0
 
     // every line cold, then the two upper table lines warm, so the walk waits on the leaf's line alone
-    cold_caches
+    mln_cold_caches
     la      t0, pt_root
     ld      t0, 8(t0)
     la      t0, pt_l1
@@ -119,7 +91,7 @@ s_back:
     // (f in front, F in front with D set, b behind), and the first F round gives the fail code.
     dbg_result t1
     dbg_result t2
-    andi    t2, t2, PTE_D
+    andi    t2, t2, MLN_PTE_D
     la      t3, store
     bne     t1, t3, behind
     addi    s8, s8, 1
@@ -140,8 +112,8 @@ landed:
     ld      t1, 0(s0)
     mln_check_reg t1, a1, CODE_DATA
     ld      t1, 0(s5)
-    andi    t1, t1, PTE_A | PTE_D
-    mln_check t1, PTE_A | PTE_D, CODE_NOT_SET
+    andi    t1, t1, MLN_PTE_A | MLN_PTE_D
+    mln_check t1, MLN_PTE_A | MLN_PTE_D, CODE_NOT_SET
     addi    s3, s3, 4
     j       round
 

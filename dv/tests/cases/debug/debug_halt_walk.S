@@ -4,36 +4,8 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define COLD_FLUSH  0x00200008
-
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
-
 #define VA        0x40000000
 #define DATA_PA   0x80800000
-
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
 
     .text
     .globl main
@@ -44,14 +16,14 @@ main:
 
     // identity gigapages for I/O and RAM, and three levels for the data page
     li      t2, 0
-    set_pte pt_root, 0, t2, PTE_LEAF
+    mln_set_pte pt_root, 0, t2, MLN_PTE_LEAF
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, PTE_LEAF
+    mln_set_pte pt_root, 2, t2, MLN_PTE_LEAF
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
-    set_pte pt_l0, 0, s0, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
+    mln_set_pte pt_l0, 0, s0, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60
@@ -68,7 +40,7 @@ round:
     dbg_action DBG_READ_CSR, CSR_DCSR
     dbg_action DBG_READ_CSR, CSR_DPC
     dbg_action DBG_RESUME, 0
-    cold_caches
+    mln_cold_caches
     sfence.vma
     mln_resume_in_m s_back
     enter_mode 1, s_code

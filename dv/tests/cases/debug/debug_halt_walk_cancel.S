@@ -4,16 +4,6 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define COLD_FLUSH  0x00200008
-
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
-
 #define VA_DATA   0x40000000
 #define VA_IO     0x40001000
 #define VA_CODE   0x40002000
@@ -22,24 +12,6 @@
 #define KIND_LOAD   0
 #define KIND_STORE  1
 #define KIND_FETCH  2
-
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
 
     .text
     .globl main
@@ -50,18 +22,18 @@ main:
 
     // identity gigapages for I/O and RAM, and three levels for the window at VA_DATA
     li      t2, 0
-    set_pte pt_root, 0, t2, PTE_LEAF
+    mln_set_pte pt_root, 0, t2, MLN_PTE_LEAF
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, PTE_LEAF
+    mln_set_pte pt_root, 2, t2, MLN_PTE_LEAF
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
-    set_pte pt_l0, 0, s0, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
+    mln_set_pte pt_l0, 0, s0, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D
     li      t2, MLN_CLINT_MTIMECMP & ~0xfff
-    set_pte pt_l0, 1, t2, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
+    mln_set_pte pt_l0, 1, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_A | MLN_PTE_D
     la      t2, far_code
-    set_pte pt_l0, 2, t2, PTE_V | PTE_R | PTE_X | PTE_A
+    mln_set_pte pt_l0, 2, t2, MLN_PTE_V | MLN_PTE_R | MLN_PTE_X | MLN_PTE_A
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60
@@ -79,7 +51,7 @@ round:
     addi    s6, s6, 1
 
     // every line cold, then the root line warm again, so the walk waits on the middle level
-    cold_caches
+    mln_cold_caches
     la      t0, pt_root
     ld      t0, 8(t0)
     sfence.vma

@@ -4,19 +4,8 @@
 #include "mln_test.h"
 #include "debug_test.h"
 
-#define COLD_FLUSH  0x00200008
 #define OLD_WORD    0x0badc0de
 #define YOUNGER     0x55
-
-// Snoop every line out of the core and empty the L2, so the pointers are cold again
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
 
 // Sets the watched word, which must happen before the trigger is armed
 .macro reset_watched
@@ -30,7 +19,7 @@
 .macro window kind, label
     sd      zero, 0(s7)
     li      a5, 0
-    cold_caches
+    mln_cold_caches
     ld      a2, 0(s5)
     .option push
     .option norvc

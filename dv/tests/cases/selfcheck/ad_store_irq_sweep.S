@@ -3,17 +3,8 @@
 
 #define IRQ_LEVEL   0x00200000
 #define IRQ_RAISE   0x00200004
-#define COLD_FLUSH  0x00200008
 #define CAUSE_MEI   (MLN_IRQ | 11)
 #define MEIE        (1 << 11)
-
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_X  0x08
-#define PTE_A  0x40
-#define PTE_D  0x80
-#define PTE_LEAF (PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
 
 #define VA_DATA   0x40000000
 #define DATA_PA   0x80800000
@@ -33,24 +24,6 @@
 #define CODE_NONE_IN_FRONT   0x7000
 #define CODE_NONE_BEHIND     0x8000
 
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
-
 // Fail with code plus the delay in s4
 .macro fail_round code
     li      a0, \code
@@ -69,13 +42,13 @@ main:
     // identity gigapages for I/O and RAM, and three levels for the page at VA_DATA
     li      s0, DATA_PA
     li      t2, 0
-    set_pte pt_root, 0, t2, PTE_LEAF & ~PTE_X
+    mln_set_pte pt_root, 0, t2, MLN_PTE_LEAF & ~MLN_PTE_X
     li      t2, 0x80000000
-    set_pte pt_root, 2, t2, PTE_LEAF
+    mln_set_pte pt_root, 2, t2, MLN_PTE_LEAF
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60
@@ -90,7 +63,7 @@ main:
     li      s6, 0
 
     // leaf PTE with A clear, then with A set
-    li      s1, PTE_V | PTE_R | PTE_W
+    li      s1, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W
 section:
     li      s4, DELAY_FIRST
     li      s5, 0
@@ -105,7 +78,7 @@ round:
     sd      t0, 0(s9)
     sd      zero, 0(s0)
     sfence.vma
-    cold_caches
+    mln_cold_caches
     la      t0, pt_root
     ld      t0, 8(t0)
     la      t0, pt_l1
@@ -146,8 +119,8 @@ s_back:
     fail_round CODE_DATA
 1:
     ld      t0, 0(s9)
-    andi    t0, t0, PTE_A | PTE_D
-    li      t1, PTE_A | PTE_D
+    andi    t0, t0, MLN_PTE_A | MLN_PTE_D
+    li      t1, MLN_PTE_A | MLN_PTE_D
     beq     t0, t1, 1f
     fail_round CODE_D_AT_END
 1:
@@ -162,8 +135,8 @@ s_back:
     bnez    s8, 1f
     mln_fail CODE_NONE_BEHIND
 1:
-    andi    t0, s1, PTE_A
-    ori     s1, s1, PTE_A
+    andi    t0, s1, MLN_PTE_A
+    ori     s1, s1, MLN_PTE_A
     beqz    t0, section
 
     csrw    satp, zero
@@ -185,7 +158,7 @@ trap_entry:
     csrr    t0, mepc
     la      s11, the_store
     bne     t0, s11, behind
-    andi    s11, s10, PTE_D
+    andi    s11, s10, MLN_PTE_D
     beqz    s11, 1f
     fail_round CODE_D_BEFORE_STORE
 1:
@@ -196,7 +169,7 @@ behind:
     bltu    t0, s11, irq_pc
     la      s11, s_ecall
     bgeu    t0, s11, irq_pc
-    andi    s11, s10, PTE_D
+    andi    s11, s10, MLN_PTE_D
     bnez    s11, 1f
     fail_round CODE_D_AFTER_STORE
 1:

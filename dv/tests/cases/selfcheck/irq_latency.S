@@ -3,41 +3,14 @@
 
 #define IRQ_LEVEL   0x00200000
 #define IRQ_RAISE   0x00200004
-#define COLD_FLUSH  0x00200008
 #define CAUSE_MEI   (MLN_IRQ | 11)
 #define MEIE        (1 << 11)
 #define MPRV        (1 << 17)
 #define MPP         (3 << 11)
 
-#define PTE_V  0x01
-#define PTE_R  0x02
-#define PTE_W  0x04
-#define PTE_U  0x10
-#define PTE_A  0x40
-#define PTE_D  0x80
-
 #define VA        0x40000000
 #define DATA_PA   0x80800000
 #define CHASE_PA  0x80900000
-
-// table, index, physical address register, flags; clobbers t0 and t1
-.macro set_pte table, index, pa, flags
-    srli    t0, \pa, 12
-    slli    t0, t0, 10
-    ori     t0, t0, \flags
-    la      t1, \table
-    sd      t0, (\index * 8)(t1)
-.endm
-
-// Snoop every line out of the core and empty the L2, so the next accesses go to DRAM
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
 
 // The testbench raises the machine external interrupt this many cycles after the write
 .macro raise_in cycles
@@ -79,10 +52,10 @@ main:
 
     // three levels for one user page
     la      t2, pt_l1
-    set_pte pt_root, 1, t2, PTE_V
+    mln_set_pte pt_root, 1, t2, MLN_PTE_V
     la      t2, pt_l0
-    set_pte pt_l1, 0, t2, PTE_V
-    set_pte pt_l0, 0, s0, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D
+    mln_set_pte pt_l1, 0, t2, MLN_PTE_V
+    mln_set_pte pt_l0, 0, s0, MLN_PTE_V | MLN_PTE_R | MLN_PTE_W | MLN_PTE_U | MLN_PTE_A | MLN_PTE_D
     la      t0, pt_root
     srli    t0, t0, 12
     li      t1, 8 << 60
@@ -94,7 +67,7 @@ main:
     // a load that walks three cold levels, translated as U-mode through MPRV
     li      t0, MPP
     csrc    mstatus, t0
-    cold_caches
+    mln_cold_caches
     raise_in 40
     li      t0, MPRV
     csrs    mstatus, t0
@@ -106,7 +79,7 @@ main:
     expect_irqs 1, 2
 
     // four dependent cold misses
-    cold_caches
+    mln_cold_caches
     raise_in 100
     ld      a0, 0(s1)
     ld      a0, 0(a0)

@@ -8,20 +8,9 @@
 // branch in front, which takes the second checkpoint, so that the mispredicted one fails every epoch.
 #include "mln_test.h"
 
-#define COLD_FLUSH  0x00200008
 #define MLNSPEC     0x7c0
 #define LIMIT       10
 #define PASSES      2
-
-// Snoop every line out of the core and empty the L2, so the next accesses go to DRAM
-.macro cold_caches
-    li      t0, COLD_FLUSH
-    li      t1, 1
-    sw      t1, 0(t0)
-.Lcold\@:
-    lw      t1, 0(t0)
-    bnez    t1, .Lcold\@
-.endm
 
 // Counters are kept in registers, because a store to a line the flush has removed would count as a miss
 .macro read_events
@@ -35,7 +24,7 @@
 
 // Every round is its own branch, so the predictor has not seen it and takes it as not taken
 .macro remiss_round adds
-    cold_caches
+    mln_cold_caches
     fence
     read_events
     ld      a1, 0(s0)
@@ -53,7 +42,7 @@
 // A correctly predicted branch on the missing load takes the second checkpoint, so none is left for the
 // mispredicted one behind the load that misses again, and its fail restarts every epoch
 .macro busy_round adds
-    cold_caches
+    mln_cold_caches
     fence
     read_events
     ld      a1, 0(s0)
