@@ -115,14 +115,15 @@ module mln_lsu_late (
   end
 
   // Lost line. A spill names no line, so we say eviction, the cause of most
-  // losses it stands for.
+  // losses it stands for. An entry that is no longer valid keeps its lost
+  // bit and cause until the slot is reused, and names nothing.
   always_comb begin
     fail_o = '0;
     fail_o.valid = (|failing) || spill_failing;
     fail_o.epoch = spec_ctl_i.current_epoch;
     fail_o.cause = spill_failing ? FailEviction : removed_cause_i;
     for (int i = NumLateEntries - 1; i >= 0; i--) begin
-      if (entry_q[i].lost) begin
+      if (entry_q[i].valid && entry_q[i].lost) begin
         fail_o.cause = entry_q[i].cause;
       end
     end
