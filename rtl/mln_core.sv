@@ -482,6 +482,7 @@ module mln_core #(
       .sq_retire_o         (sq_retire),
       .lsu_flush_o         (lsu_flush),
       .lsu_irrevocable_i   (lsu_irrevocable),
+      .ptw_swap_i          (ptw_req.compare_swap),
       .park_i              (lsu_park),
       .park_release_o      (park_release),
       .csr_ctx_i           (csr_ctx),

@@ -115,6 +115,7 @@ module mln_issue (
     output mln_pkg::sq_retire_t sq_retire_o,
     output logic                lsu_flush_o,
     input  logic                lsu_irrevocable_i,
+    input  logic                ptw_swap_i,
     input  mln_pkg::lsu_park_t  park_i,
     output logic                park_release_o,
 
@@ -267,6 +268,7 @@ module mln_issue (
       .lsu_rsp_i           (lsu_rsp_i),
       .park_i              (park_i),
       .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .ptw_swap_i          (ptw_swap_i),
       .w_keep_i            (w_keep),
       .w_park_done_i       (w_park_done),
       .e1_o                (e1_q),
@@ -678,6 +680,7 @@ module mln_issue (
       .irq_cause_i         (irq_cause_i),
       .wfi_wake_i          (wfi_wake_i),
       .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .ptw_swap_i          (ptw_swap_i),
       .e3_performed_i      (e3_performed),
       .park_i              (park_i),
       .park_release_o      (park_release_o),

@@ -36,8 +36,9 @@ module mln_issue_retire (
     input  logic               [4:0] irq_cause_i,
     input  logic                     wfi_wake_i,
 
-    // Interrupt gating by the LSU
+    // Interrupt gating by the LSU, and by the walker's swap before the LSU takes it
     input logic lsu_irrevocable_i,
+    input logic ptw_swap_i,
     input logic e3_performed_i,
 
     // Parked load and older divides
@@ -196,7 +197,7 @@ module mln_issue_retire (
   assign w_performed = (valid[0] && w_i[0].performed) || (valid[1] && w_i[1].performed);
   assign take_irq = irq_pending_i && !speculative && !shadow_i &&
       (any_valid ? !w_performed && !(valid[0] && w0_wfi) && !behind[first_slot] :
-                   !lsu_irrevocable_i && !e3_performed_i);
+                   !lsu_irrevocable_i && !ptw_swap_i && !e3_performed_i);
 
   // CSR access
   always_comb begin

@@ -39,6 +39,7 @@ module mln_issue_stages (
     input mln_pkg::lsu_rsp_t  lsu_rsp_i,
     input mln_pkg::lsu_park_t park_i,
     input logic               lsu_irrevocable_i,
+    input logic               ptw_swap_i,
 
     // W slots that stay, and parked loads that finish
     input logic [mln_pipe_pkg::NumSlots-1:0] w_keep_i,
@@ -235,6 +236,12 @@ module mln_issue_stages (
   // Next state
   // ---------------------------------------------------------------------------
 
+  // A memory op is performed once the LSU's access or the walker's swap for
+  // it can no longer be taken back
+  logic irrevocable;
+
+  assign irrevocable = lsu_irrevocable_i || ptw_swap_i;
+
   // A flush decided now takes effect from its register, so these stages move
   // on as usual in the deciding cycle. Under the registered hold W may still
   // wait on a load, so a held consumer picks its W operand only when the
@@ -299,7 +306,7 @@ module mln_issue_stages (
       end else if (mln_pipe_pkg::is_memory(
               e3_q[slot].uop.unit, e3_q[slot].uop.exception.valid
           )) begin
-        e3_d[slot].performed = e3_q[slot].performed || lsu_irrevocable_i;
+        e3_d[slot].performed = e3_q[slot].performed || irrevocable;
       end
 
       // W: a slot that has to wait stays, a slot that finished is cleared
@@ -321,7 +328,7 @@ module mln_issue_stages (
           w_d[slot].mem_vaddr = lsu_rsp_i.vaddr;
           w_d[slot].mem_paddr = lsu_rsp_i.paddr;
           w_d[slot].mem_wdata = lsu_rsp_i.mem_wdata;
-          w_d[slot].performed     = e3_q[slot].performed || lsu_irrevocable_i ||
+          w_d[slot].performed     = e3_q[slot].performed || irrevocable ||
               e3_q[slot].uop.lsu_op inside {mln_pkg::LsuAmo, mln_pkg::LsuLr, mln_pkg::LsuSc};
           w_d[slot].deferred = lsu_rsp_i.deferred;
           w_d[slot].mshr_wait = lsu_rsp_i.mshr_wait;

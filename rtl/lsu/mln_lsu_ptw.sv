@@ -192,11 +192,9 @@ module mln_lsu_ptw #(
   assign ptw_rsp_o = rsp_q;
   assign guard_o.valid = guard_q;
   assign guard_o.line = line;
-  // The walker raises compare_swap from the cycle after it decides a swap and
-  // withdraws a swap only in a shadow cycle, where W takes nothing, so we
-  // count it as irrevocable without waiting for valid. That keeps the
-  // walker's cancel logic off W's interrupt decision.
-  assign irrevocable_o = ptw_req_i.compare_swap || (req_q.compare_swap && (state_q != PtwIdle));
+  // A swap is irrevocable from the cycle after we take it until its answer.
+  // Before that W reads the walker's compare_swap itself.
+  assign irrevocable_o = req_q.compare_swap && (state_q != PtwIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

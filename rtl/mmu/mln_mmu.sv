@@ -210,7 +210,7 @@ module mln_mmu (
               clk_i, rst_ni)
   `MLN_ASSERT_HANDSHAKE(ptw_req, ptw_req_valid_o, ptw_req_ready_i, ptw_req_o, clk_i, rst_ni)
 
-  // The LSU counts a held swap as irrevocable before its offer, which is safe
+  // W counts a held swap as irrevocable before its offer, which is safe
   // because one is withdrawn only in a shadow cycle
   `MLN_ASSERT(swap_withdrawn_in_shadow, ptw_req_o.compare_swap && !ptw_req_valid_o |-> flush_i,
               clk_i, rst_ni)

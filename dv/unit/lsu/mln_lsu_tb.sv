@@ -696,6 +696,7 @@ module mln_lsu_tb;
   logic younger_trap_now;
   logic interrupt_now;
   logic walker_swap;
+  logic w_irrevocable;
   logic commit_kind;
 
   assign hold = exec_hold || lsu_stall;
@@ -714,10 +715,12 @@ module mln_lsu_tb;
   logic w_performed_next;
 
   // The walker cannot withdraw a swap it has offered, so from the offer to
-  // the answer lsu_irrevocable_o must hold interrupts off. Like the walker,
-  // the model keeps compare_swap high only while it holds a swap.
+  // the answer W must hold interrupts off. As in the core, W reads the
+  // walker's compare_swap, which the model like the walker keeps high only
+  // while it holds a swap, and lsu_irrevocable_o once the port has taken it.
   assign walker_swap = (ptw_req_valid && ptw_req.compare_swap) || ptw_swap_sent_q;
-  assign interrupt_now = (interrupt_q || swap_interrupt_q) && !irrevocable &&
+  assign w_irrevocable = irrevocable || ptw_req.compare_swap;
+  assign interrupt_now = (interrupt_q || swap_interrupt_q) && !w_irrevocable &&
       !(w.valid && w_performed_q) && !trap_now && !younger_trap_now && rst_n && !spec_on_v &&
       !flush_q;
   assign flush_now = trap_now || younger_trap_now || interrupt_now || fail_now;
@@ -1406,7 +1409,7 @@ module mln_lsu_tb;
             end
             w_next = e3_next;
             w_rsp_next = lsu_rsp;
-            w_performed_next = irrevocable;
+            w_performed_next = w_irrevocable;
             w_parked_next = lsu_rsp.deferred;
             w_from_park_next = lsu_rsp.deferred;
             parked_loads += lsu_rsp.deferred ? 1 : 0;
@@ -1654,9 +1657,6 @@ module mln_lsu_tb;
         if (ptw_stale_swap) stale_swaps++;
       end
 
-      if (ptw_req_valid && ptw_req.compare_swap && !irrevocable) begin
-        fail("walker swap offered without lsu_irrevocable_o");
-      end
       if (ptw_swap_sent_q && !irrevocable) begin
         fail("walker swap in flight without lsu_irrevocable_o");
       end
@@ -1665,10 +1665,10 @@ module mln_lsu_tb;
         if (interrupt_now) fail("interrupt taken while a walker swap is offered or in flight");
       end
 
-      // An interrupt may cancel a plain PTE read, so only a swap makes the
-      // walker irrevocable
-      if (!ptw_req.compare_swap && !ptw_swap_sent_q && dut.u_ptw.irrevocable_o) begin
-        fail("walker irrevocable with no swap held or in flight");
+      // An interrupt may cancel a plain PTE read, so only a swap that the
+      // port has taken makes it irrevocable
+      if (!ptw_swap_sent_q && dut.u_ptw.irrevocable_o) begin
+        fail("page-table port irrevocable with no swap in flight");
       end
 
       if (ptw_req_valid && ptw_req_ready) begin

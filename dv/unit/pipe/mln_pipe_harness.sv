@@ -199,6 +199,7 @@ module mln_pipe_harness (
       .sq_retire_o         (sq_retire),
       .lsu_flush_o         (lsu_flush_o),
       .lsu_irrevocable_i   (lsu_irrevocable_i),
+      .ptw_swap_i          (1'b0),
       .park_i              ('0),
       .park_release_o      (),
       .csr_ctx_i           (csr_ctx_i),
