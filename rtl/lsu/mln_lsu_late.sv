@@ -10,8 +10,8 @@
 // line of such an entry fails the current epoch.
 //
 // A third load that comes while both entries are busy pushes the older one
-// into the spill register, which keeps its age and marks but not its line.
-// Because we can no longer mark or watch that line, the spill fails the
+// into the spill register, which keeps its age, marks and loss but not its
+// line. Because we can no longer mark or watch that line, the spill fails the
 // current epoch in any cycle in which the entry would have needed a late mark.
 module mln_lsu_late (
     input logic clk_i,
@@ -53,10 +53,12 @@ module mln_lsu_late (
   } late_entry_t;
 
   typedef struct packed {
-    logic   valid;
-    logic   left;
-    logic   marked;
-    epoch_t epoch;
+    logic        valid;
+    logic        left;
+    logic        marked;
+    logic        lost;
+    fail_cause_e cause;
+    epoch_t      epoch;
   } spill_t;
 
   localparam int unsigned NumLateEntries = 2;
@@ -114,14 +116,17 @@ module mln_lsu_late (
     late_mark_o.epochs[spec_ctl_i.current_epoch] = 1'b1;
   end
 
-  // Lost line. A spill names no line, so we say eviction, the cause of most
-  // losses it stands for. An entry that is no longer valid keeps its lost
-  // bit and cause until the slot is reused, and names nothing.
+  // Lost line. A spill that lost no line names no line, so we say eviction,
+  // the cause of most losses it stands for. An entry that is no longer valid
+  // keeps its lost bit and cause until the slot is reused, and names nothing.
   always_comb begin
     fail_o = '0;
     fail_o.valid = (|failing) || spill_failing;
     fail_o.epoch = spec_ctl_i.current_epoch;
-    fail_o.cause = spill_failing ? FailEviction : removed_cause_i;
+    fail_o.cause = removed_cause_i;
+    if (spill_failing) begin
+      fail_o.cause = spill_q.lost ? spill_q.cause : FailEviction;
+    end
     for (int i = NumLateEntries - 1; i >= 0; i--) begin
       if (entry_q[i].valid && entry_q[i].lost) begin
         fail_o.cause = entry_q[i].cause;
@@ -177,11 +182,16 @@ module mln_lsu_late (
       end
     end
 
-    // The spill takes the younger life and keeps a mark only if both had it
+    // The spill takes the younger life, keeps a mark only if both had it and
+    // keeps the first loss
     push_out = candidate && entry_d[0].valid && entry_d[1].valid;
     if (push_out) begin
       spill_d.marked = entry_d[1].marked && !entry_d[1].lost &&
           (!spill_d.valid || (spill_d.marked && (spill_d.epoch == entry_d[1].epoch)));
+      if (!spill_d.valid || !spill_d.lost) begin
+        spill_d.lost  = entry_d[1].lost;
+        spill_d.cause = entry_d[1].cause;
+      end
       spill_d.valid = 1'b1;
       spill_d.left = entry_d[1].left;
       spill_d.epoch = entry_d[1].epoch;
