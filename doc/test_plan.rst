@@ -59,9 +59,10 @@ Programs and checks
    * - Exact D update
      - ``unit-mmu``: a store's walk cancelled in the cycle of its leaf's
        answer, in the next cycle and after its swap is offered, and random
-       cancels of waiting data walks; ``unit-lsu``: ``lsu_irrevocable_o``
-       from the offer of a walker swap to its answer, with an interrupt
-       request in the first cycle of every offer (testbench document,
+       cancels of waiting data walks; ``unit-lsu``: no interrupt from the
+       offer of a walker swap to its answer, with ``lsu_irrevocable_o`` from
+       the port's take, and an interrupt request in the first cycle of every
+       offer (testbench document,
        "A/D swaps of cancelled stores")
      - swap withdrawn for a cancelled store; interrupt request held off by
        an offered swap
@@ -386,7 +387,10 @@ Every make target that runs tests, with its number of runs:
        queue (``unit-lsu-late``: a queue pushed past full, a parked load that
        defers in its lookup cycle, and two waiting loads when the mode turns
        speculative, of which only the one whose line was snooped away fails
-       the epoch, with the snoop as cause, and the other gets its late mark),
+       the epoch, with the snoop as cause, and the other gets its late mark;
+       an entry snooped away and then flushed, after which a later load's
+       eviction must fail with cause eviction; and an entry snooped away and
+       pushed into the spill, whose fail must name the snoop),
        the fail merge (``unit-lsu-fail``: the
        younger epoch's fail limit) and the store queue (``unit-lsu-sq``: the
        search of a full queue in both builds)

@@ -1,4 +1,4 @@
-// Late-mark queue: directed cases of a full queue, a deferring parked load and a checkpoint
+// Late-mark queue: directed cases of full queues, parked loads, checkpoints and lost lines
 
 `include "mln_assert.svh"
 
@@ -10,7 +10,12 @@
 // two loads wait in the queue while the mode is not speculative, the sequencer
 // snoops the line of one away and then evicts a line that neither read. When
 // the mode turns speculative, the snooped load must fail the epoch with the
-// snoop as cause, and the other must get its late mark and never fail it.
+// snoop as cause, and the other must get its late mark and never fail it. In
+// the fourth case a flush follows the snoop, and a later load's evicted line
+// must fail the epoch as an eviction. In the fifth case a load whose line was
+// snooped away is pushed into the spill by a third load, and the spill must
+// fail the epoch with the snoop as cause once the mode turns speculative, or
+// with the eviction in the sixth case, where no line is removed.
 module mln_lsu_late_tb;
 
   import mln_pkg::*;
@@ -112,6 +117,12 @@ module mln_lsu_late_tb;
   localparam line_addr_t LineA = line_addr_t'('h200_1000);
   localparam line_addr_t LineB = line_addr_t'('h200_1001);
   localparam line_addr_t LineC = line_addr_t'('h200_1002);
+  localparam line_addr_t LineSnooped = line_addr_t'('h100);
+  localparam line_addr_t LineFlushed = line_addr_t'('h200);
+  localparam line_addr_t LineEvicted = line_addr_t'('h300);
+  localparam line_addr_t LineOldest = line_addr_t'('h400);
+  localparam line_addr_t LineMiddle = line_addr_t'('h500);
+  localparam line_addr_t LineYoungest = line_addr_t'('h600);
 
   initial begin
     spec_ctl = '0;
@@ -183,6 +194,84 @@ module mln_lsu_late_tb;
     check(last_mark.set == set_t'(LineB) &&
           last_mark.epochs == (epoch_mask_t'(1) << spec_ctl.current_epoch),
           "the late mark did not name the waiting load's set and the current epoch");
+
+    // Stale cause after a flush: a snooped load in the back slot, a new one in front
+    spec_ctl.mode = ModeNonSpeculative;
+    spec_ctl.current_epoch = '0;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    fails_seen = 0;
+    load(1'b0, LineSnooped, 1'b0);
+    load(1'b0, LineFlushed, 1'b0);
+    line_removed = 1'b1;
+    line_removed_line = LineSnooped;
+    removed_cause = FailSnoop;
+    @(posedge clk);
+    #1 idle();
+    flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineEvicted, 1'b0);
+    check(fails_seen == 0, "a load lost outside speculation failed an epoch too early");
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    line_removed = 1'b1;
+    line_removed_line = LineEvicted;
+    removed_cause = FailEviction;
+    @(posedge clk);
+    #1 idle();
+    repeat (2) @(posedge clk);
+    #1 check(fails_seen == 1,
+             "evicting the line of the load after a flush did not fail the epoch exactly once");
+    check(last_fail.valid && last_fail.epoch == spec_ctl.current_epoch &&
+          last_fail.cause == FailEviction,
+          "the fail of an evicted line did not name the current epoch and the eviction");
+
+    // Snooped load pushed into the spill outside speculation
+    spec_ctl.mode = ModeNonSpeculative;
+    spec_ctl.current_epoch = '0;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    fails_seen = 0;
+    load(1'b0, LineOldest, 1'b0);
+    load(1'b0, LineMiddle, 1'b0);
+    line_removed = 1'b1;
+    line_removed_line = LineOldest;
+    removed_cause = FailSnoop;
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineYoungest, 1'b0);
+    check(fails_seen == 0, "a snooped load pushed into the spill failed an epoch too early");
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailSnoop,
+             "the spill of a snooped load did not fail the current epoch with the snoop");
+    repeat (3) @(posedge clk);
+    #1 check(fails_seen == 1, "the spill of a snooped load did not fail the epoch exactly once");
+
+    // Spill with no line lost. The sequencer's cause is left at the snoop, and
+    // the spill's loss from the case above must not carry over.
+    spec_ctl.mode = ModeNonSpeculative;
+    spec_ctl.current_epoch = '0;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    fails_seen = 0;
+    load(1'b0, LineOldest, 1'b0);
+    load(1'b0, LineMiddle, 1'b0);
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineYoungest, 1'b0);
+    check(fails_seen == 0, "a full queue failed an epoch outside speculation");
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailEviction,
+             "the spill of a load that lost no line did not fail the current epoch as an eviction");
+    repeat (3) @(posedge clk);
+    #1 check(fails_seen == 1,
+             "the spill of a load that lost no line did not fail the epoch exactly once");
 
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);
