@@ -1,7 +1,7 @@
 Mutants
 =======
 
-Ninety-three one-line faults are planted in copies of the RTL to check that the
+Ninety-four one-line faults are planted in copies of the RTL to check that the
 tests notice them. These are deliberate test bugs: each is applied only to a
 copy of the tree in ``build/mutants``, never to the design itself.
 
@@ -209,7 +209,11 @@ ROM under the exclusive policy, and the three that must fail an epoch on the
 way also under the simultaneous one. ``mutant-mlp`` runs the four-loads kernel
 with speculation off and under the exclusive policy and holds it to the limits
 of ``target-mlp``. It catches faults that leave every result right but make
-speculation fail where it should not. The table was committed before any run.
+speculation fail where it should not. ``mutant-irq`` runs ``ad_store_irq_sweep``
+on the large build under the exclusive policy at fixed latency and requires
+``cover_walk_swap_withdrawn``, as the suite does. It catches an interrupt taken
+in front of a store whose A/D swap can no longer be withdrawn. The table was
+committed before any run.
 
 How a mutant is run
 -------------------
@@ -218,13 +222,13 @@ Every model that a test of the table runs gets one copy of the tree in
 ``build/mutants/COPY``, and every row of the tests that run that model is
 planted in it as an alternative of the statement that holds the row's line.
 The top-level tests (``mutant-top``, ``mutant-mlp``, ``mutant-spec``,
-``mutant-debug`` and ``mutant-fp``) all run the large core model and share
-the copy ``core``, and every unit test has a copy of its own. The copy picks
-one alternative at time 0 from the environment variable ``MLN_MUTANT``,
-which holds the row's number (32 for M32). Its models are therefore built
-once, with ``make TEST-build`` for each of its tests, and each row runs its
-own test. With no number set, the copy runs the
-design unchanged. The design itself carries no alternative and no switch,
+``mutant-debug``, ``mutant-fp`` and ``mutant-irq``) all run the large core
+model and share the copy ``core``, and every unit test has a copy of its own.
+The copy picks one alternative at time 0 from the environment variable
+``MLN_MUTANT``, which holds the row's number (32 for M32). Its models are
+therefore built once, with ``make TEST-build`` for each of its tests, and
+each row runs its own test. With no number set, the copy runs the design
+unchanged. The design itself carries no alternative and no switch,
 only the copies do.
 
 ``dv/mutants/run.py`` finds the row's line by its text. A line whose text
@@ -612,11 +616,11 @@ History of the table
        fails and fails of the oldest epoch do not count. It kills M79. The
        LSU testbench also checks the rule in its random traffic.
    * - M83, M85
-     - M83 makes the walker irrevocable for every walk, not only for an A/D
-       swap, which would hold an interrupt back behind a walk that it is
-       allowed to cancel. The LSU testbench now checks that a plain PTE
-       read in flight never makes the walker irrevocable. M85 lets an A/D
-       swap write the PTE even when it no longer holds the expected value.
+     - M83 makes the LSU's page-table port irrevocable for every PTE access,
+       not only for an A/D swap, which would hold an interrupt back behind a
+       walk that it is allowed to cancel. The LSU testbench now checks that a
+       plain PTE read in flight never makes the port irrevocable. M85 lets an
+       A/D swap write the PTE even when it no longer holds the expected value.
        The testbench's swaps always expected the right value, so it now
        also sends, with the pipeline empty, swaps whose expected value is
        stale, as when another hart has changed the PTE since the walk. Such
@@ -652,6 +656,24 @@ History of the table
        speculative, and checks that only the snooped load fails the epoch,
        with the snoop as cause, and that the other gets one late mark for
        the current epoch. It kills M81.
+   * - M83, M106
+     - W now reads the walker's ``compare_swap`` itself (``ptw_swap_i`` of
+       the issue stage), and the LSU's page-table port is irrevocable only
+       for a swap it has taken. M83 keeps its ``&&`` to ``||`` on the new
+       line. M106 was added by hand for the new term of W's interrupt
+       decision with an empty W. It replaces ``!ptw_swap_i`` with ``1'b1``
+       (``term-to-one``), which is not in the fixed list, because no
+       operator of the list drops one term of a conjunction. Its test is
+       ``mutant-irq``, the exclusive run of ``ad_store_irq_sweep`` on the
+       large build, which failed under every policy before the walker
+       withdrew a cancelled swap. Both rows were killed in a ``make -j2
+       mutants MUTANT_UNITS=lsu,issue,mmu`` on the RTL of revision 05239c2,
+       and so were the other 43 rows of the three units, with M97 proved
+       equivalent again and every copy passing its unmutated run. In copies
+       with the line replaced, M83 stops ``unit-lsu-large`` at cycle 111 on
+       the check that the port is irrevocable only with a swap in flight,
+       and M106 fails the sweep with D set in front of the store at delay
+       253 (fail code 0x10fd).
 
 Results
 -------

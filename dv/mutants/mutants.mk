@@ -15,7 +15,7 @@ MUTANT_RUN := python3 dv/mutants/run.py --units $(MUTANT_UNITS) --root $(MUTANT_
 .PHONY: unit-decode-build unit-fetch-build unit-lsu-build unit-mmu-build unit-pipe-build
 .PHONY: unit-priv-build unit-spec-build mutant-top mutant-top-build mutant-spec mutant-spec-build
 .PHONY: mutant-fp mutant-fp-build
-.PHONY: mutant-debug mutant-debug-build mutant-mlp mutant-mlp-build
+.PHONY: mutant-debug mutant-debug-build mutant-irq mutant-irq-build mutant-mlp mutant-mlp-build
 
 # One make target per job of run.py, longest first, so that make -j runs them
 # in its own job slots next to the other CI targets: a copy per model (its
@@ -48,8 +48,10 @@ MUTANT_PROGRAM_FILES = $(foreach suffix,elf bin hex commits,$(MUTANT_PROGRAMS:%=
                          $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.$(suffix)))
 MUTANT_VECTORS = $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 MUTANT_DEBUG = $(MUTANT_DIR)/tb/debug
+MUTANT_SELFCHECK = $(MUTANT_DIR)/tb/selfcheck
 MUTANT_SEEDS = $(foreach file,$(MUTANT_PROGRAM_FILES),--seed $(file)=$(patsubst $(MUTANT_SW)/%,build/sw/%,$(file))) \
-               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS)) --seed $(MUTANT_DEBUG)=$(TB_DEBUG_BUILD)
+               --seed $(MUTANT_VECTORS)=build/fpu/$(notdir $(FPU_VECTORS)) --seed $(MUTANT_DEBUG)=$(TB_DEBUG_BUILD) \
+               --seed $(MUTANT_SELFCHECK)=$(TB_SELFCHECK_BUILD)
 
 mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW) \
@@ -57,7 +59,7 @@ mutant-inputs: $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS))
 	@$(MAKE) --no-print-directory -s -f dv/sw/sw.mk SW_BUILD=$(MUTANT_SW)/fp SW_CASES_DIR=$(TB_FP_DIR) SW_FP=1 \
 	  $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.hex) $(MUTANT_FP_CASES:%=$(MUTANT_SW)/fp/%.commits)
 	@$(MAKE) --no-print-directory -s TB_BUILD=$(MUTANT_DIR)/tb $(MUTANT_DEBUG)/rom/debug_rom.hex \
-	  $(MUTANT_DEBUG_CASES:%=$(MUTANT_DEBUG)/%.hex)
+	  $(MUTANT_DEBUG_CASES:%=$(MUTANT_DEBUG)/%.hex) $(MUTANT_IRQ_CASES:%=$(MUTANT_SELFCHECK)/%.hex)
 
 $(MUTANT_DIR)/fpu/$(notdir $(FPU_VECTORS)): $(FPU_REFERENCE)
 	@mkdir -p $(@D)
@@ -154,6 +156,30 @@ mutant-debug: mutant-debug-build
 	$(foreach name,$(TB_DEBUG_SPECULATIVE),$(if $(call mutant_wanted,$(name).large.simultaneous.debug.s1), \
 	  debug_run $(name) simultaneous $(call tb_debug_args,$(name)); )) \
 	echo "PASS mutant-debug"
+
+# Top-level check of the interrupt gate at W around a walker's A/D swap: the
+# interrupt swept across the swap of a store's cold walk, on the large build
+# under the exclusive policy at fixed latency, with the cover point that the
+# suite requires of the run
+MUTANT_IRQ_CASES := ad_store_irq_sweep
+MUTANT_IRQ_ARGS := +require_cover=cover_walk_swap_withdrawn
+
+mutant-irq-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_IRQ_CASES:%=$(TB_SELFCHECK_BUILD)/%.hex)
+
+mutant-irq: mutant-irq-build
+	@mkdir -p $(TB_BUILD)/runs
+	@irq_run() { \
+	  name=$$1; label=$$name.large.exclusive.fixed.s1; log=$(TB_BUILD)/runs/$$label.log; cover=$${log%.log}.cover; \
+	  rm -f $$cover; \
+	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(TB_SELFCHECK_BUILD)/$$name.hex \
+	    +commits=none +seed=1 +latency=fixed +snoop_rate=0 +policy=exclusive +verilator+seed+1 \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$$cover $(MUTANT_IRQ_ARGS) ) > $$log 2>&1 || true; \
+	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$label: see $$log"; exit 1; }; \
+	  missed=$$($(MLN_PYTHON) $(TB_COVER) $$cover $$log $(MUTANT_IRQ_ARGS)) || { echo "FAIL $$label: $$missed"; exit 1; }; \
+	  echo "PASS $$label"; }; \
+	$(foreach name,$(MUTANT_IRQ_CASES),$(if $(call mutant_wanted,$(name).large.exclusive.fixed.s1), \
+	  irq_run $(name); )) \
+	echo "PASS mutant-irq"
 
 # Speculation must still pay off: the four-loads kernel under the exclusive
 # policy and with speculation off, held to the limits of target-mlp. A fault

@@ -39,7 +39,8 @@ BUILD_ENV = {key: value for key, value in os.environ.items()
 COPY_MAKE_VARS = []
 # The top-level tests all run the large core model, so their rows share one
 # copy and one build of it. Every other test has a copy of its own.
-COPY_OF_TEST = {test: "core" for test in ("mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "mutant-fp")}
+COPY_OF_TEST = {test: "core" for test in ("mutant-spec", "mutant-mlp", "mutant-top", "mutant-debug", "mutant-fp",
+                                           "mutant-irq")}
 # Copies from the longest to the shortest, so that make -j does not end on a
 # long one; a copy missing here goes last
 COPY_ORDER = ["core", "unit-pipe", "unit-lsu", "unit-fetch", "unit-mmu", "unit-decode", "unit-priv", "unit-spec",
