@@ -76,6 +76,16 @@ module mln_lsu_late_tb;
     end
   end
 
+  localparam line_addr_t LineA = line_addr_t'('h200_1000);
+  localparam line_addr_t LineB = line_addr_t'('h200_1001);
+  localparam line_addr_t LineC = line_addr_t'('h200_1002);
+  localparam line_addr_t LineSnooped = line_addr_t'('h100);
+  localparam line_addr_t LineFlushed = line_addr_t'('h200);
+  localparam line_addr_t LineEvicted = line_addr_t'('h300);
+  localparam line_addr_t LineOldest = line_addr_t'('h400);
+  localparam line_addr_t LineMiddle = line_addr_t'('h500);
+  localparam line_addr_t LineYoungest = line_addr_t'('h600);
+
   task automatic idle();
     pipe_candidate = '0;
     park_candidate = '0;
@@ -114,15 +124,45 @@ module mln_lsu_late_tb;
     end
   endtask
 
-  localparam line_addr_t LineA = line_addr_t'('h200_1000);
-  localparam line_addr_t LineB = line_addr_t'('h200_1001);
-  localparam line_addr_t LineC = line_addr_t'('h200_1002);
-  localparam line_addr_t LineSnooped = line_addr_t'('h100);
-  localparam line_addr_t LineFlushed = line_addr_t'('h200);
-  localparam line_addr_t LineEvicted = line_addr_t'('h300);
-  localparam line_addr_t LineOldest = line_addr_t'('h400);
-  localparam line_addr_t LineMiddle = line_addr_t'('h500);
-  localparam line_addr_t LineYoungest = line_addr_t'('h600);
+  // A flush empties the queue before each case, outside speculation
+  task automatic restart();
+    spec_ctl.mode = ModeNonSpeculative;
+    spec_ctl.current_epoch = '0;
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 idle();
+    marks_seen = 0;
+    fails_seen = 0;
+  endtask
+
+  // The sequencer removes a line in the next cycle
+  task automatic remove(line_addr_t line, fail_cause_e cause);
+    line_removed = 1'b1;
+    line_removed_line = line;
+    removed_cause = cause;
+  endtask
+
+  // Three loads push the oldest into the spill, whose line was snooped away
+  // before or stayed, and the mode then turns speculative
+  task automatic spill_case(bit snooped, fail_cause_e cause, string what);
+    restart();
+    load(1'b0, LineOldest, 1'b0);
+    load(1'b0, LineMiddle, 1'b0);
+    if (snooped) begin
+      remove(LineOldest, FailSnoop);
+    end
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineYoungest, 1'b0);
+    check(fails_seen == 0, $sformatf("the spill of %s failed an epoch outside speculation", what));
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == cause,
+             $sformatf("the spill of %s did not fail the current epoch with cause %s", what,
+                       cause.name()));
+    repeat (3) @(posedge clk);
+    #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
+  endtask
 
   initial begin
     spec_ctl = '0;
@@ -147,12 +187,7 @@ module mln_lsu_late_tb;
     check(fails_seen != 0, "losing the line of a load pushed out of the full queue failed no epoch");
 
     // Parked load that defers in the cycle of its lookup
-    spec_ctl.mode = ModeNonSpeculative;
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 idle();
-    marks_seen = 0;
-    fails_seen = 0;
+    restart();
     load(1'b1, LineA, 1'b1);
     spec_ctl.mode = ModeSpeculative;
     spec_ctl.current_epoch = '1;
@@ -165,18 +200,10 @@ module mln_lsu_late_tb;
     check(fails_seen == 0, "a parked load that deferred failed the epoch it opened");
 
     // Loads across a checkpoint: A leaves E3 in its lookup cycle, B waits there
-    spec_ctl.mode = ModeNonSpeculative;
-    spec_ctl.current_epoch = '0;
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 idle();
-    marks_seen = 0;
-    fails_seen = 0;
+    restart();
     load(1'b0, LineA, 1'b1);
     load(1'b0, LineB, 1'b0);
-    line_removed = 1'b1;
-    line_removed_line = LineA;
-    removed_cause = FailSnoop;
+    remove(LineA, FailSnoop);
     @(posedge clk);
     #1 line_removed_line = LineC;
     removed_cause = FailEviction;
@@ -196,17 +223,10 @@ module mln_lsu_late_tb;
           "the late mark did not name the waiting load's set and the current epoch");
 
     // Stale cause after a flush: a snooped load in the back slot, a new one in front
-    spec_ctl.mode = ModeNonSpeculative;
-    spec_ctl.current_epoch = '0;
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 idle();
-    fails_seen = 0;
+    restart();
     load(1'b0, LineSnooped, 1'b0);
     load(1'b0, LineFlushed, 1'b0);
-    line_removed = 1'b1;
-    line_removed_line = LineSnooped;
-    removed_cause = FailSnoop;
+    remove(LineSnooped, FailSnoop);
     @(posedge clk);
     #1 idle();
     flush = 1'b1;
@@ -216,9 +236,7 @@ module mln_lsu_late_tb;
     check(fails_seen == 0, "a load lost outside speculation failed an epoch too early");
     spec_ctl.mode = ModeSpeculative;
     spec_ctl.current_epoch = '1;
-    line_removed = 1'b1;
-    line_removed_line = LineEvicted;
-    removed_cause = FailEviction;
+    remove(LineEvicted, FailEviction);
     @(posedge clk);
     #1 idle();
     repeat (2) @(posedge clk);
@@ -228,50 +246,11 @@ module mln_lsu_late_tb;
           last_fail.cause == FailEviction,
           "the fail of an evicted line did not name the current epoch and the eviction");
 
-    // Snooped load pushed into the spill outside speculation
-    spec_ctl.mode = ModeNonSpeculative;
-    spec_ctl.current_epoch = '0;
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 idle();
-    fails_seen = 0;
-    load(1'b0, LineOldest, 1'b0);
-    load(1'b0, LineMiddle, 1'b0);
-    line_removed = 1'b1;
-    line_removed_line = LineOldest;
+    // Spill of a snooped load, and of one whose line stayed while the
+    // sequencer's cause input names a snoop
+    spill_case(1'b1, FailSnoop, "a snooped load");
     removed_cause = FailSnoop;
-    @(posedge clk);
-    #1 idle();
-    load(1'b0, LineYoungest, 1'b0);
-    check(fails_seen == 0, "a snooped load pushed into the spill failed an epoch too early");
-    spec_ctl.mode = ModeSpeculative;
-    spec_ctl.current_epoch = '1;
-    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailSnoop,
-             "the spill of a snooped load did not fail the current epoch with the snoop");
-    repeat (3) @(posedge clk);
-    #1 check(fails_seen == 1, "the spill of a snooped load did not fail the epoch exactly once");
-
-    // Spill with no line lost. The sequencer's cause is left at the snoop, and
-    // the spill's loss from the case above must not carry over.
-    spec_ctl.mode = ModeNonSpeculative;
-    spec_ctl.current_epoch = '0;
-    #1 flush = 1'b1;
-    @(posedge clk);
-    #1 idle();
-    fails_seen = 0;
-    load(1'b0, LineOldest, 1'b0);
-    load(1'b0, LineMiddle, 1'b0);
-    @(posedge clk);
-    #1 idle();
-    load(1'b0, LineYoungest, 1'b0);
-    check(fails_seen == 0, "a full queue failed an epoch outside speculation");
-    spec_ctl.mode = ModeSpeculative;
-    spec_ctl.current_epoch = '1;
-    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailEviction,
-             "the spill of a load that lost no line did not fail the current epoch as an eviction");
-    repeat (3) @(posedge clk);
-    #1 check(fails_seen == 1,
-             "the spill of a load that lost no line did not fail the epoch exactly once");
+    spill_case(1'b0, FailEviction, "a load that lost no line");
 
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);
