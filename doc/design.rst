@@ -1214,15 +1214,17 @@ the missing load on which the epoch is opened, which would otherwise mark its
 own line for the new epoch and fail it on a snoop for nothing.
 
 A load that needs an entry while both are busy pushes the older entry into a
-spill register, which keeps the entry's age, its mark and its epoch but not
-its line. The spill leaves the way an entry would. In any cycle in which the
-mode is speculative or re-execute and the spill's mark does not name the
-current epoch, it fails the current epoch with cause eviction, because its
-line can no longer be marked or watched. An entry is therefore never lost,
-and the assertion ``late_entry_kept`` checks that every entry pushed out is
-in the spill in the next cycle. Several loads pushed out before the spill
-has left share it, and it keeps a mark only when all of them had the same
-one. A flush empties the queue and the spill, and no late mark is written in
+spill register, which keeps the entry's age, its mark, its epoch and whether
+its line was already removed, with the cause, but not its line. The spill
+leaves the way an entry would. In any cycle in which the mode is speculative
+or re-execute and the spill's mark does not name the current epoch, it fails
+the current epoch, because its line can no longer be marked or watched. An
+entry is therefore never lost, and the assertion ``late_entry_kept`` checks
+that every entry pushed out is in the spill in the next cycle. The spill's
+fail names the cause of the removal if the entry's line was removed before
+the push (a snoop, say), and eviction otherwise. Several loads pushed out
+before the spill has left share it, it keeps a mark only when all of them
+had the same one, and it keeps the first removal. A flush empties the queue and the spill, and no late mark is written in
 its cycle.
 
 In the core two entries are always enough. Every memory op leaves E3 once and
@@ -1249,7 +1251,7 @@ mark is written, on bits that do not hold it yet. The late queue therefore
 watches every line the sequencer removes. Removing the line of an entry whose
 bit is not yet in place fails the current epoch with the sequencer's cause
 (snoop or eviction), at once when the mode is speculative, and otherwise as
-soon as it becomes so while the entry is still in the queue.
+soon as it becomes so while the entry is still in the queue or the spill.
 
 A younger epoch can lose a contended line again and again while the older
 epoch's replay needs the same line, and each of those fails restarts only the
@@ -1548,13 +1550,14 @@ the cycle in which the leaf PTE arrives and offers it to the LSU in the next
 cycle. The cancel of a flush that W decides in the same cycle as the swap
 reaches the walker in that next cycle, because it comes from the registered
 flush, so the walker withdraws the swap instead of offering it and ends the
-job as a prefetch. The LSU raises ``lsu_irrevocable_o`` from the first cycle
-in which the walker holds the swap (``compare_swap`` of the page-table
-request, which it reads without valid) until the answer, and W takes no
-interrupt or halt while it is high. The flag is therefore also high in the
-cycle of a withdrawal, which is always a shadow cycle in which W takes
-nothing anyway, and it comes straight from a flop of the walker rather than
-through the cancel logic, which would lengthen W's interrupt decision. The store
+job as a prefetch. W counts the swap as irrevocable from the first cycle in
+which the walker holds it, reading ``compare_swap`` of the page-table request
+without valid, and the LSU raises ``lsu_irrevocable_o`` from the cycle after
+its port takes the swap until the answer. W takes no interrupt or halt while
+either is high. The walker's flag is therefore also high in the cycle of a
+withdrawal, which is always a shadow cycle in which W takes nothing anyway.
+It comes straight from a flop of the walker to the issue stage, rather than
+through the cancel logic or the LSU, to keep W's interrupt decision short. The store
 waits for its walk in E3, where an irrevocable cycle marks the slot
 performed, so after the update it completes before any interrupt is taken. A
 store that a trap cancels during its walk thus leaves its PTE as it was.

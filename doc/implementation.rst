@@ -696,8 +696,8 @@ the port. Some rules keep the two shares of a boundary within the period.
 
 The script checks every boundary bit between two units that do not contain
 each other and stops if the receiver's point is earlier than the driver's.
-On the synthesis of revision c8ff7e6 (``make synth``, 797,102 cells) it
-checked 39,078 boundary bits. Two output bits wired back to an input of
+On the synthesis of revision c72dea1 (``make synth``, 795,296 cells) it
+checked 39,082 boundary bits. Two output bits wired back to an input of
 their own unit are counted and not checked. The file lists a scalar port's
 point, and a bus port's runs of bits with one point as ``msb:lsb point``.
 
@@ -747,7 +747,7 @@ with an error for a unit that is not in the file, a port bit of the unit
 without a point, or a point for a port bit that the unit does not have. A
 change of a unit's ports therefore needs ``make synth`` and ``make budgets``
 again. The budgets follow the netlist they came from, so a path that fails in
-the whole core (as some do on c8ff7e6, see "Timing at 400 MHz for the whole
+the whole core (as some do on c72dea1, see "Timing at 400 MHz for the whole
 core" in the known issues) fails in its units too, each by its share.
 
 Hold uses one margin on both sides of every boundary, counted from the same

@@ -146,11 +146,15 @@ Targets not met
        -55.5 ps; the other units have no failing path. On revision c8ff7e6
        the same target gave -198.1 ps, and a change elsewhere in the RTL
        moves these figures by some tens of picoseconds, because the mapping
-       of unchanged units changes with it. The walker's swap flag reaches
-       W's interrupt decision through ``lsu_irrevocable_o`` from a flop of
-       its own, and its worst path there has -1.6 ps. The worst path
-       through that output (-73.9 ps) starts at the LSU's own E3 flop, as
-       before.
+       of unchanged units changes with it. ``make synth`` on revision
+       c72dea1, where the walker's swap flag goes from its flop straight to
+       the issue stage, gives -180.4 ps (795,296 cells), from
+       ``u_spec/oldest_q`` into the FMA front's partial products. Decode
+       follows at -176.3 ps, then the FP register state -165.8 ps,
+       speculation control -95.2 ps and the privilege unit -30.0 ps, all
+       from ``u_spec/open_q[0]``; the other units have no failing path. The
+       worst path through the swap flag has +19.1 ps, and the worst through
+       ``lsu_irrevocable_o`` (-76.3 ps) starts at the LSU's own E3 flop.
    * - Deferred mispredict to first correct-path fetch within 10 cycles
        when an older replayed load misses again
      - Not met in review row S6 (``review_s6_remiss_redirect``) under both
@@ -326,17 +330,6 @@ Weaknesses and open points
 
    * - Item
      - Reason
-   * - The late-mark queue can name a stale fail cause
-     - An entry's ``lost`` flag and cause are cleared only when a new entry
-       takes its slot, and the cause of a fail (``fail_o.cause`` of
-       ``mln_lsu_late``) is taken from the first entry with ``lost`` set,
-       valid or not. After a flush, or after a lost entry has left, an
-       invalid entry can still hold a snoop as its cause, and a later fail
-       of an eviction is then reported as a snoop. Only the cause is wrong;
-       no fail is added or lost. Found by reading the design and shown with
-       a testbench outside the repository (loads A and B while not
-       speculative, A's line snooped, a flush, load C, the mode turns
-       speculative, C's line evicted); no test of the project reaches it.
    * - Mutant M62 is waived
      - It changes only which of the legal I-cache ways a fill replaces,
        which the design document leaves free, so no check written from the
@@ -384,6 +377,16 @@ Weaknesses and open points
        cycle once a load or store other than the SC has followed the LR. A
        constrained loop has at most 16 other instructions, so the hold runs
        out only when the loop also stalls.
+   * - A parked load can name an MSHR it no longer waits for
+     - Found by reading the design and not shown by a test. W takes a
+       parked load's MSHR from the load's E3 response (``mshr_wait`` and
+       ``mshr_index`` of its W slot) ahead of the parked load's own state.
+       If the MSHR that the load matched in E3 completes in that same
+       cycle, as an erring fill can, the parked load looks its line up
+       again and may wait for another MSHR while W still names the first.
+       The load then defers at once, and its replay, or a scout fail, waits
+       for the wrong fill. This costs cycles and can shift performance
+       events, and changes no architectural result.
    * - The alias check of a resolving store is per set
      - It reads the alias bits of every way in both candidate sets of the
        store's line, so a load of another line in those sets fails the epoch

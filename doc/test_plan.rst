@@ -96,7 +96,8 @@ Programs and checks
        the speculation rows of the design review, with forced fails;
        ``spec_take_replay_store`` and ``spec_take_replay_gap`` for
        second-checkpoint takes during the replay of a store and the loads of
-       its word
+       its word; ``spec_late_stale_cause`` for the cause of a late-mark fail
+       after a flush, counted in the hpm events
      - each mode; each fail cause; checkpoint take in each slot; scout entry;
        a snoop during replay; an interrupt during re-execution
    * - Registered fail and DQ head buffer
@@ -339,10 +340,16 @@ random-latency runs of ``spec_take_replay_store``) over its 2,613 runs, in
      - 10
      - 0
      - every policy of both builds at fixed latency
+   * - ``spec_late_stale_cause``, a late-mark fail of a synonym eviction
+       after a flush dropped a snooped entry, counted by its cause
+     - 3
+     - 0
+     - the speculating policies of both builds at fixed latency, with snoops
+       aimed at the flush
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)
-     - 955
+     - 958
      - 2,652
      -
 
@@ -413,7 +420,7 @@ Every make target that runs tests, with its number of runs:
      - five clean runs and nine injected faults
    * - ``tb-suite``
      - yes
-     - 955
+     - 958
      - the CI set above, with the target and measurement results
    * - ``mc-suite``
      - yes
@@ -423,7 +430,7 @@ Every make target that runs tests, with its number of runs:
        five injected faults
    * - ``mutants``
      - yes
-     - 93
+     - 94
      - every row of the mutant table, in one copy per model (the top-level
        tests share the copy of the core), and the equivalence proofs of M39
        and M97

@@ -1474,6 +1474,20 @@ at least one interrupt in front of the store and one behind it, so a window
 that no longer straddles the swap fails. A failing check writes its code plus
 the round's delay to the finisher (0x1000 for D set in front of the store).
 
+``spec_late_stale_cause`` checks the cause of a late-mark fail. Each round
+leaves a load of the snooped line in the older slot of the late-mark queue,
+held in E3 behind a load that waits for the drain of a store it partly
+overlaps, and snoops aimed at the shadow cycle of a CSR write
+(``+snoop_line=80710000 +snoop_flush=1000``) take that line while the entry
+waits. The CSR write then flushes the queue. One physical page is mapped at
+two virtual pages that differ in bit 12. A load through the odd alias misses
+and opens an epoch, and its synonym probe evicts the line that a load
+through the even alias has just read, in the first cycle of the epoch,
+before that load's late mark is in place. The program counts events 8
+(snoop) and 12 (other) over its 32 rounds. Event 8 must stay at 0, and on the
+large build with speculation on event 12 must count at least one fail. The
+small build's sets hold both aliases, so there neither may count.
+
 Debug module
 ~~~~~~~~~~~~
 
@@ -2152,6 +2166,9 @@ the suite does not end on one of them. The suite is made of these runs:
    * - ``ad_store_irq_sweep``
      - every policy of both builds at fixed latency (seed 1), each requiring
        ``cover_walk_swap_withdrawn``
+   * - ``spec_late_stale_cause``
+     - the speculating policies of both builds at fixed latency (seed 1),
+       with snoops aimed at the flush
    * - Debug and trigger programs
      - 19 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
@@ -2558,15 +2575,16 @@ also cancels a waiting data walk in about one cycle of 200, and the access is
 looked up again after its retry, so the rule is checked on random walks as
 well.
 
-In ``mln_lsu_tb`` ``lsu_irrevocable_o`` must be high in every cycle in which the
-walker model offers a swap (valid with ``compare_swap``, the cycle of the
-handshake included) and from then until the swap's answer. Like the walker,
-the model holds ``compare_swap`` high only while it has a swap to offer, and
-``lsu_irrevocable_o`` of the page-table port must be low whenever the model
-neither holds a swap nor waits for the answer of one. The walker model
-raises an interrupt request in the first cycle of every swap it offers, and the
-run fails if ``interrupt_now`` takes an interrupt while a swap is offered or in
-flight. The requests held off by a swap are counted, and a run with none fails.
+``mln_lsu_tb`` models W as the core has it, which takes no interrupt while
+the walker model's ``compare_swap`` or ``lsu_irrevocable_o`` is high. Like the
+walker, the model holds ``compare_swap`` high only while it has a swap to
+offer, up to and including the cycle of the handshake. ``lsu_irrevocable_o``
+must be high from the cycle after the page-table port takes a swap until the
+swap's answer, and the port's own flag must be low whenever the model waits
+for no swap's answer. The walker model raises an interrupt request in the
+first cycle of every swap it offers, and the run fails if ``interrupt_now``
+takes an interrupt while a swap is offered or in flight. The requests held
+off by a swap are counted, and a run with none fails.
 
 Bus-side checks
 ---------------
