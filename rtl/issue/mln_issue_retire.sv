@@ -36,7 +36,7 @@ module mln_issue_retire (
     input  logic               [4:0] irq_cause_i,
     input  logic                     wfi_wake_i,
 
-    // Interrupt gating by the LSU, and by the walker's swap before the LSU takes it
+    // Interrupt gating
     input logic lsu_irrevocable_i,
     input logic ptw_swap_i,
     input logic e3_performed_i,

@@ -236,8 +236,7 @@ module mln_issue_stages (
   // Next state
   // ---------------------------------------------------------------------------
 
-  // A memory op is performed once the LSU's access or the walker's swap for
-  // it can no longer be taken back
+  // Irrevocable LSU access or walker swap
   logic irrevocable;
 
   assign irrevocable = lsu_irrevocable_i || ptw_swap_i;

@@ -72,6 +72,7 @@ module mln_lsu_late (
   logic        [NumLateEntries-1:0] due;
   logic        [NumLateEntries-1:0] removed;
   logic        [NumLateEntries-1:0] failing;
+  logic        [NumLateEntries-1:0] stale_loss;
   logic                             spill_covered;
   logic                             spill_failing;
   logic                             pick;
@@ -100,6 +101,7 @@ module mln_lsu_late (
       removed[i] = entry_q[i].valid && !covered[i] && line_removed_i &&
           (line_removed_line_i == entry_q[i].line);
       failing[i] = entry_q[i].valid && spec_reading && (entry_q[i].lost || removed[i]);
+      stale_loss[i] = !entry_q[i].valid && entry_q[i].lost;
     end
   end
 
@@ -193,7 +195,7 @@ module mln_lsu_late (
         spill_d.cause = entry_d[1].cause;
       end
       spill_d.valid = 1'b1;
-      spill_d.left = entry_d[1].left;
+      spill_d.left  = entry_d[1].left;
       spill_d.epoch = entry_d[1].epoch;
     end
 
@@ -224,10 +226,13 @@ module mln_lsu_late (
 
   // Assertions
   `MLN_ASSERT(late_entry_kept, (push_out && !flush_i) |=> spill_q.valid, clk_i, rst_ni)
+  `MLN_ASSERT(marked_spill_not_lost, spill_q.valid && spill_q.marked |-> !spill_q.lost, clk_i,
+              rst_ni)
   `MLN_ASSERT_ONEHOT0(single_candidate, {pipe_candidate_i.valid, park_candidate_i.valid}, clk_i,
                       rst_ni)
   `MLN_COVER(cover_deferred_park_lookup, park_candidate_i.valid && park_release_i, clk_i, rst_ni)
   `MLN_COVER(cover_spill, push_out, clk_i, rst_ni)
   `MLN_COVER(cover_spill_fail, spill_failing, clk_i, rst_ni)
+  `MLN_COVER(cover_fail_beside_stale_loss, fail_o.valid && (|stale_loss), clk_i, rst_ni)
 
 endmodule

@@ -235,4 +235,11 @@ module mln_lsu_ptw #(
   `MLN_ASSERT(swap_write_granted, (state_q == PtwWrite) |-> grant_i, clk_i, rst_ni)
   `MLN_ASSERT(response_one_cycle, ptw_rsp_valid_o |=> !ptw_rsp_valid_o, clk_i, rst_ni)
 
+  // A swap taken stays irrevocable until its answer
+  `MLN_ASSERT(swap_irrevocable_from_take,
+              ptw_req_valid_i && ptw_req_ready_o && ptw_req_i.compare_swap |=> irrevocable_o,
+              clk_i, rst_ni)
+  `MLN_ASSERT(swap_irrevocable_until_answer, irrevocable_o && !ptw_rsp_valid_o |=> irrevocable_o,
+              clk_i, rst_ni)
+
 endmodule

@@ -201,9 +201,9 @@ module mln_mmu_walker (
 
   // The cancel of a trap that W takes in the cycle in which we decide a swap
   // comes in the next cycle, before the swap is offered, so we withdraw it
-  // there and end the job as a prefetch. An offer once made is held. The LSU
-  // takes compare_swap into W's interrupt decision, so the request state has
-  // a flop of its own for it.
+  // there and end the job as a prefetch. An offer once made is held. W reads
+  // compare_swap straight into its interrupt decision, so the request state
+  // has a flop of its own for it.
   logic swap_request_q;
   logic swap_offered_q;
   logic swap_withdrawn;
