@@ -288,11 +288,13 @@ $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_late_marks_three,12,fixed,0,$(policy),forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_late_marks_three,12,fixed,0,exclusive,forced_fail,$(TB_SNOOP_LINE) +snoop_speculative=1000 +min_fails=1)
 # A synonym eviction in the first cycle of an epoch, before the late mark, after a flush dropped a queue
-# entry whose line a snoop aimed at the flush had taken. The program checks the fail counts itself; the
+# entry whose line a snoop aimed at the flush had taken. The program checks the fail counts itself. The
 # small build has no synonyms and must see no fail.
-$(foreach core,large small,$(foreach policy,$(filter-out off,$(TB_POLICIES_$(core))),\
-  $(call tb_add,suite,$(core),$(TB_SELFCHECK_BUILD),spec_late_stale_cause,1,fixed,0,$(policy),late_cause,$\
-    $(TB_SNOOP_LINE) +snoop_flush=1000)))
+$(foreach policy,exclusive simultaneous,\
+  $(call tb_add,suite,large,$(TB_SELFCHECK_BUILD),spec_late_stale_cause,1,fixed,0,$(policy),late_cause,$\
+    $(TB_SNOOP_LINE) +snoop_flush=1000 +require_cover=cover_fail_beside_stale_loss))
+$(call tb_add,suite,small,$(TB_SELFCHECK_BUILD),spec_late_stale_cause,1,fixed,0,exclusive,late_cause,$\
+  $(TB_SNOOP_LINE) +snoop_flush=1000)
 $(foreach policy,exclusive simultaneous,\
   $(call tb_add,suite,large,$(SW_BUILD),spec_snoop_replay,14,fixed,0,$(policy),snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1))
 $(call tb_add,suite,small,$(SW_BUILD),spec_snoop_replay,14,fixed,0,exclusive,snoop_replay,$(TB_SNOOP_LINE) +snoop_replay=300 +min_fails=1)

@@ -15,7 +15,9 @@
 // must fail the epoch as an eviction. In the fifth case a load whose line was
 // snooped away is pushed into the spill by a third load, and the spill must
 // fail the epoch with the snoop as cause once the mode turns speculative, or
-// with the eviction in the sixth case, where no line is removed.
+// with the eviction in the sixth case, where no line is removed. In the last
+// two cases two loads share the spill, and the snoop of either must decide
+// its cause.
 module mln_lsu_late_tb;
 
   import mln_pkg::*;
@@ -85,6 +87,7 @@ module mln_lsu_late_tb;
   localparam line_addr_t LineOldest = line_addr_t'('h400);
   localparam line_addr_t LineMiddle = line_addr_t'('h500);
   localparam line_addr_t LineYoungest = line_addr_t'('h600);
+  localparam line_addr_t LineFourth = line_addr_t'('h700);
 
   task automatic idle();
     pipe_candidate = '0;
@@ -160,6 +163,35 @@ module mln_lsu_late_tb;
     #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == cause,
              $sformatf("the spill of %s did not fail the current epoch with cause %s", what,
                        cause.name()));
+    repeat (3) @(posedge clk);
+    #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
+  endtask
+
+  // Four loads push two into one spill, the older or the younger snooped
+  // away first, and the spill must fail with the snoop either way
+  task automatic shared_spill_case(bit older_snooped);
+    string what;
+    what = older_snooped ? "a snooped load and a clean one" : "a clean load and a snooped one";
+    restart();
+    load(1'b0, LineOldest, 1'b0);
+    load(1'b0, LineMiddle, 1'b0);
+    if (older_snooped) begin
+      remove(LineOldest, FailSnoop);
+    end
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineYoungest, 1'b0);
+    if (!older_snooped) begin
+      remove(LineMiddle, FailSnoop);
+    end
+    @(posedge clk);
+    #1 idle();
+    load(1'b0, LineFourth, 1'b0);
+    check(fails_seen == 0, $sformatf("the spill of %s failed an epoch outside speculation", what));
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailSnoop,
+             $sformatf("the spill of %s did not fail the current epoch with the snoop", what));
     repeat (3) @(posedge clk);
     #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
   endtask
@@ -251,6 +283,8 @@ module mln_lsu_late_tb;
     spill_case(1'b1, FailSnoop, "a snooped load");
     removed_cause = FailSnoop;
     spill_case(1'b0, FailEviction, "a load that lost no line");
+    shared_spill_case(1'b1);
+    shared_spill_case(1'b0);
 
     if (errors != 0) begin
       $fatal(1, "FAILED with %0d errors", errors);

@@ -1,4 +1,4 @@
-// A late-mark fail of a synonym eviction, counted as an eviction after a flush dropped a snooped entry
+// A late-mark fail of a synonym eviction, counted as other after a flush dropped a snooped entry
 #include "mln_test.h"
 
 // Each round leaves a load of the snooped line in the older slot of the late-mark queue, held in E3 behind
