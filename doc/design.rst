@@ -1224,8 +1224,8 @@ that every entry pushed out is in the spill in the next cycle. The spill's
 fail names the cause of the removal if the entry's line was removed before
 the push (a snoop, say), and eviction otherwise. Several loads pushed out
 before the spill has left share it, it keeps a mark only when all of them
-had the same one, and it keeps the first removal. A flush empties the queue and the spill, and no late mark is written in
-its cycle.
+had the same one, and it keeps the first removal. A flush empties the queue
+and the spill, and no late mark is written in its cycle.
 
 In the core two entries are always enough. Every memory op leaves E3 once and
 in order, and an entry goes at the second such leave after it came. A load
@@ -1252,6 +1252,8 @@ watches every line the sequencer removes. Removing the line of an entry whose
 bit is not yet in place fails the current epoch with the sequencer's cause
 (snoop or eviction), at once when the mode is speculative, and otherwise as
 soon as it becomes so while the entry is still in the queue or the spill.
+One fail carries one cause, so where the spill fails in the same cycle as
+an entry whose line is removed just then, the spill's cause is named.
 
 A younger epoch can lose a contended line again and again while the older
 epoch's replay needs the same line, and each of those fails restarts only the
@@ -1557,7 +1559,7 @@ its port takes the swap until the answer. W takes no interrupt or halt while
 either is high. The walker's flag is therefore also high in the cycle of a
 withdrawal, which is always a shadow cycle in which W takes nothing anyway.
 It comes straight from a flop of the walker to the issue stage, rather than
-through the cancel logic or the LSU, to keep W's interrupt decision short. The store
+through the cancel logic, to keep W's interrupt decision short. The store
 waits for its walk in E3, where an irrevocable cycle marks the slot
 performed, so after the update it completes before any interrupt is taken. A
 store that a trap cancels during its walk thus leaves its PTE as it was.

@@ -662,8 +662,10 @@ History of the table
        for a swap it has taken. M83 keeps its ``&&`` to ``||`` on the new
        line. M106 was added by hand for the new term of W's interrupt
        decision with an empty W. It replaces ``!ptw_swap_i`` with ``1'b1``
-       (``term-to-one``), which is not in the fixed list, because no
-       operator of the list drops one term of a conjunction. Its test is
+       (``term-to-one``), which is not in the fixed list. The list's ``!``
+       dropped would take interrupts only while a swap is held, which any
+       interrupt test catches, whereas dropping the term is the fault that
+       lets an interrupt in front of the swap. Its test is
        ``mutant-irq``, the exclusive run of ``ad_store_irq_sweep`` on the
        large build, which failed under every policy before the walker
        withdrew a cancelled swap. Both rows were killed in a ``make -j2

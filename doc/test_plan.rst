@@ -59,11 +59,10 @@ Programs and checks
    * - Exact D update
      - ``unit-mmu``: a store's walk cancelled in the cycle of its leaf's
        answer, in the next cycle and after its swap is offered, and random
-       cancels of waiting data walks; ``unit-lsu``: no interrupt from the
-       offer of a walker swap to its answer, with ``lsu_irrevocable_o`` from
-       the port's take, and an interrupt request in the first cycle of every
-       offer (testbench document,
-       "A/D swaps of cancelled stores")
+       cancels of waiting data walks; ``unit-lsu``: ``lsu_irrevocable_o``
+       from the port's take of a walker swap to its answer, with an
+       interrupt request in the first cycle of every offer (testbench
+       document, "A/D swaps of cancelled stores")
      - swap withdrawn for a cancelled store; interrupt request held off by
        an offered swap
    * - PMP
@@ -345,7 +344,8 @@ random-latency runs of ``spec_take_replay_store``) over its 2,613 runs, in
      - 3
      - 0
      - the speculating policies of both builds at fixed latency, with snoops
-       aimed at the flush
+       aimed at the flush, the large build's runs requiring
+       ``cover_fail_beside_stale_loss``
    * - Total, as make lists the runs (with the five target and measurement
        runs of the suite, the review-row programs of the registered flush
        and the memory-system programs)

@@ -2168,7 +2168,9 @@ the suite does not end on one of them. The suite is made of these runs:
        ``cover_walk_swap_withdrawn``
    * - ``spec_late_stale_cause``
      - the speculating policies of both builds at fixed latency (seed 1),
-       with snoops aimed at the flush
+       with snoops aimed at the flush, the large build's runs requiring
+       ``cover_fail_beside_stale_loss`` (a fail while an invalid entry still
+       holds a lost line)
    * - Debug and trigger programs
      - 19 runs: ``debug_halt_miss`` under every policy of the large build,
        ``debug_halt_reexecute`` and ``debug_trigger_deferred_store`` under
@@ -2582,9 +2584,10 @@ offer, up to and including the cycle of the handshake. ``lsu_irrevocable_o``
 must be high from the cycle after the page-table port takes a swap until the
 swap's answer, and the port's own flag must be low whenever the model waits
 for no swap's answer. The walker model raises an interrupt request in the
-first cycle of every swap it offers, and the run fails if ``interrupt_now``
-takes an interrupt while a swap is offered or in flight. The requests held
-off by a swap are counted, and a run with none fails.
+first cycle of every swap it offers. The requests that meet a swap are
+counted, and a run with none fails. W's gate in the offer cycles is the
+model's own here, so the top-level runs of ``ad_store_irq_sweep`` check it
+(mutant M106). The pipe smoke test ties ``ptw_swap_i`` low.
 
 Bus-side checks
 ---------------
