@@ -766,26 +766,48 @@ the port budgets".
 Unit timing under the port budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-unit PNR_UNIT=<unit>`` on all 42 layout units, under the
-budgets of the committed ``syn/unit_budgets.tcl``, gives the table below
-(revisions e938260 to dea5a80, whose budgets, SDC and RTL are the same for
-each unit). Flop-to-flop paths meet in every unit. 22 units miss from their
-inputs or to their outputs. The misses are of three kinds.
+``make synth-unit PNR_UNIT=<unit>`` on all 42 layout units of revision
+597aad0, whose ``syn/unit_budgets.tcl`` was generated from the whole-core
+netlist of c72dea1, gives the table below. Flop-to-flop paths meet in every
+unit, with at least 70.4 ps (``issue``). 21 units miss from their inputs or
+to their outputs, by up to -304.2 ps. The misses are of three kinds.
 
 * Paths that fail in the whole core fail in their units by their share. The
-  multiply-add front (-146.2 ps, -179.0 ps in the core), decode and
-  speculation control are of this kind.
+  worst paths of the multiply-add front (-146.2 ps), decode (-50.4 ps) and
+  the FP register state (-92.4 ps) end in the same registers as the worst
+  paths of those units in the core's netlist (-180.4 ps, -176.3 ps and
+  -165.8 ps), which are the partial products, ``issue_uop_o`` and the
+  checkpoint copies. Speculation control has one too, from
+  ``replay_take_i`` into ``skid_entry_q[77]`` of the first deferred queue
+  (-24.7 ps, -95.2 ps in the core).
 * A path from input to output can get less than it needs where the unit
   synthesized alone has a path that the core's netlist does not time the
-  same way. In the core, ``fpu_div_flush_o`` of ``issue_fp`` arrives at
-  1,331 ps, before ``rd_write_i[1]`` at 1,381 ps, so the core has no timed
-  path between the two, but the unit alone does (-329.2 ps). The read ports
-  of the register-state slices (-159.2 ps FP, -34.9 ps integer) are paths of
-  this kind too, between an address point and a data point that other
+  same way. The budgets place ``fpu_div_flush_o`` of ``issue_fp`` at
+  1,350 ps, before ``rd_write_i[1]`` at 1,450 ps, so the core has no timed
+  path between the two, but the unit alone does (-304.2 ps). The read ports
+  of the register-state slices (-134.3 ps FP, -58.3 ps integer) are paths
+  of this kind too, between an address point and a data point that other
   paths placed.
 * The 2,250 ps clamp takes time from a path through a unit near the end of
-  the cycle. ``debug_entry_i`` to ``trace_retire_o[461]`` of ``issue`` takes
-  266 ps in the core and gets 50 ps between its points (-227.6 ps).
+  the cycle. ``debug_entry_i`` to ``trace_retire_o[461]`` of ``issue`` gets
+  75 ps between its points (2,175 and 2,250 ps) and needs 277.6 ps in the
+  unit alone (-202.6 ps). In speculation control both points of
+  ``branch_fail_i[11]`` to ``fail_redirect_o[11]`` lie at 2,250 ps, so that
+  path gets no time at all (-114.4 ps).
+
+The LSU has no path from an input to ``lsu_irrevocable_o``, which comes
+from flops of the LSU alone (design document, "MMU and privilege").
+``lsu_top`` meets by 208.5 ps from its inputs (``park_release_i``
+to ``u_park.data_q[57]``) and by 12.4 ps to its outputs
+(``u_park.state_q[1]`` to ``park_o[138]``), and ``lsu_irrevocable_o`` has
+23.6 ps from ``u_ptw.state_q[0]``. The whole ``lsu`` meets by 140.9 ps from
+its inputs (``sq_retire_i[1]`` to ``u_sq/data_write_index_o[4]``) and by
+1.1 ps to its outputs, on ``lsu_irrevocable_o`` from the E3 valid flop
+``u_pipe/e3_valid_q``. Under the budgets of c8ff7e6 ``lsu_top`` had missed
+by -1,693.0 ps on a path from ``ptw_req_i[128]`` to that output, which the
+RTL no longer has. This is also the first ``make synth-unit PNR_UNIT=lsu``
+with the store drain's read of the entry behind the head and the late
+queue's spill, and every flop-to-flop path of ``lsu`` meets.
 
 .. list-table::
    :header-rows: 1
@@ -806,20 +828,20 @@ inputs or to their outputs. The misses are of three kinds.
    * - ``icache``
      - 56,503
      - 1242.6
-     - 93.9
+     - 68.9
      - 106.7
      -
    * - ``icache_top``
      - 34,646
      - 1603.9
-     - 121.5
+     - 96.5
      - 87.9
      -
    * - ``pmp``
      - 22,157
      - none
-     - 76.3
-     - 76.3
+     - 61.9
+     - 61.9
      -
    * - ``decode``
      - 11,923
@@ -828,26 +850,26 @@ inputs or to their outputs. The misses are of three kinds.
      - -27.5
      - ``issue_take_i[0]`` to ``issue_uop_o[164]/D``
    * - ``issue``
-     - 55,129
-     - 49.9
-     - -227.6
-     - -227.6
+     - 55,562
+     - 70.4
+     - -202.6
+     - -202.6
      - ``debug_entry_i`` to ``trace_retire_o[461]``
    * - ``issue_top``
-     - 33,937
-     - 1723.4
-     - -227.6
-     - -227.6
+     - 33,974
+     - 1740.5
+     - -202.6
+     - -202.6
      - ``debug_entry_i`` to ``trace_retire_o[461]``
    * - ``issue_fp``
      - 6,054
      - 1848.7
-     - -329.2
-     - -329.2
+     - -304.2
+     - -304.2
      - ``rd_write_i[1]`` to ``fpu_div_flush_o``
    * - ``issue_retire``
-     - 7,673
-     - 1811.5
+     - 7,720
+     - 1838.7
      - -154.6
      - -154.6
      - ``w_i[1911]`` to ``csr_req_o[0]``
@@ -884,44 +906,44 @@ inputs or to their outputs. The misses are of three kinds.
    * - ``regstate_int``
      - 95,837
      - 1749.4
-     - -79.5
-     - -79.5
-     - ``read_addr_i[1]`` to ``read_data_o[30]``
+     - -87.2
+     - -87.2
+     - ``read_addr_i[2]`` to ``read_data_o[44]``
    * - ``regstate_int_control``
      - 8,469
      - 2066.7
-     - 7.5
-     - 7.6
+     - 7.4
+     - 7.4
      -
    * - ``regstate_int_slice``
      - 21,930
      - 2226.8
-     - -34.9
-     - -34.9
-     - ``read_addr_i[1]`` to ``read_data_o[0]``
+     - -58.3
+     - -58.3
+     - ``read_addr_i[10]`` to ``read_data_o[44]``
    * - ``regstate_fp``
      - 76,586
      - 1800.4
-     - -107.1
-     - -107.1
-     - ``read_addr_i[5]`` to ``read_data_o[102]``
+     - -92.4
+     - -85.7
+     - ``merge_tag_i[4]`` to ``u_regstate.gen_slice[3].u_slice/cpf_q[1][10]/D``
    * - ``regstate_fp_control``
      - 5,500
      - 2120.0
-     - -11.6
-     - -11.6
-     - ``merge_tag_i[1]`` to ``cpf_merge_select_o[0]``
+     - -30.8
+     - -30.8
+     - ``merge_tag_i[4]`` to ``cpf_merge_select_o[0]``
    * - ``regstate_fp_slice``
      - 17,785
      - 2310.4
-     - -159.2
-     - -159.2
-     - ``read_addr_i[10]`` to ``read_data_o[45]``
+     - -134.3
+     - -134.3
+     - ``read_addr_i[10]`` to ``read_data_o[44]``
    * - ``fpu_top``
      - 2,875
      - 2152.4
-     - -15.4
-     - -15.4
+     - -40.4
+     - -40.4
      - ``div_flush_i`` to ``div_rsp_valid_o``
    * - ``fpu_fma_front``
      - 31,996
@@ -950,20 +972,20 @@ inputs or to their outputs. The misses are of three kinds.
    * - ``spec``
      - 36,224
      - 307.4
-     - -89.4
-     - -89.4
-     - ``branch_fail_i[0]`` to ``fail_redirect_o[0]``
+     - -114.4
+     - -114.4
+     - ``branch_fail_i[11]`` to ``fail_redirect_o[11]``
    * - ``lsu``
-     - 194,692
-     - 313.6
-     - 142.1
+     - 195,050
+     - 313.7
+     - 140.9
      - 1.1
      -
    * - ``lsu_top``
-     - 5,414
-     - 1786.7
-     - 249.7
-     - 13.9
+     - 5,497
+     - 1781.1
+     - 208.5
+     - 12.4
      -
    * - ``lsu_pipe``
      - 14,438
@@ -974,9 +996,9 @@ inputs or to their outputs. The misses are of three kinds.
    * - ``lsu_sq``
      - 42,791
      - 1424.7
-     - -34.8
-     - -34.8
-     - ``bypass_valid_i`` to ``search_o[9]``
+     - -13.9
+     - -13.9
+     - ``head_data_i[14]`` to ``head_o[14]``
    * - ``lsu_sq_data``
      - 33,424
      - 2270.4
@@ -1016,21 +1038,21 @@ inputs or to their outputs. The misses are of three kinds.
    * - ``mmu_dtlb``
      - 18,588
      - 1532.8
-     - 46.5
+     - 132.2
      - 100.4
      -
    * - ``mmu_l2tlb``
      - 15,435
      - 1239.1
-     - 119.0
-     - 800.7
+     - 94.0
+     - 750.7
      -
    * - ``mmu_walker``
-     - 20,432
-     - 1483.3
-     - -15.8
-     - -15.8
-     - ``flush_valid_i`` to ``instr_rsp_valid_o``
+     - 21,030
+     - 1476.3
+     - 16.8
+     - 16.8
+     -
    * - ``mmu_walk_cache``
      - 3,836
      - 1880.7
@@ -2112,7 +2134,9 @@ were not worked on.
 with the first version of the alias check, and it had not finished when
 these figures were taken, so the whole LSU's flop-to-flop slack after the
 change, and the slack of the drain's ahead read and of the late queue's
-spill, are not known yet.
+spill, were not known then. The run on revision 597aad0 (section "Unit
+timing under the port budgets") times both, and every flop-to-flop path of
+``lsu`` meets there.
 
 .. list-table:: ``make synth-unit PNR_UNIT=icache``
    :header-rows: 1

@@ -28,13 +28,13 @@ Features not yet built
        has been laid out, and neither ``make abstract`` nor the layout of
        a top level with its sub-units as macros has been run.
    * - Port budgets of the units
-     - The budgets come from the whole-core netlist of revision c8ff7e6
+     - The budgets come from the whole-core netlist of revision c72dea1
        (``make budgets``, implementation document, "Port budgets of the
        units"), one boundary point per port bit, and the receiver's point
-       is never earlier than the driver's on any of the 39,078 boundary bits
+       is never earlier than the driver's on any of the 39,082 boundary bits
        checked. ``make synth-unit`` on all 42 units meets flop to flop
-       everywhere, but 22 units miss from an input or to an output, by up
-       to -329.2 ps (implementation document, "Unit timing under the port
+       everywhere, but 21 units miss from an input or to an output, by up
+       to -304.2 ps (implementation document, "Unit timing under the port
        budgets"). Some of these paths fail in the whole core too. Others
        are paths from input to output that the unit alone has and the
        core's netlist does not time the same way, or that the 2,250 ps
@@ -48,19 +48,6 @@ Features not yet built
        bits wired back to an input of their own unit are not checked. A
        change of a unit's ports needs ``make synth`` and ``make budgets``
        again.
-   * - The port budgets predate the walker's swap flag through the LSU
-     - The LSU counts a swap as irrevocable from ``compare_swap`` of the
-       walker's page-table request, which gives ``lsu_top`` a path from
-       ``ptw_req_i[128]`` to ``lsu_irrevocable_o`` that the netlist of
-       c8ff7e6 did not have. Under the committed budgets (input point
-       1,875 ps, output point 250 ps) ``make synth-unit PNR_UNIT=lsu_top``
-       misses on it by -1,693.0 ps. In the whole core the path has -1.6 ps
-       (see "Timing at 400 MHz for the whole core"). ``make budgets`` on the
-       netlist of revision 21f11a7 would fix the points of that path, but
-       it also moves points of four laid-out units by up to 75 ps, tighter
-       on some bits: one bit of ``biu``, ten of ``fpu_to_int``, and more of
-       ``mmu_l2tlb`` and ``mmu_walk_cache``. The budgets are therefore kept
-       until those units are laid out again.
    * - Layout of every unit
      - Under the current port budgets ``biu``, ``mmu_walk_cache`` and
        ``fpu_divsqrt`` pass layout at both corners (``make pnr``,
@@ -602,12 +589,6 @@ Weaknesses and open points
        can be looked up twice. The late-mark queue writes no mark in the
        shadow cycle, but the shadow-cycle assertions of ``mln_lsu`` leave the
        late-mark port out.
-   * - Store-drain fills ahead and the late queue are not timed
-     - The drain's second store-queue read (the entry behind the head) and
-       the late queue's spill were added after the last completed ``make
-       synth-unit PNR_UNIT=lsu``. The ahead read has the shape of the head
-       read (pointer flop, entry multiplexer, array address), but no report
-       shows its slack.
    * - The late-mark spill is reached only by its unit test
      - A load pushed out of the full late queue fails the current epoch
        whenever it would have needed a late mark, whatever line it read. In

@@ -159,6 +159,7 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | IPC of an FP and integer pair loop | 1.873 | none | `make tb-suite` (`measure-fp-pairs`) |
 | Cycles per dependent `fmadd.d`, through each of its three operands | 4.00 | at most the design document's 4 | `make tb-suite` (`check-fp-latency`) |
 | Whole-core setup slack at 400 MHz, slow corner, before placement | -180.4 ps on revision c72dea1 (speculation control's oldest-epoch flag into the FPU's multiply-add front, then decode at -176.3 ps and the FP register state at -165.8 ps; -186.1 ps at 21f11a7), fetch, I-cache, issue stage, execution unit, integer register state, LSU, MMU and BIU without a failing path | none negative at 400 MHz | `make synth` |
+| Every layout unit synthesized alone under the port budgets, slow corner, before placement | revision 597aad0 with the budgets from the netlist of c72dea1: all 42 units meet flop to flop (at least 70.4 ps), and 21 miss from an input or to an output, by up to -304.2 ps (`issue_fp`, implementation document, "Unit timing under the port budgets"). `lsu_top` meets by 208.5 ps from its inputs and 12.4 ps to its outputs, `lsu` by 140.9 ps and 1.1 ps | no negative setup slack at 400 MHz | `make synth-unit PNR_UNIT=<unit>` |
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Every program under every policy of both builds and every bus mode of the sweep | 2,613 runs on revision fb32775: 2,607 passed, 0 failed, 6 known failures (`spec_take_replay_store` at random latency, known issues) | every run passes | `make tb-sweep` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
