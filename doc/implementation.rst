@@ -4618,15 +4618,15 @@ Paths from the inputs
 Layout results
 ~~~~~~~~~~~~~~
 
-The units below were laid out under the per-bit port budgets of
-``syn/unit_budgets.tcl`` with ``make pnr PNR_UNIT=<unit>
-PNR_DIR=<folder> PNR_JOBS=<n>``, one folder per unit, from revisions
-e938260 to dea5a80. The budgets, the SDC and the RTL of each of these units
-are the same in all of them. Other layouts and syntheses shared the machine
-during every run. The table is ``make pnr-table`` on each folder, which reads
-the report that ``make pnr`` writes, the flow's metrics and the run time and
-peak memory that each step logs. Cells count every instance of the routed
-database, with buffers, tap and fill cells.
+The units below were laid out under the port budgets of
+``syn/unit_budgets.tcl`` from the netlist of c72dea1, with ``make pnr
+PNR_UNIT=<unit> PNR_DIR=<folder> PNR_JOBS=<n>`` on revision 597aad0, one
+folder per unit. The five ran at the same time, beside ``make synth-unit``
+of every unit, so other runs shared the machine during each of them. The
+table is ``make pnr-table`` on each folder, which reads the report that
+``make pnr`` writes, the flow's metrics and the run time and peak memory
+that each step logs. Cells count every instance of the routed database, with
+buffers, tap and fill cells.
 
 .. list-table::
    :header-rows: 1
@@ -4654,32 +4654,32 @@ database, with buffers, tap and fill cells.
      - 19.9
      - 0
      - 0
-     - 90
-     - 6.9
+     - 61
+     - 6.8
    * - mmu_walk_cache
-     - 10427
+     - 10467
      - 552
      - 0.42
-     - 31.0
-     - 21.7
-     - 169.2
-     - 19.2
+     - 27.0
+     - 38.0
+     - 168.6
+     - 22.7
      - 0
      - 0
-     - 22
+     - 26
      - 1.9
    * - mmu_l2tlb
-     - 54006
-     - 6225
+     - 54160
+     - 6227
      - 0.41
-     - -16.7
-     - 40.9
-     - 115.8
-     - 15.9
+     - -3.4
+     - 48.5
+     - 129.0
+     - 17.3
      - 0
      - 0
-     - 112
-     - 7.3
+     - 76
+     - 7.4
    * - fpu_divsqrt
      - 19884
      - 955
@@ -4690,16 +4690,16 @@ database, with buffers, tap and fill cells.
      - 17.0
      - 0
      - 0
-     - 49
+     - 40
      - 2.9
    * - fpu_to_int
-     - 8005
-     - 407
-     - 0.45
-     - -20.7
-     - 71.7
-     - 202.8
-     - 43.5
+     - 7916
+     - 412
+     - 0.46
+     - -12.3
+     - 70.0
+     - 203.5
+     - 42.1
      - 0
      - 0
      - 22
@@ -4708,32 +4708,34 @@ database, with buffers, tap and fill cells.
 Every net of these units is routed and the router reports no violation.
 The BIU, the walk cache and the divider and square root meet setup and hold
 at both corners. The BIU's worst check at the slow corner is the recovery of
-a write-buffer flop from ``rst_ni`` (+29.5 ps). The clock reached
-the flops at the slow corner after 161 to 208 ps in the BIU, 163 to 282 ps in
-the L2 TLB, 125 to 151 ps in the walk cache and 111 to 138 ps in the divider
-and square root, and at the fast corner after 90 to 117, 103 to 163, 64 to 76
-and 62 to 76 ps.
+a write-buffer flop from ``rst_ni`` (+29.5 ps). The BIU and the divider and
+square root give the same figures as under the budgets of c8ff7e6. The clock
+reached the flops at the slow corner after 161 to 208 ps in the BIU, 159 to
+280 ps in the L2 TLB, 123 to 150 ps in the walk cache and 111 to 138 ps in
+the divider and square root, and at the fast corner after 90 to 117, 100 to
+162, 63 to 75 and 62 to 76 ps.
 
-``mmu_l2tlb`` misses setup at the slow corner by 16.7 ps on 28 endpoints
-(-214.2 ps in all). The worst path runs from ``flush_vpn_i[13]`` (boundary
-point 1,875 ps) through 10 cells to ``valid_q[872]``, one of the valid bits
-that a flush by address compares against, where ``make synth-unit`` gave
-the unit's inputs 119.0 ps of slack before placement. The L2 TLB was laid out
-once under these budgets.
+``mmu_l2tlb`` misses setup at the slow corner by 3.4 ps on one endpoint,
+from ``flush_vpn_i[2]`` (boundary point 1,850 ps) to ``valid_q[707]``, one
+of the valid bits that a flush by address compares against, where ``make
+synth-unit`` gives the unit's inputs 94.0 ps of slack before placement. The
+input's delay counts from the reference pin, whose clock arrives at 231.2 ps,
+and the endpoint's clock at 213.1 ps, so the spread of the unit's own clock
+tree costs more than the miss. Under the budgets of c8ff7e6 it missed by
+16.7 ps on 28 endpoints of the same kind.
 
-``fpu_to_int`` misses setup at the slow corner by 20.7 ps on one endpoint,
-from ``req_i[171]`` (boundary point 1,525 ps) to ``s1_q[0]``, a chain of 35
-cells in the first stage, which
-``make synth-unit`` gave 24.6 ps of slack before placement. The input's
-delay counts from the reference pin, whose clock arrives 7.7 ps after that
-of ``s1_q[0]``. A second run with the flow's ABC speed script for this unit
-alone (``ABC_AREA=0`` on the make command line) made the miss worse,
--89.1 ps on the same endpoint with 6,495 cells, so the area script stays.
+``fpu_to_int`` misses setup at the slow corner by 12.3 ps on one endpoint,
+from ``req_i[184]`` (boundary point 1,525 ps) to ``s1_q[0]``, a chain of
+about 35 cells in the first stage, which ``make synth-unit`` gives 24.6 ps
+of slack before placement. A second run with the flow's setup repair margin
+raised (``SETUP_SLACK_MARGIN=30`` on the make command line) made the miss
+worse, -25.4 ps on the same endpoint from ``req_i[182]``, so the first run
+stands. Under the budgets of c8ff7e6 it missed by 20.7 ps, and by 89.1 ps
+with the flow's ABC speed script.
 
-The layout of ``regstate_int_slice`` under these budgets was stopped in
-global routing to free memory for the others, so it has no row. The top
-levels of the split units and the other units and sub-units have not been
-laid out, and neither the flow's finish stage, DRC nor LVS has been run.
+The top levels of the split units and the other units and sub-units have
+not been laid out under these budgets, and neither the flow's finish stage,
+DRC nor LVS has been run.
 
 Synthesis after the registered flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -41,23 +41,23 @@ Features not yet built
        clamp leaves too little. A split in proportion to delay cannot serve
        two paths through one bit whose needs add up to more than the
        cycle, so no choice of points removes every miss. The budgets count
-       from one flop's clock, so the spread of a unit's own tree (10 to
-       92 ps at the slow corner in the units laid out, the most in the L2
-       TLB) is not in them, and
-       the skew between units is left to the chip's clock tree. Two output
+       from one flop's clock, so the spread of a unit's own tree (9 to
+       105 ps at the slow corner in the units laid out, the most in the L2
+       TLB) is not in them, and the skew between units is left to the
+       chip's clock tree. Two output
        bits wired back to an input of their own unit are not checked. A
        change of a unit's ports needs ``make synth`` and ``make budgets``
        again.
    * - Layout of every unit
-     - Under the current port budgets ``biu``, ``mmu_walk_cache`` and
+     - Under the port budgets of c72dea1 ``biu``, ``mmu_walk_cache`` and
        ``fpu_divsqrt`` pass layout at both corners (``make pnr``,
-       implementation document, "Layout results"). ``fpu_to_int`` misses
-       setup at the slow corner by -20.7 ps on one endpoint after two
-       runs, the second with the flow's ABC speed script (-89.1 ps).
-       ``mmu_l2tlb`` misses setup at the slow corner by -16.7 ps on 28
-       endpoints, from the flush address into the valid bits, in its one
-       run. The layout of ``regstate_int_slice`` was stopped in global
-       routing and has no result under these budgets. The other units and
+       implementation document, "Layout results"). ``mmu_l2tlb`` misses
+       setup at the slow corner by -3.4 ps on one endpoint, from the flush
+       address into a valid bit, after two runs (-16.7 ps under the budgets
+       of c8ff7e6). ``fpu_to_int`` misses setup at the slow corner by
+       -12.3 ps on one endpoint of its first stage; a second run with a
+       larger setup repair margin gave -25.4 ps, and the two runs under the
+       budgets of c8ff7e6 gave -20.7 ps and -89.1 ps. The other units and
        sub-units, the top levels of the split units, the small build, the
        flow's finish stage, DRC and LVS have not been run. ``make gls`` has
        run on the synthesized netlist of the whole core, not on a routed

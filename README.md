@@ -126,10 +126,10 @@ control part and four identical 16-bit slices, laid out as
 abstracts that `make abstract` writes from their layouts. The largest unit is
 `icache_top` at 34,646 cells (`make synth-unit`). The port budgets of a unit
 come from the whole-core netlist (`make budgets`), one boundary point per port
-bit, so that the two units on a boundary share one cycle. Under them `biu`,
-`mmu_walk_cache` and `fpu_divsqrt` are laid out and meet timing at both
-corners, and `fpu_to_int` and `mmu_l2tlb` miss setup by 20.7 ps and 16.7 ps
-(known issues).
+bit, so that the two units on a boundary share one cycle. Under the budgets
+of revision c72dea1 `biu`, `mmu_walk_cache` and `fpu_divsqrt` are laid out and
+meet timing at both corners, and `mmu_l2tlb` and `fpu_to_int` miss setup at
+the slow corner by 3.4 ps and 12.3 ps (known issues).
 The implementation document gives the sizes and the results of the runs made.
 
 The reference simulator is QEMU's RISC-V system emulator (Debian
