@@ -145,6 +145,19 @@ module mln_lsu_late_tb;
     removed_cause = cause;
   endtask
 
+  // Nothing fails outside speculation, and the spill then fails the new
+  // epoch once with the cause given
+  task automatic spill_fails(fail_cause_e cause, string what);
+    check(fails_seen == 0, $sformatf("the spill of %s failed an epoch outside speculation", what));
+    spec_ctl.mode = ModeSpeculative;
+    spec_ctl.current_epoch = '1;
+    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == cause,
+             $sformatf("the spill of %s did not fail the current epoch with cause %s", what,
+                       cause.name()));
+    repeat (3) @(posedge clk);
+    #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
+  endtask
+
   // Three loads push the oldest into the spill, whose line was snooped away
   // before or stayed, and the mode then turns speculative
   task automatic spill_case(bit snooped, fail_cause_e cause, string what);
@@ -157,14 +170,7 @@ module mln_lsu_late_tb;
     @(posedge clk);
     #1 idle();
     load(1'b0, LineYoungest, 1'b0);
-    check(fails_seen == 0, $sformatf("the spill of %s failed an epoch outside speculation", what));
-    spec_ctl.mode = ModeSpeculative;
-    spec_ctl.current_epoch = '1;
-    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == cause,
-             $sformatf("the spill of %s did not fail the current epoch with cause %s", what,
-                       cause.name()));
-    repeat (3) @(posedge clk);
-    #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
+    spill_fails(cause, what);
   endtask
 
   // Four loads push two into one spill, the older or the younger snooped
@@ -187,13 +193,7 @@ module mln_lsu_late_tb;
     @(posedge clk);
     #1 idle();
     load(1'b0, LineFourth, 1'b0);
-    check(fails_seen == 0, $sformatf("the spill of %s failed an epoch outside speculation", what));
-    spec_ctl.mode = ModeSpeculative;
-    spec_ctl.current_epoch = '1;
-    #1 check(fail.valid && fail.epoch == spec_ctl.current_epoch && fail.cause == FailSnoop,
-             $sformatf("the spill of %s did not fail the current epoch with the snoop", what));
-    repeat (3) @(posedge clk);
-    #1 check(fails_seen == 1, $sformatf("the spill of %s did not fail the epoch exactly once", what));
+    spill_fails(FailSnoop, what);
   endtask
 
   initial begin
