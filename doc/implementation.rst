@@ -770,7 +770,11 @@ Unit timing under the port budgets
 597aad0, whose ``syn/unit_budgets.tcl`` was generated from the whole-core
 netlist of c72dea1, gives the table below. Flop-to-flop paths meet in every
 unit, with at least 70.4 ps (``issue``). 21 units miss from their inputs or
-to their outputs, by up to -304.2 ps. The misses are of three kinds.
+to their outputs, by up to -304.2 ps (22 units and -329.2 ps under the
+budgets of c8ff7e6). Five units whose RTL did not change lost 8 to 25 ps on
+such a path, because a boundary point moved by a grid step or more with the
+new netlist: ``spec``, ``fpu_top``, ``regstate_int``, ``regstate_int_slice``
+and ``regstate_fp_control``. The misses are of three kinds.
 
 * Paths that fail in the whole core fail in their units by their share. The
   worst paths of the multiply-add front (-146.2 ps), decode (-50.4 ps) and

@@ -35,7 +35,13 @@ Features not yet built
        checked. ``make synth-unit`` on all 42 units meets flop to flop
        everywhere, but 21 units miss from an input or to an output, by up
        to -304.2 ps (implementation document, "Unit timing under the port
-       budgets"). Some of these paths fail in the whole core too. Others
+       budgets"). Against the budgets of c8ff7e6 (22 units, up to
+       -329.2 ps), five units whose RTL did not change lost 8 to 25 ps on
+       such a path, because their points moved by a grid step or more with
+       the new netlist: speculation control (-114.4 ps), the FPU's top
+       level (-40.4 ps), the integer register state (-87.2 ps) and its
+       slice (-58.3 ps), and the FP register state's control part
+       (-30.8 ps). Some of these paths fail in the whole core too. Others
        are paths from input to output that the unit alone has and the
        core's netlist does not time the same way, or that the 2,250 ps
        clamp leaves too little. A split in proportion to delay cannot serve
