@@ -173,7 +173,11 @@ Targets not met
      - Not met on every machine. One ``.ci/run`` (``make -j8 ci``) of
        revision 09e08e7 on a fresh clone with an empty HOME, on an 8-core
        AMD EPYC machine with nothing else running, passed in 545 s of wall
-       time and 70.4 minutes of CPU (66.9 user, 3.5 system). Earlier tests,
+       time and 70.4 minutes of CPU (66.9 user, 3.5 system). On another
+       8-core AMD EPYC machine with nothing else running, ``.ci/run`` of
+       revision 4f7daf5 passed in 999 s and 130.1 minutes of CPU (126.0 user,
+       4.0 system), and that of revision 3c0343a in 1,011 s and 131.9
+       minutes, so the figure follows the machine. Earlier tests,
        on a slower 8-core machine (2.0 GHz Xeon) with nothing
        else running, took 951 s and 119.9 minutes of CPU for revision
        4d85b8f, and 55 minutes 23 s of wall time and 108.9 minutes of CPU
@@ -329,11 +333,12 @@ Weaknesses and open points
        specification can catch it (mutant document, "Rows waived"). It is
        the one waiver of the table, against the two allowed.
    * - Mutant shares are rounded down
-     - Every unit holds at least its share of the 93 rows rounded down, but
-       five units hold less than their exact share of the logic lines: the
-       LSU 22 rows against 22.65, the issue stage 17 against 17.48, the
-       privilege unit 8 against 8.76, the FPU 6 against 6.38 and the bus
-       interface 3 against 3.86. The shares of all units add up to the
+     - Every unit holds at least its share of the 94 rows rounded down, but
+       seven units hold less than their exact share of the logic lines, as
+       ``dv/mutants/draw.py`` counts them: the LSU 22 rows against 22.70,
+       the privilege unit 8 against 8.81, the FPU 6 against 6.38, the
+       I-cache 6 against 6.35, the MMU 6 against 6.27, the bus interface 3
+       against 3.86 and decode 3 against 3.35. The shares of all units add up to the
        table, so some unit is always below its exact share unless every
        share is a whole number.
    * - An ITLB flush that misses the last entry is not caught

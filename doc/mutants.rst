@@ -681,12 +681,13 @@ Results
 -------
 
 The closing summary of ``make mutants`` gives the verdict of every row of a
-run. In the ``.ci/run`` of revision 2272ede all 93 rows ran in their shared
-copies, none in a copy of its own: 90 were killed by their named tests, M39
-and M97 were proved equivalent, and M62 survived and is waived. Every copy
-passed its unmutated run. The top-level tests (``mutant-top``,
-``mutant-mlp``, ``mutant-spec``, ``mutant-debug`` and ``mutant-fp``) now
-share one copy of the core model, so it is built once.
+run. In the ``.ci/run`` of revision 4f7daf5 all 94 rows ran: 91 were killed
+by their named tests in their shared copies, M39 and M97 were proved
+equivalent, and M62 survived and is waived. Every copy passed its unmutated
+run. The top-level tests (``mutant-top``, ``mutant-mlp``, ``mutant-spec``,
+``mutant-debug``, ``mutant-fp`` and ``mutant-irq``) share one copy of the
+core model, so it is built once. The table of jobs below is from the earlier
+run of revision 2272ede.
 
 .. list-table:: Jobs of ``make mutants`` in the ``.ci/run`` of revision 2272ede (CPU seconds)
    :header-rows: 1
@@ -827,8 +828,8 @@ same trial on the header of the flush loop (``index < Entries`` to
 ``index < Entries - 1``), which the script cannot rewrite, ran in a copy of
 its own as intended. It survived ``unit-fetch`` (see the known issues).
 
-Rows M59 to M104
-^^^^^^^^^^^^^^^^
+Rows M59 to M106
+~~~~~~~~~~~~~~~~
 
 The first 20 of the new rows were run one at a time, each in a copy of its
 own, before the copies were shared (see "History of the table"). After the
@@ -1134,13 +1135,19 @@ survived in copies of their own as well, so both routes agree.
      - killed
      - 1
      - drawn after M40 left the table
+   * - M106
+     - issue
+     - ``mutant-irq``
+     - killed
+     - 5
+     - added by hand for W's swap term; test time of the ``.ci/run`` of 4f7daf5
 
-Of the 45 new rows, 43 are killed, M97 is proved equivalent and M62 is
+Of the 46 new rows, 44 are killed, M97 is proved equivalent and M62 is
 waived. Nine of the kills come from checks added for rows that survived
 their first run (M61, M63, M79, M85, M87, M88, M91, M95 and M98, see
 "History of the table"), and M83 and M103 from checks that were added after
-reading the rows and before their run (the walker's irrevocable flag and the
-mispredict count).
+reading the rows and before their run (the page-table port's irrevocable
+flag and the mispredict count).
 
 Cost
 ----

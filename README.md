@@ -163,9 +163,9 @@ model with 20-cycle L2 hits and 200-cycle DRAM.
 | Synthesized netlist of the whole core in Icarus, from X: control outputs after reset, and `io_uncached` (an L1D miss, a checkpoint, a replay and a commit) against its reference log | 13 control outputs known in each of 1,000 cycles; `io_uncached` passes in 2,403 cycles with the RTL's trace, 31 minutes wall and 1,654 s of CPU | every control output known after reset, and one top-level program passes | `make gls` |
 | Every program under every policy of both builds and every bus mode of the sweep | 2,613 runs on revision fb32775: 2,607 passed, 0 failed, 6 known failures (`spec_take_replay_store` at random latency, known issues) | every run passes | `make tb-sweep` |
 | Line and branch coverage of `rtl/`, both builds | 97.5% of lines and 96.2% of branches over 310 of the 613 suite runs and 6 of the 25 unit-test runs; 35 of 41 cover points reached; the target fails until every run has written its database and every point is reached | at least 90% each, and every cover point of the test plan | `make coverage` |
-| Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 93 rows: 90 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
+| Mutant table (`dv/mutants/mutants.tsv`), every row's line planted in a copy of the tree | 94 rows: 91 killed by their named tests, 2 proved equivalent (M39 and M97), 1 waived (M62, a change of the I-cache victim among legal ways) | every row killed or proved, at most two waived | `make mutants` |
 | `.ci/run` (`make -j8 ci`) on a fresh clone of revision 09e08e7 with an empty HOME, 8 cores (AMD EPYC), nothing else running | passed in 545 s and 70.4 minutes of CPU (66.9 user, 3.5 system): 944 suite runs passed with 11 listed known failures, 23 multi-core runs, 92 mutant rows killed or proved and M62 waived | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
-| `.ci/run` on a fresh clone with an empty HOME on a slower machine (2.0 GHz Xeon), nothing else running | revision 4d85b8f on 8 cores: passed in 951 s and 119.9 minutes of CPU. Revision 96d87b8 on two cores (`taskset -c 0,1`, so `make -j2 ci`): passed in 55 min 23 s and 108.9 minutes of CPU (104.7 user, 4.2 system), the same runs passing. Over the CPU target (known issues) | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME on slower machines, nothing else running | revision 4f7daf5 on another 8-core AMD EPYC machine: passed in 999 s and 130.1 minutes of CPU (126.0 user, 4.0 system), against 1,011 s and 131.9 minutes for revision 3c0343a there, with 947 suite runs passing and 11 known failures, 23 multi-core runs, and 93 mutant rows killed or proved with M62 waived. Revision 4d85b8f on 8 cores of a 2.0 GHz Xeon: passed in 951 s and 119.9 minutes of CPU. Revision 96d87b8 on two cores (`taskset -c 0,1`, so `make -j2 ci`): passed in 55 min 23 s and 108.9 minutes of CPU (104.7 user, 4.2 system), the same runs passing. Over the CPU target (known issues) | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `.ci/run` |
 | `make ci` with `make -j4` of revision 549436d from an empty build folder with an empty HOME, 8 cores, shared machine | passed in 692 s and 46.4 minutes of CPU (44.4 user, 1.9 system), against 49.3 minutes for revision d0953a9 in the same conditions (test plan, "CI time") | about half an hour, and at most 100 minutes of CPU so that a 2-core machine stays within CI's two hours | `make ci` |
 
 With speculation off the four-loads kernel takes about half the cycles it took
