@@ -1392,7 +1392,9 @@ Running
      - One program under every policy of the build (or ``POLICY``), with
        ``CORE=large|small``,
        ``LATENCY``, ``SNOOP_RATE`` and extra plusargs in ``TB_ARGS``.
-       ``TB_PROGRAMS=build/gen`` runs a generated program.
+       ``TB_PROGRAMS=build/gen`` runs a generated program, and
+       ``TB_PROGRAMS=build/tb/selfcheck`` a self-checking one, which has no
+       reference log.
    * - ``make tb-regress``
      - Every directed program under every policy at fixed latency (seed 1),
        at random latency without snoops (seed 2) and with 20 snoops per 1000

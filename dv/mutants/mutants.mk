@@ -167,19 +167,9 @@ MUTANT_IRQ_ARGS := +require_cover=cover_walk_swap_withdrawn
 mutant-irq-build: $(TB_BUILD)/large/Vmln_tb_top $(MUTANT_IRQ_CASES:%=$(TB_SELFCHECK_BUILD)/%.hex)
 
 mutant-irq: mutant-irq-build
-	@mkdir -p $(TB_BUILD)/runs
-	@irq_run() { \
-	  name=$$1; label=$$name.large.exclusive.fixed.s1; log=$(TB_BUILD)/runs/$$label.log; cover=$${log%.log}.cover; \
-	  rm -f $$cover; \
-	  ( ulimit -c 0; $(TB_BUILD)/large/Vmln_tb_top +name=$$name +image=$(TB_SELFCHECK_BUILD)/$$name.hex \
-	    +commits=none +seed=1 +latency=fixed +snoop_rate=0 +policy=exclusive +verilator+seed+1 \
-	    +verilator+rand+reset+2 +verilator+coverage+file+$$cover $(MUTANT_IRQ_ARGS) ) > $$log 2>&1 || true; \
-	  grep -q '^mln_tb: PASS' $$log || { echo "FAIL $$label: see $$log"; exit 1; }; \
-	  missed=$$($(MLN_PYTHON) $(TB_COVER) $$cover $$log $(MUTANT_IRQ_ARGS)) || { echo "FAIL $$label: $$missed"; exit 1; }; \
-	  echo "PASS $$label"; }; \
-	$(foreach name,$(MUTANT_IRQ_CASES),$(if $(call mutant_wanted,$(name).large.exclusive.fixed.s1), \
-	  irq_run $(name); )) \
-	echo "PASS mutant-irq"
+	@$(foreach name,$(MUTANT_IRQ_CASES),$(if $(call mutant_wanted,$(name).large.exclusive.fixed.s1), \
+	  $(MAKE) -s tb-run NAME=$(name) SEED=1 LATENCY=fixed SNOOP_RATE=0 POLICY=exclusive \
+	    TB_PROGRAMS=$(TB_SELFCHECK_BUILD) TB_ARGS="$(MUTANT_IRQ_ARGS)" &&)) true
 
 # Speculation must still pay off: the four-loads kernel under the exclusive
 # policy and with speculation off, held to the limits of target-mlp. A fault

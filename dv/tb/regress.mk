@@ -4,8 +4,6 @@ TB_SUITE            := $(TB_BUILD)/suite
 TB_SWEEP            := $(TB_BUILD)/sweep
 TB_KNOWN_FAILURES   := $(TB_DIR)/known_failures.txt
 TB_SELFCHECK_DIR    := $(SW_CASES_DIR)/selfcheck
-TB_SELFCHECK_BUILD  := $(TB_BUILD)/selfcheck
-TB_DEBUG_BUILD      := $(TB_BUILD)/debug
 TB_SELFCHECK_NAMES  := $(sort $(basename $(notdir $(wildcard $(TB_SELFCHECK_DIR)/*.S))))
 
 # Self-checking programs have no reference, so they are built apart from the QEMU-checked cases
@@ -58,9 +56,6 @@ TB_suite_RUNS :=
 TB_suite_INPUTS :=
 TB_sweep_RUNS :=
 TB_sweep_INPUTS :=
-
-tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),none,$(1)/$(2).commits)
-tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),,$(1)/$(2).commits)
 
 # Wall-clock limit of one run. A run past it has no verdict and fails.
 TB_RUN_SECONDS ?= 600

@@ -44,6 +44,13 @@ SNOOP_RATE ?= 0
 TB_ARGS    ?=
 TB_PROGRAMS ?= $(SW_BUILD)
 
+# Self-checking and debug programs have no reference log
+TB_SELFCHECK_BUILD := $(TB_BUILD)/selfcheck
+TB_DEBUG_BUILD     := $(TB_BUILD)/debug
+
+tb_run_commits = $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),none,$(1)/$(2).commits)
+tb_run_inputs = $(1)/$(2).hex $(if $(filter $(TB_SELFCHECK_BUILD) $(TB_DEBUG_BUILD),$(1)),,$(1)/$(2).commits)
+
 .PHONY: tb-build tb-selftest tb-run tb-regress
 
 UNIT_TESTS += tb-selftest
@@ -67,7 +74,7 @@ TB_RUN_CASE = tb_run_case() { \
 	  label=$$1; core=$$2; name=$$3; seed=$$4; latency=$$5; snoops=$$6; policy=$$7; shift 7; \
 	  log=$(TB_BUILD)/runs/$$label.log; cover=$(TB_BUILD)/runs/$$label.cover; rm -f $$cover; \
 	  ( ulimit -c 0; $(TB_BUILD)/$$core/Vmln_tb_top +name=$$name +image=$(TB_PROGRAMS)/$$name.hex \
-	    +commits=$(TB_PROGRAMS)/$$name.commits +seed=$$seed +latency=$$latency +snoop_rate=$$snoops \
+	    +commits=$(call tb_run_commits,$(TB_PROGRAMS),$$name) +seed=$$seed +latency=$$latency +snoop_rate=$$snoops \
 	    +policy=$$policy +verilator+seed+$$seed +verilator+rand+reset+2 +verilator+coverage+file+$$cover \
 	    "$$@" ) > $$log 2>&1 || true; \
 	  if grep -q '^mln_tb: PASS' $$log; then \
@@ -76,7 +83,7 @@ TB_RUN_CASE = tb_run_case() { \
 	  echo "FAIL $$label: $$(grep -m1 -E '^mln_tb: first error|%Error' $$log | sed 's/^mln_tb: first error: //')"; \
 	  echo "     see $$log"; return 1; }
 
-tb-run: $(TB_BUILD)/$(CORE)/Vmln_tb_top $(TB_PROGRAMS)/$(NAME).hex $(TB_PROGRAMS)/$(NAME).commits
+tb-run: $(TB_BUILD)/$(CORE)/Vmln_tb_top $(call tb_run_inputs,$(TB_PROGRAMS),$(NAME))
 	@mkdir -p $(TB_BUILD)/runs
 	@$(TB_RUN_CASE); failed=0; \
 	for policy in $(or $(POLICY),$(TB_POLICIES_$(CORE))); do \
