@@ -159,8 +159,8 @@ module mln_lsu_late_tb;
   endtask
 
   // Three loads push the oldest into the spill, whose line was snooped away
-  // before or stayed, and the mode then turns speculative
-  task automatic spill_case(bit snooped, fail_cause_e cause, string what);
+  // before or stayed
+  task automatic push_oldest(bit snooped);
     restart();
     load(1'b0, LineOldest, 1'b0);
     load(1'b0, LineMiddle, 1'b0);
@@ -170,23 +170,21 @@ module mln_lsu_late_tb;
     @(posedge clk);
     #1 idle();
     load(1'b0, LineYoungest, 1'b0);
+  endtask
+
+  // The spill of one load, and the mode then turns speculative
+  task automatic spill_case(bit snooped, fail_cause_e cause, string what);
+    push_oldest(snooped);
     spill_fails(cause, what);
   endtask
 
-  // Four loads push two into one spill, the older or the younger snooped
-  // away first, and the spill must fail with the snoop either way
+  // A fourth load pushes a second one into the spill, the older or the
+  // younger snooped away first, and the spill must fail with the snoop
+  // either way
   task automatic shared_spill_case(bit older_snooped);
     string what;
     what = older_snooped ? "a snooped load and a clean one" : "a clean load and a snooped one";
-    restart();
-    load(1'b0, LineOldest, 1'b0);
-    load(1'b0, LineMiddle, 1'b0);
-    if (older_snooped) begin
-      remove(LineOldest, FailSnoop);
-    end
-    @(posedge clk);
-    #1 idle();
-    load(1'b0, LineYoungest, 1'b0);
+    push_oldest(older_snooped);
     if (!older_snooped) begin
       remove(LineMiddle, FailSnoop);
     end
